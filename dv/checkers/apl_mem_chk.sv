@@ -1,0 +1,288 @@
+// Memory port checker
+
+module apl_mem_chk (
+    clk,
+    rst_n,
+    trk_mjob_valid_i,
+    mem_trk_mjob_ready_o,
+    trk_mjob_i,
+    ev_mjob_valid_i,
+    mem_ev_mjob_ready_o,
+    ev_mjob_i,
+    mem_wbb_free_o,
+    mem_wbb_free2_o,
+    mem_wbb_free_id_o,
+    tp_wbb_claim_i,
+    dt_wbb_valid_i,
+    dt_wbb_i,
+    mem_fill_valid_o,
+    dt_fill_ready_i,
+    mem_fill_o,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arvalid,
+    m_axi_arready,
+    wbb_claimed,
+    wbb_fwd,
+    wbb_pin,
+    wbb_pin_set,
+    wbb_line,
+    pwt_valid,
+    pwt_issued,
+    pwt_issue,
+    pwt_line,
+    pwt_b2_valid,
+    pwt_b2_match,
+    mem_pin_valid,
+    mem_pin_ready,
+    waiter_alloc,
+    waiter_free
+);
+
+  `include "apl_cfg.vh"
+  `include "apl_state.vh"
+  `include "apl_msg.vh"
+  `include "apl_job.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire trk_mjob_valid_i;
+  input wire mem_trk_mjob_ready_o;
+  input wire [MJOB_W-1:0] trk_mjob_i;
+  input wire ev_mjob_valid_i;
+  input wire mem_ev_mjob_ready_o;
+  input wire [MJOB_W-1:0] ev_mjob_i;
+  input wire mem_wbb_free_o;
+  input wire mem_wbb_free2_o;
+  input wire [WBB_W-1:0] mem_wbb_free_id_o;
+  input wire tp_wbb_claim_i;
+  input wire dt_wbb_valid_i;
+  // Only the entry field of buffer writes is checked here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [WBW_W-1:0] dt_wbb_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire mem_fill_valid_o;
+  input wire dt_fill_ready_i;
+  input wire [FILL_W-1:0] mem_fill_o;
+  input wire [AXI_WID_W-1:0] m_axi_awid;
+  input wire [ADDR_W-1:0] m_axi_awaddr;
+  input wire [AXI_LEN_W-1:0] m_axi_awlen;
+  input wire [AXI_SIZE_W-1:0] m_axi_awsize;
+  input wire [AXI_BURST_W-1:0] m_axi_awburst;
+  input wire m_axi_awvalid;
+  input wire m_axi_awready;
+  input wire [DATA_W-1:0] m_axi_wdata;
+  input wire [STRB_W-1:0] m_axi_wstrb;
+  input wire m_axi_wlast;
+  input wire m_axi_wvalid;
+  input wire m_axi_wready;
+  input wire [AXI_RID_W-1:0] m_axi_arid;
+  input wire [ADDR_W-1:0] m_axi_araddr;
+  input wire [AXI_LEN_W-1:0] m_axi_arlen;
+  input wire [AXI_SIZE_W-1:0] m_axi_arsize;
+  input wire [AXI_BURST_W-1:0] m_axi_arburst;
+  input wire m_axi_arvalid;
+  input wire m_axi_arready;
+  input wire [NUM_WBB-1:0] wbb_claimed;
+  input wire [NUM_WBB-1:0] wbb_fwd;
+  input wire [NUM_WBB-1:0] wbb_pin;
+  input wire [NUM_WBB-1:0] wbb_pin_set;
+  input wire [NUM_WBB*LINE_W-1:0] wbb_line;
+  input wire [NUM_PWT-1:0] pwt_valid;
+  input wire [NUM_PWT-1:0] pwt_issued;
+  input wire [NUM_PWT-1:0] pwt_issue;
+  input wire [NUM_PWT*LINE_W-1:0] pwt_line;
+  input wire pwt_b2_valid;
+  input wire [NUM_PWT-1:0] pwt_b2_match;
+  input wire mem_pin_valid;
+  input wire mem_pin_ready;
+  input wire waiter_alloc;
+  input wire waiter_free;
+
+  wire [WBB_W-1:0] write_wbb = dt_wbb_i[WBF_WBB_LSB+:WBB_W];
+  wire [MJK_W-1:0] trk_kind = trk_mjob_i[MJF_KIND_LSB+:MJK_W];
+  wire [MJK_W-1:0] ev_kind = ev_mjob_i[MJF_KIND_LSB+:MJK_W];
+  wire [WBB_W-1:0] ev_wbb = ev_mjob_i[MJF_WBB_LSB+:WBB_W];
+
+  // Payloads of the AXI channels the port drives
+  wire [AXI_WID_W+ADDR_W+AXI_LEN_W+AXI_SIZE_W+AXI_BURST_W-1:0] aw_payload = {
+    m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst
+  };
+  wire [DATA_W+STRB_W:0] w_payload = {m_axi_wdata, m_axi_wstrb, m_axi_wlast};
+  wire [AXI_RID_W+ADDR_W+AXI_LEN_W+AXI_SIZE_W+AXI_BURST_W-1:0] ar_payload = {
+    m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst
+  };
+
+  // Count write beats so the last flag can be checked
+  logic w_second_beat;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_second_beat <= 1'b0;
+    end else if (m_axi_wvalid && m_axi_wready) begin
+      w_second_beat <= !w_second_beat;
+    end
+  end
+
+  // Line of the write address being issued this cycle
+  logic [LINE_W-1:0] issue_line;
+  always_comb begin
+    issue_line = '0;
+    for (int entry = 0; entry < NUM_PWT; entry++) begin
+      if (pwt_issue[entry]) issue_line = pwt_line[entry*LINE_W+:LINE_W];
+    end
+  end
+
+  // Offers made out of reset hold valid and payload until ready; the sender is reset
+  // with the port, so an offer seen at the edge that ends reset is not held
+  a_aw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      aw_payload
+  ))
+  else $error("AXI write address dropped or changed before ready");
+  a_w_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      w_payload
+  ))
+  else $error("AXI write data dropped or changed before ready");
+  a_ar_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      ar_payload
+  ))
+  else $error("AXI read address dropped or changed before ready");
+
+  // Every burst is one line of two full beats
+  a_aw_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_awvalid |-> m_axi_awlen == AXI_LINE_LEN && m_axi_awsize == AXI_BEAT_SIZE &&
+      m_axi_awburst == AXI_BURST_INCR && m_axi_awaddr[LINE_OFFSET_W-1:0] == '0)
+  else $error("AXI write burst is not one aligned line");
+  a_ar_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arlen == AXI_LINE_LEN && m_axi_arsize == AXI_BEAT_SIZE &&
+      m_axi_arburst == AXI_BURST_INCR && m_axi_araddr[LINE_OFFSET_W-1:0] == '0)
+  else $error("AXI read burst is not one aligned line");
+  a_w_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_wvalid |-> m_axi_wlast == w_second_beat && m_axi_wstrb == '1)
+  else $error("WLAST not on beat 1, or a partial write strobe");
+
+  a_fill_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && mem_fill_valid_o && !dt_fill_ready_i |=> mem_fill_valid_o && $stable(
+      mem_fill_o
+  ))
+  else $error("fill beat dropped or changed before ready");
+
+  a_trk_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && trk_mjob_valid_i && !mem_trk_mjob_ready_o |=> trk_mjob_valid_i && $stable(
+      trk_mjob_i
+  ))
+  else $error("tracker memory job dropped or changed before ready");
+  a_ev_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && ev_mjob_valid_i && !mem_ev_mjob_ready_o |=> ev_mjob_valid_i && $stable(
+      ev_mjob_i
+  ))
+  else $error("eviction memory job dropped or changed before ready");
+
+  // Jobs come in the kinds each port carries
+  a_trk_job_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_mjob_valid_i |-> trk_kind == MJK_READ || trk_kind == MJK_FLUSH_WAIT)
+  else $error("tracker memory job of an unexpected kind");
+  a_ev_job_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) ev_mjob_valid_i |-> ev_kind == MJK_CANCEL)
+  else $error("eviction memory job of an unexpected kind");
+
+  // A cancel names a claimed entry that no read is filled from
+  a_cancel_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_mjob_valid_i && mem_ev_mjob_ready_o |-> wbb_claimed[ev_wbb] && !wbb_pin[ev_wbb])
+  else $error("cancel of an entry that is free or pinned");
+
+  // Buffer data goes only to claimed entries
+  a_write_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n) dt_wbb_valid_i |-> wbb_claimed[write_wbb])
+  else $error("writeback buffer write to an unclaimed entry");
+
+  // The tag pipeline claims only what it was offered one cycle earlier
+  a_claim_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_wbb_claim_i |-> $past(
+      mem_wbb_free2_o
+  ) || ($past(
+      mem_wbb_free_o
+  ) && !$past(
+      tp_wbb_claim_i
+  )))
+  else $error("writeback buffer claimed without an offer");
+
+  // An offered entry is free and unpinned, and a pinned entry is never claimed
+  a_offer_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_wbb_free_o |-> !wbb_claimed[mem_wbb_free_id_o] && !wbb_pin[mem_wbb_free_id_o])
+  else $error("offered writeback buffer entry is in use");
+  a_pinned_not_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_wbb_claim_i |-> !wbb_pin[mem_wbb_free_id_o] && !wbb_pin_set[mem_wbb_free_id_o])
+  else $error("pinned writeback buffer entry claimed");
+  a_pin_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (wbb_pin_set & wbb_pin) == '0)
+  else $error("writeback buffer entry pinned twice");
+
+  // Decisions never wait: forwarding jobs and waiters always have room
+  a_fwd_job_room :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_pin_valid |-> mem_pin_ready)
+  else $error("forwarding job queue full");
+  a_waiter_room :
+  assert property (@(posedge clk) disable iff (!rst_n) waiter_alloc |-> waiter_free)
+  else $error("no waiter free for a taken job");
+
+  // Every write response matches exactly one pending write
+  a_b_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) pwt_b2_valid |-> $onehot(pwt_b2_match))
+  else $error("write response matches no pending write, or several");
+
+  // At most one forwarding entry per line
+  generate
+    for (genvar first = 0; first < NUM_WBB; first++) begin : g_fwd_first
+      for (genvar second = first + 1; second < NUM_WBB; second++) begin : g_fwd_second
+        a_one_fwd :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(wbb_fwd[first] && wbb_fwd[second] &&
+              wbb_line[first*LINE_W+:LINE_W] == wbb_line[second*LINE_W+:LINE_W]))
+        else $error("two writeback buffer entries forward line %h", wbb_line[first*LINE_W+:LINE_W]);
+      end
+    end
+  endgenerate
+
+  // At most one write per line between write address and response
+  generate
+    for (genvar entry = 0; entry < NUM_PWT; entry++) begin : g_pwt
+      a_one_write :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (pwt_issue != '0) && !pwt_issue[entry] && pwt_valid[entry] && pwt_issued[entry] |->
+          pwt_line[entry*LINE_W+:LINE_W] != issue_line)
+      else $error("second write of line %h issued before the first one's response", issue_line);
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,395 @@
+# Reference model of the slice memory port
+
+from collections import defaultdict
+
+NUM_WBB = 16
+NUM_PWT = 32
+BEATS = 2
+LINE_SHIFT = 6
+
+AXI_RESP_OKAY = 0
+AXI_RESP_SLVERR = 2
+AXI_RESP_DECERR = 3
+
+# Cycles in which a claim may still take the entry a read found forwarding,
+# counted from the cycle the read job was accepted. The port compares the line
+# in the cycle after it takes the job and pins the entry in the cycle after
+# that, and a claim up to then wins.
+FORWARD_DECIDE_WINDOW = 2
+
+# Cycles allowed between an event and the pulse or report it causes
+FREED_LATENCY = 6
+ERROR_LATENCY = 12
+
+
+def is_error(resp):
+    return resp in (AXI_RESP_SLVERR, AXI_RESP_DECERR)
+
+
+class Write:
+    """One claim of a writeback buffer entry and the memory write it leads to"""
+
+    def __init__(self, seq, entry, line, cycle):
+        self.seq = seq
+        self.entry = entry
+        self.line = line
+        self.claim_cycle = cycle
+        self.data = [None] * BEATS
+        self.data_cycle = [None] * BEATS
+        self.poison = False
+        self.cancel_cycle = None
+        self.reused_cycle = None
+        self.aw_cycle = None
+        self.w_beats = 0
+        self.w_done_cycle = None
+        self.b_cycle = None
+
+    @property
+    def cancelled(self):
+        return self.cancel_cycle is not None
+
+    @property
+    def retire_cycle(self):
+        return self.cancel_cycle if self.cancelled else self.b_cycle
+
+    @property
+    def retired(self):
+        return self.retire_cycle is not None
+
+    def __repr__(self):
+        return f"write#{self.seq}(line {self.line:#x}, entry {self.entry})"
+
+
+class ReadJob:
+    def __init__(self, trk, line, cycle, source, forward, waits, expect):
+        self.trk = trk
+        self.line = line
+        self.accept_cycle = cycle
+        self.source = source
+        self.forward = forward
+        self.waits = waits
+        self.expect = expect
+        self.path = None
+        self.ar_cycle = None
+        self.ar_resp = None
+        self.beats = 0
+
+
+class FlushJob:
+    def __init__(self, trk, line, cycle, waits):
+        self.trk = trk
+        self.line = line
+        self.accept_cycle = cycle
+        self.waits = waits
+
+
+class MemModel:
+    """Expected behaviour of the memory port, fed with the transfers seen at its ports
+
+    The model keeps every claim of a writeback buffer entry in claim order per
+    line. The latest value of a line is the data of its newest claim that was
+    not cancelled, else what memory held when the model was last reset. An
+    entry forwards a line while it holds that line's newest claim and has not
+    been claimed again.
+    """
+
+    def __init__(self, memory_line, log):
+        self.memory_line = memory_line
+        self.log = log
+        self.errors = []
+        self.flush_bound = None
+        self.reset(0)
+        self.stats = defaultdict(int)
+
+    # State
+
+    def reset(self, cycle):
+        self.entries = {}
+        self.history = defaultdict(list)
+        self.reads = {}
+        self.flushes = {}
+        self.expected_errors = []
+        self.freed_expected = []
+        self.lookup_changes = defaultdict(list)
+        self.pending_cancels = []
+        self.seq = 0
+        self.reset_cycle = cycle
+
+    def fail(self, cycle, text):
+        message = f"cycle {cycle}: {text}"
+        self.errors.append(message)
+        self.log.error(message)
+
+    def newest(self, line):
+        writes = self.history.get(line)
+        return writes[-1] if writes else None
+
+    def source_write(self, line):
+        for write in reversed(self.history.get(line, [])):
+            if not write.cancelled:
+                return write
+        return None
+
+    def forward_write(self, line):
+        write = self.newest(line)
+        if write is None or write.cancelled or write.reused_cycle is not None:
+            return None
+        return write
+
+    def pending_writes(self, line):
+        return [w for w in self.history.get(line, []) if not w.retired]
+
+    def pending_count(self):
+        return sum(1 for writes in self.history.values() for w in writes if not w.retired)
+
+    def lookup_hit(self, line):
+        return bool(self.pending_writes(line)) or self.forward_write(line) is not None
+
+    def line_value(self, line):
+        source = self.source_write(line)
+        if source is None:
+            return self.memory_line(line), None
+        return list(source.data), source
+
+    def busy_trackers(self):
+        return set(self.reads) | set(self.flushes)
+
+    def _changed(self, cycle, line):
+        self.lookup_changes[line].append(cycle)
+
+    # Writeback buffer side
+
+    def claim(self, cycle, entry, line):
+        previous = self.entries.get(entry)
+        if previous is not None and not previous.cancelled and previous.w_done_cycle is None:
+            self.fail(cycle, f"entry {entry} offered while {previous} still waits for its write data")
+        if previous is not None:
+            previous.reused_cycle = cycle
+            self._changed(cycle, previous.line)
+        self.seq += 1
+        write = Write(self.seq, entry, line, cycle)
+        self.entries[entry] = write
+        self.history[line].append(write)
+        self._changed(cycle, line)
+        if self.pending_count() > NUM_PWT:
+            self.fail(cycle, f"claim accepted with {NUM_PWT} writes already pending")
+        self.stats["claims"] += 1
+        return write
+
+    def wbb_write(self, cycle, entry, beat, data, poison):
+        write = self.entries.get(entry)
+        if write is None or write.cancelled:
+            self.fail(cycle, f"testbench wrote entry {entry}, which holds no claim")
+            return
+        write.data[beat] = data
+        write.data_cycle[beat] = cycle
+        write.poison = write.poison or poison
+
+    def cancel(self, cycle, entry):
+        write = self.entries.get(entry)
+        if write is None or write.cancelled or write.reused_cycle is not None:
+            self.fail(cycle, f"testbench cancelled entry {entry}, which holds no claim")
+            return
+        self.pending_cancels.append((cycle, write))
+
+    def resolve_cancels(self, cycle):
+        # A cancel takes effect in the cycle after it is accepted, unless the write
+        # address was issued by then, in which case the write goes on to memory
+        resolved = []
+        for item in [item for item in self.pending_cancels if item[0] < cycle]:
+            self.pending_cancels.remove(item)
+            accepted, write = item
+            resolved.append(write)
+            if write.aw_cycle is not None and write.aw_cycle <= accepted + 1:
+                self.stats["cancels_too_late"] += 1
+                continue
+            write.cancel_cycle = accepted + 1
+            self._changed(cycle, write.line)
+            self.freed_expected.append((cycle, cycle + FREED_LATENCY, f"cancel of {write}"))
+            self.stats["cancels"] += 1
+        return resolved
+
+    def freed(self, cycle):
+        self.freed_expected = [item for item in self.freed_expected if item[0] >= cycle]
+
+    # Jobs
+
+    def read_job(self, cycle, trk, line):
+        if trk in self.busy_trackers():
+            self.fail(cycle, f"tracker {trk} given a second job")
+        expect, source = self.line_value(line)
+        if any(beat is None for beat in expect):
+            self.fail(cycle, f"testbench read line {line:#x} before its data was written")
+        job = ReadJob(trk, line, cycle, source, self.forward_write(line), self.pending_writes(line), expect)
+        self.reads[trk] = job
+        self.stats["reads"] += 1
+        return job
+
+    def flush_job(self, cycle, trk, line):
+        if trk in self.busy_trackers():
+            self.fail(cycle, f"tracker {trk} given a second job")
+        job = FlushJob(trk, line, cycle, self.pending_writes(line))
+        self.flushes[trk] = job
+        self.stats["flushes"] += 1
+        return job
+
+    def _forward_taken(self, job):
+        write = job.forward
+        return write.reused_cycle is not None and write.reused_cycle <= job.accept_cycle + FORWARD_DECIDE_WINDOW
+
+    def ar(self, cycle, trk, addr):
+        job = self.reads.get(trk)
+        if job is None:
+            self.fail(cycle, f"AXI read for tracker {trk}, which has no read job")
+            return None
+        if job.ar_cycle is not None:
+            self.fail(cycle, f"second AXI read for tracker {trk}")
+        if addr != job.line << LINE_SHIFT:
+            self.fail(cycle, f"AXI read address {addr:#x} for line {job.line:#x}")
+        if job.forward is not None and not self._forward_taken(job):
+            self.fail(cycle, f"AXI read of line {job.line:#x}, which forwards from entry {job.forward.entry}")
+        for write in job.waits:
+            if not write.retired or write.retire_cycle >= cycle:
+                self.fail(cycle, f"AXI read of line {job.line:#x} before the response of {write}")
+        job.ar_cycle = cycle
+        job.path = "ar"
+        self.stats["axi_reads"] += 1
+        return job
+
+    def ar_accept(self, trk, responses):
+        job = self.reads.get(trk)
+        if job is not None:
+            job.ar_resp = list(responses)
+
+    def r_last(self, cycle, trk, responses):
+        job = self.reads.get(trk)
+        if job is None:
+            return
+        if any(is_error(resp) for resp in responses):
+            self.expected_errors.append(
+                {"write": False, "addr": job.line << LINE_SHIFT, "from": cycle, "until": None, "trk": trk}
+            )
+
+    def fill(self, cycle, trk, beat, err, data):
+        job = self.reads.get(trk)
+        if job is None:
+            self.fail(cycle, f"fill beat for tracker {trk}, which has no read job")
+            return
+        if beat != job.beats:
+            self.fail(cycle, f"fill beat {beat} for tracker {trk} where beat {job.beats} was due")
+        if job.path is None:
+            job.path = "fwd"
+            if job.forward is None:
+                self.fail(cycle, f"line {job.line:#x} filled without an AXI read, but no entry forwards it")
+            self.stats["forwards"] += 1
+        if job.path == "fwd":
+            expect_err = job.forward.poison if job.forward is not None else False
+        else:
+            responses = job.ar_resp or [AXI_RESP_OKAY] * BEATS
+            expect_err = is_error(responses[beat])
+        if bool(err) != bool(expect_err):
+            self.fail(cycle, f"fill beat {beat} of tracker {trk} err {err}, expected {int(expect_err)}")
+        if not expect_err and data != job.expect[beat]:
+            self.fail(
+                cycle,
+                f"fill beat {beat} of tracker {trk} line {job.line:#x} ({job.path}) data "
+                f"{data:#x}, expected {job.expect[beat]:#x}",
+            )
+        job.beats += 1
+        if job.beats == BEATS:
+            del self.reads[trk]
+            for item in self.expected_errors:
+                if item.get("trk") == trk and item["until"] is None and not item["write"]:
+                    item["until"] = cycle + ERROR_LATENCY
+        return job
+
+    def mdone(self, cycle, trk, kind, err, flush_kind):
+        job = self.flushes.pop(trk, None)
+        if job is None:
+            self.fail(cycle, f"memory completion for tracker {trk}, which has no flush wait")
+            return None
+        if kind != flush_kind or err:
+            self.fail(cycle, f"flush completion of tracker {trk} with kind {kind} err {err}")
+        last = job.accept_cycle
+        for write in job.waits:
+            if not write.retired or write.retire_cycle >= cycle:
+                self.fail(cycle, f"flush of line {job.line:#x} completed before the response of {write}")
+            else:
+                last = max(last, write.retire_cycle)
+        if self.flush_bound is not None and cycle - last > self.flush_bound:
+            self.fail(cycle, f"flush of line {job.line:#x} completed {cycle - last} cycles after its last write")
+        return job
+
+    # AXI write side
+
+    def aw(self, cycle, awid, addr):
+        write = self.entries.get(awid)
+        if write is None or write.cancelled or write.aw_cycle is not None:
+            self.fail(cycle, f"AXI write address with ID {awid}, whose entry has no write to issue")
+            return None
+        if addr != write.line << LINE_SHIFT:
+            self.fail(cycle, f"AXI write address {addr:#x} for {write}")
+        if write.data_cycle[0] is None or write.data_cycle[0] >= cycle:
+            self.fail(cycle, f"AXI write address of {write} before its first beat was written")
+        for older in self.history[write.line]:
+            if older is write:
+                break
+            if not older.retired or older.retire_cycle >= cycle:
+                self.fail(cycle, f"AXI write of line {write.line:#x} issued before the response of {older}")
+        write.aw_cycle = cycle
+        self.stats["axi_writes"] += 1
+        return write
+
+    def w_beat(self, cycle, write, beat, data, last):
+        if last != (beat == BEATS - 1):
+            self.fail(cycle, f"WLAST {int(last)} on beat {beat} of {write}")
+        if write.data_cycle[beat] is None or write.data_cycle[beat] >= cycle:
+            self.fail(cycle, f"W beat {beat} of {write} sent before it was written")
+        elif data != write.data[beat]:
+            self.fail(cycle, f"W beat {beat} of {write} data {data:#x}, expected {write.data[beat]:#x}")
+        write.w_beats += 1
+        if write.w_beats == BEATS:
+            write.w_done_cycle = cycle
+            pinned = any(
+                job.forward is write and job.path != "ar" and job.beats < BEATS for job in self.reads.values()
+            )
+            if not pinned:
+                self.freed_expected.append((cycle, cycle + FREED_LATENCY, f"write data of {write}"))
+
+    def b(self, cycle, write, resp):
+        write.b_cycle = cycle
+        self._changed(cycle, write.line)
+        if is_error(resp):
+            self.expected_errors.append(
+                {"write": True, "addr": write.line << LINE_SHIFT, "from": cycle, "until": cycle + ERROR_LATENCY}
+            )
+
+    # Error reports and lookups
+
+    def mem_err(self, cycle, write, addr):
+        for item in self.expected_errors:
+            if item["write"] == bool(write) and item["addr"] == addr and item["from"] <= cycle:
+                self.expected_errors.remove(item)
+                self.stats["error_reports"] += 1
+                return
+        self.fail(cycle, f"unexpected error report write={int(write)} address {addr:#x}")
+
+    def lookup(self, s1_cycle, line, hit):
+        expected = self.lookup_hit(line)
+        quiet = all(abs(change - s1_cycle) > 3 for change in self.lookup_changes.get(line, []))
+        if quiet and bool(hit) != expected:
+            self.fail(s1_cycle + 1, f"lookup of line {line:#x} answered {int(hit)}, expected {int(expected)}")
+        self.stats["lookups_checked" if quiet else "lookups_skipped"] += 1
+
+    def check_deadlines(self, cycle):
+        for item in list(self.expected_errors):
+            if item["until"] is not None and cycle > item["until"]:
+                self.fail(cycle, f"missing error report write={int(item['write'])} address {item['addr']:#x}")
+                self.expected_errors.remove(item)
+        for item in list(self.freed_expected):
+            if cycle > item[1]:
+                self.fail(cycle, f"no freed pulse after {item[2]}")
+                self.freed_expected.remove(item)
+
+    def idle(self):
+        return not self.reads and not self.flushes

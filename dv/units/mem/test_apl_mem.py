@@ -1,0 +1,560 @@
+# Memory port unit tests
+
+import random
+
+import cocotb
+from cocotb.triggers import ReadOnly
+
+from mem_env import P, Knobs, MemEnv, Traffic, pack_mjob
+from mem_model import NUM_PWT, NUM_WBB
+
+# Fixed seeds of the random streams
+RANDOM_SEEDS = (11, 29, 47)
+
+# Reads, writes, flushes and lookups per cycle in the random streams
+STREAM_RATES = {
+    "read": 0.25,
+    "write": 0.2,
+    "flush": 0.04,
+    "lookup": 0.3,
+    "cancel": 0.05,
+    "poison": 0.03,
+}
+
+
+async def start_env(dut, seed, knobs=None):
+    env = MemEnv(dut, seed, knobs)
+    await env.start()
+    return env
+
+
+async def reuse_entry(env, write, limit=3 * NUM_WBB):
+    """Write new lines until the entry holding a write is claimed again"""
+    for _ in range(limit):
+        if env.model.entries.get(write.entry) is not write:
+            return
+        (line,) = env.new_lines(1)
+        await env.write_line(line)
+    raise AssertionError(f"entry {write.entry} was not claimed again after {limit} writes")
+
+
+async def wait_write_data_taken(env, write):
+    await env.until(lambda: write.w_done_cycle is not None, 500, f"write data of {write} accepted")
+
+
+@cocotb.test()
+async def test_read_out_of_order(dut):
+    """Many reads in flight, answered out of order and interleaved across IDs"""
+    env = await start_env(dut, 3, Knobs(r_latency=(4, 60), fill_ready=0.7, arready=0.8))
+
+    async def body():
+        lines = env.new_lines(160)
+        for round_index in range(4):
+            jobs = [cocotb.start_soon(env.read(line)) for line in lines[round_index * 40 : (round_index + 1) * 40]]
+            for job in jobs:
+                await job
+            env.log.info("round %d done, %d beats interleaved, %d reads reordered", round_index,
+                         env.shim.interleaved, env.shim.reordered)
+        await env.settle()
+        assert env.shim.interleaved > 0, "no R beats were interleaved"
+        assert env.shim.reordered > 0, "no reads completed out of order"
+        assert env.model.stats["axi_reads"] == 160
+
+    await env.run(body(), 20000)
+
+
+@cocotb.test()
+async def test_read_waits_for_b(dut):
+    """A read of a line held only in the pending-write table waits for the write response"""
+    env = await start_env(dut, 5)
+
+    async def body():
+        (line,) = env.new_lines(1)
+        env.shim.hold_lines.add(line)
+        write = await env.write_line(line)
+        await wait_write_data_taken(env, write)
+        await reuse_entry(env, write)
+        env.log.info("entry %d reused while the response for line %#x is held", write.entry, line)
+
+        assert await env.lookup(line) == 1, "a line with a pending write must hit the lookup"
+        read = cocotb.start_soon(env.read(line))
+        await env.cycles(80)
+        assert write.b_cycle is None
+        job = env.model.reads[next(iter(env.model.reads))]
+        assert job.ar_cycle is None, "the read was issued before the write response"
+
+        env.shim.hold_lines.clear()
+        job = await read
+        assert job.path == "ar" and job.ar_cycle > write.b_cycle
+        env.log.info("read issued %d cycles after the response", job.ar_cycle - write.b_cycle)
+        await env.settle()
+
+    await env.run(body(), 6000)
+
+
+@cocotb.test()
+async def test_write_after_write(dut):
+    """A second write of a line waits for the first one's response before its address"""
+    env = await start_env(dut, 7)
+
+    async def body():
+        (line,) = env.new_lines(1)
+        first_data = env.random_line()
+        second_data = env.random_line()
+        env.shim.hold_lines.add(line)
+        first = await env.write_line(line, first_data)
+        second = await env.write_line(line, second_data)
+        await env.cycles(80)
+        assert first.aw_cycle is not None and first.b_cycle is None
+        assert second.aw_cycle is None, "second write issued while the first one's response is held"
+
+        # The newest entry forwards the second value meanwhile
+        job = await env.read(line)
+        assert job.path == "fwd"
+
+        env.shim.hold_lines.clear()
+        await env.wait_b(second)
+        assert second.aw_cycle > first.b_cycle
+        assert env.shim.line_beats(line) == second_data, "memory does not hold the newest write"
+
+        # Once the entry is gone, memory returns the second value
+        await reuse_entry(env, second)
+        job = await env.read(line)
+        assert job.path == "ar"
+        await env.settle()
+
+    await env.run(body(), 8000)
+
+
+@cocotb.test()
+async def test_forward_held(dut):
+    """Reads are filled from the buffer while the write is in progress and after it ends"""
+    env = await start_env(dut, 13, Knobs(b_latency=(60, 80), awready=0.5, wready=0.5))
+
+    async def body():
+        lines = env.new_lines(3)
+
+        # Data still being written out
+        write = await env.write_line(lines[0])
+        job = await env.read(lines[0])
+        assert job.path == "fwd" and job.ar_cycle is None
+        env.log.info("forwarded while the write was at %s", "W" if write.w_done_cycle is None else "B")
+
+        # Write finished, entry not reused
+        write = await env.write_line(lines[1])
+        await env.wait_b(write)
+        job = await env.read(lines[1])
+        assert job.path == "fwd", "a line still in the buffer must not be read from memory"
+
+        # Poisoned data is forwarded with the error flag
+        write = await env.write_line(lines[2], poison=(False, True))
+        job = await env.read(lines[2])
+        assert job.path == "fwd"
+        await env.settle()
+
+    await env.run(body(), 6000)
+
+
+@cocotb.test()
+async def test_forward_after_reuse(dut):
+    """After its entry is reused a line is read from memory, after the response"""
+    env = await start_env(dut, 17, Knobs(b_latency=(30, 90)))
+
+    async def body():
+        lines = env.new_lines(4)
+        writes = [await env.write_line(line) for line in lines]
+        for write in writes:
+            await reuse_entry(env, write)
+        for line in lines:
+            job = await env.read(line)
+            assert job.path == "ar"
+        await env.settle()
+
+    await env.run(body(), 12000)
+
+
+@cocotb.test()
+async def test_wbb_stale_entry(dut):
+    """An older entry of a line stops forwarding when the line is claimed again"""
+    env = await start_env(dut, 19)
+
+    async def body():
+        for order in ("newer entry higher", "newer entry lower"):
+            await env.reset(3)
+            (line,) = env.new_lines(1)
+            starters = [await env.claim(dummy) for dummy in env.new_lines(4)]
+            first = await env.write_line(line)
+            await env.wait_b(first)
+            for starter in starters:
+                await env.cancel(starter)
+
+            # Hold entries until the offered one lies on the wanted side of the first
+            holds = []
+            while True:
+                await env.cycles(2)
+                await ReadOnly()
+                offered = int(dut.mem_wbb_free_id_o.value)
+                if (offered > first.entry) == (order == "newer entry higher"):
+                    break
+                if not int(dut.mem_wbb_free_o.value):
+                    raise AssertionError("no entry offered while steering the second write")
+                (dummy,) = env.new_lines(1)
+                holds.append(await env.claim(dummy))
+            second = await env.write_line(line)
+            for hold in holds:
+                await env.cancel(hold)
+            env.log.info("%s: first write in entry %d, second in entry %d", order, first.entry, second.entry)
+            assert first.entry != second.entry
+
+            # Only the newest entry forwards
+            job = await env.read(line)
+            assert job.path == "fwd" and job.source is second
+            await env.wait_b(second)
+
+            # Reuse the newest entry, then read from memory
+            await reuse_entry(env, second)
+            env.log.info("%s: entry %d reused, older entry %d %s", order, second.entry, first.entry,
+                         "untouched" if env.model.entries.get(first.entry) is first else "reused too")
+            assert await env.lookup(line) == 0
+            job = await env.read(line)
+            assert job.path == "ar", "the stale entry was used"
+            await env.settle()
+
+    await env.run(body(), 15000)
+
+
+@cocotb.test()
+async def test_wbb_pinned_source(dut):
+    """An entry a read is filled from is pinned, so a claim meanwhile cannot overwrite it"""
+    env = await start_env(dut, 23)
+
+    async def body():
+        for offset in range(-2, 9):
+            await env.reset(3)
+            env.knobs.fill_ready = 1.0
+            line = env.new_lines(1)[0]
+            spares = env.new_lines(3)
+            source = await env.write_line(line)
+            await env.wait_b(source)
+            for spare in spares:
+                await env.write_line(spare)
+
+            # Claim and hold entries until the one holding the line is offered
+            held = []
+            while True:
+                await env.cycles(2)
+                await ReadOnly()
+                if int(dut.mem_wbb_free_id_o.value) == source.entry:
+                    break
+                if not int(dut.mem_wbb_free_o.value):
+                    raise AssertionError("could not make the source entry the offered one")
+                (dummy,) = env.new_lines(1)
+                held.append(await env.claim(dummy))
+
+            # Stop the fill stream behind forwarded reads of the spare lines, then read the
+            # line and claim with fresh data at a chosen distance from the read
+            env.knobs.fill_ready = 0.0
+            for spare in spares:
+                env.push_job(P.MJK_READ, spare)
+            start = env.cycle + 8
+            (victim,) = env.new_lines(1)
+            steps = {}
+
+            def push_read():
+                steps["read"] = env.push_job(P.MJK_READ, line)
+
+            def push_claim():
+                steps["claim"] = env.push_claim(victim)
+
+            env.at(start, push_read)
+            env.at(start + offset, push_claim)
+            await env.until(lambda: "claim" in steps and "write" in steps["claim"], 200, "the claim")
+            write = steps["claim"]["write"]
+            env.push_data(write, env.random_line(), delay=1, gap=1)
+            await env.until(lambda: "read" in steps and "accept" in steps["read"], 200, "the read")
+            await env.cycles(20)
+            env.knobs.fill_ready = 1.0
+            job = steps["read"]["model"]
+            await env.until(lambda: job.beats == 2, 500, "the fill")
+            distance = write.claim_cycle - steps["read"]["accept"]
+            env.log.info("claim %+d cycles from the read took entry %d (source entry %d), read path %s",
+                         distance, write.entry, source.entry, job.path)
+
+            # A read that found the line forwarding is filled from the buffer
+            if distance >= 3:
+                assert job.path == "fwd"
+            for hold in held:
+                env.push_data(hold, env.random_line())
+            await env.settle()
+
+    await env.run(body(), 40000)
+
+
+@cocotb.test()
+async def test_flush_wait(dut):
+    """A flush wait completes right after the last write of its line is answered, and not before"""
+    env = await start_env(dut, 29, Knobs(b_latency=(40, 60)))
+    env.model.flush_bound = 12
+
+    async def body():
+        line, other = env.new_lines(2)
+
+        # Nothing pending
+        job = await env.flush(line)
+        env.log.info("flush with nothing pending")
+
+        # Claimed, data still to come
+        write = await env.claim(line)
+        flush = cocotb.start_soon(env.flush(line))
+        await env.cycles(30)
+        assert not flush.done(), "flush ended before the claimed entry got its data"
+        await env.write_data(write, env.random_line())
+        await flush
+        env.log.info("flush after a late write, %d cycles after its response", env.cycle - write.b_cycle)
+
+        # Two writes of the line, the second waiting for the first
+        first = await env.write_line(line)
+        second = await env.write_line(line)
+        await env.flush(line)
+        assert second.b_cycle is not None and first.b_cycle is not None
+
+        # A pending write of another line does not hold the flush
+        env.shim.hold_lines.add(other)
+        await env.write_line(other)
+        start = env.cycle
+        await env.flush(line)
+        assert env.cycle - start < 20, "flush waited for a write of another line"
+        env.shim.hold_lines.clear()
+
+        # Many flushes at once, on lines with and without writes
+        lines = env.new_lines(12)
+        for target in lines[:6]:
+            await env.write_line(target)
+        jobs = [cocotb.start_soon(env.flush(target)) for target in lines]
+        for job in jobs:
+            await job
+        await env.settle()
+
+    await env.run(body(), 8000)
+
+
+@cocotb.test()
+async def test_cancel(dut):
+    """A cancel frees a claimed entry that gets no data, and later writes of the line do not wait for it"""
+    env = await start_env(dut, 31, Knobs(b_latency=(30, 40)))
+
+    async def body():
+        line, other = env.new_lines(2)
+        freed_before = env.freed_count
+
+        write = await env.claim(line)
+        assert await env.lookup(line) == 1
+        await env.cancel(write)
+        await env.cycles(8)
+        assert env.freed_count > freed_before, "no freed pulse after a cancel"
+        assert await env.lookup(line) == 0
+        job = await env.flush(line)
+        job = await env.read(line)
+        assert job.path == "ar"
+
+        # A cancelled claim between two writes of a line
+        env.shim.hold_lines.add(line)
+        first = await env.write_line(line)
+        middle = await env.claim(line)
+        await env.cancel(middle)
+        last = await env.write_line(line)
+        await env.cycles(40)
+        assert last.aw_cycle is None, "write issued before the older write's response"
+        env.shim.hold_lines.clear()
+        await env.wait_b(last)
+        assert last.aw_cycle > first.b_cycle
+        job = await env.read(line)
+        assert job.source is last
+
+        # A cancel after the data while the write address waits drops the write, and one
+        # after the write address lets the write finish
+        env.shim.hold_lines.add(line)
+        first = await env.write_line(line)
+        dropped = await env.write_line(line)
+        await env.cycles(10)
+        assert dropped.aw_cycle is None
+        await env.cancel(dropped)
+        await env.cycles(2)
+        assert dropped.cancelled
+        env.shim.hold_lines.clear()
+        await env.wait_b(first)
+        job = await env.read(line)
+        assert job.source is first and job.path == "ar"
+        kept = await env.write_line(other)
+        await env.until(lambda: kept.aw_cycle is not None, 100, "the write address")
+        await env.cancel(kept)
+        await env.wait_b(kept)
+        assert not kept.cancelled
+        job = await env.read(other)
+        assert job.source is kept
+
+        # Cancels mixed with other traffic
+        for _ in range(10):
+            write = await env.claim(other)
+            await env.cancel(write)
+            await env.write_line(other)
+        await env.settle()
+
+    await env.run(body(), 8000)
+
+
+@cocotb.test()
+async def test_axi_errors(dut):
+    """Error responses set the error flag on fill beats and are reported with their address"""
+    env = await start_env(dut, 37, Knobs(read_error=1.0, write_error=1.0, fill_ready=0.6))
+
+    async def body():
+        lines = env.new_lines(24)
+        jobs = [cocotb.start_soon(env.read(line)) for line in lines[:16]]
+        jobs += [cocotb.start_soon(env.write_line(line)) for line in lines[16:]]
+        for job in jobs:
+            await job
+        await env.settle()
+        assert env.model.stats["error_reports"] == 24
+
+        # Errors and clean responses mixed under traffic
+        env.knobs.read_error = 0.3
+        env.knobs.write_error = 0.3
+        env.traffic = Traffic(env, env.new_lines(10), STREAM_RATES, 300)
+        await env.settle(20000)
+        env.log.info("error reports: %d", env.model.stats["error_reports"])
+
+    await env.run(body(), 30000)
+
+
+@cocotb.test()
+async def test_lookup(dut):
+    """The lookup hits for claimed, written-out and forwarding lines, and misses otherwise"""
+    env = await start_env(dut, 41, Knobs(b_latency=(50, 60)))
+
+    async def body():
+        line, absent = env.new_lines(2)
+        assert await env.lookup(absent) == 0
+        write = await env.claim(line)
+        assert await env.lookup(line) == 1
+        await env.write_data(write, env.random_line())
+        assert await env.lookup(line) == 1
+        await wait_write_data_taken(env, write)
+        assert await env.lookup(line) == 1
+        await env.wait_b(write)
+        await env.cycles(4)
+        assert await env.lookup(line) == 1, "a forwarding entry must hit"
+        await reuse_entry(env, write)
+        await env.cycles(4)
+        assert await env.lookup(line) == 0
+        assert await env.lookup(absent) == 0
+
+        # Lookups beside random traffic
+        env.traffic = Traffic(env, env.new_lines(8), dict(STREAM_RATES, lookup=0.8), 300)
+        await env.settle(20000)
+        env.log.info("lookups checked %d, skipped near a change %d", env.model.stats["lookups_checked"],
+                     env.model.stats["lookups_skipped"])
+
+    await env.run(body(), 30000)
+
+
+@cocotb.test()
+async def test_pending_table_full(dut):
+    """Claims are refused while the pending-write table is full"""
+    env = await start_env(dut, 43)
+
+    async def body():
+        lines = env.new_lines(NUM_PWT + 4)
+        env.shim.hold_lines.update(lines)
+        writes = []
+        for line in lines[:NUM_PWT]:
+            writes.append(await env.write_line(line))
+        await env.cycles(20)
+        assert env.model.pending_count() == NUM_PWT
+        assert int(dut.mem_wbb_free_o.value) == 0, "claim offered with the pending-write table full"
+        late = [cocotb.start_soon(env.write_line(line)) for line in lines[NUM_PWT:]]
+        await env.cycles(50)
+        assert env.model.stats["claims"] == NUM_PWT, "claim accepted with the pending-write table full"
+        env.shim.hold_lines.clear()
+        for task in late:
+            await task
+        await env.settle()
+
+    await env.run(body(), 12000)
+
+
+async def run_stream(env, seed, knobs, operations, lines, max_cycles):
+    env.rng = random.Random(seed)
+    env.knobs = knobs
+    await env.reset(3)
+    env.traffic = Traffic(env, env.new_lines(lines), STREAM_RATES, operations)
+    await env.settle(max_cycles)
+    env.log.info("stream seed %d: %s, %d beats interleaved, %d reads out of order", seed,
+                 dict(env.model.stats), env.shim.interleaved, env.shim.reordered)
+    env.traffic = None
+
+
+@cocotb.test()
+async def test_backpressure(dut):
+    """Random traffic with back-pressure on every channel"""
+    knobs = Knobs(
+        awready=0.3,
+        wready=0.3,
+        arready=0.3,
+        fill_ready=0.3,
+        r_gap=0.5,
+        r_latency=(4, 80),
+        b_latency=(10, 120),
+        job_gap=0.5,
+        wbb_gap=(1, 6),
+    )
+    env = await start_env(dut, 53)
+    await env.run(run_stream(env, 53, knobs, 2000, 12, 100000), 100000)
+
+
+@cocotb.test()
+async def test_random_streams(dut):
+    """Random traffic on fixed seeds with errors, cancels and poison"""
+    env = await start_env(dut, RANDOM_SEEDS[0])
+
+    async def body():
+        for seed in RANDOM_SEEDS:
+            knobs = Knobs(
+                awready=0.8,
+                wready=0.8,
+                arready=0.8,
+                fill_ready=0.8,
+                r_gap=0.2,
+                r_latency=(4, 40),
+                b_latency=(4, 60),
+                read_error=0.02,
+                write_error=0.02,
+            )
+            await run_stream(env, seed, knobs, 2000, 10, 60000)
+
+    await env.run(body(), 200000)
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset in the middle of traffic, with a read presented in the first cycle after it"""
+    env = await start_env(dut, 59, Knobs(fill_ready=0.7, b_latency=(10, 60)))
+
+    async def body():
+        lines = env.new_lines(10)
+        for round_index in range(3):
+            env.traffic = Traffic(env, lines, STREAM_RATES, 10000)
+            await env.cycles(300 + 100 * round_index)
+            env.traffic.left = 0
+            line = lines[round_index]
+            first = {"kind": P.MJK_READ, "trk": 5, "line": line, "word": pack_mjob(P.MJK_READ, 5, line)}
+            await env.reset(4 + round_index, first_job=first)
+            env.traffic = Traffic(env, lines, STREAM_RATES, 150)
+            env.traffic.reading.add(line)
+            await env.until(lambda: "model" in first, 20, "the first job after reset to be taken")
+            env.log.info("round %d: job of the first cycle taken %d cycles after reset", round_index,
+                         first["accept"] - env.model.reset_cycle)
+            await env.settle(20000)
+            assert first["model"].beats == 2
+
+    await env.run(body(), 60000)

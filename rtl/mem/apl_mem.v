@@ -1,0 +1,429 @@
+// Slice memory port
+
+module apl_mem (
+    clk,
+    rst_n,
+    trk_mjob_valid_i,
+    mem_trk_mjob_ready_o,
+    trk_mjob_i,
+    ev_mjob_valid_i,
+    mem_ev_mjob_ready_o,
+    ev_mjob_i,
+    mem_mdone_valid_o,
+    mem_mdone_o,
+    tp_wbb_look_valid_s1_i,
+    tp_wbb_look_line_s1_i,
+    mem_wbb_look_hit_s2_o,
+    mem_wbb_free_o,
+    mem_wbb_free2_o,
+    mem_wbb_free_id_o,
+    tp_wbb_claim_i,
+    tp_wbb_claim_line_i,
+    mem_wbb_freed_o,
+    dt_wbb_valid_i,
+    dt_wbb_i,
+    mem_fill_valid_o,
+    dt_fill_ready_i,
+    mem_fill_o,
+    mem_err_valid_o,
+    mem_err_write_o,
+    mem_err_addr_o,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awvalid,
+    m_axi_awready,
+    m_axi_wdata,
+    m_axi_wstrb,
+    m_axi_wlast,
+    m_axi_wvalid,
+    m_axi_wready,
+    m_axi_bid,
+    m_axi_bresp,
+    m_axi_bvalid,
+    m_axi_bready,
+    m_axi_arid,
+    m_axi_araddr,
+    m_axi_arlen,
+    m_axi_arsize,
+    m_axi_arburst,
+    m_axi_arvalid,
+    m_axi_arready,
+    m_axi_rid,
+    m_axi_rdata,
+    m_axi_rresp,
+    m_axi_rlast,
+    m_axi_rvalid,
+    m_axi_rready
+);
+
+  `include "apl_cfg.vh"
+  `include "apl_state.vh"
+  `include "apl_msg.vh"
+  `include "apl_job.vh"
+
+  localparam integer PWT_W = $clog2(NUM_PWT);
+  localparam integer WRITTEN_W = NUM_WBB * BEATS_PER_LINE;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Memory jobs and completions
+  input wire trk_mjob_valid_i;
+  output wire mem_trk_mjob_ready_o;
+  input wire [MJOB_W-1:0] trk_mjob_i;
+  input wire ev_mjob_valid_i;
+  output wire mem_ev_mjob_ready_o;
+  input wire [MJOB_W-1:0] ev_mjob_i;
+  output wire mem_mdone_valid_o;
+  output wire [MDONE_W-1:0] mem_mdone_o;
+
+  // Writeback buffer lookup and claim
+  input wire tp_wbb_look_valid_s1_i;
+  input wire [LINE_W-1:0] tp_wbb_look_line_s1_i;
+  output wire mem_wbb_look_hit_s2_o;
+  output wire mem_wbb_free_o;
+  output wire mem_wbb_free2_o;
+  output wire [WBB_W-1:0] mem_wbb_free_id_o;
+  input wire tp_wbb_claim_i;
+  input wire [LINE_W-1:0] tp_wbb_claim_line_i;
+  output wire mem_wbb_freed_o;
+
+  // Writeback buffer data from the data array
+  input wire dt_wbb_valid_i;
+  input wire [WBW_W-1:0] dt_wbb_i;
+
+  // Fill stream to the data array
+  output wire mem_fill_valid_o;
+  input wire dt_fill_ready_i;
+  output wire [FILL_W-1:0] mem_fill_o;
+
+  // Error events
+  output wire mem_err_valid_o;
+  output wire mem_err_write_o;
+  output wire [ADDR_W-1:0] mem_err_addr_o;
+
+  // AXI4 master
+  output wire [AXI_WID_W-1:0] m_axi_awid;
+  output wire [ADDR_W-1:0] m_axi_awaddr;
+  output wire [AXI_LEN_W-1:0] m_axi_awlen;
+  output wire [AXI_SIZE_W-1:0] m_axi_awsize;
+  output wire [AXI_BURST_W-1:0] m_axi_awburst;
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+  output wire [DATA_W-1:0] m_axi_wdata;
+  output wire [STRB_W-1:0] m_axi_wstrb;
+  output wire m_axi_wlast;
+  output wire m_axi_wvalid;
+  input wire m_axi_wready;
+  input wire [AXI_WID_W-1:0] m_axi_bid;
+  input wire [AXI_RESP_W-1:0] m_axi_bresp;
+  input wire m_axi_bvalid;
+  output wire m_axi_bready;
+  output wire [AXI_RID_W-1:0] m_axi_arid;
+  output wire [ADDR_W-1:0] m_axi_araddr;
+  output wire [AXI_LEN_W-1:0] m_axi_arlen;
+  output wire [AXI_SIZE_W-1:0] m_axi_arsize;
+  output wire [AXI_BURST_W-1:0] m_axi_arburst;
+  output wire m_axi_arvalid;
+  input wire m_axi_arready;
+  input wire [AXI_RID_W-1:0] m_axi_rid;
+  input wire [DATA_W-1:0] m_axi_rdata;
+  input wire [AXI_RESP_W-1:0] m_axi_rresp;
+  input wire m_axi_rlast;
+  input wire m_axi_rvalid;
+  output wire m_axi_rready;
+
+  // Ports open from the first cycle after reset
+  reg mem_en_q;
+
+  // Lookup stage
+  reg mem_look_valid_s2_q;
+  reg [NUM_WBB-1:0] mem_look_wbb_eq_s2_q;
+  reg [NUM_PWT-1:0] mem_look_pwt_eq_s2_q;
+
+  // Error reports waiting for the output
+  reg mem_berr_hold_q;
+  reg [LINE_W-1:0] mem_berr_line_q;
+  reg mem_rerr_hold_q;
+  reg [LINE_W-1:0] mem_rerr_line_q;
+  reg mem_err_last_write_q;
+  reg mem_err_valid_q;
+  reg mem_err_write_q;
+  reg [LINE_W-1:0] mem_err_line_q;
+
+  wire [PWT_W-1:0] mem_pwt_free_id;
+  wire mem_pwt_free;
+  wire mem_pwt_free2;
+  wire [NUM_PWT-1:0] mem_pwt_valid;
+  wire [NUM_PWT-1:0] mem_pwt_retire;
+  wire [NUM_PWT-1:0] mem_pwt_look_eq;
+  wire [NUM_PWT-1:0] mem_pwt_job_eq;
+  wire [NUM_PWT-1:0] mem_pwt_claim_eq;
+  wire mem_issue;
+  wire [PWT_W-1:0] mem_issue_pwt;
+  wire [WBB_W-1:0] mem_issue_wbb;
+  wire mem_cancel_req;
+  wire mem_cancel;
+  wire [PWT_W-1:0] mem_cancel_pwt;
+  wire mem_berr_valid;
+  wire [LINE_W-1:0] mem_berr_line;
+  wire mem_rerr_valid;
+  wire [LINE_W-1:0] mem_rerr_line;
+  wire mem_wr;
+  wire [WRITTEN_W-1:0] mem_written;
+  wire [NUM_WBB-1:0] mem_poison;
+  wire mem_wdone;
+  wire [WBB_W-1:0] mem_wdone_wbb;
+  wire mem_pin_valid;
+  wire mem_pin_ready;
+  wire [WBB_W-1:0] mem_pin_wbb;
+  wire [TRK_W-1:0] mem_pin_trk;
+  wire mem_unpin;
+  wire [WBB_W-1:0] mem_unpin_wbb;
+  wire [NUM_WBB-1:0] mem_fwd;
+  wire [NUM_WBB-1:0] mem_fwd_look;
+  wire [NUM_WBB-1:0] mem_wbb_look_eq;
+  wire [NUM_WBB-1:0] mem_wbb_job_eq;
+  wire [LINE_W-1:0] mem_job_line;
+  wire mem_fbeat_valid;
+  wire mem_fbeat_ready;
+  wire [FILL_W-1:0] mem_fbeat;
+  wire mem_berr_take;
+  wire mem_err_pick_write;
+  wire mem_err_pick_read;
+
+  // Eviction job fields that a cancel does not use
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TRK_W+LINE_W-1:0] mem_ev_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_en_q <= 1'b0;
+    end else begin
+      mem_en_q <= 1'b1;
+    end
+  end
+
+  // Cancels are always taken and applied in the next cycle
+  assign mem_ev_mjob_ready_o = mem_en_q;
+  assign mem_cancel_req = ev_mjob_valid_i && mem_en_q &&
+      (ev_mjob_i[MJF_KIND_LSB+:MJK_W] == MJK_CANCEL);
+  assign mem_ev_unused = {ev_mjob_i[MJF_TRK_LSB+:TRK_W], ev_mjob_i[MJF_LINE_LSB+:LINE_W]};
+
+  assign mem_wr = dt_wbb_valid_i && mem_en_q;
+
+  apl_mem_pwt u_pwt (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .mem_en_i         (mem_en_q),
+      .mem_claim_i      (tp_wbb_claim_i && mem_en_q),
+      .mem_claim_line_i (tp_wbb_claim_line_i),
+      .mem_claim_wbb_i  (mem_wbb_free_id_o),
+      .mem_pwt_free_id_o(mem_pwt_free_id),
+      .mem_pwt_free_o   (mem_pwt_free),
+      .mem_pwt_free2_o  (mem_pwt_free2),
+      .mem_issue_i      (mem_issue),
+      .mem_issue_pwt_i  (mem_issue_pwt),
+      .mem_issue_wbb_i  (mem_issue_wbb),
+      .mem_cancel_i     (mem_cancel),
+      .mem_cancel_pwt_i (mem_cancel_pwt),
+      .mem_pwt_valid_o  (mem_pwt_valid),
+      .mem_pwt_retire_o (mem_pwt_retire),
+      .mem_look_line_i  (tp_wbb_look_line_s1_i),
+      .mem_look_eq_o    (mem_pwt_look_eq),
+      .mem_job_line_i   (mem_job_line),
+      .mem_job_eq_o     (mem_pwt_job_eq),
+      .mem_claim_eq_o   (mem_pwt_claim_eq),
+      .mem_berr_valid_o (mem_berr_valid),
+      .mem_berr_line_o  (mem_berr_line),
+      .mem_berr_ready_i (!mem_berr_hold_q),
+      .m_axi_bid        (m_axi_bid),
+      .m_axi_bresp      (m_axi_bresp),
+      .m_axi_bvalid     (m_axi_bvalid),
+      .m_axi_bready     (m_axi_bready)
+  );
+
+  apl_mem_wbb u_wbb (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .mem_en_i            (mem_en_q),
+      .tp_wbb_claim_i      (tp_wbb_claim_i),
+      .tp_wbb_claim_line_i (tp_wbb_claim_line_i),
+      .mem_wbb_free_o      (mem_wbb_free_o),
+      .mem_wbb_free2_o     (mem_wbb_free2_o),
+      .mem_wbb_free_id_o   (mem_wbb_free_id_o),
+      .mem_wbb_freed_o     (mem_wbb_freed_o),
+      .mem_pwt_free_i      (mem_pwt_free),
+      .mem_pwt_free2_i     (mem_pwt_free2),
+      .mem_pwt_free_id_i   (mem_pwt_free_id),
+      .mem_pwt_valid_i     (mem_pwt_valid),
+      .mem_pwt_retire_i    (mem_pwt_retire),
+      .mem_pwt_claim_eq_i  (mem_pwt_claim_eq),
+      .mem_issue_o         (mem_issue),
+      .mem_issue_pwt_o     (mem_issue_pwt),
+      .mem_issue_wbb_o     (mem_issue_wbb),
+      .mem_cancel_req_i    (mem_cancel_req),
+      .mem_cancel_req_wbb_i(ev_mjob_i[MJF_WBB_LSB+:WBB_W]),
+      .mem_cancel_o        (mem_cancel),
+      .mem_cancel_pwt_o    (mem_cancel_pwt),
+      .mem_wr_i            (mem_wr),
+      .mem_wr_wbb_i        (dt_wbb_i[WBF_WBB_LSB+:WBB_W]),
+      .mem_wr_beat_i       (dt_wbb_i[WBF_BEAT_LSB]),
+      .mem_wr_poison_i     (dt_wbb_i[WBF_POISON_LSB]),
+      .mem_written_o       (mem_written),
+      .mem_poison_o        (mem_poison),
+      .mem_wdone_i         (mem_wdone),
+      .mem_wdone_wbb_i     (mem_wdone_wbb),
+      .mem_pin_i           (mem_pin_valid && mem_pin_ready),
+      .mem_pin_wbb_i       (mem_pin_wbb),
+      .mem_unpin_i         (mem_unpin),
+      .mem_unpin_wbb_i     (mem_unpin_wbb),
+      .mem_fwd_o           (mem_fwd),
+      .mem_fwd_look_o      (mem_fwd_look),
+      .mem_look_line_i     (tp_wbb_look_line_s1_i),
+      .mem_look_eq_o       (mem_wbb_look_eq),
+      .mem_job_line_i      (mem_job_line),
+      .mem_job_eq_o        (mem_wbb_job_eq),
+      .m_axi_awid          (m_axi_awid),
+      .m_axi_awaddr        (m_axi_awaddr),
+      .m_axi_awlen         (m_axi_awlen),
+      .m_axi_awsize        (m_axi_awsize),
+      .m_axi_awburst       (m_axi_awburst),
+      .m_axi_awvalid       (m_axi_awvalid),
+      .m_axi_awready       (m_axi_awready)
+  );
+
+  apl_mem_wdp u_wdp (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .mem_wr_i         (mem_wr),
+      .mem_wr_wbb_i     (dt_wbb_i[WBF_WBB_LSB+:WBB_W]),
+      .mem_wr_beat_i    (dt_wbb_i[WBF_BEAT_LSB]),
+      .mem_wr_data_i    (dt_wbb_i[WBF_DATA_LSB+:DATA_W]),
+      .mem_written_i    (mem_written),
+      .mem_poison_i     (mem_poison),
+      .mem_worder_push_i(mem_issue),
+      .mem_worder_wbb_i (mem_issue_wbb),
+      .mem_fjob_valid_i (mem_pin_valid && mem_pin_ready),
+      .mem_fjob_ready_o (mem_pin_ready),
+      .mem_fjob_wbb_i   (mem_pin_wbb),
+      .mem_fjob_trk_i   (mem_pin_trk),
+      .mem_wdone_o      (mem_wdone),
+      .mem_wdone_wbb_o  (mem_wdone_wbb),
+      .mem_unpin_o      (mem_unpin),
+      .mem_unpin_wbb_o  (mem_unpin_wbb),
+      .mem_fbeat_valid_o(mem_fbeat_valid),
+      .mem_fbeat_ready_i(mem_fbeat_ready),
+      .mem_fbeat_o      (mem_fbeat),
+      .m_axi_wdata      (m_axi_wdata),
+      .m_axi_wstrb      (m_axi_wstrb),
+      .m_axi_wlast      (m_axi_wlast),
+      .m_axi_wvalid     (m_axi_wvalid),
+      .m_axi_wready     (m_axi_wready)
+  );
+
+  apl_mem_rd u_rd (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .mem_en_i            (mem_en_q),
+      .trk_mjob_valid_i    (trk_mjob_valid_i),
+      .mem_trk_mjob_ready_o(mem_trk_mjob_ready_o),
+      .trk_mjob_i          (trk_mjob_i),
+      .mem_mdone_valid_o   (mem_mdone_valid_o),
+      .mem_mdone_o         (mem_mdone_o),
+      .mem_job_line_o      (mem_job_line),
+      .mem_job_wbb_eq_i    (mem_wbb_job_eq),
+      .mem_job_pwt_eq_i    (mem_pwt_job_eq),
+      .mem_fwd_i           (mem_fwd),
+      .mem_pwt_valid_i     (mem_pwt_valid),
+      .mem_pwt_retire_i    (mem_pwt_retire),
+      .mem_pin_valid_o     (mem_pin_valid),
+      .mem_pin_wbb_o       (mem_pin_wbb),
+      .mem_pin_trk_o       (mem_pin_trk),
+      .mem_fbeat_valid_i   (mem_fbeat_valid),
+      .mem_fbeat_ready_o   (mem_fbeat_ready),
+      .mem_fbeat_i         (mem_fbeat),
+      .mem_fill_valid_o    (mem_fill_valid_o),
+      .dt_fill_ready_i     (dt_fill_ready_i),
+      .mem_fill_o          (mem_fill_o),
+      .mem_rerr_valid_o    (mem_rerr_valid),
+      .mem_rerr_line_o     (mem_rerr_line),
+      .mem_rerr_ready_i    (!mem_rerr_hold_q),
+      .m_axi_arid          (m_axi_arid),
+      .m_axi_araddr        (m_axi_araddr),
+      .m_axi_arlen         (m_axi_arlen),
+      .m_axi_arsize        (m_axi_arsize),
+      .m_axi_arburst       (m_axi_arburst),
+      .m_axi_arvalid       (m_axi_arvalid),
+      .m_axi_arready       (m_axi_arready),
+      .m_axi_rid           (m_axi_rid),
+      .m_axi_rdata         (m_axi_rdata),
+      .m_axi_rresp         (m_axi_rresp),
+      .m_axi_rlast         (m_axi_rlast),
+      .m_axi_rvalid        (m_axi_rvalid),
+      .m_axi_rready        (m_axi_rready)
+  );
+
+  // Register the lookup compares, then qualify them with the state at S2
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_look_valid_s2_q  <= 1'b0;
+      mem_look_wbb_eq_s2_q <= {NUM_WBB{1'b0}};
+      mem_look_pwt_eq_s2_q <= {NUM_PWT{1'b0}};
+    end else begin
+      mem_look_valid_s2_q  <= tp_wbb_look_valid_s1_i && mem_en_q;
+      mem_look_wbb_eq_s2_q <= mem_wbb_look_eq;
+      mem_look_pwt_eq_s2_q <= mem_pwt_look_eq;
+    end
+  end
+
+  // Claimed entries always hold a table entry, so the table covers them
+  assign mem_wbb_look_hit_s2_o = mem_look_valid_s2_q &&
+      ((|(mem_look_wbb_eq_s2_q & mem_fwd_look)) || (|(mem_look_pwt_eq_s2_q & mem_pwt_valid)));
+
+  // Report one error per cycle, alternating when both sides wait
+  assign mem_berr_take = mem_berr_valid && !mem_berr_hold_q;
+  assign mem_err_pick_write = mem_berr_hold_q && (!mem_rerr_hold_q || !mem_err_last_write_q);
+  assign mem_err_pick_read = mem_rerr_hold_q && !mem_err_pick_write;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_berr_hold_q <= 1'b0;
+      mem_rerr_hold_q <= 1'b0;
+      mem_err_last_write_q <= 1'b0;
+      mem_err_valid_q <= 1'b0;
+      mem_err_write_q <= 1'b0;
+    end else begin
+      mem_berr_hold_q <= (mem_berr_hold_q && !mem_err_pick_write) || mem_berr_take;
+      mem_rerr_hold_q <= (mem_rerr_hold_q && !mem_err_pick_read) || mem_rerr_valid;
+      mem_err_valid_q <= mem_err_pick_write || mem_err_pick_read;
+      if (mem_err_pick_write || mem_err_pick_read) begin
+        mem_err_write_q <= mem_err_pick_write;
+        mem_err_last_write_q <= mem_err_pick_write;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mem_berr_take) begin
+      mem_berr_line_q <= mem_berr_line;
+    end
+    if (mem_rerr_valid) begin
+      mem_rerr_line_q <= mem_rerr_line;
+    end
+    if (mem_err_pick_write) begin
+      mem_err_line_q <= mem_berr_line_q;
+    end else if (mem_err_pick_read) begin
+      mem_err_line_q <= mem_rerr_line_q;
+    end
+  end
+
+  assign mem_err_valid_o = mem_err_valid_q;
+  assign mem_err_write_o = mem_err_write_q;
+  assign mem_err_addr_o  = {mem_err_line_q, {LINE_OFFSET_W{1'b0}}};
+
+endmodule

@@ -1,0 +1,474 @@
+// Writeback buffer control
+
+module apl_mem_wbb (
+    clk,
+    rst_n,
+    mem_en_i,
+    tp_wbb_claim_i,
+    tp_wbb_claim_line_i,
+    mem_wbb_free_o,
+    mem_wbb_free2_o,
+    mem_wbb_free_id_o,
+    mem_wbb_freed_o,
+    mem_pwt_free_i,
+    mem_pwt_free2_i,
+    mem_pwt_free_id_i,
+    mem_pwt_valid_i,
+    mem_pwt_retire_i,
+    mem_pwt_claim_eq_i,
+    mem_issue_o,
+    mem_issue_pwt_o,
+    mem_issue_wbb_o,
+    mem_cancel_req_i,
+    mem_cancel_req_wbb_i,
+    mem_cancel_o,
+    mem_cancel_pwt_o,
+    mem_wr_i,
+    mem_wr_wbb_i,
+    mem_wr_beat_i,
+    mem_wr_poison_i,
+    mem_written_o,
+    mem_poison_o,
+    mem_wdone_i,
+    mem_wdone_wbb_i,
+    mem_pin_i,
+    mem_pin_wbb_i,
+    mem_unpin_i,
+    mem_unpin_wbb_i,
+    mem_fwd_o,
+    mem_fwd_look_o,
+    mem_look_line_i,
+    mem_look_eq_o,
+    mem_job_line_i,
+    mem_job_eq_o,
+    m_axi_awid,
+    m_axi_awaddr,
+    m_axi_awlen,
+    m_axi_awsize,
+    m_axi_awburst,
+    m_axi_awvalid,
+    m_axi_awready
+);
+
+  `include "apl_cfg.vh"
+  `include "apl_state.vh"
+  `include "apl_msg.vh"
+  `include "apl_job.vh"
+
+  localparam integer PWT_W = $clog2(NUM_PWT);
+  localparam integer WBB_COUNT_W = WBB_W + 1;
+  localparam [WBB_COUNT_W-1:0] WBB_TWO = 2;
+  localparam [WBB_COUNT_W-1:0] WBB_THREE = 3;
+  localparam integer WRITTEN_W = NUM_WBB * BEATS_PER_LINE;
+
+  input wire clk;
+  input wire rst_n;
+  input wire mem_en_i;
+
+  // Claim from the tag pipeline
+  input wire tp_wbb_claim_i;
+  input wire [LINE_W-1:0] tp_wbb_claim_line_i;
+  output wire mem_wbb_free_o;
+  output wire mem_wbb_free2_o;
+  output wire [WBB_W-1:0] mem_wbb_free_id_o;
+  output wire mem_wbb_freed_o;
+
+  // Pending-write table
+  input wire mem_pwt_free_i;
+  input wire mem_pwt_free2_i;
+  input wire [PWT_W-1:0] mem_pwt_free_id_i;
+  input wire [NUM_PWT-1:0] mem_pwt_valid_i;
+  input wire [NUM_PWT-1:0] mem_pwt_retire_i;
+  input wire [NUM_PWT-1:0] mem_pwt_claim_eq_i;
+  output wire mem_issue_o;
+  output wire [PWT_W-1:0] mem_issue_pwt_o;
+  output wire [WBB_W-1:0] mem_issue_wbb_o;
+
+  // Cancel
+  input wire mem_cancel_req_i;
+  input wire [WBB_W-1:0] mem_cancel_req_wbb_i;
+  output wire mem_cancel_o;
+  output wire [PWT_W-1:0] mem_cancel_pwt_o;
+
+  // Data writes, write beats and forwarding
+  input wire mem_wr_i;
+  input wire [WBB_W-1:0] mem_wr_wbb_i;
+  input wire mem_wr_beat_i;
+  input wire mem_wr_poison_i;
+  output wire [WRITTEN_W-1:0] mem_written_o;
+  output wire [NUM_WBB-1:0] mem_poison_o;
+  input wire mem_wdone_i;
+  input wire [WBB_W-1:0] mem_wdone_wbb_i;
+  input wire mem_pin_i;
+  input wire [WBB_W-1:0] mem_pin_wbb_i;
+  input wire mem_unpin_i;
+  input wire [WBB_W-1:0] mem_unpin_wbb_i;
+  output wire [NUM_WBB-1:0] mem_fwd_o;
+  output wire [NUM_WBB-1:0] mem_fwd_look_o;
+
+  // Line compares
+  input wire [LINE_W-1:0] mem_look_line_i;
+  output wire [NUM_WBB-1:0] mem_look_eq_o;
+  input wire [LINE_W-1:0] mem_job_line_i;
+  output wire [NUM_WBB-1:0] mem_job_eq_o;
+
+  // AXI write address
+  output wire [AXI_WID_W-1:0] m_axi_awid;
+  output wire [ADDR_W-1:0] m_axi_awaddr;
+  output wire [AXI_LEN_W-1:0] m_axi_awlen;
+  output wire [AXI_SIZE_W-1:0] m_axi_awsize;
+  output wire [AXI_BURST_W-1:0] m_axi_awburst;
+  output wire m_axi_awvalid;
+  input wire m_axi_awready;
+
+  // Entries
+  reg [NUM_WBB-1:0] mem_claimed_q;
+  reg [NUM_WBB-1:0] mem_fwd_q;
+  reg [NUM_WBB-1:0] mem_pin_q;
+  reg [NUM_WBB-1:0] mem_aw_done_q;
+  reg [NUM_WBB-1:0] mem_poison_q;
+  reg [WRITTEN_W-1:0] mem_written_q;
+  reg [NUM_WBB*NUM_PWT-1:0] mem_waw_dep_q;
+  reg [NUM_WBB*LINE_W-1:0] mem_line_q;
+  reg [NUM_WBB*PWT_W-1:0] mem_pwt_q;
+
+  // Second claim stage
+  reg mem_c2_valid_q;
+  reg [WBB_W-1:0] mem_c2_wbb_q;
+  reg [NUM_WBB-1:0] mem_c2_wbb_eq_q;
+  reg [NUM_PWT-1:0] mem_c2_pwt_eq_q;
+
+  // Cancel stage
+  reg mem_cancel_q;
+  reg [WBB_W-1:0] mem_cancel_wbb_q;
+
+  // Offer
+  reg [WBB_W-1:0] mem_last_claim_q;
+  reg [WBB_W-1:0] mem_free_id_q;
+  reg mem_free_q;
+  reg mem_free2_q;
+  reg mem_freed_q;
+
+  // Write address register
+  reg mem_aw_valid_q;
+  reg [WBB_W-1:0] mem_aw_id_q;
+  reg [LINE_W-1:0] mem_aw_line_q;
+
+  wire [NUM_WBB-1:0] mem_claim_oh;
+  wire [NUM_WBB-1:0] mem_cancel_oh;
+  wire [NUM_WBB-1:0] mem_wdone_oh;
+  wire [NUM_WBB-1:0] mem_pin_oh;
+  wire [NUM_WBB-1:0] mem_unpin_oh;
+  wire [NUM_WBB-1:0] mem_wr_oh;
+  wire [BEATS_PER_LINE-1:0] mem_wr_beat_oh;
+  wire [NUM_WBB-1:0] mem_c2_set;
+  wire [NUM_WBB-1:0] mem_c2_clear;
+  wire [NUM_WBB-1:0] mem_claimed_d;
+  wire [NUM_WBB-1:0] mem_pin_d;
+  wire [NUM_WBB-1:0] mem_fwd_d;
+  wire [NUM_WBB-1:0] mem_claimable_q;
+  wire [NUM_WBB-1:0] mem_claimable_d;
+  wire [NUM_WBB-1:0] mem_prefer_d;
+  wire [NUM_WBB-1:0] mem_claim_eq;
+  wire [NUM_WBB-1:0] mem_aw_cand;
+  wire [NUM_WBB-1:0] mem_aw_grant;
+
+  // The offer itself is qualified by the count of claimable entries
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire mem_claimable_any;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [NUM_WBB-1:0] mem_above;
+  wire mem_prefer_above_any;
+  wire [WBB_W-1:0] mem_prefer_above_id;
+  wire mem_prefer_any;
+  wire [WBB_W-1:0] mem_prefer_id;
+  wire mem_claimable_above_any;
+  wire [WBB_W-1:0] mem_claimable_above_id;
+  reg [WBB_W-1:0] mem_offer_id;
+  wire [WBB_W-1:0] mem_claimable_id;
+  wire mem_aw_any;
+  wire [WBB_W-1:0] mem_aw_pick;
+  wire mem_aw_load;
+  wire mem_claim;
+  wire mem_cancel;
+
+  genvar entry;
+
+  function automatic [WBB_COUNT_W-1:0] count_ones;
+    input [NUM_WBB-1:0] bits;
+    integer index;
+    begin
+      count_ones = {WBB_COUNT_W{1'b0}};
+      for (index = 0; index < NUM_WBB; index = index + 1) begin
+        count_ones = count_ones + {{(WBB_COUNT_W - 1) {1'b0}}, bits[index]};
+      end
+    end
+  endfunction
+
+  function automatic [NUM_WBB-1:0] one_hot;
+    input enable;
+    input [WBB_W-1:0] index;
+    begin
+      one_hot = enable ? ({{(NUM_WBB - 1) {1'b0}}, 1'b1} << index) : {NUM_WBB{1'b0}};
+    end
+  endfunction
+
+  // Decode this cycle's events
+  assign mem_claim = mem_en_i && tp_wbb_claim_i;
+  assign mem_claim_oh = one_hot(mem_claim, mem_free_id_q);
+  assign mem_cancel = mem_cancel_q && !mem_aw_done_q[mem_cancel_wbb_q];
+  assign mem_cancel_oh = one_hot(mem_cancel, mem_cancel_wbb_q);
+  assign mem_wdone_oh = one_hot(mem_wdone_i, mem_wdone_wbb_i);
+  assign mem_pin_oh = one_hot(mem_pin_i, mem_pin_wbb_i);
+  assign mem_unpin_oh = one_hot(mem_unpin_i, mem_unpin_wbb_i);
+  assign mem_wr_oh = one_hot(mem_wr_i, mem_wr_wbb_i);
+  assign mem_wr_beat_oh = ({{(BEATS_PER_LINE - 1) {1'b0}}, 1'b1} << mem_wr_beat_i);
+
+  // A claim takes effect on forwarding one cycle later, after its compare is registered
+  assign mem_c2_set = one_hot(mem_c2_valid_q, mem_c2_wbb_q);
+  assign mem_c2_clear = mem_c2_valid_q ? mem_c2_wbb_eq_q : {NUM_WBB{1'b0}};
+
+  assign mem_claimed_d = (mem_claimed_q | mem_claim_oh) & ~mem_wdone_oh & ~mem_cancel_oh;
+  assign mem_pin_d = (mem_pin_q | mem_pin_oh) & ~mem_unpin_oh;
+  assign mem_fwd_d = ((mem_fwd_q & ~mem_c2_clear) | mem_c2_set) & ~mem_cancel_oh & ~mem_claim_oh;
+  assign mem_claimable_q = ~mem_claimed_q & ~mem_pin_q;
+  assign mem_claimable_d = ~mem_claimed_d & ~mem_pin_d;
+
+  // Forwarding as seen by a read deciding this cycle, and from registers alone for lookups
+  assign mem_fwd_o = mem_fwd_d;
+  assign mem_fwd_look_o = (mem_fwd_q & ~mem_c2_clear) | mem_c2_set;
+
+  // Per-entry state
+  generate
+    for (entry = 0; entry < NUM_WBB; entry = entry + 1) begin : g_entry
+      wire [ LINE_W-1:0] entry_line;
+      wire [ LINE_W-1:0] entry_line_next;
+      wire [NUM_PWT-1:0] entry_dep;
+
+      assign entry_line = mem_line_q[entry*LINE_W+:LINE_W];
+      assign entry_line_next = mem_claim_oh[entry] ? tp_wbb_claim_line_i : entry_line;
+      assign entry_dep = mem_waw_dep_q[entry*NUM_PWT+:NUM_PWT];
+
+      // Compare against the lines of the next cycle, so results registered now stay exact
+      assign mem_look_eq_o[entry] = (entry_line_next == mem_look_line_i);
+      assign mem_job_eq_o[entry] = (entry_line_next == mem_job_line_i);
+      assign mem_claim_eq[entry] = !mem_claim_oh[entry] && (entry_line == tp_wbb_claim_line_i);
+
+      // Ready for its write address once beat 0 is in and older writes of the line are done
+      assign mem_aw_cand[entry] = mem_claimed_q[entry] &&
+          mem_written_q[entry*BEATS_PER_LINE] && !mem_aw_done_q[entry] &&
+          (entry_dep == {NUM_PWT{1'b0}}) && !mem_c2_set[entry] && !mem_cancel_oh[entry];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mem_claimed_q[entry] <= 1'b0;
+          mem_fwd_q[entry] <= 1'b0;
+          mem_pin_q[entry] <= 1'b0;
+          mem_aw_done_q[entry] <= 1'b0;
+          mem_poison_q[entry] <= 1'b0;
+          mem_written_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE] <= {BEATS_PER_LINE{1'b0}};
+          mem_waw_dep_q[entry*NUM_PWT+:NUM_PWT] <= {NUM_PWT{1'b0}};
+        end else begin
+          mem_claimed_q[entry] <= mem_claimed_d[entry];
+          mem_fwd_q[entry] <= mem_fwd_d[entry];
+          mem_pin_q[entry] <= mem_pin_d[entry];
+
+          // Clear on claim and cancel, then collect beats
+          if (mem_claim_oh[entry] || mem_cancel_oh[entry]) begin
+            mem_written_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE] <= {BEATS_PER_LINE{1'b0}};
+            mem_poison_q[entry] <= 1'b0;
+          end else if (mem_wr_oh[entry]) begin
+            mem_written_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE] <=
+                mem_written_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE] | mem_wr_beat_oh;
+            mem_poison_q[entry] <= mem_poison_q[entry] || mem_wr_poison_i;
+          end
+
+          if (mem_claim_oh[entry]) begin
+            mem_aw_done_q[entry] <= 1'b0;
+          end else if (mem_aw_load && mem_aw_grant[entry]) begin
+            mem_aw_done_q[entry] <= 1'b1;
+          end
+
+          // Wait for every older write of the line still in the table
+          if (mem_claim_oh[entry]) begin
+            mem_waw_dep_q[entry*NUM_PWT+:NUM_PWT] <= {NUM_PWT{1'b0}};
+          end else if (mem_c2_set[entry]) begin
+            mem_waw_dep_q[entry*NUM_PWT+:NUM_PWT] <=
+                mem_c2_pwt_eq_q & mem_pwt_valid_i & ~mem_pwt_retire_i;
+          end else begin
+            mem_waw_dep_q[entry*NUM_PWT+:NUM_PWT] <= entry_dep & ~mem_pwt_retire_i;
+          end
+        end
+      end
+
+      // Record line and table entry at claim
+      always @(posedge clk) begin
+        if (mem_claim_oh[entry]) begin
+          mem_line_q[entry*LINE_W+:LINE_W] <= tp_wbb_claim_line_i;
+          mem_pwt_q[entry*PWT_W+:PWT_W] <= mem_pwt_free_id_i;
+        end
+      end
+    end
+  endgenerate
+
+  // Register the claim compares
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_c2_valid_q <= 1'b0;
+      mem_c2_wbb_q <= {WBB_W{1'b0}};
+      mem_c2_wbb_eq_q <= {NUM_WBB{1'b0}};
+      mem_c2_pwt_eq_q <= {NUM_PWT{1'b0}};
+    end else begin
+      mem_c2_valid_q <= mem_claim;
+      if (mem_claim) begin
+        mem_c2_wbb_q <= mem_free_id_q;
+        mem_c2_wbb_eq_q <= mem_claim_eq;
+        mem_c2_pwt_eq_q <= mem_pwt_claim_eq_i;
+      end
+    end
+  end
+
+  // Register cancels
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_cancel_q <= 1'b0;
+      mem_cancel_wbb_q <= {WBB_W{1'b0}};
+    end else begin
+      mem_cancel_q <= mem_cancel_req_i;
+      if (mem_cancel_req_i) begin
+        mem_cancel_wbb_q <= mem_cancel_req_wbb_i;
+      end
+    end
+  end
+
+  // A cancel that finds the write address already issued leaves the write to finish
+  assign mem_cancel_o = mem_cancel;
+  assign mem_cancel_pwt_o = mem_pwt_q[mem_cancel_wbb_q*PWT_W+:PWT_W];
+
+  // Offer entries without forwarding data first, then go round from the last claim so
+  // that forwarding data is given up oldest first
+  assign mem_prefer_d = mem_claimable_d & ~mem_fwd_d;
+
+  assign mem_above = ({NUM_WBB{1'b1}} << mem_last_claim_q) << 1;
+
+  apl_prio_enc #(
+      .WIDTH(NUM_WBB)
+  ) u_prefer_above_enc (
+      .in_i   (mem_prefer_d & mem_above),
+      .valid_o(mem_prefer_above_any),
+      .index_o(mem_prefer_above_id)
+  );
+
+  apl_prio_enc #(
+      .WIDTH(NUM_WBB)
+  ) u_prefer_enc (
+      .in_i   (mem_prefer_d),
+      .valid_o(mem_prefer_any),
+      .index_o(mem_prefer_id)
+  );
+
+  apl_prio_enc #(
+      .WIDTH(NUM_WBB)
+  ) u_claimable_above_enc (
+      .in_i   (mem_claimable_d & mem_above),
+      .valid_o(mem_claimable_above_any),
+      .index_o(mem_claimable_above_id)
+  );
+
+  apl_prio_enc #(
+      .WIDTH(NUM_WBB)
+  ) u_claimable_enc (
+      .in_i   (mem_claimable_d),
+      .valid_o(mem_claimable_any),
+      .index_o(mem_claimable_id)
+  );
+
+  always @(*) begin
+    if (mem_prefer_above_any) begin
+      mem_offer_id = mem_prefer_above_id;
+    end else if (mem_prefer_any) begin
+      mem_offer_id = mem_prefer_id;
+    end else if (mem_claimable_above_any) begin
+      mem_offer_id = mem_claimable_above_id;
+    end else begin
+      mem_offer_id = mem_claimable_id;
+    end
+  end
+
+  // Remember the last claim
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_last_claim_q <= {WBB_W{1'b1}};
+    end else if (mem_claim) begin
+      mem_last_claim_q <= mem_free_id_q;
+    end
+  end
+
+  // One claimable entry is held back for a read that pins it in the cycle the offer is used
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_free_id_q <= {WBB_W{1'b0}};
+      mem_free_q <= 1'b0;
+      mem_free2_q <= 1'b0;
+      mem_freed_q <= 1'b0;
+    end else begin
+      mem_free_id_q <= mem_offer_id;
+      mem_free_q <= mem_en_i && (count_ones(mem_claimable_d) >= WBB_TWO);
+      mem_free2_q <= mem_en_i && (count_ones(mem_claimable_d) >= WBB_THREE);
+      mem_freed_q <= mem_en_i && ((|(mem_claimable_d & ~mem_claimable_q)) || (|mem_pwt_retire_i));
+    end
+  end
+
+  assign mem_wbb_free_o = mem_free_q && mem_pwt_free_i;
+  assign mem_wbb_free2_o = mem_free2_q && mem_pwt_free2_i;
+  assign mem_wbb_free_id_o = mem_free_id_q;
+  assign mem_wbb_freed_o = mem_freed_q;
+
+  // Pick the next write address
+  apl_rr_arb #(
+      .NUM_REQ(NUM_WBB)
+  ) u_aw_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_i        (mem_aw_cand),
+      .accept_i     (mem_aw_load),
+      .grant_o      (mem_aw_grant),
+      .grant_index_o(mem_aw_pick),
+      .grant_valid_o(mem_aw_any)
+  );
+
+  assign mem_aw_load = mem_aw_any && (!mem_aw_valid_q || m_axi_awready);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_aw_valid_q <= 1'b0;
+      mem_aw_id_q <= {WBB_W{1'b0}};
+    end else if (mem_aw_load) begin
+      mem_aw_valid_q <= 1'b1;
+      mem_aw_id_q <= mem_aw_pick;
+    end else if (m_axi_awready) begin
+      mem_aw_valid_q <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mem_aw_load) begin
+      mem_aw_line_q <= mem_line_q[mem_aw_pick*LINE_W+:LINE_W];
+    end
+  end
+
+  assign mem_issue_o = mem_aw_load;
+  assign mem_issue_pwt_o = mem_pwt_q[mem_aw_pick*PWT_W+:PWT_W];
+  assign mem_issue_wbb_o = mem_aw_pick;
+
+  assign m_axi_awvalid = mem_aw_valid_q;
+  assign m_axi_awid = mem_aw_id_q;
+  assign m_axi_awaddr = {mem_aw_line_q, {LINE_OFFSET_W{1'b0}}};
+  assign m_axi_awlen = AXI_LINE_LEN;
+  assign m_axi_awsize = AXI_BEAT_SIZE;
+  assign m_axi_awburst = AXI_BURST_INCR;
+
+  assign mem_written_o = mem_written_q;
+  assign mem_poison_o = mem_poison_q;
+
+endmodule
