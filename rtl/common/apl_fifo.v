@@ -43,6 +43,8 @@ module apl_fifo #(
     end
   end
 
+  genvar entry;
+
   generate
     if (WIDTH * DEPTH <= FLOP_MAX_BITS) begin : g_flop
 
@@ -51,7 +53,23 @@ module apl_fifo #(
       reg [PTR_W-1:0] fifo_rd_ptr_q;
 
       assign out_valid_o = (fifo_count_q != {COUNT_W{1'b0}});
-      assign out_data_o  = fifo_store_q[fifo_rd_ptr_q];
+
+      // Read the head, padding the mux so that no pointer value reads past the end
+      if (DEPTH == (1 << PTR_W)) begin : g_full
+        assign out_data_o = fifo_store_q[fifo_rd_ptr_q];
+      end else begin : g_padded
+        wire [(1<<PTR_W)*WIDTH-1:0] fifo_flat;
+
+        for (entry = 0; entry < (1 << PTR_W); entry = entry + 1) begin : g_entry
+          if (entry < DEPTH) begin : g_used
+            assign fifo_flat[entry*WIDTH+:WIDTH] = fifo_store_q[entry];
+          end else begin : g_pad
+            assign fifo_flat[entry*WIDTH+:WIDTH] = {WIDTH{1'b0}};
+          end
+        end
+
+        assign out_data_o = fifo_flat[fifo_rd_ptr_q*WIDTH+:WIDTH];
+      end
 
       // Advance pointers
       always @(posedge clk or negedge rst_n) begin

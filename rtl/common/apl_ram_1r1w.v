@@ -16,19 +16,42 @@ module apl_ram_1r1w #(
 
   localparam integer FLOP_MAX_BITS = 4096;
 
+  genvar entry;
+
   generate
     if (WIDTH * DEPTH <= FLOP_MAX_BITS) begin : g_flop
 
       // Flops return the old data on a read of the address being written
-      reg [WIDTH-1:0] ram_store_q [0:DEPTH-1];
-      reg [WIDTH-1:0] ram_rdata_q;
+      reg  [WIDTH-1:0] ram_store_q [0:DEPTH-1];
+      reg  [WIDTH-1:0] ram_rdata_q;
+      wire [WIDTH-1:0] ram_read;
 
       always @(posedge clk) begin
         if (we_i) begin
           ram_store_q[waddr_i] <= wdata_i;
         end
+      end
+
+      // Read, padding the mux so that no address reads past the end
+      if (DEPTH == (1 << ADDR_W)) begin : g_full
+        assign ram_read = ram_store_q[raddr_i];
+      end else begin : g_padded
+        wire [(1<<ADDR_W)*WIDTH-1:0] ram_flat;
+
+        for (entry = 0; entry < (1 << ADDR_W); entry = entry + 1) begin : g_entry
+          if (entry < DEPTH) begin : g_used
+            assign ram_flat[entry*WIDTH+:WIDTH] = ram_store_q[entry];
+          end else begin : g_pad
+            assign ram_flat[entry*WIDTH+:WIDTH] = {WIDTH{1'b0}};
+          end
+        end
+
+        assign ram_read = ram_flat[raddr_i*WIDTH+:WIDTH];
+      end
+
+      always @(posedge clk) begin
         if (re_i) begin
-          ram_rdata_q <= ram_store_q[raddr_i];
+          ram_rdata_q <= ram_read;
         end
       end
 
@@ -52,13 +75,13 @@ module apl_ram_1r1w #(
       localparam integer ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
       localparam integer ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-      wire [     PAD_W-1:0] ram_wdata_pad;
-      wire [  MACRO_AW-1:0] ram_macro_raddr;
-      wire [  MACRO_AW-1:0] ram_macro_waddr;
-      wire [     ROW_W-1:0] ram_rrow;
-      wire [     ROW_W-1:0] ram_wrow;
-      wire [ROWS*PAD_W-1:0] ram_row_rdata;
-      reg  [     ROW_W-1:0] ram_read_row_q;
+      wire [           PAD_W-1:0] ram_wdata_pad;
+      wire [        MACRO_AW-1:0] ram_macro_raddr;
+      wire [        MACRO_AW-1:0] ram_macro_waddr;
+      wire [           ROW_W-1:0] ram_rrow;
+      wire [           ROW_W-1:0] ram_wrow;
+      wire [(1<<ROW_W)*PAD_W-1:0] ram_row_rdata;
+      reg  [           ROW_W-1:0] ram_read_row_q;
 
       assign ram_wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata_i};
 
@@ -132,6 +155,11 @@ module apl_ram_1r1w #(
             );
           end
         end
+      end
+
+      // Pad the read mux past the last macro row
+      for (row = ROWS; row < (1 << ROW_W); row = row + 1) begin : g_pad_row
+        assign ram_row_rdata[row*PAD_W+:PAD_W] = {PAD_W{1'b0}};
       end
 
 `else

@@ -15,20 +15,42 @@ module apl_ram_sp #(
 
   localparam integer FLOP_MAX_BITS = 4096;
 
+  genvar entry;
+
   generate
     if (WIDTH * DEPTH <= FLOP_MAX_BITS) begin : g_flop
 
-      reg [WIDTH-1:0] ram_store_q [0:DEPTH-1];
-      reg [WIDTH-1:0] ram_rdata_q;
+      reg  [WIDTH-1:0] ram_store_q [0:DEPTH-1];
+      reg  [WIDTH-1:0] ram_rdata_q;
+      wire [WIDTH-1:0] ram_read;
 
-      // Access the array
+      // Write the array
       always @(posedge clk) begin
-        if (en_i) begin
-          if (we_i) begin
-            ram_store_q[addr_i] <= wdata_i;
-          end else begin
-            ram_rdata_q <= ram_store_q[addr_i];
+        if (en_i && we_i) begin
+          ram_store_q[addr_i] <= wdata_i;
+        end
+      end
+
+      // Read, padding the mux so that no address reads past the end
+      if (DEPTH == (1 << ADDR_W)) begin : g_full
+        assign ram_read = ram_store_q[addr_i];
+      end else begin : g_padded
+        wire [(1<<ADDR_W)*WIDTH-1:0] ram_flat;
+
+        for (entry = 0; entry < (1 << ADDR_W); entry = entry + 1) begin : g_entry
+          if (entry < DEPTH) begin : g_used
+            assign ram_flat[entry*WIDTH+:WIDTH] = ram_store_q[entry];
+          end else begin : g_pad
+            assign ram_flat[entry*WIDTH+:WIDTH] = {WIDTH{1'b0}};
           end
+        end
+
+        assign ram_read = ram_flat[addr_i*WIDTH+:WIDTH];
+      end
+
+      always @(posedge clk) begin
+        if (en_i && !we_i) begin
+          ram_rdata_q <= ram_read;
         end
       end
 
@@ -59,7 +81,7 @@ module apl_ram_sp #(
       wire [   PAD_W-1:0] ram_wdata_pad;
       wire [MACRO_AW-1:0] ram_macro_addr;
       wire [   ROW_W-1:0] ram_row;
-      wire [ROWS*PAD_W-1:0] ram_row_rdata;
+      wire [(1<<ROW_W)*PAD_W-1:0] ram_row_rdata;
       reg  [   ROW_W-1:0] ram_read_row_q;
 
       assign ram_wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata_i};
@@ -130,6 +152,11 @@ module apl_ram_sp #(
               .rd_out (ram_row_rdata[row*PAD_W+WIDE_COLS*WIDE_W+col*NARROW_W+:NARROW_W])
           );
         end
+      end
+
+      // Pad the read mux past the last macro row
+      for (row = ROWS; row < (1 << ROW_W); row = row + 1) begin : g_pad_row
+        assign ram_row_rdata[row*PAD_W+:PAD_W] = {PAD_W{1'b0}};
       end
 
 `else

@@ -1,0 +1,935 @@
+// Slice data array
+
+module apl_data #(
+    parameter integer NUM_SLICES = 8,
+    parameter integer SETS       = 2048,
+    parameter integer ECC_EN     = 1
+) (
+    clk,
+    rst_n,
+    trk_djob_valid_i,
+    dt_trk_djob_ready_o,
+    trk_djob_i,
+    ev_djob_valid_i,
+    dt_ev_djob_ready_o,
+    ev_djob_i,
+    dt_ddone_valid_o,
+    dt_ddone_o,
+    dt_drsp_valid_o,
+    dt_drsp_o,
+    ig_dat_valid_i,
+    dt_dat_ready_o,
+    ig_dat_i,
+    mem_fill_valid_i,
+    dt_fill_ready_o,
+    mem_fill_i,
+    dt_wbb_valid_o,
+    dt_wbb_o,
+    dt_dato_valid_o,
+    ig_dato_ready_i,
+    dt_dato_flit_o,
+    dt_busy_o,
+    dt_ecc_valid_o,
+    dt_ecc_double_o,
+    dt_ecc_set_o,
+    dt_ecc_way_o,
+    rg_inject_valid_i,
+    dt_inject_ready_o,
+    rg_inject_pos0_i,
+    rg_inject_pos1_i,
+    rg_inject_two_i
+);
+
+  `include "apl_cfg.vh"
+  `include "apl_state.vh"
+  `include "apl_msg.vh"
+  `include "apl_job.vh"
+
+  localparam integer SLICE_W = $clog2(NUM_SLICES);
+  localparam integer SET_W = $clog2(SETS);
+
+  // Bank row {check bits, data}, data word w checked by check bits 8w to 8w+7
+  localparam integer ROW_ADDR_W = SET_W + WAY_W + BEAT_W - BANK_W;
+  localparam integer CHECK_BITS = (ECC_EN != 0) ? DATA_ECC_W : 0;
+  localparam integer ROW_W = DATA_W + CHECK_BITS;
+  localparam integer INJ_POS_W = $clog2(DATA_W + DATA_ECC_W);
+
+  // Queue and reservation sizes
+  localparam integer READ_SLOTS = 2;
+  localparam integer IN_DEPTH = 2;
+  localparam integer FILL_DEPTH = 2;
+  localparam integer OUT_DEPTH = 4;
+  localparam integer RD_DONE_DEPTH = 4;
+  localparam integer WR_DONE_DEPTH = 2;
+  localparam integer DONE_SOURCES = 3;
+  localparam integer DONE_INDEX_W = $clog2(DONE_SOURCES);
+  localparam integer OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam integer RD_DONE_COUNT_W = $clog2(RD_DONE_DEPTH + 1);
+  localparam integer RESV_W = OUT_COUNT_W + 1;
+  localparam [RESV_W-1:0] OUT_LIMIT = OUT_DEPTH[RESV_W-1:0];
+  localparam [RD_DONE_COUNT_W:0] RD_DONE_LIMIT = RD_DONE_DEPTH[RD_DONE_COUNT_W:0];
+
+  // Array destination record
+  localparam integer ADF_SET_LSB = 0;
+  localparam integer ADF_WAY_LSB = ADF_SET_LSB + SET_W;
+  localparam integer ADF_TO_ARRAY_LSB = ADF_WAY_LSB + WAY_W;
+  localparam integer ADEST_W = ADF_TO_ARRAY_LSB + 1;
+
+  // Fill destination record
+  localparam integer FDF_SET_LSB = 0;
+  localparam integer FDF_WAY_LSB = FDF_SET_LSB + SET_W;
+  localparam integer FDF_TO_ARRAY_LSB = FDF_WAY_LSB + WAY_W;
+  localparam integer FDF_TO_HART_LSB = FDF_TO_ARRAY_LSB + 1;
+  localparam integer FDF_HART_LSB = FDF_TO_HART_LSB + 1;
+  localparam integer FDF_TXN_LSB = FDF_HART_LSB + HART_W;
+  localparam integer FDF_GRANT_LSB = FDF_TXN_LSB + TXN_W;
+  localparam integer FDF_ERR_LSB = FDF_GRANT_LSB + GRANT_W;
+  localparam integer FDEST_W = FDF_ERR_LSB + 1;
+
+  // Inbound destination kinds
+  localparam integer DEST_W = 2;
+  localparam [DEST_W-1:0] DEST_NONE = 2'd0;
+  localparam [DEST_W-1:0] DEST_ARRAY = 2'd1;
+  localparam [DEST_W-1:0] DEST_WBB = 2'd2;
+
+  // Inbound queue entry
+  localparam integer INF_FLIT_LSB = 0;
+  localparam integer INF_DEST_LSB = INF_FLIT_LSB + DATI_FLIT_W;
+  localparam integer INF_ADEST_LSB = INF_DEST_LSB + DEST_W;
+  localparam integer INF_WBB_LSB = INF_ADEST_LSB + ADEST_W;
+  localparam integer IN_ENTRY_W = INF_WBB_LSB + WBB_W;
+
+  // Fill queue entry
+  localparam integer FIF_FILL_LSB = 0;
+  localparam integer FIF_VALID_LSB = FIF_FILL_LSB + FILL_W;
+  localparam integer FIF_FDEST_LSB = FIF_VALID_LSB + 1;
+  localparam integer FIF_SEEN_LSB = FIF_FDEST_LSB + FDEST_W;
+  localparam integer FILL_ENTRY_W = FIF_SEEN_LSB + 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire trk_djob_valid_i;
+  output wire dt_trk_djob_ready_o;
+  input wire [DJOB_W-1:0] trk_djob_i;
+  input wire ev_djob_valid_i;
+  output wire dt_ev_djob_ready_o;
+  input wire [DJOB_W-1:0] ev_djob_i;
+
+  output wire dt_ddone_valid_o;
+  output wire [DDONE_W-1:0] dt_ddone_o;
+  output wire dt_drsp_valid_o;
+  output wire [DRSP_W-1:0] dt_drsp_o;
+
+  input wire ig_dat_valid_i;
+  output wire dt_dat_ready_o;
+  input wire [DATI_FLIT_W-1:0] ig_dat_i;
+
+  input wire mem_fill_valid_i;
+  output wire dt_fill_ready_o;
+  input wire [FILL_W-1:0] mem_fill_i;
+
+  output wire dt_wbb_valid_o;
+  output wire [WBW_W-1:0] dt_wbb_o;
+
+  output wire dt_dato_valid_o;
+  input wire ig_dato_ready_i;
+  output wire [DATO_FLIT_W-1:0] dt_dato_flit_o;
+
+  output wire dt_busy_o;
+
+  output wire dt_ecc_valid_o;
+  output wire dt_ecc_double_o;
+  output wire [SET_W-1:0] dt_ecc_set_o;
+  output wire [WAY_W-1:0] dt_ecc_way_o;
+
+  input wire rg_inject_valid_i;
+  output wire dt_inject_ready_o;
+  input wire [INJ_POS_W-1:0] rg_inject_pos0_i;
+  input wire [INJ_POS_W-1:0] rg_inject_pos1_i;
+  input wire rg_inject_two_i;
+
+  // Job ports
+  wire [DJK_W-1:0] dt_trk_kind;
+  wire [DJK_W-1:0] dt_ev_kind;
+  wire dt_trk_is_read;
+  wire dt_ev_is_read;
+  wire dt_trk_rdq_ready;
+  wire dt_ev_rdq_ready;
+  wire dt_trk_exp;
+  wire dt_ev_exp;
+
+  // Destination tables
+  wire dt_arr_set_a;
+  wire dt_arr_set_b;
+  wire dt_wbb_set_a;
+  wire dt_wbb_set_b;
+  wire dt_fdest_set_a;
+  wire dt_fdest_set_b;
+  wire [ADEST_W-1:0] dt_trk_adest;
+  wire [ADEST_W-1:0] dt_ev_adest;
+  wire [FDEST_W-1:0] dt_trk_fdest;
+  wire [FDEST_W-1:0] dt_ev_fdest;
+  wire dt_arr_look_valid;
+  wire [ADEST_W-1:0] dt_arr_look;
+  wire dt_wbb_look_valid;
+  wire [WBB_W-1:0] dt_wbb_look;
+  wire dt_fdest_look_valid;
+  wire [FDEST_W-1:0] dt_fdest_look;
+
+  // Read slots
+  wire dt_trk_rd_valid;
+  wire dt_ev_rd_valid;
+  wire [READ_SLOTS-1:0] dt_slot_ready;
+  wire [READ_SLOTS*BANK_W-1:0] dt_slot_bank;
+  wire dt_slot_old;
+  wire dt_rd_hart;
+  wire dt_rd_last;
+  wire [BANK_W-1:0] dt_rd_bank;
+  wire [ROW_ADDR_W-1:0] dt_rd_row;
+  wire [DJOB_W-1:0] dt_rd_job;
+  reg [READ_SLOTS-1:0] dt_slot_err_q;
+
+  // Reservations
+  wire [OUT_COUNT_W-1:0] dt_out_count;
+  wire [RESV_W-1:0] dt_out_resv;
+  wire [RD_DONE_COUNT_W-1:0] dt_rd_done_count;
+  wire [RD_DONE_COUNT_W:0] dt_rd_done_resv;
+  wire dt_hart_ok;
+  wire dt_wbb_ok;
+  wire dt_rd_done_ok;
+
+  // Scheduler
+  wire dt_rd_issue;
+  wire dt_rd_slot;
+  wire [NUM_BANKS-1:0] dt_rd_claim;
+  wire dt_in_grant;
+  wire [NUM_BANKS-1:0] dt_in_claim;
+  wire dt_fill_grant;
+  wire [NUM_BANKS-1:0] dt_fill_claim;
+  wire dt_scrub_grant;
+  wire [NUM_BANKS-1:0] dt_scrub_claim;
+  wire dt_fill_starved;
+
+  // Read pipeline
+  reg dt_rd_valid_s1_q;
+  reg dt_rd_hart_s1_q;
+  reg dt_rd_last_s1_q;
+  reg dt_rd_slot_s1_q;
+  reg [BANK_W-1:0] dt_rd_bank_s1_q;
+  reg [ROW_ADDR_W-1:0] dt_rd_row_s1_q;
+  reg [DJOB_W-1:0] dt_rd_job_s1_q;
+  reg dt_rd_valid_s2_q;
+  reg dt_rd_hart_s2_q;
+  reg dt_rd_last_s2_q;
+  reg dt_rd_slot_s2_q;
+  reg [BANK_W-1:0] dt_rd_bank_s2_q;
+  reg [ROW_ADDR_W-1:0] dt_rd_row_s2_q;
+  reg [DJOB_W-1:0] dt_rd_job_s2_q;
+  wire [ROW_W-1:0] dt_rd_row_data_s2;
+  wire [DATA_W-1:0] dt_rd_data_s2;
+  wire dt_rd_double_s2;
+  wire dt_rd_job_err_s2;
+  wire dt_rd_err_s2;
+  wire dt_rd_hart_push;
+  wire dt_rd_wbb_write;
+  wire [DATO_FLIT_W-1:0] dt_rd_flit_s2;
+  wire [DDONE_W-1:0] dt_rd_done_s2;
+
+  // Fill path
+  wire [FILL_ENTRY_W-1:0] dt_fill_entry;
+  wire dt_fill_accept;
+  wire [TRK_W-1:0] dt_fill_in_trk;
+  wire dt_fill_in_last;
+  wire dt_fill_in_err;
+  reg [NUM_TRK-1:0] dt_fill_seen_q;
+  wire [(1<<TRK_W)-1:0] dt_fill_seen_pad;
+  wire dt_f_valid;
+  wire [FILL_ENTRY_W-1:0] dt_f_entry;
+  wire [TRK_W-1:0] dt_f_trk;
+  wire dt_f_last;
+  wire dt_f_beat_err;
+  wire [DATA_W-1:0] dt_f_data;
+  wire dt_f_dvalid;
+  wire [FDEST_W-1:0] dt_f_dest;
+  wire [SET_W-1:0] dt_f_set;
+  wire [WAY_W-1:0] dt_f_way;
+  wire dt_f_err;
+  wire dt_f_needs_bank;
+  wire dt_f_needs_out;
+  wire dt_f_done_ok;
+  wire dt_f_out_ok;
+  wire dt_f_other_ok;
+  wire dt_f_want;
+  wire dt_f_go;
+  wire dt_f_write;
+  wire dt_f_out_push;
+  wire [BANK_W-1:0] dt_f_bank;
+  wire [ROW_ADDR_W-1:0] dt_f_row;
+  wire [DATO_FLIT_W-1:0] dt_f_flit;
+  wire dt_fill_done_ready;
+  wire dt_fill_done_push;
+  wire [DDONE_W-1:0] dt_fill_done;
+
+  // Inbound path
+  wire [IN_ENTRY_W-1:0] dt_in_entry;
+  wire dt_in_accept;
+  wire [TRK_W-1:0] dt_in_in_trk;
+  wire dt_in_in_last;
+  wire dt_in_in_snp;
+  wire dt_in_use_wbb;
+  wire dt_in_use_arr;
+  wire [DEST_W-1:0] dt_in_in_dest;
+  wire dt_i_valid;
+  wire [IN_ENTRY_W-1:0] dt_i_entry;
+  wire [DATI_FLIT_W-1:0] dt_i_flit;
+  wire [DEST_W-1:0] dt_i_dest;
+  wire [ADEST_W-1:0] dt_i_adest;
+  wire [SET_W-1:0] dt_i_set;
+  wire [WAY_W-1:0] dt_i_way;
+  wire [TRK_W-1:0] dt_i_trk;
+  wire dt_i_last;
+  wire dt_i_needs_bank;
+  wire dt_i_needs_wbb;
+  wire dt_i_done_ok;
+  wire dt_i_wbb_ok;
+  wire dt_i_other_ok;
+  wire dt_i_want;
+  wire dt_i_go;
+  wire dt_i_write;
+  wire [BANK_W-1:0] dt_i_bank;
+  wire [ROW_ADDR_W-1:0] dt_i_row;
+  wire dt_in_done_ready;
+  wire dt_in_done_push;
+  wire [DDONE_W-1:0] dt_in_done;
+
+  // Scrub and injection
+  wire dt_scrub_valid;
+  wire [BANK_W-1:0] dt_scrub_bank;
+  wire [ROW_ADDR_W-1:0] dt_scrub_row;
+  wire [ROW_W-1:0] dt_scrub_data;
+  wire [ROW_W-1:0] dt_fill_flip;
+  wire [ROW_W-1:0] dt_in_flip;
+
+  // Completions and outputs
+  wire [DONE_SOURCES-1:0] dt_done_valid;
+  wire [DONE_SOURCES*DDONE_W-1:0] dt_done_data;
+  wire [(1<<DONE_INDEX_W)*DDONE_W-1:0] dt_done_pad;
+  wire [DONE_SOURCES-1:0] dt_done_grant;
+  wire [DONE_INDEX_W-1:0] dt_done_index;
+  wire dt_done_any;
+  reg dt_ddone_valid_q;
+  reg [DDONE_W-1:0] dt_ddone_q;
+  reg dt_drsp_valid_q;
+  reg [DRSP_W-1:0] dt_drsp_q;
+  reg dt_wbb_valid_q;
+  reg [WBW_W-1:0] dt_wbb_q;
+  wire dt_out_push;
+  wire [DATO_FLIT_W-1:0] dt_out_flit;
+
+  // Reservations keep these queues from overflowing, so their ready and count serve the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire dt_out_ready;
+  wire dt_rd_done_ready;
+  wire [1:0] dt_fill_q_count;
+  wire [1:0] dt_in_q_count;
+  wire [1:0] dt_fill_done_count;
+  wire [1:0] dt_in_done_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg dt_busy_q;
+
+  // Route jobs: reads queue up, expectations go straight to the tables
+  assign dt_trk_kind = trk_djob_i[DJF_KIND_LSB+:DJK_W];
+  assign dt_ev_kind = ev_djob_i[DJF_KIND_LSB+:DJK_W];
+  assign dt_trk_is_read = (dt_trk_kind == DJK_RD_HART) || (dt_trk_kind == DJK_RD_WBB);
+  assign dt_ev_is_read = (dt_ev_kind == DJK_RD_HART) || (dt_ev_kind == DJK_RD_WBB);
+  assign dt_trk_djob_ready_o = !dt_trk_is_read || dt_trk_rdq_ready;
+  assign dt_ev_djob_ready_o = !dt_ev_is_read || dt_ev_rdq_ready;
+  assign dt_trk_exp = trk_djob_valid_i && !dt_trk_is_read;
+  assign dt_ev_exp = ev_djob_valid_i && !dt_ev_is_read;
+
+  assign dt_trk_rd_valid = trk_djob_valid_i && dt_trk_is_read;
+  assign dt_ev_rd_valid = ev_djob_valid_i && dt_ev_is_read;
+
+  // Fill the destination tables
+  assign dt_arr_set_a = dt_trk_exp && (dt_trk_kind == DJK_EXP_ARRAY);
+  assign dt_arr_set_b = dt_ev_exp && (dt_ev_kind == DJK_EXP_ARRAY);
+  assign dt_wbb_set_a = dt_trk_exp && (dt_trk_kind == DJK_EXP_WBB);
+  assign dt_wbb_set_b = dt_ev_exp && (dt_ev_kind == DJK_EXP_WBB);
+  assign dt_fdest_set_a = dt_trk_exp && (dt_trk_kind == DJK_EXP_FILL);
+  assign dt_fdest_set_b = dt_ev_exp && (dt_ev_kind == DJK_EXP_FILL);
+
+  assign dt_trk_adest[ADF_SET_LSB+:SET_W] = trk_djob_i[DJF_LINE_LSB+SLICE_W+:SET_W];
+  assign dt_trk_adest[ADF_WAY_LSB+:WAY_W] = trk_djob_i[DJF_WAY_LSB+:WAY_W];
+  assign dt_trk_adest[ADF_TO_ARRAY_LSB] = trk_djob_i[DJF_TO_ARRAY_LSB];
+  assign dt_ev_adest[ADF_SET_LSB+:SET_W] = ev_djob_i[DJF_LINE_LSB+SLICE_W+:SET_W];
+  assign dt_ev_adest[ADF_WAY_LSB+:WAY_W] = ev_djob_i[DJF_WAY_LSB+:WAY_W];
+  assign dt_ev_adest[ADF_TO_ARRAY_LSB] = ev_djob_i[DJF_TO_ARRAY_LSB];
+
+  assign dt_trk_fdest[FDF_SET_LSB+:SET_W] = trk_djob_i[DJF_LINE_LSB+SLICE_W+:SET_W];
+  assign dt_trk_fdest[FDF_WAY_LSB+:WAY_W] = trk_djob_i[DJF_WAY_LSB+:WAY_W];
+  assign dt_trk_fdest[FDF_TO_ARRAY_LSB] = trk_djob_i[DJF_TO_ARRAY_LSB];
+  assign dt_trk_fdest[FDF_TO_HART_LSB] = trk_djob_i[DJF_TO_HART_LSB];
+  assign dt_trk_fdest[FDF_HART_LSB+:HART_W] = trk_djob_i[DJF_HART_LSB+:HART_W];
+  assign dt_trk_fdest[FDF_TXN_LSB+:TXN_W] = trk_djob_i[DJF_TXN_LSB+:TXN_W];
+  assign dt_trk_fdest[FDF_GRANT_LSB+:GRANT_W] = trk_djob_i[DJF_GRANT_LSB+:GRANT_W];
+  assign dt_trk_fdest[FDF_ERR_LSB] = trk_djob_i[DJF_ERR_LSB];
+  assign dt_ev_fdest[FDF_SET_LSB+:SET_W] = ev_djob_i[DJF_LINE_LSB+SLICE_W+:SET_W];
+  assign dt_ev_fdest[FDF_WAY_LSB+:WAY_W] = ev_djob_i[DJF_WAY_LSB+:WAY_W];
+  assign dt_ev_fdest[FDF_TO_ARRAY_LSB] = ev_djob_i[DJF_TO_ARRAY_LSB];
+  assign dt_ev_fdest[FDF_TO_HART_LSB] = ev_djob_i[DJF_TO_HART_LSB];
+  assign dt_ev_fdest[FDF_HART_LSB+:HART_W] = ev_djob_i[DJF_HART_LSB+:HART_W];
+  assign dt_ev_fdest[FDF_TXN_LSB+:TXN_W] = ev_djob_i[DJF_TXN_LSB+:TXN_W];
+  assign dt_ev_fdest[FDF_GRANT_LSB+:GRANT_W] = ev_djob_i[DJF_GRANT_LSB+:GRANT_W];
+  assign dt_ev_fdest[FDF_ERR_LSB] = ev_djob_i[DJF_ERR_LSB];
+
+  apl_data_dest #(
+      .ENTRIES(NUM_TRK),
+      .ID_W   (TRK_W),
+      .WIDTH  (ADEST_W)
+  ) u_arr_dest (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dt_set_a_i     (dt_arr_set_a),
+      .dt_set_a_id_i  (trk_djob_i[DJF_TRK_LSB+:TRK_W]),
+      .dt_set_a_data_i(dt_trk_adest),
+      .dt_set_b_i     (dt_arr_set_b),
+      .dt_set_b_id_i  (ev_djob_i[DJF_TRK_LSB+:TRK_W]),
+      .dt_set_b_data_i(dt_ev_adest),
+      .dt_clear_i     (dt_in_accept && dt_in_in_last && dt_in_use_arr),
+      .dt_clear_id_i  (dt_in_in_trk),
+      .dt_look_id_i   (dt_in_in_trk),
+      .dt_look_valid_o(dt_arr_look_valid),
+      .dt_look_data_o (dt_arr_look)
+  );
+
+  apl_data_dest #(
+      .ENTRIES(NUM_TRK),
+      .ID_W   (TRK_W),
+      .WIDTH  (WBB_W)
+  ) u_wbb_dest (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dt_set_a_i     (dt_wbb_set_a),
+      .dt_set_a_id_i  (trk_djob_i[DJF_TRK_LSB+:TRK_W]),
+      .dt_set_a_data_i(trk_djob_i[DJF_WBB_LSB+:WBB_W]),
+      .dt_set_b_i     (dt_wbb_set_b),
+      .dt_set_b_id_i  (ev_djob_i[DJF_TRK_LSB+:TRK_W]),
+      .dt_set_b_data_i(ev_djob_i[DJF_WBB_LSB+:WBB_W]),
+      .dt_clear_i     (dt_in_accept && dt_in_in_last && dt_in_use_wbb),
+      .dt_clear_id_i  (dt_in_in_trk),
+      .dt_look_id_i   (dt_in_in_trk),
+      .dt_look_valid_o(dt_wbb_look_valid),
+      .dt_look_data_o (dt_wbb_look)
+  );
+
+  apl_data_dest #(
+      .ENTRIES(NUM_TRK),
+      .ID_W   (TRK_W),
+      .WIDTH  (FDEST_W)
+  ) u_fill_dest (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .dt_set_a_i     (dt_fdest_set_a),
+      .dt_set_a_id_i  (trk_djob_i[DJF_TRK_LSB+:TRK_W]),
+      .dt_set_a_data_i(dt_trk_fdest),
+      .dt_set_b_i     (dt_fdest_set_b),
+      .dt_set_b_id_i  (ev_djob_i[DJF_TRK_LSB+:TRK_W]),
+      .dt_set_b_data_i(dt_ev_fdest),
+      .dt_clear_i     (dt_fill_accept && dt_fill_in_last),
+      .dt_clear_id_i  (dt_fill_in_trk),
+      .dt_look_id_i   (dt_fill_in_trk),
+      .dt_look_valid_o(dt_fdest_look_valid),
+      .dt_look_data_o (dt_fdest_look)
+  );
+
+  // Hold read jobs in two slots, so that one bank conflict does not stall the path
+  apl_data_rdq #(
+      .NUM_SLICES(NUM_SLICES),
+      .SETS      (SETS)
+  ) u_rdq (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .dt_trk_rd_valid_i (dt_trk_rd_valid),
+      .dt_trk_rdq_ready_o(dt_trk_rdq_ready),
+      .trk_djob_i        (trk_djob_i),
+      .dt_ev_rd_valid_i  (dt_ev_rd_valid),
+      .dt_ev_rdq_ready_o (dt_ev_rdq_ready),
+      .ev_djob_i         (ev_djob_i),
+      .dt_hart_ok_i      (dt_hart_ok),
+      .dt_wbb_ok_i       (dt_wbb_ok),
+      .dt_rd_done_ok_i   (dt_rd_done_ok),
+      .dt_rd_issue_i     (dt_rd_issue),
+      .dt_rd_slot_i      (dt_rd_slot),
+      .dt_slot_ready_o   (dt_slot_ready),
+      .dt_slot_bank_o    (dt_slot_bank),
+      .dt_slot_old_o     (dt_slot_old),
+      .dt_rd_hart_o      (dt_rd_hart),
+      .dt_rd_last_o      (dt_rd_last),
+      .dt_rd_bank_o      (dt_rd_bank),
+      .dt_rd_row_o       (dt_rd_row),
+      .dt_rd_job_o       (dt_rd_job)
+  );
+
+  // Reserve DAT out space and completion space before a read issues
+  assign dt_out_resv = {1'b0, dt_out_count} + {{(RESV_W - 1) {1'b0}}, dt_rd_valid_s1_q && dt_rd_hart_s1_q} +
+      {{(RESV_W - 1) {1'b0}}, dt_rd_valid_s2_q && dt_rd_hart_s2_q};
+  assign dt_rd_done_resv = {1'b0, dt_rd_done_count} +
+      {{RD_DONE_COUNT_W{1'b0}}, dt_rd_valid_s1_q && dt_rd_last_s1_q} +
+      {{RD_DONE_COUNT_W{1'b0}}, dt_rd_valid_s2_q && dt_rd_last_s2_q};
+  assign dt_hart_ok = !dt_fill_starved && (dt_out_resv < OUT_LIMIT);
+  assign dt_rd_done_ok = (dt_rd_done_resv < RD_DONE_LIMIT);
+
+  // Hold victim reads while inbound data waits for the writeback port
+  assign dt_wbb_ok = !(dt_i_valid && (dt_i_dest == DEST_WBB));
+
+  // Fill stream: look up the destination as a beat is taken
+  assign dt_fill_in_trk = mem_fill_i[FLF_TRK_LSB+:TRK_W];
+  assign dt_fill_in_last = mem_fill_i[FLF_BEAT_LSB];
+  assign dt_fill_in_err = mem_fill_i[FLF_ERR_LSB];
+  assign dt_fill_accept = mem_fill_valid_i && dt_fill_ready_o;
+  assign dt_fill_entry[FIF_FILL_LSB+:FILL_W] = mem_fill_i;
+  assign dt_fill_entry[FIF_VALID_LSB] = dt_fdest_look_valid;
+  assign dt_fill_entry[FIF_FDEST_LSB+:FDEST_W] = dt_fdest_look;
+  assign dt_fill_entry[FIF_SEEN_LSB] = dt_fill_in_last && dt_fill_seen_pad[dt_fill_in_trk];
+
+  // Remember a bad first beat for the second
+  assign dt_fill_seen_pad = {{((1 << TRK_W) - NUM_TRK) {1'b0}}, dt_fill_seen_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_fill_seen_q <= {NUM_TRK{1'b0}};
+    end else if (dt_fill_accept && !dt_fill_in_last) begin
+      dt_fill_seen_q[dt_fill_in_trk] <= dt_fill_in_err;
+    end
+  end
+
+  apl_fifo #(
+      .WIDTH(FILL_ENTRY_W),
+      .DEPTH(FILL_DEPTH)
+  ) u_fill_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (mem_fill_valid_i),
+      .in_ready_o (dt_fill_ready_o),
+      .in_data_i  (dt_fill_entry),
+      .out_valid_o(dt_f_valid),
+      .out_ready_i(dt_f_go),
+      .out_data_o (dt_f_entry),
+      .count_o    (dt_fill_q_count)
+  );
+
+  assign dt_f_trk = dt_f_entry[FIF_FILL_LSB+FLF_TRK_LSB+:TRK_W];
+  assign dt_f_last = dt_f_entry[FIF_FILL_LSB+FLF_BEAT_LSB];
+  assign dt_f_beat_err = dt_f_entry[FIF_FILL_LSB+FLF_ERR_LSB];
+  assign dt_f_data = dt_f_entry[FIF_FILL_LSB+FLF_DATA_LSB+:DATA_W];
+  assign dt_f_dvalid = dt_f_entry[FIF_VALID_LSB];
+  assign dt_f_dest = dt_f_entry[FIF_FDEST_LSB+:FDEST_W];
+  assign dt_f_set = dt_f_dest[FDF_SET_LSB+:SET_W];
+  assign dt_f_way = dt_f_dest[FDF_WAY_LSB+:WAY_W];
+  assign dt_f_err = dt_f_beat_err || dt_f_dest[FDF_ERR_LSB] || dt_f_entry[FIF_SEEN_LSB];
+  apl_data_place #(
+      .SETS(SETS)
+  ) u_fill_place (
+      .dt_set_i (dt_f_set),
+      .dt_way_i (dt_f_way),
+      .dt_beat_i(dt_f_last),
+      .dt_bank_o(dt_f_bank),
+      .dt_row_o (dt_f_row)
+  );
+
+  // A fill beat needs its bank, a DAT out slot for the requester and completion space
+  assign dt_f_needs_bank = dt_f_dvalid && dt_f_dest[FDF_TO_ARRAY_LSB] && !dt_f_beat_err;
+  assign dt_f_needs_out = dt_f_dvalid && dt_f_dest[FDF_TO_HART_LSB];
+  assign dt_f_done_ok = !dt_f_last || !dt_f_dvalid || dt_fill_done_ready;
+  assign dt_f_out_ok = !dt_f_needs_out || (!dt_rd_hart_push &&
+      (dt_fill_starved ? (dt_out_resv < OUT_LIMIT) : ((dt_out_resv + 1'b1) < OUT_LIMIT)));
+  assign dt_f_other_ok = dt_f_done_ok && dt_f_out_ok;
+  assign dt_f_want = dt_f_valid && dt_f_needs_bank && dt_f_other_ok;
+  assign dt_f_go = dt_f_valid && dt_f_other_ok && (!dt_f_needs_bank || dt_fill_grant);
+  assign dt_f_write = dt_f_go && dt_f_needs_bank;
+  assign dt_f_out_push = dt_f_go && dt_f_needs_out;
+
+  assign dt_f_flit[DATOF_OP_LSB+:DATO_OP_W] = DATO_COMP_DATA;
+  assign dt_f_flit[DATOF_HART_LSB+:HART_W] = dt_f_dest[FDF_HART_LSB+:HART_W];
+  assign dt_f_flit[DATOF_TXN_LSB+:TXN_W] = dt_f_dest[FDF_TXN_LSB+:TXN_W];
+  assign dt_f_flit[DATOF_TRK_LSB+:TRK_W] = dt_f_trk;
+  assign dt_f_flit[DATOF_BEAT_LSB+:BEAT_W] = dt_f_last;
+  assign dt_f_flit[DATOF_GRANT_LSB+:GRANT_W] = dt_f_dest[FDF_GRANT_LSB+:GRANT_W];
+  assign dt_f_flit[DATOF_ERR_LSB] = dt_f_err;
+  assign dt_f_flit[DATOF_DATA_LSB+:DATA_W] = dt_f_data;
+
+  assign dt_fill_done_push = dt_f_go && dt_f_last && dt_f_dvalid;
+  assign dt_fill_done[DDF_KIND_LSB+:DJK_W] = DJK_EXP_FILL;
+  assign dt_fill_done[DDF_TRK_LSB+:TRK_W] = dt_f_trk;
+  assign dt_fill_done[DDF_ERR_LSB] = dt_f_err;
+
+  // Inbound data: a snoop line goes to a writeback entry if one is expected
+  assign dt_in_in_trk = ig_dat_i[DATIF_TRK_LSB+:TRK_W];
+  assign dt_in_in_last = ig_dat_i[DATIF_BEAT_LSB];
+  assign dt_in_in_snp = (ig_dat_i[DATIF_OP_LSB+:DATI_OP_W] == DATI_SNP_RESP_DATA);
+  assign dt_in_accept = ig_dat_valid_i && dt_dat_ready_o;
+  assign dt_in_use_wbb = dt_wbb_look_valid && (dt_in_in_snp || !dt_arr_look_valid);
+  assign dt_in_use_arr = dt_arr_look_valid && !dt_in_use_wbb;
+  assign dt_in_in_dest = dt_in_use_wbb ? DEST_WBB : (dt_in_use_arr ? DEST_ARRAY : DEST_NONE);
+  assign dt_in_entry[INF_FLIT_LSB+:DATI_FLIT_W] = ig_dat_i;
+  assign dt_in_entry[INF_DEST_LSB+:DEST_W] = dt_in_in_dest;
+  assign dt_in_entry[INF_ADEST_LSB+:ADEST_W] = dt_arr_look;
+  assign dt_in_entry[INF_WBB_LSB+:WBB_W] = dt_wbb_look;
+
+  apl_fifo #(
+      .WIDTH(IN_ENTRY_W),
+      .DEPTH(IN_DEPTH)
+  ) u_in_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (ig_dat_valid_i),
+      .in_ready_o (dt_dat_ready_o),
+      .in_data_i  (dt_in_entry),
+      .out_valid_o(dt_i_valid),
+      .out_ready_i(dt_i_go),
+      .out_data_o (dt_i_entry),
+      .count_o    (dt_in_q_count)
+  );
+
+  assign dt_i_flit  = dt_i_entry[INF_FLIT_LSB+:DATI_FLIT_W];
+  assign dt_i_dest  = dt_i_entry[INF_DEST_LSB+:DEST_W];
+  assign dt_i_adest = dt_i_entry[INF_ADEST_LSB+:ADEST_W];
+  assign dt_i_set   = dt_i_adest[ADF_SET_LSB+:SET_W];
+  assign dt_i_way   = dt_i_adest[ADF_WAY_LSB+:WAY_W];
+  assign dt_i_trk   = dt_i_flit[DATIF_TRK_LSB+:TRK_W];
+  assign dt_i_last  = dt_i_flit[DATIF_BEAT_LSB];
+  apl_data_place #(
+      .SETS(SETS)
+  ) u_in_place (
+      .dt_set_i (dt_i_set),
+      .dt_way_i (dt_i_way),
+      .dt_beat_i(dt_i_last),
+      .dt_bank_o(dt_i_bank),
+      .dt_row_o (dt_i_row)
+  );
+
+  // An inbound beat needs its bank or the writeback port, and completion space
+  assign dt_i_needs_bank = (dt_i_dest == DEST_ARRAY) && dt_i_adest[ADF_TO_ARRAY_LSB];
+  assign dt_i_needs_wbb = (dt_i_dest == DEST_WBB);
+  assign dt_i_done_ok = !dt_i_last || (dt_i_dest == DEST_NONE) || dt_in_done_ready;
+  assign dt_i_wbb_ok = !dt_i_needs_wbb || !dt_rd_wbb_write;
+  assign dt_i_other_ok = dt_i_done_ok && dt_i_wbb_ok;
+  assign dt_i_want = dt_i_valid && dt_i_needs_bank && dt_i_other_ok;
+  assign dt_i_go = dt_i_valid && dt_i_other_ok && (!dt_i_needs_bank || dt_in_grant);
+  assign dt_i_write = dt_i_go && dt_i_needs_bank;
+
+  assign dt_in_done_push = dt_i_go && dt_i_last && (dt_i_dest != DEST_NONE);
+  assign dt_in_done[DDF_KIND_LSB+:DJK_W] = dt_i_needs_wbb ? DJK_EXP_WBB : DJK_EXP_ARRAY;
+  assign dt_in_done[DDF_TRK_LSB+:TRK_W] = dt_i_trk;
+  assign dt_in_done[DDF_ERR_LSB] = 1'b0;
+
+  // Schedule the banks
+  apl_data_sched u_sched (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .dt_rd_ready_i    (dt_slot_ready),
+      .dt_rd_bank_i     (dt_slot_bank),
+      .dt_rd_old_i      (dt_slot_old),
+      .dt_in_want_i     (dt_i_want),
+      .dt_in_bank_i     (dt_i_bank),
+      .dt_fill_want_i   (dt_f_want),
+      .dt_fill_bank_i   (dt_f_bank),
+      .dt_fill_pending_i(dt_f_valid),
+      .dt_fill_moved_i  (dt_f_go),
+      .dt_scrub_want_i  (dt_scrub_valid),
+      .dt_scrub_bank_i  (dt_scrub_bank),
+      .dt_rd_issue_o    (dt_rd_issue),
+      .dt_rd_slot_o     (dt_rd_slot),
+      .dt_rd_claim_o    (dt_rd_claim),
+      .dt_in_grant_o    (dt_in_grant),
+      .dt_in_claim_o    (dt_in_claim),
+      .dt_fill_grant_o  (dt_fill_grant),
+      .dt_fill_claim_o  (dt_fill_claim),
+      .dt_scrub_grant_o (dt_scrub_grant),
+      .dt_scrub_claim_o (dt_scrub_claim),
+      .dt_fill_starved_o(dt_fill_starved)
+  );
+
+  // Access the banks
+  apl_data_array #(
+      .SETS  (SETS),
+      .ECC_EN(ECC_EN)
+  ) u_array (
+      .clk             (clk),
+      .dt_rd_claim_i   (dt_rd_claim),
+      .dt_rd_row_i     (dt_rd_row),
+      .dt_fill_claim_i (dt_fill_claim),
+      .dt_fill_row_i   (dt_f_row),
+      .dt_fill_data_i  (dt_f_data),
+      .dt_fill_flip_i  (dt_fill_flip),
+      .dt_in_claim_i   (dt_in_claim),
+      .dt_in_row_i     (dt_i_row),
+      .dt_in_data_i    (dt_i_flit[DATIF_DATA_LSB+:DATA_W]),
+      .dt_in_flip_i    (dt_in_flip),
+      .dt_scrub_claim_i(dt_scrub_claim),
+      .dt_scrub_row_i  (dt_scrub_row),
+      .dt_scrub_data_i (dt_scrub_data),
+      .dt_rd_valid_s1_i(dt_rd_valid_s1_q),
+      .dt_rd_bank_s1_i (dt_rd_bank_s1_q),
+      .dt_rd_data_s2_o (dt_rd_row_data_s2)
+  );
+
+  // Carry the read beat down the pipeline
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_rd_valid_s1_q <= 1'b0;
+      dt_rd_valid_s2_q <= 1'b0;
+    end else begin
+      dt_rd_valid_s1_q <= dt_rd_issue;
+      dt_rd_valid_s2_q <= dt_rd_valid_s1_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dt_rd_issue) begin
+      dt_rd_hart_s1_q <= dt_rd_hart;
+      dt_rd_last_s1_q <= dt_rd_last;
+      dt_rd_slot_s1_q <= dt_rd_slot;
+      dt_rd_bank_s1_q <= dt_rd_bank;
+      dt_rd_row_s1_q  <= dt_rd_row;
+      dt_rd_job_s1_q  <= dt_rd_job;
+    end
+    if (dt_rd_valid_s1_q) begin
+      dt_rd_hart_s2_q <= dt_rd_hart_s1_q;
+      dt_rd_last_s2_q <= dt_rd_last_s1_q;
+      dt_rd_slot_s2_q <= dt_rd_slot_s1_q;
+      dt_rd_bank_s2_q <= dt_rd_bank_s1_q;
+      dt_rd_row_s2_q  <= dt_rd_row_s1_q;
+      dt_rd_job_s2_q  <= dt_rd_job_s1_q;
+    end
+  end
+
+  // Check and correct the read beat, then handle scrub, injection and error events
+  apl_data_ecc #(
+      .SETS  (SETS),
+      .ECC_EN(ECC_EN)
+  ) u_ecc (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .dt_rd_valid_s1_i   (dt_rd_valid_s1_q),
+      .dt_rd_bank_s1_i    (dt_rd_bank_s1_q),
+      .dt_rd_row_s1_i     (dt_rd_row_s1_q),
+      .dt_rd_valid_s2_i   (dt_rd_valid_s2_q),
+      .dt_rd_bank_s2_i    (dt_rd_bank_s2_q),
+      .dt_rd_row_s2_i     (dt_rd_row_s2_q),
+      .dt_rd_set_s2_i     (dt_rd_job_s2_q[DJF_LINE_LSB+SLICE_W+:SET_W]),
+      .dt_rd_way_s2_i     (dt_rd_job_s2_q[DJF_WAY_LSB+:WAY_W]),
+      .dt_rd_row_data_s2_i(dt_rd_row_data_s2),
+      .dt_rd_data_s2_o    (dt_rd_data_s2),
+      .dt_rd_double_s2_o  (dt_rd_double_s2),
+      .dt_fill_claim_i    (dt_fill_claim),
+      .dt_fill_row_i      (dt_f_row),
+      .dt_in_claim_i      (dt_in_claim),
+      .dt_in_row_i        (dt_i_row),
+      .dt_fill_write_i    (dt_f_write),
+      .dt_in_write_i      (dt_i_write),
+      .dt_scrub_grant_i   (dt_scrub_grant),
+      .dt_scrub_valid_o   (dt_scrub_valid),
+      .dt_scrub_bank_o    (dt_scrub_bank),
+      .dt_scrub_row_o     (dt_scrub_row),
+      .dt_scrub_data_o    (dt_scrub_data),
+      .dt_fill_flip_o     (dt_fill_flip),
+      .dt_in_flip_o       (dt_in_flip),
+      .dt_ecc_valid_o     (dt_ecc_valid_o),
+      .dt_ecc_double_o    (dt_ecc_double_o),
+      .dt_ecc_set_o       (dt_ecc_set_o),
+      .dt_ecc_way_o       (dt_ecc_way_o),
+      .rg_inject_valid_i  (rg_inject_valid_i),
+      .dt_inject_ready_o  (dt_inject_ready_o),
+      .rg_inject_pos0_i   (rg_inject_pos0_i),
+      .rg_inject_pos1_i   (rg_inject_pos1_i),
+      .rg_inject_two_i    (rg_inject_two_i)
+  );
+
+  // A double error on beat 0 also marks beat 1 and the completion
+  assign dt_rd_job_err_s2 = dt_rd_job_s2_q[DJF_ERR_LSB];
+  assign dt_rd_err_s2 = dt_rd_job_err_s2 || dt_rd_double_s2 ||
+      (dt_rd_last_s2_q && dt_slot_err_q[dt_rd_slot_s2_q]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_slot_err_q <= {READ_SLOTS{1'b0}};
+    end else if (dt_rd_valid_s2_q && !dt_rd_last_s2_q) begin
+      dt_slot_err_q[dt_rd_slot_s2_q] <= dt_rd_double_s2;
+    end
+  end
+
+  assign dt_rd_hart_push = dt_rd_valid_s2_q && dt_rd_hart_s2_q;
+  assign dt_rd_wbb_write = dt_rd_valid_s2_q && !dt_rd_hart_s2_q;
+
+  assign dt_rd_flit_s2[DATOF_OP_LSB+:DATO_OP_W] = DATO_COMP_DATA;
+  assign dt_rd_flit_s2[DATOF_HART_LSB+:HART_W] = dt_rd_job_s2_q[DJF_HART_LSB+:HART_W];
+  assign dt_rd_flit_s2[DATOF_TXN_LSB+:TXN_W] = dt_rd_job_s2_q[DJF_TXN_LSB+:TXN_W];
+  assign dt_rd_flit_s2[DATOF_TRK_LSB+:TRK_W] = dt_rd_job_s2_q[DJF_TRK_LSB+:TRK_W];
+  assign dt_rd_flit_s2[DATOF_BEAT_LSB+:BEAT_W] = dt_rd_last_s2_q;
+  assign dt_rd_flit_s2[DATOF_GRANT_LSB+:GRANT_W] = dt_rd_job_s2_q[DJF_GRANT_LSB+:GRANT_W];
+  assign dt_rd_flit_s2[DATOF_ERR_LSB] = dt_rd_err_s2;
+  assign dt_rd_flit_s2[DATOF_DATA_LSB+:DATA_W] = dt_rd_data_s2;
+
+  assign dt_rd_done_s2[DDF_KIND_LSB+:DJK_W] = dt_rd_job_s2_q[DJF_KIND_LSB+:DJK_W];
+  assign dt_rd_done_s2[DDF_TRK_LSB+:TRK_W] = dt_rd_job_s2_q[DJF_TRK_LSB+:TRK_W];
+  assign dt_rd_done_s2[DDF_ERR_LSB] = dt_rd_err_s2;
+
+  // Send hit data and fill data out, hits first
+  assign dt_out_push = dt_rd_hart_push || dt_f_out_push;
+  assign dt_out_flit = dt_rd_hart_push ? dt_rd_flit_s2 : dt_f_flit;
+
+  apl_fifo #(
+      .WIDTH(DATO_FLIT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (dt_out_push),
+      .in_ready_o (dt_out_ready),
+      .in_data_i  (dt_out_flit),
+      .out_valid_o(dt_dato_valid_o),
+      .out_ready_i(ig_dato_ready_i),
+      .out_data_o (dt_dato_flit_o),
+      .count_o    (dt_out_count)
+  );
+
+  // Write the writeback port, victim reads first
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_wbb_valid_q <= 1'b0;
+    end else begin
+      dt_wbb_valid_q <= dt_rd_wbb_write || (dt_i_go && dt_i_needs_wbb);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dt_rd_wbb_write) begin
+      dt_wbb_q[WBF_WBB_LSB+:WBB_W] <= dt_rd_job_s2_q[DJF_WBB_LSB+:WBB_W];
+      dt_wbb_q[WBF_BEAT_LSB+:BEAT_W] <= dt_rd_last_s2_q;
+      dt_wbb_q[WBF_POISON_LSB] <= dt_rd_job_err_s2 || dt_rd_double_s2;
+      dt_wbb_q[WBF_DATA_LSB+:DATA_W] <= dt_rd_data_s2;
+    end else if (dt_i_go && dt_i_needs_wbb) begin
+      dt_wbb_q[WBF_WBB_LSB+:WBB_W] <= dt_i_entry[INF_WBB_LSB+:WBB_W];
+      dt_wbb_q[WBF_BEAT_LSB+:BEAT_W] <= dt_i_last;
+      dt_wbb_q[WBF_POISON_LSB] <= 1'b0;
+      dt_wbb_q[WBF_DATA_LSB+:DATA_W] <= dt_i_flit[DATIF_DATA_LSB+:DATA_W];
+    end
+  end
+
+  assign dt_wbb_valid_o = dt_wbb_valid_q;
+  assign dt_wbb_o = dt_wbb_q;
+
+  // Report snoop data once both beats are stored
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_drsp_valid_q <= 1'b0;
+    end else begin
+      dt_drsp_valid_q <= dt_i_go && dt_i_last &&
+          (dt_i_flit[DATIF_OP_LSB+:DATI_OP_W] == DATI_SNP_RESP_DATA);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dt_i_go && dt_i_last) begin
+      dt_drsp_q[DRF_TRK_LSB+:TRK_W] <= dt_i_trk;
+      dt_drsp_q[DRF_HART_LSB+:HART_W] <= dt_i_flit[DATIF_HART_LSB+:HART_W];
+      dt_drsp_q[DRF_STATE_LSB] <= dt_i_flit[DATIF_STATE_LSB];
+      dt_drsp_q[DRF_DIRTY_LSB] <= dt_i_flit[DATIF_DIRTY_LSB];
+      dt_drsp_q[DRF_FWD_LSB] <= dt_i_flit[DATIF_FWD_LSB];
+    end
+  end
+
+  assign dt_drsp_valid_o = dt_drsp_valid_q;
+  assign dt_drsp_o = dt_drsp_q;
+
+  // Queue completions per source and send one a cycle in turn
+  apl_fifo #(
+      .WIDTH(DDONE_W),
+      .DEPTH(RD_DONE_DEPTH)
+  ) u_rd_done_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (dt_rd_valid_s2_q && dt_rd_last_s2_q),
+      .in_ready_o (dt_rd_done_ready),
+      .in_data_i  (dt_rd_done_s2),
+      .out_valid_o(dt_done_valid[0]),
+      .out_ready_i(dt_done_grant[0]),
+      .out_data_o (dt_done_data[0*DDONE_W+:DDONE_W]),
+      .count_o    (dt_rd_done_count)
+  );
+
+  apl_fifo #(
+      .WIDTH(DDONE_W),
+      .DEPTH(WR_DONE_DEPTH)
+  ) u_fill_done_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (dt_fill_done_push),
+      .in_ready_o (dt_fill_done_ready),
+      .in_data_i  (dt_fill_done),
+      .out_valid_o(dt_done_valid[1]),
+      .out_ready_i(dt_done_grant[1]),
+      .out_data_o (dt_done_data[1*DDONE_W+:DDONE_W]),
+      .count_o    (dt_fill_done_count)
+  );
+
+  apl_fifo #(
+      .WIDTH(DDONE_W),
+      .DEPTH(WR_DONE_DEPTH)
+  ) u_in_done_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (dt_in_done_push),
+      .in_ready_o (dt_in_done_ready),
+      .in_data_i  (dt_in_done),
+      .out_valid_o(dt_done_valid[2]),
+      .out_ready_i(dt_done_grant[2]),
+      .out_data_o (dt_done_data[2*DDONE_W+:DDONE_W]),
+      .count_o    (dt_in_done_count)
+  );
+
+  apl_rr_arb #(
+      .NUM_REQ(DONE_SOURCES)
+  ) u_done_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_i        (dt_done_valid),
+      .accept_i     (dt_done_any),
+      .grant_o      (dt_done_grant),
+      .grant_index_o(dt_done_index),
+      .grant_valid_o(dt_done_any)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_ddone_valid_q <= 1'b0;
+    end else begin
+      dt_ddone_valid_q <= dt_done_any;
+    end
+  end
+
+  assign dt_done_pad = {{(((1 << DONE_INDEX_W) - DONE_SOURCES) * DDONE_W) {1'b0}}, dt_done_data};
+
+  always @(posedge clk) begin
+    if (dt_done_any) begin
+      dt_ddone_q <= dt_done_pad[dt_done_index*DDONE_W+:DDONE_W];
+    end
+  end
+
+  assign dt_ddone_valid_o = dt_ddone_valid_q;
+  assign dt_ddone_o = dt_ddone_q;
+
+  // Count a busy cycle for every beat moved
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_busy_q <= 1'b0;
+    end else begin
+      dt_busy_q <= dt_rd_issue || dt_f_go || dt_i_go;
+    end
+  end
+
+  assign dt_busy_o = dt_busy_q;
+
+endmodule
