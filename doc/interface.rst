@@ -1,0 +1,1897 @@
+=====================
+Appleby-LLC interface
+=====================
+
+Appleby-LLC is the shared last-level cache of a 32-hart RISC-V chip and the
+home agent of its coherent protocol. It is built of slices, 8 by default, and
+every 64-byte line of the 48-bit physical address space has exactly one home
+slice. A slice is 16-way set-associative, inclusive of the harts' private
+caches, and keeps a 32-bit sharer vector with every line, so it knows each
+private copy. The private caches are MESI. The home keeps its own five states
+per line (I, S, E, O and M) and forwards a read of an exclusive line from the
+owner to the reader, keeping a copy of the data, so dirty data stays on chip
+until the slice evicts it.
+
+Each slice has one endpoint of the chip's mesh with request, snoop, response
+and data channels, and its own AXI4 master to memory. One APB4 port serves the
+registers of the whole cache. Everything runs on one clock near 480 MHz with
+one active-low reset.
+
+Two features are specific to this cache:
+
+* Partitioning. Every hart belongs to one of 8 partitions, set over APB, and
+  has a 16-bit way mask in each slice, set by a message from the hart. Hits
+  may use any way, but a fill allocates only within the mask of the hart it is
+  made for. Each partition may hold at most its quota of a slice's 48
+  trackers, so one stream cannot starve the others.
+* Stash. A hart can push a full line to another hart. The home invalidates
+  every private copy, writes the line dirty into the target hart's ways and
+  offers it to the target's private cache, which may accept or decline.
+
+This document specifies what you see at the ports and registers of the block
+(``apl_llc``) and of one slice (``apl_slice``). You can write the reference
+model and the tests from it without reading the RTL. Where this document and
+the RTL disagree, this document decides which one is fixed.
+
+Configuration
+=============
+
+.. list-table:: Parameters
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NUM_SLICES``
+     - 8
+     - Number of slices, 2, 4 or 8. ``S`` = log2(``NUM_SLICES``)
+   * - ``SETS``
+     - 2,048
+     - Sets per slice, a power of two. ``SET_W`` = log2(``SETS``)
+   * - ``STASH_EN``
+     - 1
+     - Stash engine built. At 0 a Stash is answered with an error
+   * - ``ECC_EN``
+     - 1
+     - SECDED on the directory and the data array built
+   * - ``QUOTA_EN``
+     - 1
+     - Tracker quotas built. At 0 no request is ever refused
+   * - ``SLICE_ID``
+     - (slice only)
+     - Slice number of an ``apl_slice``, 0 to ``NUM_SLICES`` - 1
+
+The following sizes are fixed.
+
+.. list-table:: Fixed sizes
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Item
+     - Value
+   * - Physical address, line
+     - 48 bits, 64 bytes (line address 42 bits)
+   * - Ways per set
+     - 16
+   * - Harts, hart ID
+     - 32, 5 bits
+   * - Partitions
+     - 8 (partition number 3 bits)
+   * - Trackers per slice
+     - 48
+   * - Writeback buffer entries per slice
+     - 16
+   * - Requester transaction ID
+     - 6 bits
+   * - Data flit, AXI data
+     - 256 bits, so a line is two beats
+   * - Mesh buffer depth per inbound channel
+     - 16 flits (REQ, RSP in and DAT in each)
+
+The default build is 8 slices of 2 MiB (16 MiB in all). Tests run the test
+configuration: 2 slices of 256 KiB (``NUM_SLICES`` = 2, ``SETS`` = 256) and
+8 harts with IDs 0, 5, 9, 14, 18, 23, 27 and 31, so both ends of the sharer
+vector are used. The RTL always has 32 hart IDs. CI also builds and tests
+``STASH_EN`` = ``ECC_EN`` = ``QUOTA_EN`` = 0.
+
+Ports
+=====
+
+apl_llc
+-------
+
+Per-slice ports are flattened. Slice ``s`` uses bit ``s`` of a one-bit port
+and bits ``[s*W +: W]`` of a port of width ``NUM_SLICES*W``.
+
+.. list-table:: Ports of apl_llc
+   :header-rows: 1
+   :widths: 24 8 26 42
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Reset, active low, asserted asynchronously
+   * - ``req_valid_i``
+     - in
+     - ``NUM_SLICES``
+     - REQ flit valid
+   * - ``req_flit_i``
+     - in
+     - ``NUM_SLICES`` x 79
+     - REQ flit
+   * - ``req_crd_o``
+     - out
+     - ``NUM_SLICES``
+     - REQ credit return, one credit per cycle high
+   * - ``rspi_valid_i``
+     - in
+     - ``NUM_SLICES``
+     - RSP in flit valid
+   * - ``rspi_flit_i``
+     - in
+     - ``NUM_SLICES`` x 15
+     - RSP in flit
+   * - ``rspi_crd_o``
+     - out
+     - ``NUM_SLICES``
+     - RSP in credit return
+   * - ``dati_valid_i``
+     - in
+     - ``NUM_SLICES``
+     - DAT in flit valid
+   * - ``dati_flit_i``
+     - in
+     - ``NUM_SLICES`` x 272
+     - DAT in flit
+   * - ``dati_crd_o``
+     - out
+     - ``NUM_SLICES``
+     - DAT in credit return
+   * - ``snp_valid_o``
+     - out
+     - ``NUM_SLICES``
+     - SNP flit valid
+   * - ``snp_flit_o``
+     - out
+     - ``NUM_SLICES`` x 67
+     - SNP flit
+   * - ``snp_crd_i``
+     - in
+     - ``NUM_SLICES``
+     - SNP credit return from the mesh
+   * - ``rspo_valid_o``
+     - out
+     - ``NUM_SLICES``
+     - RSP out flit valid
+   * - ``rspo_flit_o``
+     - out
+     - ``NUM_SLICES`` x 22
+     - RSP out flit
+   * - ``rspo_crd_i``
+     - in
+     - ``NUM_SLICES``
+     - RSP out credit return
+   * - ``dato_valid_o``
+     - out
+     - ``NUM_SLICES``
+     - DAT out flit valid
+   * - ``dato_flit_o``
+     - out
+     - ``NUM_SLICES`` x 278
+     - DAT out flit
+   * - ``dato_crd_i``
+     - in
+     - ``NUM_SLICES``
+     - DAT out credit return
+   * - ``link_up_o``
+     - out
+     - ``NUM_SLICES``
+     - The slice has started to return credits (see `Reset and link-up`_)
+   * - ``m_axi_awid``
+     - out
+     - ``NUM_SLICES`` x 4
+     - AXI write address ID, the writeback buffer entry
+   * - ``m_axi_awaddr``
+     - out
+     - ``NUM_SLICES`` x 48
+     - AXI write address, line aligned
+   * - ``m_axi_awlen``
+     - out
+     - ``NUM_SLICES`` x 8
+     - Always 1 (two beats)
+   * - ``m_axi_awsize``
+     - out
+     - ``NUM_SLICES`` x 3
+     - Always 5 (32 bytes)
+   * - ``m_axi_awburst``
+     - out
+     - ``NUM_SLICES`` x 2
+     - Always INCR (1)
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - ``NUM_SLICES`` each
+     - AXI write address handshake
+   * - ``m_axi_wdata``
+     - out
+     - ``NUM_SLICES`` x 256
+     - AXI write data
+   * - ``m_axi_wstrb``
+     - out
+     - ``NUM_SLICES`` x 32
+     - Always all ones
+   * - ``m_axi_wlast``
+     - out
+     - ``NUM_SLICES``
+     - High on the second beat
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - ``NUM_SLICES`` each
+     - AXI write data handshake
+   * - ``m_axi_bid``
+     - in
+     - ``NUM_SLICES`` x 4
+     - AXI write response ID
+   * - ``m_axi_bresp``
+     - in
+     - ``NUM_SLICES`` x 2
+     - AXI write response
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - ``NUM_SLICES`` each
+     - AXI write response handshake
+   * - ``m_axi_arid``
+     - out
+     - ``NUM_SLICES`` x 6
+     - AXI read address ID, the tracker (0 to 47)
+   * - ``m_axi_araddr``
+     - out
+     - ``NUM_SLICES`` x 48
+     - AXI read address, line aligned
+   * - ``m_axi_arlen``
+     - out
+     - ``NUM_SLICES`` x 8
+     - Always 1 (two beats)
+   * - ``m_axi_arsize``
+     - out
+     - ``NUM_SLICES`` x 3
+     - Always 5 (32 bytes)
+   * - ``m_axi_arburst``
+     - out
+     - ``NUM_SLICES`` x 2
+     - Always INCR (1)
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - ``NUM_SLICES`` each
+     - AXI read address handshake
+   * - ``m_axi_rid``
+     - in
+     - ``NUM_SLICES`` x 6
+     - AXI read data ID
+   * - ``m_axi_rdata``
+     - in
+     - ``NUM_SLICES`` x 256
+     - AXI read data
+   * - ``m_axi_rresp``
+     - in
+     - ``NUM_SLICES`` x 2
+     - AXI read response
+   * - ``m_axi_rlast``
+     - in
+     - ``NUM_SLICES``
+     - AXI last read beat
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - ``NUM_SLICES`` each
+     - AXI read data handshake
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``s_apb_paddr``
+     - in
+     - 16
+     - APB byte address
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - APB write data
+   * - ``s_apb_pstrb``
+     - in
+     - 4
+     - APB write strobes
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - APB protection, ignored
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - APB read data
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - APB ready
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - APB error
+   * - ``irq_o``
+     - out
+     - 1
+     - Interrupt, a level. Its registers are to come, and until they are
+       defined it stays low
+
+The AXI port has no lock, cache, protection, QoS, region or user signals. The
+testbench ties the memory model's inputs for them to their AXI4 defaults.
+
+apl_slice
+---------
+
+``apl_slice`` has the parameters ``NUM_SLICES``, ``SETS``, ``SLICE_ID``,
+``STASH_EN``, ``ECC_EN`` and ``QUOTA_EN``. Its mesh, ``link_up_o`` and AXI
+ports have the names and per-slice widths of the ``apl_llc`` ports above,
+without the ``NUM_SLICES`` factor. A slice testbench drives the following
+ports besides them.
+
+.. list-table:: Other ports of apl_slice
+   :header-rows: 1
+   :widths: 24 8 14 54
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Reset, active low, already synchronized to ``clk`` (asserted
+       asynchronously, released synchronously)
+   * - ``cfg_hart_part_i``
+     - in
+     - 96
+     - Partition of each hart, bits ``[3*h +: 3]`` for hart ``h``
+   * - ``cfg_quota_i``
+     - in
+     - 48
+     - Tracker quota of each partition, bits ``[6*p +: 6]`` for partition
+       ``p``, 1 to 48
+
+The ports that carry counter events, error reports, error injection, fence
+clearing and partition flush controls between a slice and the registers are to
+come with those registers.
+
+Address fold
+============
+
+A requester picks the home slice of byte address ``A`` from its line address
+``L`` = ``A[47:6]``. ``L`` is cut into ``S``-bit chunks from bit 0 upward
+(chunk ``i`` is ``L[S*i +: S]``, and the top chunk is padded with zeros). The
+home slice is the XOR of all chunks. With 2 slices this is the parity of
+``L``.
+
+A slice stores only the set and the tag of a line:
+
+* the set is ``L[S+SET_W-1:S]``,
+* the tag is ``L[41:S+SET_W]``.
+
+The slice rebuilds the low ``S`` bits as its own ``SLICE_ID`` XORed with the
+fold of the chunks above chunk 0, so ``L[S-1:0]`` = ``SLICE_ID`` XOR chunk 1
+XOR chunk 2 and so on. Every address that the slice puts on AXI is
+``{L, 6'b0}`` rebuilt in this way.
+
+.. list-table:: Bit ranges of the byte address
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Configuration
+     - Slice chunk 0
+     - Set
+     - Tag
+   * - Default (8 slices, 2,048 sets)
+     - ``A[8:6]``
+     - ``A[19:9]`` (11 bits)
+     - ``A[47:20]`` (28 bits)
+   * - Test (2 slices, 256 sets)
+     - ``A[6]``
+     - ``A[14:7]`` (8 bits)
+     - ``A[47:15]`` (33 bits)
+
+Example with 8 slices. Take ``A`` = 0x0000_1234_5678, so ``L`` = 0x48D159
+(the byte offset 0x38 is dropped). From bit 0 upward its 3-bit chunks are 1,
+3, 5, 0, 5, 1, 2 and 2, and the chunks above are zero. Their XOR is 3, so the
+line lives in slice 3. The set is ``L[13:3]`` = 0x22B (555) and the tag is
+``L[41:14]`` = 0x123. To rebuild the address, slice 3 folds the chunks above
+chunk 0 (3 XOR 5 XOR 0 XOR 5 XOR 1 XOR 2 XOR 2 = 2) and gets ``L[2:0]`` = 3
+XOR 2 = 1, which matches.
+
+Example with 2 slices. The same address has 10 bits set in ``L``, an even
+number, so it lives in slice 0. The set is ``L[8:1]`` = 0xAC (172) and the
+tag is ``L[41:9]`` = 0x2468. ``L[41:1]`` has 9 bits set, so slice 0 rebuilds
+``L[0]`` = 0 XOR 1 = 1, which matches.
+
+.. list-table:: More examples
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Address
+     - ``L``
+     - 8 slices: slice, set, tag
+     - 2 slices: slice, set, tag
+   * - 0x0000_0000_0040
+     - 0x1
+     - 1, 0x0, 0x0
+     - 1, 0x00, 0x0
+   * - 0x0000_0000_01C0
+     - 0x7
+     - 7, 0x0, 0x0
+     - 1, 0x03, 0x0
+   * - 0x0000_0000_0200
+     - 0x8
+     - 1, 0x1, 0x0
+     - 1, 0x04, 0x0
+   * - 0x0000_0000_8000
+     - 0x200
+     - 1, 0x40, 0x0
+     - 1, 0x00, 0x1
+   * - 0xFFFF_FFFF_FFC0
+     - 0x3FF_FFFF_FFFF
+     - 0, 0x7FF, 0xFFF_FFFF
+     - 0, 0xFF, 0x1_FFFF_FFFF
+
+The mesh must deliver a request to the home slice of its line. A slice does
+not check this, and the outcome of a request sent to another slice is not
+specified.
+
+Reset and link-up
+=================
+
+The block has one clock and one reset, so no part of it can be reset alone.
+The mesh endpoint models, the harts' private caches and the AXI interface of
+the memory model are reset together with the block. A reset discards every
+line in the slices, every transaction, every flit in flight and every credit.
+Dirty data held in the slices or the private caches is lost. The memory model
+keeps its contents, but a line whose write was under way when reset was
+asserted holds unknown data until it is next written.
+
+``rst_n`` is asserted asynchronously. ``apl_llc`` releases its internal reset
+at the second rising edge of ``clk`` at which ``rst_n`` is high, and the block
+is in reset until then. While the block is in reset:
+
+* every inbound flit is ignored and no credit is returned,
+* no flit is sent and every ``link_up_o`` bit is low,
+* ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_rready``
+  and ``m_axi_bready`` are low,
+* ``s_apb_pready`` is low, so an APB transfer that has started waits.
+
+The APB slave answers from the first cycle after reset. The testbench may start
+an APB transfer in the first cycle in which ``rst_n`` is high, and the block
+completes it normally once it has left reset. After reset every register holds
+its reset value and every hart's way mask is 0xFFFF in every slice.
+
+After reset each slice writes every directory row invalid, one set per cycle.
+Only then does it return its inbound credits: 16 on each of REQ, RSP in and
+DAT in, one per cycle per channel, starting in the same cycle on all three.
+``link_up_o`` rises in the cycle of the first of these credits and stays high
+until the next reset. It rises no later than 2 x ``SETS`` + 64 cycles after
+the block leaves reset. Before ``link_up_o`` rises the mesh holds no credit, so
+nothing can be sent to the slice.
+
+Both ends of every channel hold zero credits after reset. The mesh may return
+credits for SNP, RSP out and DAT out from the first cycle after reset, and may
+hold at most 63 of a channel's credits unreturned at the slice at any time. A
+slice sends nothing on a channel until it holds a credit for it.
+
+Link layer
+==========
+
+Each channel is a valid bit and a flit. A flit is transferred in every cycle
+in which its valid is high, with no ready. The sender must hold a credit for
+the channel, and sending uses it up. The receiver returns one credit in each
+cycle in which its credit output is high, and the sender can use it from the
+next cycle. A flit sent without a credit is a protocol error, and its outcome
+is not specified.
+
+.. list-table:: Channels of a slice
+   :header-rows: 1
+   :widths: 14 12 14 60
+
+   * - Channel
+     - Direction
+     - Flit bits
+     - Messages
+   * - REQ
+     - in
+     - 79
+     - Requests from harts
+   * - RSP in
+     - in
+     - 15
+     - Snoop responses without data, CompAck, StashAccept, StashDecline
+   * - DAT in
+     - in
+     - 272
+     - Snoop responses with data, WriteData
+   * - SNP
+     - out
+     - 67
+     - Snoops and StashOffer
+   * - RSP out
+     - out
+     - 22
+     - Comp, DataPull, RetryAck, CreditGrant
+   * - DAT out
+     - out
+     - 278
+     - CompData
+
+The slice returns one REQ credit for every request that leaves its REQ
+buffer. Requests leave the buffer one at a time, in arrival order, and a
+request leaves it in its decode cycle. At most one credit is returned per
+cycle on each channel, so credits owed for requests decoded while the 16
+link-up credits are still going out are returned later, in order. The N-th REQ
+credit after the 16 link-up credits belongs to the N-th decoded request, and
+it is never returned before that decode. The slice consumes RSP in
+and DAT in flits without waiting for any request, and returns their credits as
+it consumes them.
+
+A message is one flit, except that a line of data is two flits, beat 0
+(bytes 0 to 31 of the line) and then beat 1 (bytes 32 to 63). The mesh keeps
+the two beats of one line in order in both directions. Beats of different
+lines may interleave on DAT in and on DAT out, and the slice does not
+necessarily send the two beats of a line in consecutive cycles. The mesh keeps
+REQ flits from one hart to one slice in order and promises no other order, so
+the testbench may reorder every other message (between channels, and between
+lines on one channel).
+
+Flit formats
+============
+
+Bit 0 is the least significant bit. Every field is an unsigned number. The
+``hart`` field of an inbound flit names the sending hart and that of an
+outbound flit the receiving hart. A field that a message does not use (see
+`Messages`_) is ignored by the receiver, and the sender may drive any value
+in it.
+
+.. list-table:: REQ flit (79 bits)
+   :header-rows: 1
+   :widths: 16 12 10 62
+
+   * - Field
+     - Bits
+     - Width
+     - Meaning
+   * - op
+     - [3:0]
+     - 4
+     - Request opcode
+   * - hart
+     - [8:4]
+     - 5
+     - Requesting hart
+   * - txn
+     - [14:9]
+     - 6
+     - Requester's transaction ID
+   * - line
+     - [56:15]
+     - 42
+     - Line address ``L``
+   * - granted
+     - [57]
+     - 1
+     - Granted resend of a refused request
+   * - target
+     - [62:58]
+     - 5
+     - Target hart of a Stash
+   * - mask
+     - [78:63]
+     - 16
+     - Way mask of a MaskUpdate, bit ``w`` allows way ``w``
+
+.. list-table:: SNP flit (67 bits)
+   :header-rows: 1
+   :widths: 16 12 10 62
+
+   * - Field
+     - Bits
+     - Width
+     - Meaning
+   * - op
+     - [2:0]
+     - 3
+     - Snoop opcode
+   * - hart
+     - [7:3]
+     - 5
+     - Snooped hart
+   * - trk
+     - [13:8]
+     - 6
+     - Home tracker, echoed in the answer
+   * - line
+     - [55:14]
+     - 42
+     - Line address ``L``
+   * - fwd_hart
+     - [60:56]
+     - 5
+     - Requester to forward to (SnpSharedFwd, SnpUniqueFwd)
+   * - fwd_txn
+     - [66:61]
+     - 6
+     - Requester's transaction ID (SnpSharedFwd, SnpUniqueFwd)
+
+.. list-table:: RSP in flit (15 bits)
+   :header-rows: 1
+   :widths: 16 12 10 62
+
+   * - Field
+     - Bits
+     - Width
+     - Meaning
+   * - op
+     - [1:0]
+     - 2
+     - RSP in opcode
+   * - hart
+     - [6:2]
+     - 5
+     - Answering hart
+   * - trk
+     - [12:7]
+     - 6
+     - Home tracker named by the snoop, CompData, Comp or StashOffer
+   * - state
+     - [13]
+     - 1
+     - Resulting state of a SnpResp, 0 = I, 1 = S
+   * - fwd
+     - [14]
+     - 1
+     - The hart forwarded the line to the requester
+
+.. list-table:: DAT in flit (272 bits)
+   :header-rows: 1
+   :widths: 16 12 10 62
+
+   * - Field
+     - Bits
+     - Width
+     - Meaning
+   * - op
+     - [0]
+     - 1
+     - DAT in opcode
+   * - hart
+     - [5:1]
+     - 5
+     - Sending hart
+   * - trk
+     - [11:6]
+     - 6
+     - Home tracker named by the snoop or DataPull
+   * - beat
+     - [12]
+     - 1
+     - Beat of the line
+   * - state
+     - [13]
+     - 1
+     - Resulting state of a SnpRespData, 0 = I, 1 = S
+   * - dirty
+     - [14]
+     - 1
+     - The data is dirty (SnpRespData)
+   * - fwd
+     - [15]
+     - 1
+     - The hart forwarded the line to the requester (SnpRespData)
+   * - data
+     - [271:16]
+     - 256
+     - Data of the beat
+
+.. list-table:: RSP out flit (22 bits)
+   :header-rows: 1
+   :widths: 16 12 10 62
+
+   * - Field
+     - Bits
+     - Width
+     - Meaning
+   * - op
+     - [1:0]
+     - 2
+     - RSP out opcode
+   * - hart
+     - [6:2]
+     - 5
+     - Receiving hart
+   * - txn
+     - [12:7]
+     - 6
+     - Transaction ID of the request answered
+   * - trk
+     - [18:13]
+     - 6
+     - Home tracker (to be named in a CompAck or WriteData)
+   * - grant
+     - [20:19]
+     - 2
+     - Granted state of a Comp for CleanUnique
+   * - err
+     - [21]
+     - 1
+     - Error response
+
+.. list-table:: DAT out flit (278 bits)
+   :header-rows: 1
+   :widths: 16 12 10 62
+
+   * - Field
+     - Bits
+     - Width
+     - Meaning
+   * - op
+     - [0]
+     - 1
+     - DAT out opcode
+   * - hart
+     - [5:1]
+     - 5
+     - Receiving hart
+   * - txn
+     - [11:6]
+     - 6
+     - Transaction ID of the request answered
+   * - trk
+     - [17:12]
+     - 6
+     - Home tracker, to be named in the CompAck
+   * - beat
+     - [18]
+     - 1
+     - Beat of the line
+   * - grant
+     - [20:19]
+     - 2
+     - Granted state
+   * - err
+     - [21]
+     - 1
+     - Error response, the beat's data is not valid
+   * - data
+     - [277:22]
+     - 256
+     - Data of the beat
+
+.. list-table:: Opcodes
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Channel
+     - Encoding
+   * - REQ
+     - 0 ReadShared, 1 ReadUnique, 2 CleanUnique, 3 WriteBack, 4 EvictClean,
+       5 CleanShared, 6 CleanInvalid, 7 MakeInvalid, 8 Stash, 9 MaskUpdate,
+       10 to 15 not defined
+   * - SNP
+     - 0 SnpSharedFwd, 1 SnpUniqueFwd, 2 SnpInvalid, 3 SnpClean,
+       4 SnpMakeInvalid, 5 StashOffer, 6 and 7 never sent
+   * - RSP in
+     - 0 SnpResp, 1 CompAck, 2 StashAccept, 3 StashDecline
+   * - DAT in
+     - 0 SnpRespData, 1 WriteData
+   * - RSP out
+     - 0 Comp, 1 DataPull, 2 RetryAck, 3 CreditGrant
+   * - DAT out
+     - 0 CompData
+   * - grant
+     - 0 none, 1 S, 2 E, 3 M
+
+Messages
+========
+
+A hart has at most one transaction per line at a slice and numbers its
+transactions with ``txn`` values that are unique among its outstanding
+transactions at that slice. The slice copies ``txn`` into every response.
+
+.. list-table:: Requests (REQ)
+   :header-rows: 1
+   :widths: 18 24 58
+
+   * - Request
+     - Fields used
+     - Meaning and final response
+   * - ReadShared
+     - hart, txn, line, granted
+     - Read for a copy that others may share. CompData, then the hart sends
+       CompAck
+   * - ReadUnique
+     - hart, txn, line, granted
+     - Read for the only copy, before a write. CompData, then CompAck
+   * - CleanUnique
+     - hart, txn, line, granted
+     - Upgrade of a copy held in S. Comp with grant E or M while the hart is
+       listed, otherwise served as ReadUnique. Then CompAck
+   * - WriteBack
+     - hart, txn, line, granted
+     - Eviction of a dirty line. DataPull and WriteData, then Comp. A stale
+       WriteBack gets Comp alone
+   * - EvictClean
+     - hart, txn, line
+     - Eviction of a clean line. Comp. Never refused
+   * - CleanShared
+     - hart, txn, line, granted
+     - Write dirty data to memory and keep every copy. Comp
+   * - CleanInvalid
+     - hart, txn, line, granted
+     - Write dirty data to memory and remove every copy (flush). Comp
+   * - MakeInvalid
+     - hart, txn, line, granted
+     - Remove every copy and discard dirty data. Comp
+   * - Stash
+     - hart, txn, line, granted, target
+     - Push a full line to the target hart. DataPull and WriteData, then
+       Comp
+   * - MaskUpdate
+     - hart, txn, mask
+     - Set the hart's way mask in this slice. Comp, or RetryAck. The hart
+       sends one to every slice. Never granted
+
+.. list-table:: Snoops (SNP)
+   :header-rows: 1
+   :widths: 18 24 58
+
+   * - Snoop
+     - Fields used
+     - What the hart does
+   * - SnpSharedFwd
+     - hart, trk, line, fwd_hart, fwd_txn
+     - Send CompData S to ``fwd_hart``, keep S, return the data to the home
+   * - SnpUniqueFwd
+     - hart, trk, line, fwd_hart, fwd_txn
+     - Send CompData E or M to ``fwd_hart`` and invalidate
+   * - SnpInvalid
+     - hart, trk, line
+     - Invalidate and return dirty data
+   * - SnpClean
+     - hart, trk, line
+     - Return dirty data and keep a clean copy in S
+   * - SnpMakeInvalid
+     - hart, trk, line
+     - Invalidate and discard the data
+   * - StashOffer
+     - hart, trk, line
+     - Accept or decline a stashed line
+
+.. list-table:: Responses
+   :header-rows: 1
+   :widths: 18 12 26 44
+
+   * - Message
+     - Channel
+     - Fields used
+     - Meaning
+   * - SnpResp
+     - RSP in
+     - hart, trk, state, fwd
+     - Snoop answer without data
+   * - SnpRespData
+     - DAT in
+     - hart, trk, beat, state, dirty, fwd, data
+     - Snoop answer with the line. state, dirty and fwd are equal on both
+       beats
+   * - CompAck
+     - RSP in
+     - hart, trk
+     - The requester has received its CompData or Comp
+   * - StashAccept, StashDecline
+     - RSP in
+     - hart, trk
+     - Answer to a StashOffer
+   * - WriteData
+     - DAT in
+     - hart, trk, beat, data
+     - The line of a WriteBack or Stash, after DataPull
+   * - Comp
+     - RSP out
+     - hart, txn, trk, grant, err
+     - Completion. grant is E or M for CleanUnique and none otherwise. trk
+       is used only for CleanUnique
+   * - DataPull
+     - RSP out
+     - hart, txn, trk
+     - Send the line of this WriteBack or Stash as WriteData naming ``trk``
+   * - RetryAck
+     - RSP out
+     - hart, txn
+     - The request was refused and dropped
+   * - CreditGrant
+     - RSP out
+     - hart
+     - Resend the oldest refused request to this slice with granted set
+   * - CompData
+     - DAT out
+     - hart, txn, trk, beat, grant, err, data
+     - Read data with the granted state S, E or M
+
+A hart that forwards a line sends the requester CompData in the DAT out
+format, with ``hart`` = ``fwd_hart``, ``txn`` = ``fwd_txn``, ``trk`` taken
+from the snoop and ``err`` = 0. This transfer goes between harts through the
+mesh and is never seen at a slice port. The CompData of an accepted StashOffer
+has ``txn`` = 0, and the target matches it by ``trk``.
+
+Home states
+===========
+
+The home keeps one of five states per line. ``R`` is the requester and
+``X`` a non-empty set of sharers. A hart is *listed* when its bit is set in
+the line's sharer vector.
+
+.. list-table:: Home states
+   :header-rows: 1
+   :widths: 12 88
+
+   * - State
+     - Meaning
+   * - I
+     - The line is not in the slice and no hart holds it
+   * - S{X}, S{}
+     - The slice copy is clean and the listed harts share it clean. S{} has no
+       sharers
+   * - E{B}
+     - Exactly hart B holds the line and may have dirtied it silently. The
+       slice copy equals memory unless B was granted M, and then B's copy is
+       the latest and B must write it back
+   * - O{X}
+     - The slice copy is dirty and the listed harts share it clean
+   * - M{}
+     - The slice copy is dirty and no hart holds the line
+
+A grant that makes a hart the only holder of a line whose slice copy is dirty
+is always M, so dirty data is never dropped on a clean eviction. A line is
+resident in one way of its set in every state but I.
+
+Reads
+-----
+
+In the tables below, the requester R is never the owner B, and R may be
+listed in X only where the action says "X less R". A hart sends ReadShared
+only for a line it does not hold, and ReadUnique only for a line it does not
+hold or holds in S. The outcome of any other read is not specified.
+
+.. list-table:: ReadShared from R
+   :header-rows: 1
+   :widths: 14 50 18 18
+
+   * - State
+     - Action
+     - R gets
+     - New state
+   * - I
+     - Memory read (or the writeback buffer), allocate a way in R's mask
+     - CompData E
+     - E{R}
+   * - S{}
+     - Data from the slice
+     - CompData E
+     - E{R}
+   * - S{X}
+     - Data from the slice
+     - CompData S
+     - S{X,R}
+   * - E{B}
+     - SnpSharedFwd to B, see `Forwarding`_
+     - CompData S from B
+     - O{R,B}
+   * - O{X}
+     - Data from the slice
+     - CompData S
+     - O{X,R}
+   * - M{}
+     - Data from the slice
+     - CompData S
+     - O{R}
+
+.. list-table:: ReadUnique from R
+   :header-rows: 1
+   :widths: 14 50 18 18
+
+   * - State
+     - Action
+     - R gets
+     - New state
+   * - I
+     - Memory read (or the writeback buffer), allocate a way in R's mask
+     - CompData E
+     - E{R}
+   * - S{}
+     - Data from the slice
+     - CompData E
+     - E{R}
+   * - S{X}
+     - SnpInvalid to X less R, data after every answer
+     - CompData E
+     - E{R}
+   * - E{B}
+     - SnpUniqueFwd to B, see `Forwarding`_
+     - CompData E or M from B
+     - E{R}
+   * - O{X}
+     - SnpInvalid to X less R, data after every answer
+     - CompData M
+     - E{R}
+   * - M{}
+     - Data from the slice
+     - CompData M
+     - E{R}
+
+A CleanUnique from a hart that is listed when the request is served is a
+dataless upgrade. A CleanUnique from a hart that is not listed (its copy was
+invalidated while the request was on its way) is served exactly as a
+ReadUnique, with data.
+
+.. list-table:: CleanUnique from a listed R
+   :header-rows: 1
+   :widths: 14 50 18 18
+
+   * - State
+     - Action
+     - R gets
+     - New state
+   * - S{X}
+     - SnpInvalid to X less R, Comp after every answer
+     - Comp E
+     - E{R}
+   * - O{X}
+     - SnpInvalid to X less R, Comp after every answer
+     - Comp M
+     - E{R}
+   * - E{R}
+     - None
+     - Comp E
+     - E{R}
+
+Every read (ReadShared, ReadUnique, CleanUnique and an accepted StashOffer)
+ends with a CompAck from the hart that received the data or Comp. The home
+holds the line until the CompAck arrives, so it sends no later snoop for the
+line before the data has reached its requester. A hart whose answer to a
+snoop is I is removed from the sharer vector whatever the snoop was.
+
+A hit sends CompData from the slice. A miss is filled from memory, and the
+fill beats go to the requester as they arrive from AXI.
+
+Forwarding
+----------
+
+A read of an E line is forwarded by the owner B. B sets ``fwd`` in its answer
+whenever it forwarded the line. The home sends data itself only when B's
+answer is not forwarded.
+
+.. list-table:: Answers to SnpSharedFwd (ReadShared from R on E{B})
+   :header-rows: 1
+   :widths: 28 34 16 22
+
+   * - B's situation
+     - B's answer
+     - R gets
+     - New state
+   * - Holds the line
+     - CompData S to R, SnpRespData (S, dirty as held, fwd), keeps S
+     - CompData S from B
+     - O{R,B}
+   * - Evicting the line dirty (its WriteBack outstanding)
+     - CompData S to R from its writeback buffer, SnpRespData (I, dirty,
+       fwd)
+     - CompData S from B
+     - O{R}
+   * - No copy (evicted clean)
+     - SnpResp (I, not fwd)
+     - CompData E from the slice
+     - E{R}
+
+.. list-table:: Answers to SnpUniqueFwd (ReadUnique or CleanUnique from R on E{B})
+   :header-rows: 1
+   :widths: 28 34 16 22
+
+   * - B's situation
+     - B's answer
+     - R gets
+     - New state
+   * - Holds the line
+     - CompData to R (M if B's copy is dirty, else E), invalidates,
+       SnpResp (I, fwd)
+     - CompData E or M from B
+     - E{R}
+   * - Evicting the line dirty (its WriteBack outstanding)
+     - CompData M to R from its writeback buffer, SnpResp (I, fwd)
+     - CompData M from B
+     - E{R}
+   * - No copy (evicted clean)
+     - SnpResp (I, not fwd)
+     - CompData E from the slice
+     - E{R}
+
+After a forwarded SnpSharedFwd the slice copy holds B's data (the deposit),
+and the line is O even when B's copy was clean. The forwarding transaction
+ends when both the requester's CompAck and B's answer have arrived.
+
+Evictions by harts
+------------------
+
+A WriteBack or EvictClean is judged only when no other transaction of the
+slice holds its line. If the hart is not listed then, the request is stale
+and is answered with Comp alone (no DataPull), and nothing changes.
+
+.. list-table:: WriteBack and EvictClean from a listed R
+   :header-rows: 1
+   :widths: 18 14 44 24
+
+   * - Request
+     - State
+     - Action
+     - New state
+   * - WriteBack
+     - E{R}
+     - DataPull, WriteData into the slice, then Comp
+     - M{}
+   * - WriteBack
+     - S{X} or O{X}
+     - Comp, served as EvictClean
+     - as EvictClean
+   * - EvictClean
+     - E{R}
+     - Comp
+     - S{}
+   * - EvictClean
+     - S{X}
+     - Comp
+     - S{X less R}
+   * - EvictClean
+     - O{R}
+     - Comp
+     - M{}
+   * - EvictClean
+     - O{X}, X larger than {R}
+     - Comp
+     - O{X less R}
+
+A WriteBack never writes memory. The hart's data stays in the slice until the
+slice evicts the line.
+
+Maintenance by address
+----------------------
+
+Any hart may clean, flush or invalidate any line, whether it holds the line or
+not. The Comp of these three requests is sent only after every memory write of
+the line that they wait for has received its AXI write response. They wait for
+the writes that they issue themselves and also for any earlier write of the
+line still held in the writeback buffer or still waiting for its response, so
+a Comp means that the latest data is in memory.
+
+.. list-table:: CleanShared, CleanInvalid and MakeInvalid
+   :header-rows: 1
+   :widths: 14 14 48 24
+
+   * - Request
+     - State
+     - Action
+     - New state
+   * - CleanShared
+     - I or S
+     - None
+     - unchanged
+   * - CleanShared
+     - E{B}
+     - SnpClean to B. Dirty data returned by B is written into the slice and
+       to memory
+     - S{B}, or S{} if B answers I
+   * - CleanShared
+     - O{X}
+     - Slice copy written to memory
+     - S{X}
+   * - CleanShared
+     - M{}
+     - Slice copy written to memory
+     - S{}
+   * - CleanInvalid
+     - I
+     - None
+     - I
+   * - CleanInvalid
+     - S{X}, S{}
+     - SnpInvalid to X
+     - I
+   * - CleanInvalid
+     - E{B}
+     - SnpInvalid to B. Dirty data returned by B is written to memory
+     - I
+   * - CleanInvalid
+     - O{X}, M{}
+     - SnpInvalid to X, slice copy written to memory
+     - I
+   * - MakeInvalid
+     - I
+     - None
+     - I
+   * - MakeInvalid
+     - S, E, O
+     - SnpMakeInvalid to every listed hart, data discarded
+     - I
+   * - MakeInvalid
+     - M{}
+     - Slice copy discarded
+     - I
+
+The requester is snooped like any other listed hart. A MakeInvalid does not
+stop a write of the line that was already under way, and after it a read of
+the line returns what memory holds once that write has completed. CleanShared
+and CleanInvalid on a line with no dirty copy write nothing.
+
+Stash
+-----
+
+A Stash from P names a line and a target hart T (T may be P). It is served
+as follows:
+
+#. The slice sends DataPull to P and SnpMakeInvalid to every listed hart,
+   P and T included when they are listed, in any order.
+#. P sends the line as WriteData. The line is written into the slice in state
+   M{}. On a miss it is allocated within T's way mask. On a hit in a way
+   within T's mask it is written in place. On a hit in a way outside T's
+   mask, a way within T's mask is chosen as for a miss, the line is written
+   there and its old way becomes invalid. Its allocating partition becomes
+   T's partition.
+#. Once every snoop answer has arrived and the line is written, P receives
+   Comp.
+#. The slice then sends StashOffer to T. On StashAccept it sends CompData S
+   to T, waits for T's CompAck, and the line becomes O{T}. On StashDecline the
+   line stays M{}.
+
+The mask and partition of T are taken when the Stash is decoded. The Stash
+counts against P's partition quota. Dirty data of the old copies is
+discarded, and memory is not written. With ``STASH_EN`` = 0 a Stash is
+answered with an error Comp, with no DataPull, and changes nothing.
+
+Evictions by the slice
+----------------------
+
+A miss that allocates a way evicts the line in it, the victim. The victim is
+taken out of the slice, and every listed hart is back-invalidated, so the
+cache stays inclusive.
+
+.. list-table:: Victim handling
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Victim state
+     - Action
+   * - I
+     - None
+   * - S{X}
+     - SnpInvalid to X
+   * - E{B}
+     - SnpInvalid to B. Dirty data returned by B is written to memory
+   * - O{X}
+     - Slice copy written to memory, SnpInvalid to X
+   * - M{}
+     - Slice copy written to memory
+
+A dirty victim is moved into the writeback buffer before the miss issues its
+AXI read, so a fill never waits for its way. The back-invalidation runs at the
+same time as the memory read, and the requester may receive its CompData
+before the victim's snoops have been answered.
+
+Way masks and way choice
+------------------------
+
+Each slice keeps a 16-bit way mask for every hart, 0xFFFF after reset. A
+MaskUpdate with a non-zero mask replaces it and is answered with Comp. A
+MaskUpdate with a zero mask is refused with an error Comp and leaves the mask
+as it was. A MaskUpdate is never refused for quota and needs no tracker. The
+``granted`` bit of a MaskUpdate is ignored.
+
+Every request takes its hart's partition and mask when it is decoded (a Stash
+takes the target's), and every fill made for it uses that mask, even when a
+MaskUpdate of the hart is applied while the fill is in flight. A request
+decoded after a MaskUpdate uses the new mask. A hit may be in any way.
+
+A miss chooses its way from its *candidates*: the ways allowed by its mask
+that are not busy. A way is busy while any transaction of the slice holds the
+line in it, as its own line or as its victim. Every way carries a 2-bit
+re-reference value (RRPV), and the choice is as follows:
+
+#. If a candidate way is invalid, the lowest-numbered invalid candidate is
+   taken.
+#. Otherwise, if no candidate has RRPV 3, the RRPV of every candidate is
+   raised by 3 minus the largest candidate RRPV.
+#. The lowest-numbered candidate with RRPV 3 is taken.
+
+A newly filled line gets RRPV 2. A line written by a Stash, and a line that a
+ReadShared, ReadUnique or CleanUnique finds in the slice, gets RRPV 0. Other
+requests leave the RRPV as it was.
+
+When a miss has no candidate it waits. It gets no response and no error, and
+it chooses again after any line of its set is released. A miss also waits
+when no writeback buffer entry is free. The victim choice depends on the
+timing of other transactions in the set, so you can predict it exactly only
+when no other transaction holds a line of that set.
+
+Trackers, retry and credit grants
+---------------------------------
+
+Each slice has 48 trackers. Every request takes one at decode and gives it
+back when its transaction ends, except a MaskUpdate and a request answered
+with an error at decode. A request that finds its line held by a transaction
+waits behind it, and requests for one line are served in the order in which
+they were decoded.
+
+Each partition may hold at most its quota of a slice's trackers (register
+``QUOTA_p``). The count of a partition at a slice is the number of trackers
+held by its requests plus the trackers reserved for its credit grants. A
+request is *refusable* unless it is an EvictClean, a MaskUpdate, a granted
+resend or a request answered with an error at decode. Decode of the request at
+the head of the REQ buffer works as follows:
+
+#. A refusable request whose partition is at or above its quota is answered
+   with RetryAck and dropped, whether or not a tracker is free. This needs no
+   free tracker, so other partitions' requests behind it keep moving.
+#. A granted resend takes the tracker reserved for its grant.
+#. Any other request waits at the head until a tracker is free for it and
+   takes it. While it waits, the REQ buffer is not drained and no REQ credit
+   is returned.
+
+The partition is checked in every cycle in which the head request waits, so
+its decode cycle is the cycle of its RetryAck decision or of its tracker
+take. EvictClean may raise a partition's count above its quota. A tracker is
+held from its decode until its release. The release comes after the last
+inbound message that the transaction waits for (its CompAck, its second
+WriteData beat, its last snoop answer or the write response that a clean
+waits for). It comes no later than 32 cycles after the last message of the
+transaction at the slice ports in either direction, counting the snoops and
+answers of its victim and its AXI traffic. With ``QUOTA_EN`` = 0 nothing is
+refused and no CreditGrant is ever sent.
+
+The slice counts the refused requests that each hart owes it. A request stays
+owed from its RetryAck until its granted resend is decoded. When a partition
+has harts with refused requests not yet granted, its count is below its quota,
+and a tracker is free, the slice reserves the tracker and sends a CreditGrant
+to one of those harts. It picks the harts of one partition in round-robin
+order of hart ID, starting after the hart it granted last in that partition
+(hart 0 first after reset), and each grant answers one refused request. The
+order between partitions is free. At most 47 trackers of a slice are reserved
+for grants whose resends have not been decoded, over all partitions, so one
+tracker is always left for the request at the head of the REQ buffer, which
+may be blocking the resends behind it.
+
+A MaskUpdate from a hart that owes the slice a refused request is refused with
+RetryAck and is not counted as owed. It earns no CreditGrant. The hart resends
+it, without ``granted``, after it has resent every refused request that it
+sent before the MaskUpdate (see `Obligations of a private cache`_). A zero
+mask is answered with an error Comp even when the hart owes a request.
+
+Obligations of a private cache
+==============================
+
+The harts' private caches are MESI. The testbench's models must keep these
+rules, because the slice relies on them.
+
+* Sink. A hart consumes SNP, RSP out and DAT out and returns their credits
+  without waiting for any request of its own. It answers every snoop without
+  waiting for any request of its own, also when it has a transaction on the
+  snooped line outstanding, from its state at the time.
+* Evictions. A hart reports every eviction: EvictClean for a clean line
+  (S or E) and WriteBack for a dirty line (M). It may turn E into M silently
+  and never drops a line silently. From sending a WriteBack until its Comp
+  arrives, it keeps the data in its writeback buffer, answers snoops for the
+  line as a hart that no longer holds it but still has the dirty data, and
+  sends the data on DataPull. It frees the buffer on the Comp, with or without
+  DataPull.
+* One transaction per line. A hart has at most one transaction per line
+  outstanding at a slice and waits for its final response (and sends its
+  CompAck) before it sends another request for that line. A refused request
+  stays outstanding until its granted resend completes.
+* Requests. A hart sends ReadShared only for a line it does not hold,
+  ReadUnique only for a line it does not hold or holds in S, CleanUnique only
+  for a line it holds in S, and WriteBack only for a line it holds in M.
+* CompAck. After both beats of its CompData (from the slice or forwarded) or
+  after the Comp of a CleanUnique, a hart sends CompAck with the ``trk`` of
+  that response. It does so also when the CompData carries the error flag.
+* Snoop answers. The answers that each snoop allows are listed below. A hart
+  whose answer is I keeps no copy. Any other answer is a protocol error.
+* Stash offers. A hart answers a StashOffer with StashAccept or StashDecline
+  without waiting for any request of its own. It must decline when it has its
+  own transaction on the line outstanding (note that the Comp of its own
+  Stash may arrive after the offer, so a hart that stashes to itself may
+  decline), and it may decline for any other reason, for example when it has
+  no room for the line. After StashAccept it installs the line in S.
+* Refusal. After a RetryAck for a request other than MaskUpdate, a hart sends
+  that slice no refusable request and no MaskUpdate until it has resent every
+  refused request there. On each CreditGrant it resends its oldest refused
+  request to that slice, unchanged except that ``granted`` is set and
+  ``txn`` may be new. Every refused request is resent, and a hart sets
+  ``granted`` only on a resend that answers a CreditGrant.
+* Mask updates. A hart sends its MaskUpdate to every slice and sends that
+  slice nothing else until the MaskUpdate's Comp or RetryAck arrives. After a
+  RetryAck it resends the MaskUpdate once it has resent every refused request
+  at that slice.
+
+.. list-table:: Allowed snoop answers
+   :header-rows: 1
+   :widths: 18 28 54
+
+   * - Snoop
+     - Hart's situation
+     - Answer
+   * - SnpInvalid
+     - M, or evicting dirty
+     - SnpRespData (I, dirty)
+   * - SnpInvalid
+     - S or E, or no copy
+     - SnpResp (I)
+   * - SnpClean
+     - M
+     - SnpRespData (S, dirty), keeps S
+   * - SnpClean
+     - E or S
+     - SnpResp (S), keeps S
+   * - SnpClean
+     - Evicting dirty
+     - SnpRespData (I, dirty)
+   * - SnpClean
+     - No copy
+     - SnpResp (I)
+   * - SnpMakeInvalid
+     - Any
+     - SnpResp (I), data discarded
+   * - SnpSharedFwd, SnpUniqueFwd
+     - Any
+     - As in `Forwarding`_
+   * - StashOffer
+     - Any
+     - StashAccept or StashDecline
+
+Ordering and conflicts
+======================
+
+The slice serializes requests for one line in their decode order, which is
+their arrival order at the REQ port, a refused request counting at its
+granted resend. A request waits until the transaction ahead of it on the line
+has released its tracker, so its first snoop, DataPull, response or AXI read
+comes after the last inbound message that the one ahead waits for (see
+`Trackers, retry and credit grants`_). Requests for different lines
+are served independently, and their order is free. The table gives the
+outcome wherever two requests, or a request and a snoop, meet on one line,
+set, tracker or buffer.
+
+.. list-table:: Conflicts
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Two harts request one line
+     - Served one after the other in decode order. Every table in this
+       document applies to each in turn.
+   * - A hart's request for a line crosses a snoop of that line to it
+     - The hart answers from its state at the time. When its request is
+       served, the home judges it by the sharer vector then: a CleanUnique
+       from a hart no longer listed is a ReadUnique, and a WriteBack or
+       EvictClean from a hart no longer listed is stale (Comp alone).
+   * - WriteBack from B and ReadShared from R on E{B}, WriteBack first
+     - DataPull to B, Comp to B, then R gets CompData S from the slice and
+       the line is O{R}.
+   * - The same, ReadShared first
+     - B forwards CompData S from its writeback buffer and answers
+       SnpRespData (I, dirty, fwd). The line is O{R}. B's WriteBack is then
+       stale and gets Comp alone. In both orders R has B's data, the slice has
+       it dirty, and memory is not written.
+   * - WriteBack from B and ReadUnique from R on E{B}, WriteBack first
+     - DataPull to B, Comp to B, then R gets CompData M from the slice and
+       the line is E{R}.
+   * - The same, ReadUnique first
+     - B forwards CompData M from its writeback buffer and answers SnpResp
+       (I, fwd). The line is E{R}, and B's WriteBack gets Comp alone. In both
+       orders R holds B's data in M.
+   * - EvictClean from B and a read from R on E{B}
+     - EvictClean first: the line becomes S{}, and R is served as from S{}.
+       Read first: B answers SnpResp (I, not fwd), R gets CompData E from the
+       slice, the line is E{R}, and the EvictClean gets Comp alone.
+   * - WriteBack from B crosses SnpInvalid or SnpClean (a slice eviction,
+       CleanShared or CleanInvalid)
+     - B answers SnpRespData (I, dirty) from its writeback buffer. The data
+       is written to memory, and B's WriteBack gets Comp alone. If the
+       WriteBack is served first, the line becomes M{} and the later eviction
+       or clean writes it.
+   * - WriteBack from B crosses SnpMakeInvalid (MakeInvalid or Stash)
+     - B answers SnpResp (I) and its data is discarded. Its WriteBack gets
+       Comp alone. If the WriteBack is served first, the slice copy is
+       discarded or overwritten instead. Memory is not written in either
+       order.
+   * - CleanUnique from A meets an invalidation of A (a ReadUnique or
+       CleanUnique of C on S{A,C})
+     - C first: A is invalidated and its CleanUnique is served as a ReadUnique
+       with data, forwarded by C if C then holds the line in E. A first: A gets
+       Comp E, C is invalidated, and C's CleanUnique becomes a ReadUnique.
+   * - A slice eviction of X and a request for X
+     - If X is chosen as a victim first, the request waits until the
+       back-invalidation and the dirty data collection are done, then misses.
+       If the request is decoded first, X is busy and is not chosen.
+   * - A request for Y and a miss in the same set that might evict Y
+     - Free. Y may be resident or evicted when the request is served, and
+       both are allowed.
+   * - Two misses in one set
+     - Free. Each chooses its way when it passes the tag pipeline, and a way
+       taken by the other is busy.
+   * - Stash of a line held M by B (E{B}) and ReadUnique from C, ReadUnique
+       first
+     - C gets CompData M from B and the line is E{C}. Then the Stash
+       invalidates C (data discarded), writes P's data as M{} and offers it to
+       T.
+   * - The same, Stash first
+     - B is invalidated, the line is written M{}, P gets Comp and T the offer.
+       C's ReadUnique waits until T has answered (and sent CompAck after an
+       accept). It then finds O{T} (SnpInvalid to T, CompData M) or M{}
+       (CompData M), and the line becomes E{C}. In both orders memory is not
+       written.
+   * - StashOffer to T while T has a transaction on the line
+     - T declines and the line stays M{}. T's request is served after the
+       Stash.
+   * - MaskUpdate while the hart's fills are in flight
+     - The fills use the mask taken at their decode. Requests decoded after
+       the MaskUpdate use the new mask.
+   * - MaskUpdate while the hart owes a refused request
+     - RetryAck. The hart resends it after its granted resends, so it stays
+       behind every request that the hart sent before it.
+   * - Every allowed way of a set busy
+     - The miss waits without a response and goes on after a line of its set
+       is released. Hits in that set and requests for other lines go on.
+   * - No tracker free
+     - The REQ buffer stops draining and REQ credits stop. Requests are
+       later served in arrival order. Snoop answers, CompAcks and data keep
+       flowing.
+   * - Partition at its quota
+     - RetryAck at decode, later a CreditGrant, then the granted resend,
+       which is never refused.
+   * - Grants and a blocked head request
+     - At most 47 trackers are reserved for grants, so the request at the
+       head of the REQ buffer always gets a tracker once one is released,
+       and the resends behind it follow.
+   * - A miss of a line whose earlier eviction is still in the writeback
+       buffer or waiting for its write response
+     - Either it is filled from the writeback buffer with no AXI read, or its
+       AXI read is issued after the write response of the newest write of the
+       line. Both are allowed, and in both the data is the newest data of the
+       line, never that of an older eviction or of another line.
+   * - A clean, flush or invalidate of a line whose write is outstanding
+     - Comp after that write's response.
+   * - Messages to one hart on different channels
+     - No order. Within a transaction, DataPull comes before Comp, and the
+       Comp of a Stash is sent before its StashOffer, but the mesh may deliver
+       them in any order.
+
+No transaction waits forever. A transaction that makes no progress for
+10,000 cycles, while the testbench returns credits and memory answers within
+its latency, is a hang.
+
+Memory port
+===========
+
+Each slice has its own AXI4 master. Every burst is one line: two beats of 32
+bytes, INCR, line aligned, beat 0 first, with all write strobes set. ARID is
+the tracker, so a slice has at most one read outstanding per ARID, and AWID is
+the writeback buffer entry.
+
+The slice reads memory only for a miss of ReadShared, ReadUnique or
+CleanUnique whose line it cannot take from the writeback buffer. It writes
+memory only when it evicts a dirty line, for a CleanShared or CleanInvalid
+of a line with dirty data, and (to come) for a partition flush. A WriteBack, a Stash or a forwarded read never
+writes memory by itself.
+
+The slice has at most one AXI transaction per line outstanding, read or
+write. A read counts from its AR handshake to its last R beat, and a write
+from its AW or first W handshake to its B response. A write of a line waits
+for the response of any older write of that line, and a read waits for it too.
+
+The testbench's memory may take any latency, return read data in any order
+between IDs, interleave the R beats of different IDs, and return write
+responses in any order between IDs. It must keep AXI4 order within one ID.
+The slice may drive W beats before their AW handshake and keeps W beats in AW
+order, as AXI4 requires. Any RRESP or BRESP other than OKAY is an error (see
+`Errors`_).
+
+Errors
+======
+
+The error flag (``err``) of a response marks a request that could not be
+served. A read answered with an error leaves its requester without a copy
+and unlisted, and the requester still sends CompAck. For a CompData the flag
+is set on both beats, except after an AXI read error, when it is set from the
+first beat with the error on (beat 0 may have gone out clean when only beat 1
+failed). A requester treats a line with the flag on either beat as failed.
+
+.. list-table:: Errors
+   :header-rows: 1
+   :widths: 30 54 16
+
+   * - Event
+     - Response and action
+     - Status
+   * - Undefined REQ opcode (10 to 15)
+     - Comp with err at decode, no tracker, nothing changes
+     - defined
+   * - MaskUpdate with a zero mask
+     - Comp with err, the mask is unchanged
+     - defined
+   * - Stash with ``STASH_EN`` = 0
+     - Comp with err, no DataPull, nothing changes
+     - defined
+   * - AXI read error on a fill
+     - CompData with err (as above), the line is not installed and its way
+       is left invalid, logged
+     - defined, log to come
+   * - AXI write error
+     - Logged with the address. A CleanShared, CleanInvalid or MakeInvalid
+       that waited for that write gets Comp with err
+     - defined, log to come
+   * - Single-bit error in a data word or a directory way
+     - Corrected, the corrected value used and written back, logged as
+       correctable
+     - to come
+   * - Double-bit error in data on a read
+     - CompData with err, no change for the requester, logged
+     - to come
+   * - Double-bit error in a directory way
+     - Logged as uncontained with set and way. The way is fenced in a
+       per-slice table of 4 entries, so it is never matched or chosen as a
+       victim. A request that hits a good way is served. A request that misses
+       every good way of a fenced set gets an error response. Software clears
+       a fence. When the table is full the way is written invalid and the log
+       says so
+     - to come
+   * - Double-bit error on a dirty victim
+     - Written to memory as read, its line enters a per-slice poisoned-line
+       table of 8 entries, and its writeback buffer entry is marked poisoned.
+       A read of a poisoned line, from memory or from the writeback buffer,
+       gets CompData with err. A Stash or MakeInvalid of the line, or a
+       register write, clears the entry. When the table is full the log says
+       so
+     - to come
+
+The error log keeps the first error of each slice in full, counts the others
+and drives ``irq_o``. Error injection flips one or two chosen bits of the
+next directory or data write, so tests reach every row of this table through
+the ports. The registers of both are to come.
+
+Registers
+=========
+
+One APB4 slave serves the whole cache on the core clock. ``PADDR`` is a
+16-bit byte address, and every register is 32 bits wide and word aligned.
+
+Access rules:
+
+* ``PADDR[1:0]`` must be 0. An access with other low bits is treated as an
+  access to an unmapped address.
+* A read or write of an unmapped address completes with ``PSLVERR`` high and
+  ``PRDATA`` zero, and changes nothing. Every address not listed in the
+  register table is unmapped, including the reserved ranges below until their
+  registers are defined.
+* A write to a read-only register completes with ``PSLVERR`` high and
+  changes nothing, whatever ``PSTRB`` is.
+* On a writable register ``PSTRB`` works byte by byte: a byte whose strobe is
+  low keeps its old value. The merged word (the old value with the strobed
+  bytes replaced) is checked and stored as a whole. A write with ``PSTRB``
+  all zero therefore changes nothing and completes without error.
+* Reserved bits read as zero, and a write to them is ignored unless a
+  register says otherwise.
+* A refused write (``PSLVERR`` high) changes no register.
+* ``PPROT`` is ignored.
+* The registers below answer without wait states, in the first cycle of the
+  access phase. Registers added later may insert wait states, so your APB
+  driver must accept any number of them.
+
+A write to ``HART_PART_n`` or ``QUOTA_p`` takes effect in every slice no later
+than 4 cycles after the write completes. A request decoded within those 4
+cycles may see the old or the new value.
+
+.. list-table:: Address ranges
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Range
+     - Contents
+     - Status
+   * - 0x0000 to 0x00FF
+     - Identification and configuration
+     - defined
+   * - 0x0100 to 0x01FF
+     - Hart-to-partition map
+     - defined (0x0100 to 0x010C)
+   * - 0x0200 to 0x02FF
+     - Tracker quota per partition
+     - defined (0x0200 to 0x021C)
+   * - 0x0300 to 0x03FF
+     - Interrupt enable and status
+     - to come
+   * - 0x0400 to 0x07FF
+     - Error log, 0x80 bytes per slice at 0x0400 + 0x80 x s
+     - to come
+   * - 0x0800 to 0x08FF
+     - Error injection
+     - to come
+   * - 0x0900 to 0x09FF
+     - Fence clear, 0x20 bytes per slice at 0x0900 + 0x20 x s
+     - to come
+   * - 0x0A00 to 0x0AFF
+     - Partition flush controls, 0x20 bytes per slice at 0x0A00 + 0x20 x s
+     - to come
+   * - 0x1000 to 0x1FFF
+     - Hit, miss and occupancy counters, 0x200 bytes per slice at
+       0x1000 + 0x200 x s, 0x40 bytes per partition within a slice
+     - to come
+   * - Every other address
+     - Unmapped
+     - ``PSLVERR``
+
+Per-slice ranges have room for 8 slices. The ranges of slices at or above
+``NUM_SLICES`` are unmapped.
+
+.. list-table:: Registers
+   :header-rows: 1
+   :widths: 15 15 8 14 48
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x41504C4C
+     - [31:0] fixed identification, "APLL" in ASCII
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - [31:16] major version 1, [15:0] minor version 0
+   * - 0x0008
+     - ``CONFIG0``
+     - RO
+     - build
+     - [7:0] ``NUM_SLICES``, [15:8] ways (16), [23:16] trackers per slice
+       (48), [31:24] writeback buffer entries per slice (16)
+   * - 0x000C
+     - ``CONFIG1``
+     - RO
+     - build
+     - [15:0] ``SETS``, [23:16] harts (32), [31:24] partitions (8)
+   * - 0x0010
+     - ``OPTIONS``
+     - RO
+     - build
+     - [0] ``STASH_EN``, [1] ``ECC_EN``, [2] ``QUOTA_EN``, [31:3] reserved
+   * - 0x0100 + 4n, n = 0 to 3
+     - ``HART_PART_n``
+     - RW
+     - 0x00000000
+     - For k = 0 to 7: [4k+2:4k] partition of hart 8n + k, [4k+3] reserved
+   * - 0x0200 + 4p, p = 0 to 7
+     - ``QUOTA_p``
+     - RW
+     - 0x00000030
+     - [5:0] trackers that partition p may hold in each slice, 1 to 48,
+       [31:6] reserved
+
+.. list-table:: Build values of the configuration registers
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Build
+     - ``CONFIG0``
+     - ``CONFIG1``
+     - ``OPTIONS``
+   * - Default (8 slices, 2,048 sets, all options)
+     - 0x10301008
+     - 0x08200800
+     - 0x00000007
+   * - Test (2 slices, 256 sets, all options)
+     - 0x10301002
+     - 0x08200100
+     - 0x00000007
+   * - Test with every option off
+     - 0x10301002
+     - 0x08200100
+     - 0x00000000
+
+``HART_PART_n``. Hart ``h`` is in register ``h / 8``, field ``h % 8``. After
+reset every hart is in partition 0. Byte lane ``j`` covers harts ``8n + 2j``
+and ``8n + 2j + 1``. Change a hart's partition only while it has no request
+outstanding or owed at any slice. The outcome of a change at any other time is
+not specified, and the testbench never makes one.
+
+``QUOTA_p``. The same quota applies in every slice and counts the trackers
+reserved for the partition's credit grants. The merged write value is checked
+as a 32-bit unsigned number. A value of 0 or above 48, including any value
+with a reserved bit set, is refused with ``PSLVERR`` and the register keeps
+its old value. Lowering a quota below a partition's count takes no tracker
+away, and the partition's requests are refused until its count falls below
+the new quota. Raising a quota lets the slice send credit grants to the
+partition's waiting harts. With ``QUOTA_EN`` = 0 the quota registers behave
+in the same way but have no effect.
+
+Measured targets
+================
+
+Targets are measured in the test configuration at the slice ports, over a
+window that leaves out the first and the last 10% of the cycles of the run
+and is at least 10,000 cycles long. The testbench's memory answers every read
+and every write 72 cycles after the AR or the last W handshake, and the
+testbench returns every credit within a few cycles so that it does not limit
+the result.
+
+.. list-table:: Targets
+   :header-rows: 1
+   :widths: 20 40 28 12
+
+   * - Target
+     - Workload
+     - Measure
+     - Required
+   * - Data path busy
+     - The 8 harts read random lines that are resident in the slices, and
+       their private caches evict clean
+     - Fraction of cycles in which the slice sends a DAT out flit
+     - at least 90% in each slice
+   * - AXI read busy, clean
+     - The harts stream reads of lines that miss, each line once, and evict
+       clean
+     - Fraction of cycles with ``RVALID`` and ``RREADY`` high on the slice's
+       AXI port
+     - at least 90%
+   * - AXI read busy, dirty
+     - As above, but the harts write half of the lines and write them back,
+       so half of the slice's victims are dirty
+     - As above
+     - at least 80%
+   * - Isolation hit rate
+     - Hart 0 has its own partition, mask 0x000F and a working set that fits
+       4 ways of every set. The other 7 harts stream with mask 0xFFF0. The
+       quotas keep the REQ channel below saturation
+     - Fraction of hart 0's requests that cause no AXI read
+     - at least 99%
+   * - Isolation latency
+     - As above
+     - Mean cycles from hart 0's read entering the REQ port to its second
+       CompData beat leaving the DAT out port, with the streams, divided by
+       the same without them
+     - at most 1.2
+   * - Stash
+     - Ping-pong grid: a producer hart writes one half of the buffer and
+       stashes every finished line to the consumer hart, while the consumer
+       reads the other half. A half holds one grid of 14 symbols of 2,048
+       points (1,200 data and 848 null subcarriers, 16-bit I and Q, one
+       antenna), 112 KiB or 1,792 lines
+     - Fraction of the consumer's reads of grid lines that cause no AXI read
+       (reads that hit its own private cache after an accepted stash count)
+     - at least 98%
+
+A data path beat at the slice ports is either hit data or fill data on DAT
+out, so for the hit workload the DAT out rate is the busy fraction of the
+data array's read path.
