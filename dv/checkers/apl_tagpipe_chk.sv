@@ -1,0 +1,255 @@
+// Tag pipeline checker
+
+module apl_tagpipe_chk #(
+    parameter int NUM_SLICES = 8,
+    parameter int SETS       = 2048,
+    parameter int ECC_EN     = 1
+) (
+    clk,
+    rst_n,
+    trk_op_valid_i,
+    tp_trk_op_ready_o,
+    trk_op_i,
+    ig_req_valid_i,
+    tp_req_ready_o,
+    ig_req_i,
+    mt_op_valid_i,
+    tp_mt_op_ready_o,
+    mt_op_i,
+    tp_start_valid_o,
+    tp_start_o,
+    tp_init_ack_o,
+    tp_wbb_claim_o,
+    mem_wbb_free_i,
+    tp_valid_s1_q,
+    tp_valid_s2_q,
+    tp_valid_s3_q,
+    tp_valid_s4_q,
+    tp_op_s2_q,
+    tp_op_s3_q,
+    tp_op_s4_q,
+    tp_cam_busy_s3_q,
+    tp_hold_s1,
+    tp_byp_hit,
+    tp_push,
+    tp_push_set,
+    wq_valid,
+    wq_sets,
+    hit_match
+);
+
+  `include "apl_cfg.vh"
+  `include "apl_state.vh"
+  `include "apl_msg.vh"
+  `include "apl_job.vh"
+
+  localparam int SLICE_W = $clog2(NUM_SLICES);
+  localparam int SET_W = $clog2(SETS);
+  localparam int TAG_W = LINE_W - SLICE_W - SET_W;
+
+  `include "apl_dir.vh"
+
+  localparam int SET_LSB = OPF_LINE_LSB + SLICE_W;
+  localparam int COUNT_W = 8;
+
+  input logic clk;
+  input logic rst_n;
+  input logic trk_op_valid_i;
+  input logic tp_trk_op_ready_o;
+  input logic [OP_W-1:0] trk_op_i;
+  input logic ig_req_valid_i;
+  input logic tp_req_ready_o;
+  input logic [OP_W-1:0] ig_req_i;
+  input logic mt_op_valid_i;
+  input logic tp_mt_op_ready_o;
+  input logic [OP_W-1:0] mt_op_i;
+  input logic tp_start_valid_o;
+  input logic [START_W-1:0] tp_start_o;
+  input logic tp_init_ack_o;
+  input logic tp_wbb_claim_o;
+  input logic mem_wbb_free_i;
+  input logic tp_valid_s1_q;
+  input logic tp_valid_s2_q;
+  input logic tp_valid_s3_q;
+  input logic tp_valid_s4_q;
+  input logic [OP_W-1:0] tp_op_s2_q;
+  input logic [OP_W-1:0] tp_op_s3_q;
+  input logic [OP_W-1:0] tp_op_s4_q;
+  input logic [NUM_WAYS-1:0] tp_cam_busy_s3_q;
+  input logic tp_hold_s1;
+  input logic tp_byp_hit;
+  input logic tp_push;
+  input logic [SET_W-1:0] tp_push_set;
+  input logic [DIR_WQ_DEPTH-1:0] wq_valid;
+  input logic [DIR_WQ_DEPTH*SET_W-1:0] wq_sets;
+  input logic [NUM_WAYS-1:0] hit_match;
+
+  logic [SET_W-1:0] set_s2;
+  logic [SET_W-1:0] set_s3;
+  logic [SET_W-1:0] set_s4;
+  logic [OPK_W-1:0] kind_s4;
+  logic [STM_W-1:0] mode;
+  logic [WAY_W-1:0] way;
+  logic [NUM_WAYS-1:0] busy_s4;
+  logic [COUNT_W-1:0] accepted;
+  logic [COUNT_W-1:0] finished;
+  logic [COUNT_W-1:0] in_flight;
+  logic [2:0] stage_count;
+  logic wq_room;
+  logic wq_unique;
+
+  assign set_s2 = tp_op_s2_q[SET_LSB+:SET_W];
+  assign set_s3 = tp_op_s3_q[SET_LSB+:SET_W];
+  assign set_s4 = tp_op_s4_q[SET_LSB+:SET_W];
+  assign kind_s4 = tp_op_s4_q[OPF_KIND_LSB+:OPK_W];
+  assign mode = tp_start_o[STF_MODE_LSB+:STM_W];
+  assign way = tp_start_o[STF_WAY_LSB+:WAY_W];
+
+  // Busy ways seen by the operation now in S4
+  always_ff @(posedge clk) begin
+    busy_s4 <= tp_cam_busy_s3_q;
+  end
+
+  // Count operations in and results out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted <= '0;
+      finished <= '0;
+    end else begin
+      accepted <= accepted + COUNT_W'(trk_op_valid_i && tp_trk_op_ready_o) +
+          COUNT_W'(ig_req_valid_i && tp_req_ready_o) + COUNT_W'(mt_op_valid_i && tp_mt_op_ready_o);
+      finished <= finished + COUNT_W'(tp_start_valid_o) + COUNT_W'(tp_init_ack_o);
+    end
+  end
+
+  assign in_flight = accepted - finished;
+  assign stage_count = 3'(tp_valid_s1_q) + 3'(tp_valid_s2_q) + 3'(tp_valid_s3_q) + 3'(tp_valid_s4_q);
+
+  // One row per set in the write queue, and room for every push
+  always_comb begin
+    wq_unique = 1'b1;
+    wq_room   = 1'b0;
+    for (int first = 0; first < DIR_WQ_DEPTH; first++) begin
+      if (!wq_valid[first]) begin
+        wq_room = 1'b1;
+      end
+      if (wq_valid[first] && wq_sets[first*SET_W+:SET_W] == tp_push_set) begin
+        wq_room = 1'b1;
+      end
+      for (int second = first + 1; second < DIR_WQ_DEPTH; second++) begin
+        if (wq_valid[first] && wq_valid[second] &&
+            wq_sets[first*SET_W+:SET_W] == wq_sets[second*SET_W+:SET_W]) begin
+          wq_unique = 1'b0;
+        end
+      end
+    end
+  end
+
+  // No two operations on one set in S2 to S4
+  a_same_set_s2_s3 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(tp_valid_s2_q && tp_valid_s3_q && set_s2 == set_s3));
+  a_same_set_s2_s4 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(tp_valid_s2_q && tp_valid_s4_q && set_s2 == set_s4));
+  a_same_set_s3_s4 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(tp_valid_s3_q && tp_valid_s4_q && set_s3 == set_s4));
+
+  // Victims come from the mask and are never busy
+  a_victim_in_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_start_valid_o && mode == STM_ACTIVE && tp_start_o[STF_ALLOC_LSB] |->
+      tp_op_s4_q[OPF_MASK_LSB+way]);
+  a_victim_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_start_valid_o && mode == STM_ACTIVE && tp_start_o[STF_ALLOC_LSB] |-> !busy_s4[way]);
+
+  // One start per request or update, one acknowledgement per initialization
+  a_start_per_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_start_valid_o == (tp_valid_s4_q && (kind_s4 == OPK_NEW || kind_s4 == OPK_REPLAY ||
+      kind_s4 == OPK_DIRUPD)));
+  a_ack_per_init :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_init_ack_o == (tp_valid_s4_q && kind_s4 == OPK_INIT));
+  a_start_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_start_valid_o |-> tp_start_o[STF_TRK_LSB+:TRK_W] == tp_op_s4_q[OPF_TRK_LSB+:TRK_W]);
+  a_updated_iff_dirupd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_start_valid_o |-> (mode == STM_UPDATED) == (kind_s4 == OPK_DIRUPD));
+  a_mode_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_start_valid_o |-> mode inside {STM_ACTIVE, STM_WAIT_LINE, STM_WAIT_SET, STM_WAIT_WBB,
+      STM_DONE, STM_UPDATED});
+  a_nothing_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight == COUNT_W'(stage_count));
+
+  // A claim goes with an active start and a free entry
+  a_claim_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_wbb_claim_o |-> tp_start_valid_o && mode == STM_ACTIVE && mem_wbb_free_i &&
+      tp_start_o[STF_WBB_VALID_LSB]);
+
+  // At most one way matches a line
+  a_one_match :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_valid_s3_q |-> $onehot0(hit_match));
+
+  // Write queue
+  a_wq_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_unique);
+  a_wq_room :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_push |-> wq_room);
+
+  // Sources hold valid and payload until taken
+  a_trk_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_op_valid_i && !tp_trk_op_ready_o |=> trk_op_valid_i && $stable(
+      trk_op_i
+  ));
+  a_ig_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ig_req_valid_i && !tp_req_ready_o |=> ig_req_valid_i && $stable(
+      ig_req_i
+  ));
+  a_mt_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mt_op_valid_i && !tp_mt_op_ready_o |=> mt_op_valid_i && $stable(
+      mt_op_i
+  ));
+  a_one_take :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {tp_trk_op_ready_o, tp_req_ready_o, tp_mt_op_ready_o}
+  ));
+  a_ready_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tp_trk_op_ready_o -> trk_op_valid_i) && (tp_req_ready_o -> ig_req_valid_i) &&
+      (tp_mt_op_ready_o -> mt_op_valid_i));
+
+  // Operation kinds per source
+  a_trk_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_op_valid_i |-> trk_op_i[OPF_KIND_LSB+:OPK_W] inside {OPK_REPLAY, OPK_DIRUPD});
+  a_ig_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ig_req_valid_i |-> ig_req_i[OPF_KIND_LSB+:OPK_W] == OPK_NEW);
+  a_mt_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mt_op_valid_i |-> mt_op_i[OPF_KIND_LSB+:OPK_W] == OPK_INIT);
+
+  // Cases the tests must reach
+  c_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_hold_s1);
+  c_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_valid_s3_q && tp_byp_hit);
+  c_wait_line :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_start_valid_o && mode == STM_WAIT_LINE);
+  c_wait_set :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_start_valid_o && mode == STM_WAIT_SET);
+  c_wait_wbb :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_start_valid_o && mode == STM_WAIT_WBB);
+  c_done :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_start_valid_o && mode == STM_DONE);
+
+endmodule
