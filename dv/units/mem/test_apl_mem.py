@@ -558,3 +558,25 @@ async def test_reset_mid_traffic(dut):
             assert first["model"].beats == 2
 
     await env.run(body(), 60000)
+
+
+@cocotb.test()
+async def test_aw_on_first_beat(dut):
+    """A write address leaves once beat 0 of its line is in, without waiting for a late beat 1"""
+    env = await start_env(dut, 61)
+
+    async def body():
+        for gap in (6, 12, 24, 40):
+            (line,) = env.new_lines(1)
+            write = await env.claim(line)
+            await env.write_data(write, env.random_line(), gap=gap)
+            assert write.aw_cycle is not None, (
+                f"{write}: no write address before beat 1, written {gap} cycles after beat 0")
+            assert write.aw_cycle < write.data_cycle[1], (
+                f"{write}: write address in cycle {write.aw_cycle}, beat 1 written in cycle {write.data_cycle[1]}")
+            env.log.info("beat gap %d: write address %d cycles after beat 0", gap,
+                         write.aw_cycle - write.data_cycle[0])
+            await env.wait_b(write)
+        await env.settle()
+
+    await env.run(body(), 4000)
