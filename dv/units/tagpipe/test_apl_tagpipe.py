@@ -300,3 +300,48 @@ async def test_directory_ecc(dut):
     if env.ecc_en:
         assert env.sample["tp_fence_valid_o"] == 0b1110
     report(env, "ACTIVE")
+
+
+def check_fence_table(env):
+    # Each entry's set and way against the model's table
+    valid = int(env.dut.tp_fence_valid_o.value)
+    sets = int(env.dut.tp_fence_set_o.value)
+    ways = int(env.dut.tp_fence_way_o.value)
+    for index, expected in enumerate(env.model.fences):
+        got = None
+        if valid >> index & 1:
+            got = ((sets >> (index * env.amap.set_w)) & ((1 << env.amap.set_w) - 1),
+                   (ways >> (index * P.WAY_W)) & ((1 << P.WAY_W) - 1))
+        assert got == expected, f"fence entry {index} holds {got}, expected {expected}"
+
+
+@cocotb.test()
+async def test_fence_exact_way(dut):
+    """A fenced way is never matched, while every good way of its full set still hits"""
+    env = await start(dut, 11, generate=False)
+    env.p_dirupd = 0.0
+    way_bits = 3 + env.amap.tag_w + P.NUM_HARTS + P.RRPV_W + P.PART_W + (P.ECC_CHECK_W if env.ecc_en else 0)
+    set_index = 5
+    reader = HARTS[7]
+
+    # Fill every way of the set, then damage two ways in turn
+    await fill_set(env, set_index, P.NUM_WAYS)
+    assert len(resident(env, set_index)) == P.NUM_WAYS, "the set did not fill"
+    lines = {way: env.amap.line_of(env.slice_id, set_index, entry.tag)
+             for way, entry in enumerate(env.model.row(set_index))}
+    for damaged in (2, 11):
+        await inject(env, damaged, 0, way_bits - 1)
+        await quiet_write(env, set_index, reader)
+        if env.ecc_en:
+            env.model.damage_way(set_index, damaged, double=True)
+
+        # Every line in a good way hits, the damaged line misses with an error
+        for way, line in lines.items():
+            env.request(HARTS[way % 6], line, RS)
+            await env.drain()
+        check_fence_table(env)
+    if env.ecc_en:
+        assert env.model.fenced_ways(set_index) == {2, 11}
+        assert env.stats.get("ecc_double", 0) == 2
+        assert env.stats.get("errors", 0) >= 2, "the damaged lines were served"
+    report(env, "hits")
