@@ -584,6 +584,22 @@ def pick_edit(line):
     return places[place]
 
 
+# A row that leaves the table is turned into a comment that keeps its id, line
+# and reason, written "# left ID FILE:LINE: REASON", so neither is drawn again.
+LEFT = re.compile(r"# left (M\d+) (\S+):(\d+): \S.*")
+
+
+def read_left():
+    if not TABLE.is_file():
+        return []
+    left = []
+    for text in TABLE.read_text().splitlines():
+        match = LEFT.fullmatch(text.strip())
+        if match:
+            left.append({"id": match.group(1), "file": match.group(2), "line": match.group(3)})
+    return left
+
+
 def read_table():
     if not TABLE.is_file():
         return []
@@ -600,9 +616,9 @@ def read_table():
     return rows
 
 
-def draw(unit, table_rows):
+def draw(unit, table_rows, left_rows):
     present = [r for r in table_rows if r["unit"] == unit]
-    taken = {(r["file"], int(r["line"])) for r in present}
+    taken = {(r["file"], int(r["line"])) for r in present + left_rows}
     need_control = CONTROL_SHARE[unit] - sum(r["class"] == "control" for r in present)
     need_data = ROWS_PER_UNIT - CONTROL_SHARE[unit] - sum(r["class"] == "data" for r in present)
     lines = unit_lines(unit)
@@ -678,11 +694,12 @@ def main():
         return 0
 
     table_rows = read_table()
-    rows = draw(args.unit, table_rows)
+    left_rows = read_left()
+    rows = draw(args.unit, table_rows, left_rows)
     if not rows:
         print(f"draw: {args.unit} already holds its {ROWS_PER_UNIT} rows, nothing drawn")
         return 0
-    ids = next_ids(table_rows, len(rows))
+    ids = next_ids(table_rows + left_rows, len(rows))
     for identifier, row in zip(ids, rows):
         row["id"] = identifier
         print(f"draw: {identifier} {row['file']}:{row['line']} {row['class']} {row['operator']}")

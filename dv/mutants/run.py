@@ -176,6 +176,9 @@ def run_test(tree, build, suite, module, test, wrapper, limit, log):
         if match:
             done = (int(match.group(1)), int(match.group(2)), int(match.group(3)), Path(match.group(4)))
 
+    # A simulator that stops on its own has not been caught by a check
+    if failure is not None and "simulation ended prematurely" in failure:
+        return Outcome("sim stopped", f"the simulator stopped the run; see {log}", seconds)
     if failure is not None:
         return Outcome("failed", failure or "the test failed", seconds)
     if done is None:
@@ -224,9 +227,9 @@ def main():
     if not selected:
         say("mutants: no row of the table matches, so nothing was checked")
         return 1
-    other_units = sorted({r["unit"] for r in rows} - set(args.units))
-    if other_units:
-        say(f"mutants: rows of {', '.join(other_units)} are not run, their units are not in CI yet")
+    waiting = sorted({r["unit"] for r in rows} - set(args.units) - set(CI_UNITS))
+    if waiting:
+        say(f"mutants: rows of {', '.join(waiting)} are not run, their units are not in CI yet")
 
     build = args.build.resolve()
     build.mkdir(parents=True, exist_ok=True)
@@ -246,8 +249,12 @@ def main():
     suites = registered_suites(base_tree)
     runnable = []
     for row in selected:
-        suite, _, _ = split_test(row)
-        problem = check_line(base_tree, row)
+        try:
+            suite, _, _ = split_test(row)
+        except ValueError as error:
+            suite, problem = None, str(error)
+        else:
+            problem = check_line(base_tree, row)
         if problem is None and suite not in suites:
             problem = f"suite {suite} is not registered in {RUNNER}"
         if problem is not None:
@@ -280,7 +287,8 @@ def main():
         key = split_test(row)
         reference = baseline[key]
         if reference.result != "passed":
-            return row["id"], Outcome("not run", f"the test does not pass on the unchanged RTL ({reference.result})")
+            return row["id"], Outcome("not run",
+                                      f"the test does not pass on the unchanged RTL ({reference.result})")
         folder = build / row["id"]
         tree = folder / "tree"
         copy_tree(tree)
@@ -292,7 +300,8 @@ def main():
         say(f"[{row['id']}] start: {row['file']}:{row['line']} {row['operator']}, test {row['test']}")
         outcome = run_test(tree, folder / "test", *key, wrapper_in(tree), limit, folder / "run.log")
         outcome.result = {"failed": "killed", "passed": "survived"}.get(outcome.result, outcome.result)
-        say(f"[{row['id']}] {outcome.result} in {outcome.seconds:.0f} s" + (f": {outcome.detail}" if outcome.detail else ""))
+        say(f"[{row['id']}] {outcome.result} in {outcome.seconds:.0f} s"
+            + (f": {outcome.detail}" if outcome.detail else ""))
         return row["id"], outcome
 
     with ThreadPoolExecutor(max_workers=jobs) as pool:
@@ -321,7 +330,8 @@ def main():
         if outcome.result == "killed" and row["id"] in waivers:
             say(f"     {row['id']} is killed, so its waiver can go")
         if outcome.result == "build error":
-            say(f"     {row['id']} does not build, so it leaves the table and the unit draws again")
+            say(f"     {row['id']} does not build, so it leaves the table as a '# left' line "
+                "and the unit draws again")
         if outcome.result == "stale":
             say(f"     {row['id']}: {outcome.detail}")
 
