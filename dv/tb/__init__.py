@@ -1,0 +1,1 @@
+# Appleby-LLC top-level testbench

@@ -1,0 +1,1834 @@
+# Transaction-level reference model of the home agent
+
+import collections
+
+from . import flits
+from .flits import DATI, DATO, REQ, RSPI, RSPO, SNP
+from .hart import E, I, M, S, unique_value
+
+O = "O"
+from .params import P
+
+OP = flits.OP_NAMES[REQ]
+SNP_NAME = flits.OP_NAMES[SNP]
+
+READS = (flits.RD_SHARED, flits.RD_UNIQUE, flits.CLEAN_UNIQUE)
+CLEANS = (flits.CLEAN_SHARED, flits.CLEAN_INVALID, flits.MAKE_INVALID)
+DEFINED_OPS = set(OP)
+
+# Cycles that a credit grant may wait at the RSP out port before it is seen
+GRANT_SLACK = 64
+
+# Transaction status
+QUEUED = "queued"
+ACTIVE = "active"
+HELD = "held"
+DONE = "done"
+REFUSED = "refused"
+PRESUMED_REFUSED = "presumed refused"
+
+
+UNKNOWN = object()
+
+
+def initial_value(line):
+    """Memory contents that the testbench loads before traffic"""
+    return unique_value(line, 255, 0)
+
+
+def fmt_state(state, sharers):
+    if state == I:
+        return "I"
+    return f"{state}{{{','.join(str(h) for h in sorted(sharers))}}}"
+
+
+class Snoop:
+    __slots__ = ("op", "hart", "trk", "line", "fwd_hart", "fwd_txn", "cycle", "resp", "beats", "slice", "owner",
+                 "answered")
+
+    def __init__(self, msg):
+        self.op = msg.op
+        self.hart = msg.hart
+        self.trk = msg.trk
+        self.line = msg.line
+        self.fwd_hart = msg.fwd_hart
+        self.fwd_txn = msg.fwd_txn
+        self.cycle = msg.cycle
+        self.slice = msg.slice
+        self.resp = None
+        self.beats = {}
+        self.owner = None
+        self.answered = None
+
+    def __repr__(self):
+        return f"{SNP_NAME[self.op]}(hart {self.hart}, trk {self.trk})"
+
+
+class Answer:
+    """A snoop answer, with or without data"""
+
+    __slots__ = ("state", "fwd", "dirty", "data", "has_data")
+
+    def __init__(self, state, fwd, dirty=0, data=None):
+        self.state = state
+        self.fwd = fwd
+        self.dirty = dirty
+        self.data = data
+        self.has_data = data is not None
+
+    def __repr__(self):
+        kind = "SnpRespData" if self.has_data else "SnpResp"
+        text = f"{kind}({'S' if self.state else 'I'}"
+        if self.fwd:
+            text += ", fwd"
+        if self.dirty:
+            text += ", dirty"
+        return text + ")"
+
+
+class Op:
+    """One serialized operation on a line: a request or a slice eviction"""
+
+    kind = "op"
+
+    def __init__(self, model, line_rec):
+        self.model = model
+        self.line = line_rec.line
+        self.rec = line_rec
+        self.slice = line_rec.slice
+        self.status = QUEUED
+        self.trk = None
+        self.exp_snoops = {}
+        self.snoops = {}
+        self.start_state = None
+        self.history = []
+        self.last_msg = None
+
+    def note(self, text):
+        now = self.model.now()
+        entry = f"{now}: {text}"
+        self.last_msg = now
+        self.history.append(entry)
+        if self.rec.line is not None:
+            self.rec.log.append(f"{entry} [{self.describe()}]")
+
+    def snoops_answered(self):
+        if set(self.snoops) != set(self.exp_snoops):
+            return False
+        return all(snoop.resp is not None for snoop in self.snoops.values())
+
+    def inputs_done(self):
+        return self.snoops_answered()
+
+    def outputs_done(self):
+        return True
+
+
+class Eviction(Op):
+    kind = "eviction"
+
+    def __init__(self, model, line_rec, cause):
+        super().__init__(model, line_rec)
+        self.cause = cause
+        self.status = ACTIVE
+        self.optional = set()
+        self.created = model.now()
+
+    def snoops_answered(self):
+        needed = set(self.exp_snoops) - self.optional
+        if not needed <= set(self.snoops):
+            return False
+        return all(snoop.resp is not None for snoop in self.snoops.values())
+
+    def describe(self):
+        return f"eviction of line {self.line:#x} in slice {self.slice} ({self.cause})"
+
+    def note(self, text):
+        super().note(text)
+        owner = self.model.trk_ops.get((self.slice, self.trk)) if self.trk is not None else None
+        if owner is not None:
+            owner.last_msg = self.last_msg
+
+
+class Txn(Op):
+    kind = "request"
+
+    def __init__(self, model, line_rec, msg):
+        super().__init__(model, line_rec)
+        self.op = msg.op
+        self.hart = msg.hart
+        self.txn = msg.txn
+        self.granted = msg.granted
+        self.target = msg.target
+        self.mask = msg.mask
+        self.arrival = msg.cycle
+        self.decode = None
+        self.expect = {}
+        self.data_beats = {}
+        self.fwd_beats = {}
+        self.offer_beats = {}
+        self.wdata = {}
+        self.value = None
+        self.need_ack = False
+        self.acked = False
+        self.got_pull = False
+        self.got_comp = False
+        self.offer_state = None
+        self.branch = None
+        self.deferred = []
+        self.offer_cycle = None
+        self.read_failed = False
+        self.part = None
+        self.inputs_at = None
+        self.refused_unchecked = False
+
+    @property
+    def name(self):
+        return OP.get(self.op, f"op{self.op}")
+
+    def describe(self):
+        line = f" line {self.line:#x}" if self.line is not None else ""
+        return (f"{self.name} from hart {self.hart} txn {self.txn}{line} slice {self.slice}"
+                + (" granted" if self.granted else ""))
+
+    def inputs_done(self):
+        if not self.snoops_answered():
+            return False
+        if self.need_ack and not self.acked:
+            return False
+        if self.op == flits.WRITE_BACK and self.branch == "pull" and len(self.wdata) < 2:
+            return False
+        if self.op == flits.STASH and self.branch == "stash":
+            if self.offer_state == "declined":
+                return True
+            return self.offer_state == "data" and self.acked
+        if self.op in CLEANS and self.rec.line is not None:
+            rec = self.rec
+            if rec.open_writes or any(entry[2] is None or not entry[2].done for entry in rec.writes):
+                return False
+        return True
+
+    def outputs_done(self):
+        if self.expect.get("compdata") or self.expect.get("fallback"):
+            if len(self.data_beats) < 2:
+                return False
+        if "comp" in self.expect and not self.got_comp:
+            return False
+        if self.expect.get("pull") and not self.got_pull:
+            return False
+        return True
+
+
+class LineRec:
+    __slots__ = ("line", "slice", "state", "sharers", "ops", "pending", "pending_snoop",
+                 "pending_grant", "writes", "open_writes", "last_write", "mem", "write_error",
+                 "unmatched_writes", "reads", "log")
+
+    def __init__(self, line, slice_index):
+        self.line = line
+        self.slice = slice_index
+        self.state = I
+        self.sharers = set()
+        self.ops = []
+        self.pending = {}
+        self.pending_snoop = collections.Counter()
+        self.pending_grant = set()
+        self.writes = []
+        self.open_writes = 0
+        self.last_write = None
+        self.mem = None
+        self.write_error = False
+        self.unmatched_writes = []
+        self.reads = 0
+        self.log = collections.deque(maxlen=16)
+
+    def listed(self, hart):
+        if hart in self.sharers or self.pending_snoop[hart] > 0 or hart in self.pending_grant:
+            return True
+        # A hart stays listed until the snoop that removes it is answered
+        for op in self.ops:
+            if op.status in (ACTIVE, HELD) and hart in op.exp_snoops:
+                snoop = op.snoops.get(hart)
+                if snoop is None or snoop.resp is None:
+                    return True
+        return False
+
+
+class AxiWrite:
+    __slots__ = ("line", "awid", "beats", "cycle", "done", "value", "seen")
+
+    def __init__(self, line, awid, cycle):
+        self.line = line
+        self.awid = awid
+        self.beats = []
+        self.cycle = cycle
+        self.done = False
+        self.value = None
+        self.seen = None
+
+
+class SliceState:
+    def __init__(self, index):
+        self.index = index
+        self.masks = collections.defaultdict(lambda: 0xFFFF)
+        self.owed = collections.Counter()
+        self.granted_owed = collections.Counter()
+        self.aw_queue = collections.deque()
+        self.w_beats = collections.deque()
+        self.writes_by_id = collections.defaultdict(collections.deque)
+        self.reads_by_id = {}
+        self.read_beats = {}
+        self.axi_lines = collections.Counter()
+        self.decode_queue = collections.deque()
+        self.decoded = collections.deque()
+        self.grants = collections.deque()
+        self.credits_seen = 0
+        self.link_cycle = None
+
+
+class HomeModel:
+    """Checks every message at the slice ports against the specification
+
+    Requests for one line are taken in arrival order, which is their decode
+    order. A request is matched to its outcome when its first effect shows
+    at the ports; snoops that name no requester wait until their owner is
+    known. Evictions by the slice are inferred from their snoops and writes.
+    """
+
+    def __init__(self, amap, sched, stash_en=1, quota_en=1, log=None, initial=initial_value):
+        self.initial = initial
+        self.amap = amap
+        self.sched = sched
+        self.stash_en = stash_en
+        self.quota_en = quota_en
+        self.log = log
+        self.errors = []
+        self.warnings = []
+        self.coverage = collections.Counter()
+        self.agents = {}
+        self.failure_hook = None
+        self.event_cycle = None
+        self.lines = {}
+        self.reset()
+
+    # Bookkeeping
+    def reset(self):
+        """Forget everything but memory, as a reset of the block does"""
+        old = self.lines
+        self.lines = {}
+        self.latest = {}
+        for line, rec in old.items():
+            unknown = rec.open_writes > 0 or any(not w.done for s in getattr(self, "slices", [])
+                                                 for q in s.writes_by_id.values() for w in q if w.line == line)
+            if rec.mem is not None or unknown:
+                fresh = self._rec(line)
+                fresh.mem = rec.mem
+                if unknown:
+                    self.latest[line] = UNKNOWN
+        self.copies = collections.defaultdict(dict)
+        self.txns = {}
+        self.trk_ops = {}
+        self.snoop_index = {}
+        self.pending_by_trk = collections.defaultdict(set)
+        self.snp_data = {}
+        self.read_errors = {}
+        self.slices = [SliceState(index) for index in range(self.amap.num_slices)]
+        self.hart_part = [0] * P.NUM_HARTS
+        self.quota_log = [[(-1, 48)] for _ in range(P.NUM_PARTS)]
+        self.stores = 0
+        self.checked = collections.Counter()
+        self.completed = 0
+
+    def now(self):
+        if self.event_cycle is not None:
+            return self.event_cycle
+        return self.sched.now()
+
+    def error(self, text, op=None):
+        message = f"cycle {self.now()}: {text}"
+        if op is not None:
+            message += f"\n    operation: {op.describe()}"
+            for entry in op.history[-10:]:
+                message += f"\n      {entry}"
+            if op.rec.line is not None:
+                message += "\n    recent steps on the line:"
+                for entry in list(op.rec.log)[-12:]:
+                    message += f"\n      {entry}"
+        self.on_error(message)
+
+    def on_error(self, message):
+        self.errors.append(message)
+        if self.log:
+            self.log.error(message)
+        if self.failure_hook:
+            self.failure_hook(message)
+
+    def warn(self, text):
+        self.warnings.append(f"cycle {self.now()}: {text}")
+
+    def _rec(self, line):
+        rec = self.lines.get(line)
+        if rec is None:
+            rec = LineRec(line, self.amap.slice_of(line))
+            self.lines[line] = rec
+        return rec
+
+    def value_of(self, line):
+        value = self.latest.get(line)
+        if value is None:
+            rec = self._rec(line)
+            value = rec.mem if rec.mem is not None else self.initial(line)
+            self.latest[line] = value
+        return value
+
+    def check_value(self, line, value, what, op=None):
+        """Compare with the latest write, adopting the value of a line left unknown by reset"""
+        latest = self.value_of(line)
+        if latest is UNKNOWN:
+            # The first read after reset shows what memory holds
+            self.latest[line] = value
+            self._rec(line).mem = value
+            return True
+        if value != latest:
+            self.error(f"{what} of line {line:#x} carries {value & 0xFFFF_FFFF:08x}.., the latest write is "
+                       f"{latest & 0xFFFF_FFFF:08x}..", op)
+            return False
+        return True
+
+    def cover(self, *key):
+        self.coverage[key] += 1
+
+    # Hart-side hooks, which carry the three invariants
+    def agent_state(self, hart, line, state, value):
+        if state == I:
+            self.copies[line].pop(hart, None)
+        else:
+            self.copies[line][hart] = state
+        self.check_line(line)
+
+    def agent_store(self, hart, line, value):
+        holders = self.copies[line]
+        if holders.get(hart) not in (E, M) or len(holders) != 1:
+            self.error(f"hart {hart} wrote line {line:#x} while copies are {dict(holders)}")
+        self.copies[line][hart] = M
+        self.latest[line] = value
+        self.stores += 1
+        self.check_line(line)
+
+    def agent_fill(self, hart, line, value, msg):
+        self.checked["fill"] += 1
+        self.check_value(line, value, f"data received by hart {hart} ({msg.name})")
+
+    def agent_load(self, hart, line, value):
+        self.checked["load"] += 1
+        self.check_value(line, value, f"a load hit of hart {hart}")
+
+    def agent_done(self, hart, txn):
+        pass
+
+    def check_line(self, line):
+        holders = self.copies.get(line)
+        if not holders:
+            return
+        self.checked["invariant"] += 1
+        writers = [h for h, st in holders.items() if st in (E, M)]
+        if writers and len(holders) > 1:
+            self.error(f"line {line:#x}: hart {writers[0]} holds it {holders[writers[0]]} while others hold it "
+                       f"({dict(holders)})")
+        rec = self._rec(line)
+        latest = self.value_of(line)
+        for hart, state in holders.items():
+            agent = self.agents.get(hart)
+            if agent is not None and latest is not UNKNOWN and agent.data.get(line) != latest:
+                self.error(f"line {line:#x}: hart {hart} holds data that is not the latest write")
+            if not rec.listed(hart):
+                self.error(f"line {line:#x}: hart {hart} holds a copy in {state} but the home lists "
+                           f"{fmt_state(rec.state, rec.sharers)}\n    recent steps on the line:\n      "
+                           + "\n      ".join(rec.log))
+
+    # Port observations
+    def on_slice_in(self, slice_index, msg):
+        if msg.ch == REQ:
+            self._on_req(slice_index, msg)
+        elif msg.ch == RSPI:
+            self._on_rspi(slice_index, msg)
+        elif msg.ch == DATI:
+            self._on_dati(slice_index, msg)
+
+    def on_slice_out(self, slice_index, msg):
+        if msg.ch == SNP:
+            self._on_snp(slice_index, msg)
+        elif msg.ch == RSPO:
+            self._on_rspo(slice_index, msg)
+        elif msg.ch == DATO:
+            self._on_dato(slice_index, msg)
+
+    def on_forward(self, src, dst, msg):
+        self._on_fwd(src, dst, msg)
+
+    # Requests
+    def _on_req(self, slice_index, msg):
+        key = (slice_index, msg.hart, msg.txn)
+        old = self.txns.get(key)
+        if old is not None and old.status not in (DONE, REFUSED):
+            self.error(f"hart {msg.hart} reused txn {msg.txn} at slice {slice_index} while it is outstanding", old)
+        state = self.slices[slice_index]
+        if msg.op == flits.MASK_UPDATE or msg.op not in DEFINED_OPS:
+            rec = LineRec(None, slice_index)
+        else:
+            if self.amap.slice_of(msg.line) != slice_index:
+                self.error(f"request for line {msg.line:#x} delivered to slice {slice_index}")
+            rec = self._rec(msg.line)
+        txn = Txn(self, rec, msg)
+        txn.slice = slice_index
+        txn.note(f"arrived {msg}")
+        self.txns[key] = txn
+        state.decode_queue.append(txn)
+        if msg.granted and msg.op != flits.MASK_UPDATE:
+            if state.owed[msg.hart] <= 0:
+                self.error(f"granted resend from hart {msg.hart} at slice {slice_index}, which it does not owe")
+            else:
+                state.owed[msg.hart] -= 1
+                state.granted_owed[msg.hart] -= 1
+        if rec.line is not None:
+            rec.ops.append(txn)
+
+    def on_req_credit(self, slice_index):
+        """A REQ credit after the link-up credits marks a decode"""
+        state = self.slices[slice_index]
+        state.credits_seen += 1
+        if state.credits_seen <= P.REQ_BUF_DEPTH:
+            return
+        if not state.decode_queue:
+            self.error(f"slice {slice_index} returned a REQ credit with no request in its buffer")
+            return
+        txn = state.decode_queue.popleft()
+        txn.decode = self.now() - 1
+        txn.part = self.hart_part[txn.hart]
+        state.decoded.append(txn)
+        if txn.granted and txn.op != flits.MASK_UPDATE:
+            grant = next((g for g in state.grants if g["hart"] == txn.hart and g["resend"] is None), None)
+            if grant is not None:
+                grant["resend"] = txn.decode
+        # A RetryAck may leave in the cycle of the credit, so judge it now
+        if txn.refused_unchecked:
+            txn.refused_unchecked = False
+            self._check_refused_quota(txn)
+        txn.note("decoded")
+
+    # Operations ahead on the line
+    def _clear_ahead(self, rec, upto, quiet=False):
+        """Settle the operations ahead of upto; return evictions moved behind it"""
+        moved = []
+        for op in list(rec.ops):
+            if op is upto:
+                return moved
+            if op.status in (DONE, REFUSED, PRESUMED_REFUSED):
+                continue
+            if op.status in (ACTIVE, HELD):
+                if op.inputs_done():
+                    op.status = HELD
+                    continue
+                if quiet and isinstance(op, Eviction) and upto.arrival <= op.created:
+                    # A request seen only by its Comp was served before this eviction
+                    self._undo_eviction(rec, op)
+                    rec.ops.remove(op)
+                    rec.ops.insert(rec.ops.index(upto) + 1, op)
+                    moved.append(op)
+                    continue
+                self.error(f"{upto.describe()} acted while the operation ahead on the line was still "
+                           f"waiting for its messages", op)
+                op.status = HELD
+                continue
+            # Queued and not yet seen at the ports
+            if op.op in CLEANS and self._claim_group(rec, op):
+                if not op.inputs_done():
+                    self.error(f"{upto.describe()} acted while the operation ahead on the line was still "
+                               f"waiting for its messages", op)
+                op.status = HELD
+                continue
+            if self._start_silent(op):
+                continue
+            if op.op not in (flits.EVICT_CLEAN,) and not op.granted and self.quota_en:
+                op.status = PRESUMED_REFUSED
+                op.note("presumed refused: a later operation on the line acted first")
+            else:
+                self.error(f"{upto.describe()} was served ahead of an older request on its line", op)
+                op.status = REFUSED
+
+    def _settle_writes(self, rec, txn):
+        # A write no operation has claimed, before a request that would not write, was a silent victim
+        if not rec.unmatched_writes or rec.state not in (M, O):
+            return
+        if txn.op in (flits.CLEAN_SHARED, flits.CLEAN_INVALID):
+            return
+        if any(isinstance(op, Txn) and op is not txn and op.status in (QUEUED, PRESUMED_REFUSED) and
+               op.op in (flits.CLEAN_SHARED, flits.CLEAN_INVALID) for op in rec.ops):
+            # A clean queued behind may own the write
+            return
+        self._eviction(rec, f"{rec.state} victim seen by its write")
+
+    def _undo_eviction(self, rec, evict):
+        rec.state, rec.sharers = evict.start_state[0], set(evict.start_state[1])
+        for entry in list(rec.writes):
+            if entry[1] is evict:
+                rec.writes.remove(entry)
+                if entry[2] is not None:
+                    rec.unmatched_writes.insert(0, entry[2])
+        evict.note("moved behind a request served before it")
+
+    def _redo_eviction(self, rec, evict):
+        state, sharers = rec.state, set(rec.sharers)
+        evict.start_state = (state, sharers)
+        evict.note(f"evicting {fmt_state(state, sharers)}")
+        if state == I:
+            self.error(f"eviction of line {rec.line:#x}, which the slice does not hold", evict)
+        evict.exp_snoops = {h: (flits.SNP_INVALID, 0, 0) for h in sharers}
+        for hart in evict.snoops:
+            if hart not in evict.exp_snoops:
+                self.error(f"eviction snooped hart {hart}, which was not listed", evict)
+        if state in (O, M):
+            rec.writes.append([self.value_of(rec.line), evict, None])
+        rec.state, rec.sharers = I, set()
+        self._match_unmatched(rec)
+
+    def _remove_done(self, rec):
+        rec.ops = [op for op in rec.ops if op.status not in (DONE, REFUSED)]
+
+    # Snoops out
+    def _on_snp(self, slice_index, msg):
+        if self.amap.slice_of(msg.line) != slice_index:
+            self.error(f"slice {slice_index} snooped line {msg.line:#x} of slice {self.amap.slice_of(msg.line)}")
+        rec = self._rec(msg.line)
+        if msg.op == flits.SNP_STASH_OFFER:
+            op = self.trk_ops.get((slice_index, msg.trk))
+            if not isinstance(op, Txn) or op.op != flits.STASH or op.line != msg.line or op.status == DONE:
+                self.error(f"StashOffer {msg} names no stash in progress")
+                return
+            self._stash_offer(op, msg)
+            return
+        if msg.op not in (flits.SNP_SHARED_FWD, flits.SNP_UNIQUE_FWD, flits.SNP_INVALID, flits.SNP_CLEAN,
+                          flits.SNP_MAKE_INVALID):
+            self.error(f"undefined snoop opcode in {msg}")
+            return
+        snoop = Snoop(msg)
+        index_key = (slice_index, msg.trk, msg.hart)
+        if index_key in self.snoop_index:
+            self.error(f"second snoop {msg} to hart {msg.hart} naming tracker {msg.trk} before the first "
+                       f"was answered")
+        self.snoop_index[index_key] = snoop
+        rec.pending_snoop[msg.hart] += 1
+
+        if msg.op in (flits.SNP_SHARED_FWD, flits.SNP_UNIQUE_FWD):
+            txn = self.txns.get((slice_index, msg.fwd_hart, msg.fwd_txn))
+            if txn is None or txn.status in (DONE, REFUSED) or txn.line != msg.line:
+                self.error(f"forwarding snoop {msg} names no request for that line")
+                return
+            if txn.status in (QUEUED, PRESUMED_REFUSED):
+                self._activate(txn, msg.trk)
+            self._add_snoop(txn, snoop)
+            return
+
+        # An operation on this line that already uses the tracker
+        for op in rec.ops:
+            if op.status == ACTIVE and op.trk == msg.trk and msg.hart not in op.snoops:
+                self._add_snoop(op, snoop)
+                return
+        # An eviction first seen by its memory write gets its tracker from its snoops
+        for op in rec.ops:
+            if isinstance(op, Eviction) and op.status == ACTIVE and op.trk is None and \
+                    msg.op == flits.SNP_INVALID and msg.hart in op.exp_snoops and msg.hart not in op.snoops:
+                self._bind(op, msg.trk)
+                self._add_snoop(op, snoop)
+                return
+        owner = self.trk_ops.get((slice_index, msg.trk))
+        if msg.op == flits.SNP_INVALID and owner is not None and owner.status == ACTIVE and \
+                not owner.inputs_done() and \
+                owner.line != msg.line and isinstance(owner, Txn) and \
+                (owner.op in READS or owner.op == flits.STASH):
+            # The tracker works on another line, so this line is its victim
+            evict = self._eviction(rec, f"victim of tracker {msg.trk}")
+            self._bind(evict, msg.trk)
+            self._add_snoop(evict, snoop)
+            return
+        rec.pending.setdefault(msg.trk, []).append(snoop)
+        self.pending_by_trk[(slice_index, msg.trk)].add(rec)
+
+    def _pop_pending(self, rec, trk):
+        snoops = rec.pending.pop(trk, [])
+        holders = self.pending_by_trk.get((rec.slice, trk))
+        if holders is not None:
+            holders.discard(rec)
+        return snoops
+
+    def _add_snoop(self, op, snoop):
+        if snoop.hart in op.snoops:
+            self.error(f"second snoop to hart {snoop.hart} in one operation: {snoop}", op)
+            return
+        snoop.owner = op
+        expected = op.exp_snoops.get(snoop.hart)
+        if expected is None:
+            self.error(f"unexpected {snoop} for line {op.line:#x} in {fmt_state(*op.start_state)}; "
+                       f"expected {self._exp_text(op)}", op)
+        else:
+            exp_op, fwd_hart, fwd_txn = expected
+            if exp_op != snoop.op:
+                self.error(f"{snoop} where {SNP_NAME[exp_op]} was expected", op)
+            elif exp_op in (flits.SNP_SHARED_FWD, flits.SNP_UNIQUE_FWD) and \
+                    (snoop.fwd_hart, snoop.fwd_txn) != (fwd_hart, fwd_txn):
+                self.error(f"{snoop} forwards to hart {snoop.fwd_hart} txn {snoop.fwd_txn}, "
+                           f"expected hart {fwd_hart} txn {fwd_txn}", op)
+        if op.trk is not None and snoop.trk != op.trk:
+            self.error(f"{snoop} names tracker {snoop.trk}, the operation uses {op.trk}", op)
+        op.snoops[snoop.hart] = snoop
+        op.note(f"sent {snoop}")
+        if snoop.resp is not None:
+            self._snoop_answered(op, snoop)
+
+    def _exp_text(self, op):
+        if not op.exp_snoops:
+            return "no snoop"
+        return ", ".join(f"{SNP_NAME[o]} to {h}" for h, (o, _, _) in sorted(op.exp_snoops.items()))
+
+    # Messages in
+    def _on_rspi(self, slice_index, msg):
+        if msg.op == flits.SNP_RESP:
+            self._on_answer(slice_index, msg, Answer(msg.state, msg.fwd))
+        elif msg.op == flits.COMP_ACK:
+            self._on_ack(slice_index, msg)
+        else:
+            op = self.trk_ops.get((slice_index, msg.trk))
+            if not isinstance(op, Txn) or op.op != flits.STASH or op.offer_state != "offered" or \
+                    msg.hart != op.target:
+                self.error(f"{msg} answers no StashOffer")
+                return
+            self._stash_answer(op, msg.op == flits.STASH_ACCEPT)
+
+    def _on_dati(self, slice_index, msg):
+        if msg.op == flits.WRITE_DATA:
+            op = self.trk_ops.get((slice_index, msg.trk))
+            if not isinstance(op, Txn) or not op.got_pull or op.hart != msg.hart or op.status == DONE:
+                self.error(f"WriteData {msg} follows no DataPull")
+                return
+            if msg.beat in op.wdata:
+                self.error(f"WriteData beat {msg.beat} sent twice", op)
+            op.wdata[msg.beat] = msg.data
+            if len(op.wdata) == 2:
+                self._write_data(op, flits.join_beats(op.wdata[0], op.wdata[1]))
+            return
+        key = (slice_index, msg.trk, msg.hart)
+        beats = self.snp_data.setdefault(key, {})
+        if msg.beat in beats:
+            self.error(f"SnpRespData beat {msg.beat} sent twice: {msg}")
+        beats[msg.beat] = msg
+        if len(beats) < 2:
+            return
+        del self.snp_data[key]
+        first, second = beats[0], beats[1]
+        if (first.state, first.dirty, first.fwd) != (second.state, second.dirty, second.fwd):
+            self.error(f"SnpRespData beats disagree: {first} {second}")
+        self._on_answer(slice_index, first, Answer(first.state, first.fwd, first.dirty,
+                                                   flits.join_beats(first.data, second.data)))
+
+    def _on_answer(self, slice_index, msg, answer):
+        snoop = self.snoop_index.pop((slice_index, msg.trk, msg.hart), None)
+        if snoop is None:
+            self.error(f"snoop answer {answer} from hart {msg.hart} naming tracker {msg.trk} matches no "
+                       f"snoop of slice {slice_index}")
+            return
+        snoop.resp = answer
+        snoop.answered = self.now()
+        rec = self._rec(snoop.line)
+        rec.pending_snoop[snoop.hart] -= 1
+        self._check_answer_form(snoop, answer)
+        if snoop.owner is not None:
+            snoop.owner.note(f"answer {answer} from hart {snoop.hart}")
+            self._snoop_answered(snoop.owner, snoop)
+        self.check_line(snoop.line)
+
+    def _check_answer_form(self, snoop, answer):
+        op = snoop.op
+        bad = False
+        if op == flits.SNP_INVALID:
+            bad = answer.state != flits.RESP_I or answer.fwd or (answer.has_data and not answer.dirty)
+        elif op == flits.SNP_MAKE_INVALID:
+            bad = answer.state != flits.RESP_I or answer.has_data or answer.fwd
+        elif op == flits.SNP_CLEAN:
+            bad = answer.fwd or (answer.has_data and not answer.dirty)
+        elif op == flits.SNP_UNIQUE_FWD:
+            bad = answer.has_data or answer.state != flits.RESP_I
+        elif op == flits.SNP_SHARED_FWD:
+            bad = not ((not answer.has_data and answer.state == flits.RESP_I and not answer.fwd) or
+                       (answer.has_data and answer.fwd and (answer.state == flits.RESP_S or answer.dirty)))
+        if bad:
+            self.error(f"{answer} is not an allowed answer to {snoop} for line {snoop.line:#x}")
+        if answer.has_data:
+            self.check_value(snoop.line, answer.data, f"{answer} from hart {snoop.hart}")
+
+    def _snoop_answered(self, op, snoop):
+        if snoop.resp.state == flits.RESP_I and not isinstance(op, Eviction):
+            op.rec.sharers.discard(snoop.hart)
+        if isinstance(op, Eviction):
+            self._evict_answer(op, snoop)
+        else:
+            self._txn_answer(op, snoop)
+
+    # Outputs of the slice
+    def _on_rspo(self, slice_index, msg):
+        state = self.slices[slice_index]
+        if msg.op == flits.CREDIT_GRANT:
+            if not self.quota_en:
+                self.error(f"CreditGrant {msg} with quotas left out")
+            if state.owed[msg.hart] - state.granted_owed[msg.hart] <= 0:
+                self.error(f"CreditGrant to hart {msg.hart} at slice {slice_index}, which owes no ungranted "
+                           f"refused request")
+            else:
+                state.granted_owed[msg.hart] += 1
+            state.grants.append({"hart": msg.hart, "part": self.hart_part[msg.hart], "seen": self.now(),
+                                 "resend": None})
+            while len(state.grants) > 512:
+                state.grants.popleft()
+            self.cover("CreditGrant")
+            return
+        txn = self.txns.get((slice_index, msg.hart, msg.txn))
+        if txn is None or txn.status in (DONE, REFUSED):
+            self.error(f"{msg} answers no outstanding request")
+            return
+        txn.note(f"got {msg}")
+        if msg.op == flits.RETRY_ACK:
+            self._retry(txn, msg)
+            return
+        if txn.op == flits.MASK_UPDATE or txn.op not in DEFINED_OPS:
+            self._decode_answer(txn, msg)
+            return
+        if txn.status in (QUEUED, PRESUMED_REFUSED):
+            trk = msg.trk if (msg.op == flits.DATA_PULL or txn.op == flits.CLEAN_UNIQUE) else None
+            self._activate(txn, trk)
+        if msg.op == flits.DATA_PULL:
+            self._data_pull(txn, msg)
+        elif msg.op == flits.COMP:
+            self._comp(txn, msg)
+        else:
+            self.error(f"undefined RSP out opcode in {msg}", txn)
+
+    def _on_dato(self, slice_index, msg):
+        if msg.txn == 0:
+            op = self.trk_ops.get((slice_index, msg.trk))
+            if isinstance(op, Txn) and op.op == flits.STASH and op.offer_state in ("accepted", "data") and \
+                    op.target == msg.hart and op.status != DONE:
+                self._offer_data(op, msg)
+                return
+        txn = self.txns.get((slice_index, msg.hart, msg.txn))
+        if txn is None or txn.status in (DONE, REFUSED):
+            self.error(f"{msg} answers no outstanding request")
+            return
+        if txn.op not in READS:
+            self.error(f"CompData for {txn.describe()}", txn)
+            return
+        if txn.status in (QUEUED, PRESUMED_REFUSED):
+            self._activate(txn, msg.trk)
+        if txn.trk is not None and msg.trk != txn.trk:
+            self.error(f"CompData names tracker {msg.trk}, the request uses {txn.trk}", txn)
+        if msg.beat in txn.data_beats:
+            self.error(f"CompData beat {msg.beat} sent twice", txn)
+            return
+        txn.data_beats[msg.beat] = msg
+        txn.note(f"got {msg}")
+        self._home_data(txn, msg)
+
+    def _on_fwd(self, src, dst, msg):
+        line = msg.line_hint
+        rec = self._rec(line)
+        txn = self.txns.get((rec.slice, dst, msg.txn))
+        if txn is None or txn.line != line or txn.status in (DONE, REFUSED):
+            self.error(f"hart {src} forwarded {msg} for line {line:#x} to no outstanding request")
+            return
+        snoop = txn.snoops.get(src)
+        if snoop is None or snoop.op not in (flits.SNP_SHARED_FWD, flits.SNP_UNIQUE_FWD):
+            self.error(f"hart {src} forwarded data without a forwarding snoop", txn)
+            return
+        txn.fwd_beats[msg.beat] = msg
+        if len(txn.fwd_beats) == 2:
+            value = flits.join_beats(txn.fwd_beats[0].data, txn.fwd_beats[1].data)
+            grant = txn.fwd_beats[0].grant
+            if snoop.op == flits.SNP_SHARED_FWD and grant != flits.GRANT_S:
+                self.error(f"forwarded CompData for SnpSharedFwd has grant {grant}", txn)
+            if snoop.op == flits.SNP_UNIQUE_FWD and grant not in (flits.GRANT_E, flits.GRANT_M):
+                self.error(f"forwarded CompData for SnpUniqueFwd has grant {grant}", txn)
+            self.check_value(line, value, f"data forwarded by hart {src}", txn)
+            txn.note(f"forwarded data from hart {src}")
+
+    # Activation: the request is now known to be served
+    def _activate(self, txn, trk, via_read=False):
+        rec = txn.rec
+        quiet = trk is None and txn.op in CLEANS + (flits.EVICT_CLEAN, flits.WRITE_BACK)
+        moved = self._clear_ahead(rec, txn, quiet)
+        self._resolve_pending(rec, txn, trk)
+        if txn.status == PRESUMED_REFUSED:
+            self.error(f"{txn.describe()} was served after a later operation on its line acted", txn)
+        txn.status = ACTIVE
+        self._check_served_quota(txn)
+        if trk is not None:
+            self._bind(txn, trk)
+        self._settle_writes(rec, txn)
+        if via_read:
+            self._before_read(rec, txn)
+        txn.start_state = (rec.state, set(rec.sharers))
+        txn.note(f"served in {fmt_state(rec.state, rec.sharers)}")
+        self._plan(txn)
+        if trk is not None:
+            for snoop in self._pop_pending(rec, trk):
+                self._add_snoop(txn, snoop)
+        for evict in moved:
+            self._redo_eviction(rec, evict)
+
+    def _bind(self, op, trk):
+        key = (op.slice, trk)
+        if isinstance(op, Eviction):
+            op.trk = trk
+            return
+        old = self.trk_ops.get(key)
+        if old is not None and old is not op and old.status == ACTIVE and not old.inputs_done():
+            self.error(f"tracker {trk} of slice {op.slice} is used by two requests at once: "
+                       f"{old.describe()} and {op.describe()}", op)
+        op.trk = trk
+        self.trk_ops[key] = op
+        # Snoops of this tracker on other lines were its victim's back-invalidation
+        for rec in list(self.pending_by_trk.get(key, ())):
+            if rec is not op.rec and trk in rec.pending:
+                self._pending_to_eviction(rec, trk, f"victim of tracker {trk}")
+
+    def _resolve_pending(self, rec, txn, trk):
+        """Give the waiting snoop groups of the line their owners
+
+        A request seen first by its Comp may have been served well before,
+        and a later operation may already have sent snoops. A group that began
+        after the request's own snoops were answered belongs to a later
+        operation. A request that would have snooped in the present state but
+        sent no snoop was served after the evictions that are waiting.
+        """
+        own = None
+        for pending_trk, snoops in rec.pending.items():
+            if (trk is not None and pending_trk == trk) or (trk is None and self._group_fits(txn, snoops)):
+                own = pending_trk
+                break
+        boundary = None
+        if trk is None:
+            if own is not None:
+                answered = [snoop.answered for snoop in rec.pending[own]]
+                if None not in answered:
+                    boundary = max(answered)
+            elif self._would_write(rec, txn) and not self._would_snoop(rec, txn):
+                # Its write was seen, so it was served before snoops that came later
+                if rec.unmatched_writes:
+                    boundary = rec.unmatched_writes[-1].seen
+            elif not self._would_snoop(rec, txn) and not self._would_pull(rec, txn):
+                boundary = -1
+        for pending_trk in list(rec.pending):
+            if pending_trk == own:
+                continue
+            snoops = rec.pending[pending_trk]
+            if any(snoop.op != flits.SNP_INVALID for snoop in snoops):
+                # Only back-invalidation is sent by an eviction; these belong to a later request
+                continue
+            first = min(snoop.cycle for snoop in snoops)
+            before = first < txn.arrival
+            if txn.op in (flits.EVICT_CLEAN, flits.WRITE_BACK) and \
+                    any(snoop.hart == txn.hart for snoop in snoops):
+                # After its own eviction the hart is no longer listed, so it is never snooped
+                before = True
+            if not before and boundary is not None and first > boundary:
+                continue
+            self._pending_to_eviction(rec, pending_trk, f"snoops of tracker {pending_trk}")
+        if own is not None and trk is None:
+            txn.deferred.extend(self._pop_pending(rec, own))
+
+    @staticmethod
+    def _would_snoop(rec, txn):
+        if txn.op == flits.CLEAN_SHARED:
+            return rec.state == E
+        if txn.op in (flits.CLEAN_INVALID, flits.MAKE_INVALID):
+            return bool(rec.sharers)
+        return False
+
+    @staticmethod
+    def _would_write(rec, txn):
+        return txn.op in (flits.CLEAN_SHARED, flits.CLEAN_INVALID) and rec.state in (O, M)
+
+    @staticmethod
+    def _would_pull(rec, txn):
+        return txn.op == flits.WRITE_BACK and rec.state == E and txn.hart in rec.sharers
+
+    def _claim_group(self, rec, txn):
+        """Serve a clean whose snoops or write were seen, though its Comp was not"""
+        for trk, snoops in rec.pending.items():
+            if self._group_fits(txn, snoops):
+                txn.status = ACTIVE
+                txn.start_state = (rec.state, set(rec.sharers))
+                txn.note(f"served in {fmt_state(rec.state, rec.sharers)}, seen by its snoops")
+                txn.deferred = self._pop_pending(rec, trk)
+                self._plan(txn)
+                return True
+        if txn.op in (flits.CLEAN_SHARED, flits.CLEAN_INVALID) and rec.unmatched_writes and rec.state in (O, M):
+            txn.status = ACTIVE
+            txn.start_state = (rec.state, set(rec.sharers))
+            txn.note(f"served in {fmt_state(rec.state, rec.sharers)}, seen by its write")
+            self._plan(txn)
+            return True
+        return False
+
+    @staticmethod
+    def _group_fits(txn, snoops):
+        # Cleans name no tracker in their Comp, so their own snoops are known by their kind
+        kinds = {snoop.op for snoop in snoops}
+        if txn.op == flits.CLEAN_SHARED:
+            return kinds <= {flits.SNP_CLEAN}
+        if txn.op == flits.MAKE_INVALID:
+            return kinds <= {flits.SNP_MAKE_INVALID}
+        if txn.op == flits.CLEAN_INVALID:
+            return kinds <= {flits.SNP_INVALID}
+        return False
+
+    def _pending_to_eviction(self, rec, trk, cause):
+        snoops = self._pop_pending(rec, trk)
+        evict = next((op for op in rec.ops if isinstance(op, Eviction) and op.status == ACTIVE
+                      and op.trk is None), None)
+        if evict is None:
+            evict = self._eviction(rec, cause)
+        self._bind(evict, trk)
+        for snoop in snoops:
+            self._add_snoop(evict, snoop)
+        return evict
+
+    def _before_read(self, rec, txn):
+        # The read missed, so a resident line without copies was evicted silently
+        if rec.state == S and not rec.sharers:
+            rec.state = I
+            self.cover("eviction", "S{} seen by a later miss")
+        elif rec.state == M and not rec.sharers:
+            self._eviction(rec, "M{} victim seen by a later miss")
+        elif rec.state != I:
+            self.error(f"AXI read of line {rec.line:#x} in {fmt_state(rec.state, rec.sharers)}", txn)
+
+    # Plans
+    def _plan(self, txn):
+        rec = txn.rec
+        state, sharers = rec.state, set(rec.sharers)
+        R = txn.hart
+        listed = R in sharers
+        op = txn.op
+        txn.expect = {}
+        self.cover(OP[op], self._state_class(state, sharers, R))
+
+        if op == flits.CLEAN_UNIQUE and not listed:
+            txn.branch = "as ReadUnique"
+            op = flits.RD_UNIQUE
+        if op in READS:
+            txn.need_ack = True
+
+        if op == flits.RD_SHARED:
+            if listed:
+                self.warn(f"ReadShared from a listed hart: {txn.describe()}")
+            if state == I:
+                self._grant(txn, {flits.GRANT_E}, E, {R}, "miss")
+            elif state == S and not sharers:
+                self._grant(txn, {flits.GRANT_E}, E, {R}, "hit")
+            elif state == S:
+                self._grant(txn, {flits.GRANT_S}, S, sharers | {R}, "hit")
+            elif state == E:
+                owner = next(iter(sharers))
+                txn.exp_snoops = {owner: (flits.SNP_SHARED_FWD, R, txn.txn)}
+                txn.branch = "forward"
+                rec.pending_grant.add(R)
+            elif state == O:
+                self._grant(txn, {flits.GRANT_S}, O, sharers | {R}, "hit")
+            elif state == M:
+                self._grant(txn, {flits.GRANT_S}, O, {R}, "hit", evictable=({flits.GRANT_E}, E, {R}))
+        elif op == flits.RD_UNIQUE:
+            others = sharers - {R}
+            if state == I:
+                self._grant(txn, {flits.GRANT_E}, E, {R}, "miss")
+            elif state == S and not sharers:
+                self._grant(txn, {flits.GRANT_E}, E, {R}, "hit")
+            elif state == S:
+                txn.exp_snoops = {h: (flits.SNP_INVALID, 0, 0) for h in others}
+                self._grant(txn, {flits.GRANT_E}, E, {R}, "hit", after_snoops=True)
+            elif state == E and R not in sharers:
+                owner = next(iter(sharers))
+                txn.exp_snoops = {owner: (flits.SNP_UNIQUE_FWD, R, txn.txn)}
+                txn.branch = "forward"
+                rec.pending_grant.add(R)
+            elif state == E:
+                self.warn(f"ReadUnique from the owner of an E line: {txn.describe()}")
+                self._grant(txn, {flits.GRANT_E, flits.GRANT_M}, E, {R}, "owner")
+            elif state == O:
+                txn.exp_snoops = {h: (flits.SNP_INVALID, 0, 0) for h in others}
+                self._grant(txn, {flits.GRANT_M}, E, {R}, "hit", after_snoops=True)
+            elif state == M:
+                self._grant(txn, {flits.GRANT_M}, E, {R}, "hit", evictable=({flits.GRANT_E}, E, {R}))
+        elif op == flits.CLEAN_UNIQUE:
+            others = sharers - {R}
+            txn.exp_snoops = {h: (flits.SNP_INVALID, 0, 0) for h in others}
+            if state == S:
+                txn.expect["comp"] = (flits.GRANT_E, 0)
+            elif state == O:
+                txn.expect["comp"] = (flits.GRANT_M, 0)
+            elif state == E:
+                txn.expect["comp"] = (flits.GRANT_E, 0)
+            else:
+                self.error(f"CleanUnique from a listed hart in {fmt_state(state, sharers)}", txn)
+            txn.branch = "upgrade"
+            rec.state, rec.sharers = E, {R}
+            rec.pending_grant.add(R)
+        elif op == flits.WRITE_BACK:
+            txn.expect["comp"] = (flits.GRANT_NONE, 0)
+            if listed and state == E:
+                txn.expect["pull"] = True
+                txn.branch = "pull"
+            else:
+                if listed:
+                    self._evict_clean_update(rec, R)
+                    txn.branch = "as EvictClean"
+                else:
+                    txn.branch = "stale"
+                txn.status = HELD
+        elif op == flits.EVICT_CLEAN:
+            if listed:
+                self._evict_clean_update(rec, R)
+                txn.branch = "listed"
+            else:
+                txn.branch = "stale"
+            txn.expect["comp"] = (flits.GRANT_NONE, 0)
+            txn.status = HELD
+        elif op in CLEANS:
+            self._plan_clean(txn, op, state, sharers)
+        elif op == flits.STASH:
+            if not self.stash_en:
+                txn.expect["comp"] = (flits.GRANT_NONE, 1)
+                txn.status = HELD
+                txn.branch = "disabled"
+            else:
+                txn.exp_snoops = {h: (flits.SNP_MAKE_INVALID, 0, 0) for h in sharers}
+                txn.expect["pull"] = True
+                txn.offer_state = "writing"
+                txn.branch = "stash"
+        self.cover(OP[txn.op], self._state_class(state, sharers, R), txn.branch)
+        for snoop in txn.deferred:
+            self._add_snoop(txn, snoop)
+        txn.deferred = []
+        self.check_line(txn.line)
+
+    @staticmethod
+    def _state_class(state, sharers, R):
+        if state in (I, M):
+            return state
+        if state == S and not sharers:
+            return "S{}"
+        if state == E:
+            return "E{R}" if R in sharers else "E{B}"
+        return f"{state}{{X}}" + (" with R" if R in sharers else "")
+
+    def _grant(self, txn, grants, new_state, new_sharers, branch, after_snoops=False, evictable=None):
+        rec = txn.rec
+        txn.expect["compdata"] = (grants, after_snoops)
+        txn.expect["evictable"] = evictable
+        txn.branch = txn.branch + ", " + branch if txn.branch else branch
+        rec.state = new_state
+        rec.sharers = set(new_sharers)
+        rec.pending_grant.add(txn.hart)
+
+    @staticmethod
+    def _evict_clean_update(rec, hart):
+        if rec.state == E:
+            rec.state, rec.sharers = S, set()
+        elif rec.state == S:
+            rec.sharers.discard(hart)
+        elif rec.state == O:
+            rec.sharers.discard(hart)
+            if not rec.sharers:
+                rec.state = M
+
+    def _plan_clean(self, txn, op, state, sharers):
+        rec = txn.rec
+        txn.expect["comp"] = (flits.GRANT_NONE, 0)
+        dirty_slice = state in (O, M)
+        if op == flits.CLEAN_SHARED:
+            if state == E:
+                owner = next(iter(sharers))
+                txn.exp_snoops = {owner: (flits.SNP_CLEAN, 0, 0)}
+                rec.state, rec.sharers = S, {owner}
+            elif dirty_slice:
+                self._expect_write(rec, txn)
+                rec.state = S
+            txn.branch = "clean"
+        elif op == flits.CLEAN_INVALID:
+            txn.exp_snoops = {h: (flits.SNP_INVALID, 0, 0) for h in sharers}
+            if dirty_slice:
+                self._expect_write(rec, txn)
+            rec.state, rec.sharers = I, set()
+            txn.branch = "flush"
+        else:
+            txn.exp_snoops = {h: (flits.SNP_MAKE_INVALID, 0, 0) for h in sharers}
+            rec.state, rec.sharers = I, set()
+            txn.branch = "discard"
+            if not txn.exp_snoops:
+                self._discard(txn)
+        if not txn.exp_snoops:
+            txn.status = HELD
+
+    def _expect_write(self, rec, op):
+        rec.writes.append([self.value_of(rec.line), op, None])
+        self._match_unmatched(rec)
+
+    # Responses
+    def _home_data(self, txn, msg):
+        expect = txn.expect.get("compdata") or txn.expect.get("fallback")
+        if expect is None:
+            self.error(f"CompData from the slice where none was expected ({txn.branch})", txn)
+            return
+        grants, after_snoops = expect
+        if after_snoops and not txn.snoops_answered():
+            self.error("CompData sent before every snoop was answered", txn)
+        if msg.grant not in grants:
+            evictable = txn.expect.get("evictable")
+            if evictable and msg.grant in evictable[0] and len(txn.data_beats) == 1:
+                self._silent_eviction_before(txn, evictable)
+                txn.expect["compdata"] = (evictable[0], after_snoops)
+            else:
+                self.error(f"CompData grant {flits.GRANT_NAMES.get(msg.grant)}, expected "
+                           f"{'/'.join(flits.GRANT_NAMES[g] for g in sorted(grants))} ({txn.branch} in "
+                           f"{fmt_state(*txn.start_state)})", txn)
+        failure = self.read_errors.get((txn.slice, msg.trk))
+        failed_from = failure[0] if failure is not None and failure[1] == txn.line else None
+        if failed_from is not None:
+            # An AXI read error sets the flag from the first failed beat on
+            if msg.beat >= failed_from and not msg.err:
+                self.error(f"CompData beat {msg.beat} without the error flag after an AXI read error", txn)
+            txn.read_failed = True
+        elif msg.err:
+            self.error("CompData with the error flag where no error was expected", txn)
+        if len(txn.data_beats) < 2:
+            return
+        beat0, beat1 = txn.data_beats[0], txn.data_beats[1]
+        if beat0.grant != beat1.grant:
+            self.error("CompData beats disagree on the grant", txn)
+        if txn.read_failed:
+            # The line is not installed and the requester is not listed
+            self.read_errors.pop((txn.slice, msg.trk), None)
+            txn.rec.state, txn.rec.sharers = I, set()
+            self.cover("CompData", "read error")
+        else:
+            self.check_value(txn.line, flits.join_beats(beat0.data, beat1.data), "CompData", txn)
+        self.checked["compdata"] += 1
+        self._try_finish(txn)
+
+    def _silent_eviction_before(self, txn, evictable):
+        # An M{} line may have been evicted, with its write, before this read was served
+        rec = txn.rec
+        txn.branch = "miss after eviction of M{}"
+        evict = Eviction(self, rec, "M{} victim seen as a miss")
+        evict.start_state = (M, set())
+        evict.status = HELD
+        rec.writes.append([self.value_of(rec.line), evict, None])
+        self._match_unmatched(rec)
+        self.cover("eviction", "M{} seen by a later miss")
+        _, new_state, new_sharers = evictable
+        rec.state, rec.sharers = new_state, set(new_sharers)
+
+    def _comp(self, txn, msg):
+        expect = txn.expect.get("comp")
+        if expect is None:
+            self.error(f"Comp where none was expected ({txn.branch})", txn)
+            return
+        if txn.got_comp:
+            self.error("second Comp", txn)
+        grant, err = expect
+        if txn.op == flits.CLEAN_UNIQUE:
+            if msg.grant != grant:
+                self.error(f"Comp grant {flits.GRANT_NAMES.get(msg.grant)}, expected "
+                           f"{flits.GRANT_NAMES[grant]}", txn)
+            if not txn.snoops_answered():
+                self.error("Comp for CleanUnique sent before every snoop was answered", txn)
+            if txn.trk is None:
+                self._bind(txn, msg.trk)
+        elif msg.grant != flits.GRANT_NONE:
+            self.error(f"Comp for {txn.name} with grant {flits.GRANT_NAMES.get(msg.grant)}", txn)
+        if txn.op == flits.WRITE_BACK and txn.branch == "pull" and len(txn.wdata) < 2:
+            self.error("Comp for WriteBack sent before its WriteData arrived", txn)
+        if txn.op in CLEANS:
+            rec = txn.rec
+            if not txn.snoops_answered():
+                self.error(f"Comp for {txn.name} sent before every snoop was answered", txn)
+            if rec.open_writes or any(entry[2] is None or not entry[2].done for entry in rec.writes):
+                self.error(f"Comp for {txn.name} sent while a write of the line has no response", txn)
+            if rec.write_error:
+                err = 1
+                rec.write_error = False
+        if txn.op == flits.STASH and self.stash_en:
+            if txn.offer_state == "offered" and txn.offer_cycle == self.now():
+                pass
+            elif txn.offer_state != "written":
+                self.error("Comp for Stash sent before the line was written and every snoop answered", txn)
+            else:
+                txn.offer_state = "comp"
+        if msg.err != err:
+            self.error(f"Comp error flag {msg.err}, expected {err}", txn)
+        self.checked["comp"] += 1
+        txn.got_comp = True
+        self._try_finish(txn)
+
+    def _data_pull(self, txn, msg):
+        if not txn.expect.get("pull"):
+            self.error(f"DataPull where none was expected ({txn.branch})", txn)
+            return
+        if txn.got_pull:
+            self.error("second DataPull", txn)
+        txn.got_pull = True
+        if txn.trk is None:
+            self._bind(txn, msg.trk)
+
+    def _write_data(self, txn, value):
+        rec = txn.rec
+        txn.note("WriteData received")
+        if txn.op == flits.WRITE_BACK:
+            self.check_value(txn.line, value, "WriteData of a WriteBack", txn)
+            rec.state, rec.sharers = M, set()
+            txn.status = HELD
+            self._try_finish(txn)
+        elif txn.op == flits.STASH:
+            txn.value = value
+            self._stash_progress(txn)
+
+    def _on_ack(self, slice_index, msg):
+        op = self.trk_ops.get((slice_index, msg.trk))
+        if not isinstance(op, Txn) or op.status == DONE:
+            self.error(f"CompAck {msg} names no transaction waiting for it")
+            return
+        if op.op == flits.STASH:
+            if op.offer_state != "data" or msg.hart != op.target or op.acked:
+                self.error(f"CompAck {msg} does not follow the stash data", op)
+                return
+            op.acked = True
+            self._try_finish(op)
+            return
+        if not op.need_ack or msg.hart != op.hart:
+            self.error(f"CompAck {msg} for a transaction that needs none", op)
+            return
+        if op.acked:
+            self.error("second CompAck", op)
+        op.acked = True
+        op.note("CompAck")
+        self._try_finish(op)
+
+    # Snoop answers of a request
+    def _txn_answer(self, txn, snoop):
+        rec = txn.rec
+        answer = snoop.resp
+        if snoop.op == flits.SNP_SHARED_FWD:
+            if answer.fwd:
+                if answer.state == flits.RESP_S:
+                    rec.state, rec.sharers = O, {txn.hart, snoop.hart}
+                    txn.branch = "forwarded, owner keeps S"
+                else:
+                    rec.state, rec.sharers = O, {txn.hart}
+                    txn.branch = "forwarded from the writeback buffer"
+            else:
+                rec.state, rec.sharers = E, {txn.hart}
+                txn.branch = "owner had no copy"
+                txn.expect["fallback"] = ({flits.GRANT_E}, True)
+            self.cover("SnpSharedFwd", txn.branch)
+        elif snoop.op == flits.SNP_UNIQUE_FWD:
+            rec.state, rec.sharers = E, {txn.hart}
+            if answer.fwd:
+                txn.branch = "forwarded"
+            else:
+                txn.branch = "owner had no copy"
+                txn.expect["fallback"] = ({flits.GRANT_E}, True)
+            self.cover("SnpUniqueFwd", txn.branch)
+        elif txn.op == flits.CLEAN_SHARED:
+            if answer.has_data and answer.dirty:
+                self._expect_write(rec, txn)
+            if answer.state == flits.RESP_I:
+                rec.state, rec.sharers = S, set()
+            self.cover("CleanShared on E{B}", repr(answer))
+        elif txn.op == flits.CLEAN_INVALID:
+            if answer.has_data and answer.dirty:
+                self._expect_write(rec, txn)
+            self.cover("CleanInvalid snoop", repr(answer))
+        elif answer.has_data:
+            self.cover(SNP_NAME[snoop.op], "answered with data", txn.name)
+        if txn.snoops_answered():
+            self._snoops_done(txn)
+
+    def _snoops_done(self, txn):
+        txn.note("every snoop answered")
+        if txn.op == flits.MAKE_INVALID:
+            self._discard(txn)
+        if txn.op == flits.STASH:
+            self._stash_progress(txn)
+            return
+        if txn.op in CLEANS:
+            txn.status = HELD
+        self._try_finish(txn)
+
+    def _discard(self, txn):
+        # The dirty data is dropped, so the line now reads as memory after its writes
+        rec = txn.rec
+        if self.latest.get(txn.line) is UNKNOWN and rec.last_write is None:
+            return
+        if rec.last_write is not None:
+            self.latest[txn.line] = rec.last_write
+        elif rec.mem is not None:
+            self.latest[txn.line] = rec.mem
+        else:
+            self.latest[txn.line] = self.initial(txn.line)
+
+    # Stash
+    def _stash_progress(self, txn):
+        if txn.offer_state != "writing" or txn.value is None or not txn.snoops_answered():
+            return
+        rec = txn.rec
+        self.latest[txn.line] = txn.value
+        rec.state, rec.sharers = M, set()
+        txn.expect["comp"] = (flits.GRANT_NONE, 0)
+        txn.offer_state = "written"
+        txn.note("stash written")
+        self.check_line(txn.line)
+
+    def _stash_offer(self, txn, msg):
+        if txn.offer_state == "written":
+            # Comp and StashOffer may leave in one cycle on their two channels
+            txn.offer_cycle = self.now()
+        elif txn.offer_state != "comp":
+            self.error(f"StashOffer before the Comp of the stash ({txn.offer_state})", txn)
+        if msg.hart != txn.target:
+            self.error(f"StashOffer to hart {msg.hart}, the target is {txn.target}", txn)
+        txn.offer_state = "offered"
+        txn.note("offered")
+
+    def _stash_answer(self, txn, accepted):
+        if accepted:
+            txn.offer_state = "accepted"
+            txn.rec.pending_grant.add(txn.target)
+            self.cover("StashOffer", "accepted")
+        else:
+            txn.offer_state = "declined"
+            self.cover("StashOffer", "declined")
+            self._try_finish(txn)
+
+    def _offer_data(self, txn, msg):
+        if msg.beat in txn.offer_beats:
+            self.error(f"stash CompData beat {msg.beat} sent twice", txn)
+        txn.offer_beats[msg.beat] = msg
+        if msg.grant != flits.GRANT_S or msg.err:
+            self.error(f"stash CompData {msg} is not S without error", txn)
+        if len(txn.offer_beats) == 2:
+            value = flits.join_beats(txn.offer_beats[0].data, txn.offer_beats[1].data)
+            self.check_value(txn.line, value, "stash CompData", txn)
+            txn.rec.state, txn.rec.sharers = O, {txn.target}
+            txn.offer_state = "data"
+
+    # Refusal and decode-time answers
+    # Tracker quotas, from the decode cycles that the REQ credits show
+    def apb_write(self, addr, value):
+        """Mirror of the partition and quota registers after an accepted write"""
+        now = self.now()
+        if 0x100 <= addr < 0x110:
+            base = (addr - 0x100) // 4 * 8
+            for k in range(8):
+                self.hart_part[base + k] = (value >> (4 * k)) & 0x7
+        elif 0x200 <= addr < 0x220:
+            self.quota_log[(addr - 0x200) // 4].append((now, value & 0x3F))
+
+    def _quota_range(self, part, cycle):
+        # A quota write takes effect within 4 cycles, so either value may apply
+        values = set()
+        for index, (when, value) in enumerate(self.quota_log[part]):
+            following = self.quota_log[part][index + 1][0] if index + 1 < len(self.quota_log[part]) else None
+            if when <= cycle and (following is None or following + 4 >= cycle):
+                values.add(value)
+        return min(values), max(values)
+
+    def _partition_counts(self, txn):
+        """Trackers of the request's partition surely held and possibly held at its decode"""
+        state = self.slices[txn.slice]
+        decode = txn.decode
+        surely = 0
+        possibly = 0
+        while state.decoded and state.decoded[0].status in (DONE, REFUSED) and \
+                state.decoded[0].last_msg is not None and state.decoded[0].last_msg + 64 < decode - 64:
+            state.decoded.popleft()
+        for other in state.decoded:
+            if other is txn or other.decode is None or other.decode >= decode or other.part != txn.part:
+                continue
+            if other.op == flits.MASK_UPDATE or other.op not in DEFINED_OPS or other.status == REFUSED:
+                continue
+            if other.status == DONE and other.last_msg is not None and other.last_msg + 36 < decode:
+                continue
+            if other.op == flits.STASH and not self.stash_en:
+                continue
+            possibly += 1
+            # Only a request seen using its tracker surely held one
+            if other.trk is None or other.status not in (ACTIVE, HELD, DONE):
+                continue
+            if other.inputs_at is None or other.inputs_at > decode:
+                surely += 1
+        return surely, possibly
+
+    def _check_served_quota(self, txn):
+        if not self.quota_en or txn.decode is None or txn.part is None or txn.granted:
+            return
+        if txn.op in (flits.EVICT_CLEAN, flits.MASK_UPDATE) or txn.op not in DEFINED_OPS:
+            return
+        surely, _ = self._partition_counts(txn)
+        low, high = self._quota_range(txn.part, txn.decode)
+        if surely >= high:
+            self.error(f"{txn.describe()} was served at decode with {surely} trackers of partition {txn.part} "
+                       f"held, at its quota of {high}", txn)
+
+    def _check_refused_quota(self, txn):
+        state = self.slices[txn.slice]
+        if txn.decode is None or txn.part is None:
+            return
+        _, possibly = self._partition_counts(txn)
+        # A grant reserves its tracker some cycles before the CreditGrant shows at the port
+        for grant in state.grants:
+            if grant["part"] == txn.part and grant["seen"] <= txn.decode + GRANT_SLACK and \
+                    (grant["resend"] is None or grant["resend"] > txn.decode):
+                possibly += 1
+        low, high = self._quota_range(txn.part, txn.decode)
+        if possibly < low:
+            self.error(f"{txn.describe()} was refused with at most {possibly} trackers of partition {txn.part} "
+                       f"held, below its quota of {low}", txn)
+
+    def _retry(self, txn, msg):
+        state = self.slices[txn.slice]
+        if txn.op == flits.MASK_UPDATE:
+            if state.owed[txn.hart] <= 0:
+                self.error(f"MaskUpdate refused while hart {txn.hart} owes slice {txn.slice} nothing", txn)
+            txn.status = REFUSED
+            self.cover("RetryAck", "MaskUpdate")
+            return
+        if not self.quota_en:
+            self.error("RetryAck with quotas left out", txn)
+        if txn.op == flits.EVICT_CLEAN or txn.granted or txn.op not in DEFINED_OPS:
+            self.error(f"RetryAck for a request that is never refused: {txn.describe()}", txn)
+        if txn.status not in (QUEUED, PRESUMED_REFUSED):
+            self.error(f"RetryAck for a request that was already served ({txn.status})", txn)
+        elif self.quota_en:
+            if txn.decode is None:
+                txn.refused_unchecked = True
+            else:
+                self._check_refused_quota(txn)
+        txn.status = REFUSED
+        state.owed[txn.hart] += 1
+        self._remove_done(txn.rec)
+        self.cover("RetryAck", OP[txn.op])
+
+    def _decode_answer(self, txn, msg):
+        state = self.slices[txn.slice]
+        if msg.op != flits.COMP:
+            self.error(f"{msg} for {txn.describe()}", txn)
+            return
+        if txn.op not in DEFINED_OPS:
+            if not msg.err:
+                self.error("undefined opcode answered without error", txn)
+            self.cover("undefined opcode")
+        else:
+            zero = int(txn.mask == 0)
+            if msg.err != zero:
+                self.error(f"MaskUpdate with mask {txn.mask:#06x} answered with error flag {msg.err}", txn)
+            if not zero:
+                if state.owed[txn.hart] > 0:
+                    self.error(f"MaskUpdate applied while hart {txn.hart} owes a refused request", txn)
+                state.masks[txn.hart] = txn.mask
+            self.cover("MaskUpdate", "zero" if zero else "applied")
+        txn.status = DONE
+        self.completed += 1
+
+    # Completion
+    def _try_finish(self, txn):
+        if txn.status == DONE:
+            return
+        outputs = txn.outputs_done()
+        inputs = txn.inputs_done()
+        if inputs:
+            if txn.inputs_at is None:
+                txn.inputs_at = self.now()
+            txn.rec.pending_grant.discard(txn.hart)
+            if txn.op == flits.STASH:
+                txn.rec.pending_grant.discard(txn.target)
+            if txn.status == ACTIVE:
+                txn.status = HELD
+        if outputs and inputs:
+            txn.status = DONE
+            txn.note("done")
+            self.completed += 1
+            self._remove_done(txn.rec)
+            self.check_line(txn.line)
+
+    # Slice evictions
+    def _eviction(self, rec, cause):
+        evict = Eviction(self, rec, cause)
+        position = 0
+        for index, op in enumerate(rec.ops):
+            if op.status in (QUEUED, PRESUMED_REFUSED):
+                break
+            position = index + 1
+            if op.status == ACTIVE and not op.inputs_done():
+                self.error(f"line {rec.line:#x} evicted while {op.describe()} holds it", op)
+        rec.ops.insert(position, evict)
+        state, sharers = rec.state, set(rec.sharers)
+        evict.start_state = (state, sharers)
+        evict.note(f"evicting {fmt_state(state, sharers)}")
+        if state == I:
+            self.error(f"eviction of line {rec.line:#x}, which the slice does not hold", evict)
+        evict.exp_snoops = {h: (flits.SNP_INVALID, 0, 0) for h in sharers}
+        # A hart whose EvictClean or WriteBack waits may have been removed before the eviction
+        for op in rec.ops:
+            if isinstance(op, Txn) and op.status in (QUEUED, PRESUMED_REFUSED) and \
+                    op.op in (flits.EVICT_CLEAN, flits.WRITE_BACK) and op.hart in sharers:
+                evict.optional.add(op.hart)
+        if state in (O, M):
+            rec.writes.append([self.value_of(rec.line), evict, None])
+        self.cover("eviction", self._state_class(state, sharers, -1))
+        rec.state, rec.sharers = I, set()
+        self._match_unmatched(rec)
+        if not evict.exp_snoops:
+            evict.status = HELD
+            self._evict_settle(evict)
+        return evict
+
+    def _evict_answer(self, evict, snoop):
+        rec = evict.rec
+        answer = snoop.resp
+        if answer.has_data and answer.dirty:
+            if evict.start_state[0] == E:
+                rec.writes.append([answer.data, evict, None])
+                self._match_unmatched(rec)
+            self.cover("eviction", "dirty data returned")
+        if evict.snoops_answered():
+            evict.status = HELD
+            evict.note("back-invalidation done")
+            self._evict_settle(evict)
+
+    def _evict_settle(self, evict):
+        rec = evict.rec
+        if all(entry[2] is not None and entry[2].done for entry in rec.writes if entry[1] is evict):
+            evict.status = DONE
+            self._remove_done(rec)
+
+    def _start_silent(self, op):
+        """Serve a queued request whose only step at the ports is its Comp"""
+        rec = op.rec
+        state = rec.state
+        if op.op == flits.EVICT_CLEAN:
+            invisible = True
+        elif op.op == flits.WRITE_BACK:
+            invisible = not (op.hart in rec.sharers and state == E)
+        elif op.op == flits.CLEAN_SHARED:
+            invisible = state in (I, S)
+        elif op.op == flits.CLEAN_INVALID:
+            invisible = state == I
+        elif op.op == flits.MAKE_INVALID:
+            invisible = state in (I, M)
+        elif op.op == flits.STASH:
+            invisible = not self.stash_en
+        else:
+            invisible = False
+        if not invisible:
+            return False
+        self._settle_writes(rec, op)
+        state = rec.state
+        op.status = ACTIVE
+        op.start_state = (state, set(rec.sharers))
+        op.note(f"served with no step at the ports before its Comp, in {fmt_state(state, rec.sharers)}")
+        self._plan(op)
+        if op.status == ACTIVE:
+            op.status = HELD
+        return True
+
+    # AXI
+    def on_axi_ar(self, slice_index, arid, addr, arlen, arsize, arburst):
+        line = addr >> P.LINE_OFFSET_W
+        self._axi_form(slice_index, "AR", addr, arlen, arsize, arburst)
+        state = self.slices[slice_index]
+        if self.amap.slice_of(line) != slice_index:
+            self.error(f"slice {slice_index} read line {line:#x}, which is homed in another slice")
+        if arid >= P.NUM_TRK:
+            self.error(f"slice {slice_index} ARID {arid} is not a tracker")
+        if arid in state.reads_by_id:
+            self.error(f"slice {slice_index} issued a second read with ARID {arid} before the first ended")
+        if state.axi_lines[line]:
+            self.error(f"slice {slice_index} read line {line:#x} while another AXI transaction of it is "
+                       f"outstanding")
+        state.reads_by_id[arid] = line
+        state.axi_lines[line] += 1
+        rec = self._rec(line)
+        rec.reads += 1
+        self.cover("axi", "read")
+        # The read is matched to its request when the CompData shows which one it was
+        if not any(isinstance(op, Txn) and op.op in READS and op.status in (QUEUED, PRESUMED_REFUSED, ACTIVE)
+                   for op in rec.ops):
+            self.error(f"slice {slice_index} read line {line:#x}, which no request is waiting for")
+
+    def on_axi_r(self, slice_index, rid, resp, last):
+        state = self.slices[slice_index]
+        if rid not in state.reads_by_id:
+            self.error(f"R data with RID {rid} at slice {slice_index} for no read")
+            return
+        line = state.reads_by_id[rid]
+        beat = state.read_beats.get(rid, 0)
+        state.read_beats[rid] = beat + 1
+        if resp != 0:
+            # The fill of this tracker fails from this beat on
+            self.read_errors.setdefault((slice_index, rid), (beat, line))
+            self.cover("axi", "read error")
+        if last:
+            state.reads_by_id.pop(rid)
+            state.read_beats.pop(rid, None)
+            state.axi_lines[line] -= 1
+
+    def on_axi_aw(self, slice_index, awid, addr, awlen, awsize, awburst):
+        line = addr >> P.LINE_OFFSET_W
+        self._axi_form(slice_index, "AW", addr, awlen, awsize, awburst)
+        state = self.slices[slice_index]
+        if self.amap.slice_of(line) != slice_index:
+            self.error(f"slice {slice_index} wrote line {line:#x}, which is homed in another slice")
+        write = AxiWrite(line, awid, self.now())
+        state.aw_queue.append(write)
+        state.writes_by_id[awid].append(write)
+        if state.axi_lines[line]:
+            self.error(f"slice {slice_index} wrote line {line:#x} while another AXI transaction of it is "
+                       f"outstanding")
+        state.axi_lines[line] += 1
+        self._rec(line).open_writes += 1
+        self._drain_w(state)
+
+    def on_axi_w(self, slice_index, data, strb, last):
+        state = self.slices[slice_index]
+        if strb != (1 << (P.DATA_W // 8)) - 1:
+            self.error(f"slice {slice_index} wrote with WSTRB {strb:#x}")
+        state.w_beats.append((data, last))
+        self._drain_w(state)
+
+    def _drain_w(self, state):
+        while state.w_beats and state.aw_queue:
+            write = state.aw_queue[0]
+            data, last = state.w_beats.popleft()
+            write.beats.append(data)
+            if last != (len(write.beats) == 2):
+                self.error(f"slice {state.index} WLAST {int(last)} on beat {len(write.beats) - 1} of a "
+                           f"two-beat write")
+            if len(write.beats) == 2:
+                state.aw_queue.popleft()
+                write.value = flits.join_beats(write.beats[0], write.beats[1])
+                self._write_seen(write)
+
+    def on_axi_b(self, slice_index, bid, resp):
+        state = self.slices[slice_index]
+        queue = state.writes_by_id.get(bid)
+        if not queue:
+            self.error(f"B response with BID {bid} at slice {slice_index} for no write")
+            return
+        write = queue.popleft()
+        if write.value is None:
+            self.error(f"B response for a write whose data has not been sent (BID {bid})")
+            return
+        write.done = True
+        state.axi_lines[write.line] -= 1
+        rec = self._rec(write.line)
+        rec.open_writes -= 1
+        rec.mem = write.value
+        if resp != 0:
+            rec.write_error = True
+            self.cover("axi", "write error")
+        for entry in list(rec.writes):
+            if entry[2] is write:
+                rec.writes.remove(entry)
+                if isinstance(entry[1], Eviction) and entry[1].status == HELD:
+                    self._evict_settle(entry[1])
+
+    def _write_seen(self, write):
+        write.seen = self.now()
+        rec = self._rec(write.line)
+        rec.last_write = write.value
+        self.cover("axi", "write")
+        rec.unmatched_writes.append(write)
+        self._match_unmatched(rec)
+        if write in rec.unmatched_writes:
+            self._infer_write_owner(rec, write)
+
+    def _match_unmatched(self, rec):
+        for entry in rec.writes:
+            if entry[2] is not None or not rec.unmatched_writes:
+                continue
+            write = rec.unmatched_writes.pop(0)
+            entry[2] = write
+            if write.value != entry[0] and self.latest.get(rec.line) is not UNKNOWN:
+                self.error(f"memory write of line {rec.line:#x} (AWID {write.awid}, cycle {write.cycle}) carries "
+                           f"{write.value & 0xFFFF_FFFF:08x}.., expected {entry[0] & 0xFFFF_FFFF:08x}..", entry[1])
+            self.checked["write"] += 1
+
+    def _infer_write_owner(self, rec, write):
+        # A write no known operation explains: a silent victim, or a clean not yet seen
+        queued_clean = any(isinstance(op, Txn) and op.status == QUEUED and
+                           op.op in (flits.CLEAN_SHARED, flits.CLEAN_INVALID) for op in rec.ops)
+        if queued_clean:
+            return
+        if rec.state in (M, O) and not self._line_busy(rec):
+            if rec.pending:
+                self._pending_to_eviction(rec, next(iter(rec.pending)), "O victim seen by its write")
+            else:
+                self._eviction(rec, f"{rec.state} victim seen by its write")
+            return
+        if rec.pending and rec.state == E:
+            return
+        self.error(f"memory write of line {rec.line:#x} in {fmt_state(rec.state, rec.sharers)} that no "
+                   f"operation explains")
+
+    def _line_busy(self, rec):
+        return any(op.status == ACTIVE and not op.inputs_done() for op in rec.ops)
+
+    def _axi_form(self, slice_index, channel, addr, length, size, burst):
+        if addr & ((1 << P.LINE_OFFSET_W) - 1):
+            self.error(f"slice {slice_index} {channel} address {addr:#x} is not line aligned")
+        if (length, size, burst) != (P.AXI_LINE_LEN, P.AXI_BEAT_SIZE, P.AXI_BURST_INCR):
+            self.error(f"slice {slice_index} {channel} burst len {length} size {size} burst {burst}, "
+                       f"expected 1, 5, INCR")
+
+    # End of test
+    def final_check(self):
+        for rec in list(self.lines.values()):
+            for trk in list(rec.pending):
+                self._pending_to_eviction(rec, trk, "snoops never claimed by a request")
+        for rec in self.lines.values():
+            for op in rec.ops:
+                if op.status == PRESUMED_REFUSED:
+                    self.error(f"{op.describe()} was presumed refused but got no RetryAck", op)
+                elif op.status not in (DONE, REFUSED):
+                    if isinstance(op, Eviction):
+                        if not op.snoops_answered():
+                            self.error(f"{op.describe()} did not finish its back-invalidation "
+                                       f"({self._exp_text(op)} expected)", op)
+                    elif not (op.inputs_done() and op.outputs_done()):
+                        self.error(f"{op.describe()} did not complete ({op.status})", op)
+            for entry in rec.writes:
+                if entry[2] is None:
+                    self.error(f"memory write of line {rec.line:#x} expected from {entry[1].describe()} "
+                               f"never came")
+            for write in rec.unmatched_writes:
+                self.error(f"memory write of line {rec.line:#x} that no operation explains")
+        for key, snoop in self.snoop_index.items():
+            self.error(f"{snoop} for line {snoop.line:#x} was never answered")
+        for state in self.slices:
+            for hart, owed in state.owed.items():
+                if owed:
+                    self.error(f"hart {hart} still owes slice {state.index} {owed} refused request(s)")
+            for txn in state.decode_queue:
+                pass
+
+    def summary(self):
+        return (f"{self.completed} transactions, {self.checked['compdata']} CompData, {self.checked['comp']} Comp, "
+                f"{self.checked['write']} memory writes, {self.checked['fill']} fills and "
+                f"{self.checked['invariant']} invariant checks")

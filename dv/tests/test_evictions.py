@@ -1,0 +1,265 @@
+# Slice evictions, busy ways, the writeback buffer and pending writes
+
+import os
+import sys
+
+import cocotb
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+
+from tb import flits  # noqa: E402
+from tb.hart import HartConfig  # noqa: E402
+from tb.memory import MemoryConfig  # noqa: E402
+from tb.mesh import MeshConfig  # noqa: E402
+from tb.scenario import (States, arrived, covered, directed_config, gate_from_hart, gate_req,  # noqa: E402
+                         set_masks, start)
+
+
+def need(env, key, what, at_least=1):
+    if covered(env, *key) < at_least:
+        raise AssertionError(f"{what} did not happen (model row {key}, seen {covered(env, *key)} times)")
+
+
+@cocotb.test()
+async def test_evict_back_invalidate(dut):
+    """A one-way mask makes each fill evict the line of its set in every victim state"""
+    env = await start(dut, "evict_back_invalidate", directed_config(31))
+    states = States(env)
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    filler = harts[5]
+    cases = (("S{X}", "S{X}"), ("E{B}", "E{B}"), ("E{B}dirty", "E{B}"), ("O{X}", "O{X}"), ("M{}", "M"),
+             ("S{}", None))
+    for index, (state, row) in enumerate(cases):
+        slice_index = index % 2
+        set_index = 120 + index
+        victim = env.line(slice_index, set_index, 1200 + index)
+        newcomer = env.line(slice_index, set_index, 1300 + index)
+        env.preload([victim, newcomer])
+        before = covered(env, "eviction", row) if row else 0
+        env.log.info(f"victim in {state}: line {victim:#x}, fill of line {newcomer:#x}")
+        await states.make(victim, state, harts)
+        await env.done(filler.op_load(newcomer))
+        await env.drain()
+        if row and covered(env, "eviction", row) <= before:
+            raise AssertionError(f"the fill did not evict the {state} line")
+        # The victim reads back with its latest data
+        await env.done(harts[6].op_load(victim))
+    need(env, ("eviction", "dirty data returned"), "an owner returning dirty data to the eviction")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_writeback_cross_eviction(dut):
+    """A WriteBack in flight when its line is chosen as a victim"""
+    env = await start(dut, "writeback_cross_eviction", directed_config(32))
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    owner, filler = harts[0], harts[5]
+    for index in range(4):
+        line = env.line(index % 2, 140 + index, 1400 + index)
+        other = env.line(index % 2, 140 + index, 1500 + index)
+        env.preload([line, other])
+        await env.done(owner.op_store(line))
+        gate = gate_req(env, owner.hart, flits.WRITE_BACK)
+        wb_txn = owner.op_evict(line)
+        await gate.wait_parked(1)
+        await env.done(filler.op_load(other))
+        gate.release()
+        await env.done(wb_txn)
+        await env.done(harts[6].op_load(line))
+    need(env, ("eviction", "dirty data returned"), "dirty data returned from the writeback buffer", 4)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_busy_way_wait(dut):
+    """A miss whose only way holds a line in use waits for its release, at every release timing"""
+    config = directed_config(33)
+    config.mesh = MeshConfig(latency=(1, 1), stall_chance=0.0, credit_delay=(0, 0), first_credit_delay=(1, 1))
+    config.hart = HartConfig(delay=(0, 0), capacity=64, max_outstanding=8, stash_accept=1.0)
+    env = await start(dut, "busy_way_wait", config)
+    states = States(env)
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    reader, misser = harts[3], harts[4]
+
+    # The miss must not evict a line whose read is still waiting for its CompAck
+    line = env.line(0, 160, 1600)
+    other = env.line(0, 160, 1601)
+    env.preload([line, other])
+    await states.make(line, "S{}", harts)
+    gate = gate_from_hart(env, reader.hart, flits.RSPI, flits.COMP_ACK)
+    await env.done(reader.op_load(line))
+    await gate.wait_parked(1)
+    miss = misser.op_load(other)
+    await arrived(env, misser.hart, flits.RD_SHARED, other)
+    await env.sched.cycles(300)
+    if miss.done.is_set():
+        raise AssertionError("the miss completed while its only way was busy")
+    gate.release()
+    await env.done(miss)
+    await env.drain()
+
+    # Release the busy line in every cycle around the decode of the waiting miss
+    for offset in range(-6, 13):
+        index = offset + 6
+        line = env.line(index % 2, 170 + index, 1700 + index)
+        other = env.line(index % 2, 170 + index, 1750 + index)
+        env.preload([line, other])
+        await states.make(line, "S{}", harts)
+        ack_gate = gate_from_hart(env, reader.hart, flits.RSPI, flits.COMP_ACK)
+        await env.done(reader.op_load(line))
+        await ack_gate.wait_parked(1)
+        req_gate = gate_req(env, misser.hart)
+        miss = misser.op_load(other)
+        await req_gate.wait_parked(1)
+        if offset < 0:
+            ack_gate.release()
+            await env.sched.cycles(-offset)
+            req_gate.release()
+        else:
+            req_gate.release()
+            await env.sched.cycles(offset)
+            ack_gate.release()
+        await env.done(miss, limit=4000)
+        await env.drain()
+
+    # Every allowed way held by fills in flight
+    await set_masks(env, harts, 0x0003)
+    pool = [env.line(1, 190, 1900 + k) for k in range(8)]
+    env.preload(pool)
+    await env.done([agent.op_load(line) for agent, line in zip(harts, pool)])
+    await env.done([agent.op_load(line) for agent, line in zip(harts, reversed(pool))])
+    await env.finish()
+
+
+@cocotb.test()
+async def test_wbb_reuse_forward(dut):
+    """Dirty lines evicted again and again: a later read never gets an older eviction's data"""
+    config = directed_config(34)
+    config.memory = MemoryConfig(rd_lat=72, wr_lat=72, backpressure="reorder")
+    env = await start(dut, "wbb_reuse_forward", config)
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    a, b = harts[0], harts[1]
+    churners = harts[2:8]
+    for slice_index in range(2):
+        x = env.line(slice_index, 200, 2000)
+        y = env.line(slice_index, 200, 2001)
+        churn = [(env.line(slice_index, 201 + k, 2100), env.line(slice_index, 201 + k, 2101))
+                 for k in range(len(churners))]
+        env.preload([x, y] + [line for pair in churn for line in pair])
+        for round_index in range(12):
+            # X and Y evict each other dirty while other sets churn the writeback buffer
+            await env.done(a.op_store(x))
+            await env.done(a.op_evict(x))
+            await env.done(b.op_store(y))
+            await env.done(b.op_evict(y))
+            current = [pair[round_index % 2] for pair in churn]
+            following = [pair[1 - round_index % 2] for pair in churn]
+            await env.done([t for t in (c.op_store(line) for c, line in zip(churners, current)) if t])
+            await env.done([t for t in (c.op_evict(line) for c, line in zip(churners, current)) if t])
+            await env.done(a.op_load(x))
+            await env.done([t for t in (c.op_load(line) for c, line in zip(churners, following)) if t])
+            await env.done([t for t in (c.op_evict(line) for c, line in zip(churners, following)) if t])
+            await env.done(a.op_evict(x))
+            await env.done(b.op_load(y))
+            await env.done(b.op_evict(y))
+    await env.drain()
+    need(env, ("eviction", "M"), "dirty evictions", 20)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_clean_pending_write(dut):
+    """Cleans, reads and writes of a line whose eviction write waits for a slow response"""
+    config = directed_config(35)
+    config.memory = MemoryConfig(rd_lat=72, wr_lat=400, backpressure="reorder")
+    env = await start(dut, "clean_pending_write", config)
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    owner, filler, cleaner = harts[0], harts[5], harts[3]
+    for index, clean in enumerate((cleaner.op_clean_invalid, cleaner.op_clean_shared, cleaner.op_make_invalid,
+                                   None)):
+        x = env.line(index % 2, 220 + index, 2200 + index)
+        y = env.line(index % 2, 220 + index, 2300 + index)
+        env.preload([x, y])
+        await env.done(owner.op_store(x))
+        await env.done(owner.op_evict(x))
+        # The fill of Y evicts X dirty, and its write waits 400 cycles for a response
+        await env.done(filler.op_load(y))
+        if clean is not None:
+            await env.done(clean(x))
+        else:
+            # Read X back, dirty it and evict it again while the first write is outstanding
+            await env.done(owner.op_store(x))
+            await env.done(owner.op_evict(x))
+            await env.done(filler.op_evict(y))
+            await env.done(filler.op_load(env.line(index % 2, 220 + index, 2400)))
+        await env.done(harts[6].op_load(x))
+        await env.drain()
+    await env.finish()
+
+
+@cocotb.test()
+async def test_mask_change_in_flight(dut):
+    """A fill in flight keeps the mask of its decode when the hart's MaskUpdate follows it"""
+    config = directed_config(36)
+    config.memory = MemoryConfig(rd_lat=300, wr_lat=72, backpressure="reorder")
+    env = await start(dut, "mask_change_in_flight", config)
+    harts = env.agents()
+    hart, other = harts[0], harts[6]
+    await set_masks(env, [hart, other], 0x0001)
+    for index in range(2):
+        x = env.line(index, 240, 2400)
+        y = env.line(index, 240, 2401)
+        z = env.line(index, 240, 2402)
+        env.preload([x, y, z])
+        fill = hart.op_load(x)
+        masks = hart.op_mask(0x0002)
+        await env.done([fill] + masks)
+        before = covered(env, "eviction", "E{B}")
+        # Way 1 is free for the new mask, so this fill evicts nothing
+        await env.done(hart.op_load(y))
+        await env.drain()
+        if covered(env, "eviction", "E{B}") != before:
+            raise AssertionError("a fill under the new mask evicted the line filled under the old one")
+        # The other hart's one-way mask finds the first line in way 0
+        await env.done(other.op_load(z))
+        await env.drain()
+        if covered(env, "eviction", "E{B}") != before + 1 or hart.state(x) != "I":
+            raise AssertionError("the line filled under the old mask was not in way 0")
+        await env.done(hart.op_mask(0x0001))
+    await env.finish()
+
+
+@cocotb.test()
+async def test_stash_target_ways(dut):
+    """A stash hit outside the target's mask moves the line into the target's ways"""
+    env = await start(dut, "stash_target_ways", directed_config(37))
+    if not env.stash_en:
+        await env.finish()
+        return
+    harts = env.agents()
+    producer, target, filler = harts[0], harts[1], harts[2]
+    await set_masks(env, [producer, filler], 0x0001)
+    await set_masks(env, [target], 0x0002)
+    target.config.stash_accept = 0.0
+    for index in range(2):
+        x = env.line(index, 250, 2500)
+        z = env.line(index, 250, 2501)
+        env.preload([x, z])
+        # The producer's own fill puts X in way 0, then X is stashed to the target
+        await env.done(producer.op_store(x))
+        await env.done(producer.op_stash(x, target.hart))
+        await env.drain()
+        before = covered(env, "eviction", "M")
+        # A one-way fill of way 0 must find it empty, since X now lives in the target's way 1
+        await env.done(filler.op_load(z))
+        await env.drain()
+        if covered(env, "eviction", "M") != before:
+            raise AssertionError(f"the stashed line {x:#x} stayed in the producer's way")
+        await env.done(target.op_load(x))
+    target.config.stash_accept = 1.0
+    await env.finish()

@@ -1,0 +1,59 @@
+# Random traffic on fixed seeds with back-pressure
+
+import os
+import sys
+
+import cocotb
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+
+from tb.env import EnvConfig  # noqa: E402
+from tb.hart import HartConfig  # noqa: E402
+from tb.memory import MemoryConfig  # noqa: E402
+from tb.mesh import MeshConfig  # noqa: E402
+from tb.scenario import read_cases, start  # noqa: E402
+from tb.traffic import RandomTraffic  # noqa: E402
+
+CASES = {row[0]: row for row in read_cases("random.txt")}
+
+MESH = {
+    "normal": lambda: MeshConfig(latency=(1, 10), stall_chance=0.0),
+    "stall": lambda: MeshConfig(latency=(1, 16), stall_chance=0.08, stall_cycles=(1, 30), out_depth=4,
+                                credit_delay=(0, 8)),
+}
+
+
+def pool(env, kind):
+    # A few contended sets in each slice, or many sets with more lines than ways
+    if kind == "small":
+        return [env.line(s, 5 + k % 3, 4000 + k) for s in range(2) for k in range(10)]
+    return [env.line(s, 10 + k % 12, 5000 + k) for s in range(2) for k in range(48)]
+
+
+@cocotb.test()
+@cocotb.parametrize(case=sorted(CASES))
+async def test_random(dut, case):
+    """Random mix of every request type from eight harts"""
+    name, seed, memory, mesh, ops, lines, quota = CASES[case]
+    config = EnvConfig(seed=int(seed), mesh=MESH[mesh](),
+                       hart=HartConfig(delay=(0, 6), capacity=8, max_outstanding=6, think=(0, 6)),
+                       memory=MemoryConfig(backpressure=memory), max_cycles=600_000)
+    env = await start(dut, f"random_{name}", config)
+    harts = env.agents()
+    if quota != "-":
+        # Half of the harts share a partition with a small quota
+        for agent in harts[::2]:
+            await env.apb.set_partition(agent.hart, 1)
+        await env.apb.set_quota(1, int(quota))
+    lines_used = pool(env, lines)
+    env.preload(lines_used)
+    traffic = RandomTraffic(env, lines_used, int(ops))
+    for agent in harts:
+        agent.start_traffic(traffic)
+    await env.wait_for(traffic.done, limit=500_000, step=128)
+    await env.finish()
+    model = env.model
+    env.log.info(f"{name}: {model.completed} transactions, {len(model.coverage)} model rows seen")
+    if quota != "-" and model.coverage.get(("RetryAck", "ReadShared"), 0) + \
+            model.coverage.get(("RetryAck", "ReadUnique"), 0) == 0 and env.quota_en:
+        env.log.warning(f"{name}: no request was refused for quota")
