@@ -1,0 +1,541 @@
+#!/usr/bin/env python3
+# Cocotb test runner
+
+import argparse
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
+from dataclasses import dataclass, field
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+DEFAULT_WRAPPER = ROOT / "tools" / "sim_cocotb"
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
+CHECKERS = ROOT / "dv" / "checkers"
+BINDS = CHECKERS / "apl_binds.sv"
+LOG_TAIL_LINES = 20
+MESSAGE_CHARS = 300
+
+
+@dataclass
+class Suite:
+    name: str
+    toplevel: str
+    module: str
+    file_lists: list[str]
+    sources: list[str] = field(default_factory=list)
+    parameters: dict[str, int] = field(default_factory=dict)
+    defines: dict[str, object] = field(default_factory=dict)
+    unit: str | None = None
+    checkers: bool = True
+    seed: int = 1
+    timeout: int = 1200
+
+
+# Paths are relative to the repository root. The test module is looked up in
+# the unit folder if one is given, else in dv/tests. With checkers set, every
+# bind whose target module is among the sources is applied.
+SUITES = [
+    Suite(
+        name="mem",
+        toplevel="apl_mem",
+        module="test_apl_mem",
+        file_lists=["rtl/common.f", "rtl/mem.f"],
+        unit="dv/units/mem",
+    ),
+] + [
+    Suite(
+        name=name,
+        toplevel="apl_tagpipe_tb",
+        module="test_apl_tagpipe",
+        file_lists=["rtl/common.f", "rtl/tagpipe.f", "rtl/maint.f"],
+        sources=["dv/units/tagpipe/apl_tagpipe_tb.v"],
+        parameters={"NUM_SLICES": 2, "SETS": 16, "SLICE_ID": 1, "ECC_EN": ecc},
+        unit="dv/units/tagpipe",
+        timeout=1800,
+    )
+    for name, ecc in (("tagpipe", 1), ("tagpipe_noecc", 0))
+] + [
+    Suite(
+        name=name,
+        toplevel="apl_trk",
+        module="test_apl_trk",
+        file_lists=["rtl/common.f", "rtl/trk.f"],
+        parameters={"NUM_SLICES": 2, "SETS": 16, "QUOTA_EN": quota},
+        unit="dv/units/trk",
+        timeout=3600,
+    )
+    for name, quota in (("trk", 1), ("trk_noquota", 0))
+]
+
+# Run every top-level test module on both shipped builds
+# The performance targets are stated for the default build, so test_perf,
+# the longest module, runs on that build alone.
+REDUCED_BUILD = {"STASH_EN": 0, "ECC_EN": 0, "QUOTA_EN": 0}
+DEFAULT_BUILD_ONLY = {"test_perf"}
+SUITES += [
+    Suite(
+        name=path.stem.removeprefix("test_") + suffix,
+        toplevel="apl_tb_top",
+        module=path.stem,
+        file_lists=["rtl/apl_llc.f"],
+        sources=["dv/tests/apl_tb_mem_shim.sv", "dv/tests/apl_tb_top.sv"],
+        parameters=parameters,
+    )
+    for suffix, parameters in (("", {}), ("_reduced", REDUCED_BUILD))
+    for path in sorted((ROOT / "dv" / "tests").glob("test_*.py"))
+    if not (parameters and path.stem in DEFAULT_BUILD_ONLY)
+]
+
+
+@dataclass
+class TestResult:
+    suite: str
+    name: str
+    status: str
+    message: str = ""
+    start: float | None = None
+    stop: float | None = None
+    known_reason: str | None = None
+
+    @property
+    def full_name(self):
+        return f"{self.suite}/{self.name}"
+
+
+@dataclass
+class SuiteRun:
+    suite: Suite
+    tests: list[TestResult] = field(default_factory=list)
+    problems: list[str] = field(default_factory=list)
+    seconds: float = 0.0
+    log: Path | None = None
+
+
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+def read_file_list(path, sources, incdirs, defines):
+    if not path.is_file():
+        raise FileNotFoundError(f"file list {path.relative_to(ROOT)} is missing")
+    words = []
+    for line in path.read_text().splitlines():
+        line = re.split(r"//|#", line, maxsplit=1)[0]
+        words.extend(line.split())
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word.startswith("+incdir+"):
+            incdirs.extend(ROOT / d for d in word[len("+incdir+"):].split("+") if d)
+        elif word.startswith("+define+"):
+            for item in word[len("+define+"):].split("+"):
+                name, _, value = item.partition("=")
+                defines[name] = value or 1
+        elif word == "-f" and index + 1 < len(words):
+            index += 1
+            read_file_list(ROOT / words[index], sources, incdirs, defines)
+        elif word.startswith("-") or word.startswith("+"):
+            raise ValueError(f"{path.relative_to(ROOT)}: option {word} is not understood")
+        else:
+            sources.append(ROOT / word)
+        index += 1
+
+
+def strip_comments(text):
+    return re.sub(r"//[^\n]*", "", re.sub(r"/\*.*?\*/", "", text, flags=re.S))
+
+
+def bind_checkers(sources, run_dir):
+    # Keep the binds whose targets are built, and add their checkers
+    defined = set()
+    for source in sources:
+        defined.update(re.findall(r"^\s*module\s+(\w+)", strip_comments(source.read_text()), flags=re.M))
+    if not BINDS.is_file():
+        raise FileNotFoundError(f"{BINDS.relative_to(ROOT)} is missing")
+    kept = []
+    checkers = []
+    for statement in strip_comments(BINDS.read_text()).split(";"):
+        words = re.findall(r"[\w$]+|\S", statement)
+        if not words:
+            continue
+        if words[0] != "bind" or len(words) < 3:
+            raise ValueError(f"{BINDS.relative_to(ROOT)}: not a bind: {statement.strip()}")
+        if words[1] not in defined:
+            continue
+        checker = CHECKERS / f"{words[2]}.sv"
+        if not checker.is_file():
+            raise FileNotFoundError(f"checker {checker.relative_to(ROOT)} is missing")
+        kept.append(" ".join(statement.split()) + ";")
+        checkers.append(checker)
+    binds_file = run_dir / "binds.sv"
+    binds_file.write_text("\n".join(kept) + "\n")
+    return list(dict.fromkeys(checkers)) + [binds_file]
+
+
+def write_args(suite, run_dir):
+    sources = []
+    incdirs = []
+    defines = {}
+    for name in suite.file_lists:
+        read_file_list(ROOT / name, sources, incdirs, defines)
+    sources.extend(ROOT / name for name in suite.sources)
+    defines.update(suite.defines)
+    for source in sources:
+        if not source.is_file():
+            raise FileNotFoundError(f"source {source.relative_to(ROOT)} is missing")
+    if suite.checkers:
+        sources.extend(bind_checkers(sources, run_dir))
+
+    lines = [f"+incdir+{d}" for d in dict.fromkeys(incdirs)]
+    lines += [f"+define+{k}={v}" for k, v in defines.items()]
+    lines += [f"-G{k}={v}" for k, v in suite.parameters.items()]
+    lines += [str(s) for s in dict.fromkeys(sources)]
+    args_file = run_dir / "sources.f"
+    args_file.write_text("\n".join(lines) + "\n")
+    return args_file
+
+
+def cocotb_env(build):
+    try:
+        import find_libpython
+        from cocotb_tools import config
+    except ImportError:
+        sys.exit(f"cocotb is not installed for {sys.executable}")
+    libpython = find_libpython.find_libpython()
+    if libpython is None:
+        sys.exit(f"no shared libpython found for {sys.executable}")
+
+    env = dict(os.environ)
+    env["PATH"] = str(Path(sys.executable).parent) + os.pathsep + env.get("PATH", "")
+    env["PYGPI_PYTHON_BIN"] = sys.executable
+    env["GPI_USERS"] = f"{libpython};{config.pygpi_entry_point()}"
+    env["TOPLEVEL_LANG"] = "verilog"
+    env["COCOTB_ANSI_OUTPUT"] = "0"
+    env["PYTHONPYCACHEPREFIX"] = str(build / "pycache")
+    return env, config
+
+
+def run_logged(command, cwd, env, log, timeout, suite_name, echo):
+    # Run in a session of its own so that a time-out ends the whole tree
+    with open(log, "a") as log_file:
+        log_file.write("$ " + " ".join(str(c) for c in command) + "\n")
+        log_file.flush()
+        process = subprocess.Popen(
+            [str(c) for c in command],
+            cwd=cwd,
+            env=env,
+            stdin=subprocess.DEVNULL,
+            stdout=subprocess.PIPE,
+            stderr=subprocess.STDOUT,
+            text=True,
+            errors="replace",
+            start_new_session=True,
+        )
+        timer = threading.Timer(timeout, os.killpg, (process.pid, signal.SIGKILL))
+        timer.start()
+        try:
+            for line in process.stdout:
+                log_file.write(line)
+                match = echo and re.search(r"cocotb\.regression\s+(\S+) (passed|failed|skipped)", line)
+                if match:
+                    say(f"[{suite_name}] {match.group(1)} {match.group(2)}")
+            status = process.wait()
+        finally:
+            timed_out = not timer.is_alive()
+            timer.cancel()
+    if timed_out and status != 0:
+        return None
+    return status
+
+
+def run_on_wrapper(suite, run_dir, args_file, seed, env, wrapper, log):
+    command = [wrapper, suite.toplevel, args_file, seed]
+    return run_logged(command, run_dir, env, log, suite.timeout, suite.name, True)
+
+
+def run_on_verilator(suite, run_dir, args_file, seed, env, config, log, make_jobs):
+    obj_dir = run_dir / "obj"
+    libs = config.libs_dir
+    build = [
+        "verilator",
+        "--cc",
+        "--exe",
+        "--vpi",
+        "--public-flat-rw",
+        "--coverage",
+        "--assert",
+        "--x-assign",
+        "unique",
+        "--x-initial",
+        "unique",
+        "-Wno-fatal",
+        "--timescale",
+        "1ns/1ps",
+        "--prefix",
+        "Vtop",
+        "--top-module",
+        suite.toplevel,
+        "-Mdir",
+        obj_dir,
+        "-o",
+        suite.toplevel,
+        "-LDFLAGS",
+        f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
+        config.share_dir / "lib" / "verilator" / "verilator.cpp",
+        "-f",
+        args_file,
+    ]
+    status = run_logged(build, run_dir, env, log, suite.timeout, suite.name, False)
+    if status != 0:
+        return status
+    make = ["make", f"-j{make_jobs}", "-C", obj_dir, "-f", "Vtop.mk"]
+    status = run_logged(make, run_dir, env, log, suite.timeout, suite.name, False)
+    if status != 0:
+        return status
+
+    # Keep running past failed assertions, and list them as the wrapper does
+    run = [
+        obj_dir / suite.toplevel,
+        f"+verilator+seed+{seed}",
+        "+verilator+rand+reset+2",
+        "+verilator+error+limit+1000000",
+    ]
+    start = log.stat().st_size
+    status = run_logged(run, run_dir, env, log, suite.timeout, suite.name, True)
+    with open(log) as log_file, open(run_dir / "sim_errors.tsv", "w") as errors:
+        log_file.seek(start)
+        for line in log_file:
+            match = re.match(r"\[(\d+)\] %(?:Error|Fatal): (.*)", line)
+            if match:
+                errors.write(f"{int(match.group(1)) / 1000.0:.3f}\t{match.group(2)}\t-\n")
+    return status
+
+
+def read_results(suite, path):
+    tests = []
+    for case in ElementTree.parse(path).iter("testcase"):
+        properties = {p.get("name"): p.get("value") for p in case.iter("property")}
+        failure = case.find("failure")
+        if failure is None:
+            failure = case.find("error")
+        if failure is not None:
+            status = "failed"
+            message = (failure.get("message") or failure.text or "").strip()
+        elif case.find("skipped") is not None:
+            status = "skipped"
+            message = ""
+        else:
+            status = "passed"
+            message = ""
+        start = properties.get("sim_time_start")
+        stop = properties.get("sim_time_stop")
+        tests.append(
+            TestResult(
+                suite=suite.name,
+                name=f"{case.get('classname')}.{case.get('name')}",
+                status=status,
+                message=message,
+                start=float(start) if start is not None else None,
+                stop=float(stop) if stop is not None else None,
+            )
+        )
+    return tests
+
+
+def charge_errors(result, errors_file):
+    # Each simulator error fails the test whose simulated time holds it
+    charged = 0
+    for line in errors_file.read_text().splitlines():
+        fields = line.split("\t")
+        if len(fields) != 3:
+            result.problems.append(f"unreadable simulator error record: {line}")
+            continue
+        when, text, scope = fields
+        owner = None
+        if when != "-":
+            moment = float(when)
+            for test in result.tests:
+                if test.start is not None and test.start - 0.0005 <= moment <= test.stop + 0.0005:
+                    owner = test
+                    break
+        if owner is None:
+            result.problems.append(f"simulator error outside any test at {when} ns: {text} ({scope})")
+            continue
+        owner.status = "failed"
+        note = f"simulator error at {when} ns: {text}"
+        owner.message = f"{owner.message}; {note}" if owner.message else note
+        charged += 1
+    return charged
+
+
+def run_suite(suite, args, env, config):
+    result = SuiteRun(suite=suite)
+    backend = "verilator" if args.verilator else "sim"
+    run_dir = args.build / backend / suite.name
+    shutil.rmtree(run_dir, ignore_errors=True)
+    run_dir.mkdir(parents=True)
+    result.log = run_dir / "run.log"
+    result.log.touch()
+    seed = args.seed if args.seed is not None else suite.seed
+
+    test_dir = ROOT / (suite.unit or "dv/tests")
+    suite_env = dict(env)
+    suite_env["PYTHONPATH"] = os.pathsep.join(
+        [str(test_dir), str(ROOT / "dv"), str(ROOT)] + [p for p in [env.get("PYTHONPATH")] if p]
+    )
+    suite_env["COCOTB_TEST_MODULES"] = suite.module
+    suite_env["COCOTB_TOPLEVEL"] = suite.toplevel
+    suite_env["COCOTB_RESULTS_FILE"] = str(run_dir / "results.xml")
+    suite_env["COCOTB_RANDOM_SEED"] = str(seed)
+    if args.filter:
+        suite_env["COCOTB_TEST_FILTER"] = args.filter
+
+    say(f"[{suite.name}] start: {suite.toplevel}, {suite.module}, seed {seed}, {backend}")
+    started = time.monotonic()
+    try:
+        if not (test_dir / f"{suite.module}.py").is_file():
+            raise FileNotFoundError(f"test module {suite.module}.py is missing in {test_dir.relative_to(ROOT)}")
+        args_file = write_args(suite, run_dir)
+        if args.verilator:
+            status = run_on_verilator(suite, run_dir, args_file, seed, suite_env, config, result.log, args.make_jobs)
+        else:
+            status = run_on_wrapper(suite, run_dir, args_file, seed, suite_env, args.wrapper, result.log)
+    except (FileNotFoundError, ValueError) as error:
+        result.problems.append(str(error))
+        result.seconds = time.monotonic() - started
+        return result
+    result.seconds = time.monotonic() - started
+
+    if status is None:
+        result.problems.append(f"timed out after {suite.timeout} s")
+    results_file = run_dir / "results.xml"
+    if not results_file.is_file():
+        result.problems.append("no results file")
+        return result
+    try:
+        result.tests = read_results(suite, results_file)
+    except ElementTree.ParseError as error:
+        result.problems.append(f"results file is not readable: {error}")
+        return result
+    if not result.tests:
+        result.problems.append("results file lists no test")
+
+    errors_file = run_dir / "sim_errors.tsv"
+    charged = charge_errors(result, errors_file) if errors_file.is_file() else 0
+    if status not in (0, None) and charged == 0 and not result.problems:
+        result.problems.append(f"simulator exited with status {status} and named no error")
+    return result
+
+
+def read_known_failures():
+    known = {}
+    if not KNOWN_FAILURES.is_file():
+        return known
+    for number, line in enumerate(KNOWN_FAILURES.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        parts = line.split(None, 1)
+        if len(parts) < 2:
+            sys.exit(f"{KNOWN_FAILURES.relative_to(ROOT)}:{number}: {parts[0]} has no reason")
+        known[parts[0]] = parts[1]
+    return known
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the cocotb suites and check their results.")
+    parser.add_argument("suites", nargs="*", help="suites to run (all if none)")
+    parser.add_argument("--build", type=Path, default=ROOT / "build" / "test", help="build folder")
+    parser.add_argument("--wrapper", type=Path, default=DEFAULT_WRAPPER, help="simulator wrapper")
+    parser.add_argument("--verilator", action="store_true", help="run on Verilator with coverage and assertions")
+    parser.add_argument("--seed", type=int, help="seed for every suite instead of its own")
+    parser.add_argument("--filter", help="run only tests whose name matches this regular expression")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1, help="suites run at once")
+    parser.add_argument("--list", action="store_true", help="list the suites and stop")
+    args = parser.parse_args()
+
+    if args.list:
+        for suite in SUITES:
+            print(f"{suite.name}: {suite.toplevel} {suite.module} {' '.join(suite.file_lists)}")
+        return 0
+
+    by_name = {suite.name: suite for suite in SUITES}
+    unknown = [name for name in args.suites if name not in by_name]
+    if unknown:
+        sys.exit(f"unknown suite: {' '.join(unknown)}")
+    selected = [by_name[name] for name in args.suites] or SUITES
+    if args.seed is not None and args.seed < 1:
+        sys.exit("the seed must be 1 or more")
+
+    known = read_known_failures()
+    args.build = args.build.resolve()
+    args.wrapper = args.wrapper.resolve()
+    args.jobs = max(1, min(args.jobs, len(selected)))
+    args.make_jobs = max(1, (os.cpu_count() or 1) // args.jobs)
+    env, config = cocotb_env(args.build)
+
+    # Run the suites
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        runs = list(pool.map(lambda s: run_suite(s, args, env, config), selected))
+
+    # Judge every test
+    passed = failed = skipped = 0
+    known_failed = []
+    known_passed = []
+    for run in runs:
+        for test in run.tests:
+            reason = known.get(test.full_name, known.get(test.name))
+            if test.status == "passed":
+                passed += 1
+                if reason is not None:
+                    known_passed.append(test)
+            elif test.status == "skipped":
+                skipped += 1
+            elif reason is not None:
+                test.known_reason = reason
+                known_failed.append(test)
+            else:
+                failed += 1
+                first_line = test.message.splitlines()[0] if test.message else ""
+                say(f"[{run.suite.name}] FAIL {test.name}: {first_line[:MESSAGE_CHARS]}")
+        for problem in run.problems:
+            failed += 1
+            say(f"[{run.suite.name}] FAIL {problem}")
+        if run.problems and run.log.is_file():
+            tail = run.log.read_text(errors="replace").splitlines()[-LOG_TAIL_LINES:]
+            say("\n".join(f"[{run.suite.name}]   {line}" for line in tail))
+        counts = {status: sum(t.status == status for t in run.tests) for status in ("passed", "failed", "skipped")}
+        say(
+            f"[{run.suite.name}] done in {run.seconds:.0f} s: {counts['passed']} passed, "
+            f"{counts['failed']} failed, {counts['skipped']} skipped; log {run.log}"
+        )
+
+    for test in known_failed:
+        say(f"known failure, not counted as failed: {test.full_name} ({test.known_reason})")
+    for test in known_passed:
+        say(f"listed as a known failure but passed, take it off the list: {test.full_name}")
+    if passed + failed + len(known_failed) == 0:
+        say("no test ran")
+        failed += 1
+
+    closing = f"{passed} passed, {failed} failed"
+    if skipped:
+        closing += f", {skipped} skipped"
+    print(closing, flush=True)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

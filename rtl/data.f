@@ -1,0 +1,8 @@
++incdir+rtl/include
+rtl/data/apl_data_array.v
+rtl/data/apl_data_dest.v
+rtl/data/apl_data_ecc.v
+rtl/data/apl_data_place.v
+rtl/data/apl_data_rdq.v
+rtl/data/apl_data_sched.v
+rtl/data/apl_data.v

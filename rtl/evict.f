@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/evict/apl_evict.v

@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/maint/apl_maint.v

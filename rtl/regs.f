@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/regs/apl_regs.v
