@@ -199,7 +199,8 @@ module apl_data_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ig_dat_valid_i |-> ##[0:IN_WAIT_MAX] dt_dat_ready_o);
 
-  // Count accepted jobs per kind and tracker so that every completion matches one
+  // Count accepted jobs per kind and tracker so that every completion matches one.
+  // A writeback drop is not counted itself, it retires the tracker's writeback expectation.
   localparam int KINDS = 1 << DJK_W;
 
   logic [1:0] job_count[KINDS][NUM_TRK];
@@ -208,9 +209,21 @@ module apl_data_chk #(
   logic done_known;
   logic trk_take;
   logic ev_take;
+  logic trk_counted;
+  logic ev_counted;
+  logic trk_drop;
+  logic ev_drop;
+  logic [TRK_W-1:0] trk_job_trk;
+  logic [TRK_W-1:0] ev_job_trk;
 
   assign trk_take = trk_djob_valid_i && dt_trk_djob_ready_o;
   assign ev_take = ev_djob_valid_i && dt_ev_djob_ready_o;
+  assign trk_drop = trk_take && trk_djob_i[DJF_KIND_LSB+:DJK_W] == DJK_DROP_WBB;
+  assign ev_drop = ev_take && ev_djob_i[DJF_KIND_LSB+:DJK_W] == DJK_DROP_WBB;
+  assign trk_counted = trk_take && !trk_drop;
+  assign ev_counted = ev_take && !ev_drop;
+  assign trk_job_trk = trk_djob_i[DJF_TRK_LSB+:TRK_W];
+  assign ev_job_trk = ev_djob_i[DJF_TRK_LSB+:TRK_W];
   assign done_kind = dt_ddone_o[DDF_KIND_LSB+:DJK_W];
   assign done_trk = dt_ddone_o[DDF_TRK_LSB+:TRK_W];
   assign done_known = (int'(done_trk) < NUM_TRK) && (job_count[done_kind][done_trk] != '0);
@@ -226,12 +239,16 @@ module apl_data_chk #(
       for (int kind = 0; kind < KINDS; kind++) begin
         for (int trk = 0; trk < NUM_TRK; trk++) begin
           job_count[kind][trk] <= job_count[kind][trk] +
-              2'(trk_take && trk_djob_i[DJF_KIND_LSB+:DJK_W] == DJK_W'(kind) &&
-                 trk_djob_i[DJF_TRK_LSB+:TRK_W] == TRK_W'(trk)) +
-              2'(ev_take && ev_djob_i[DJF_KIND_LSB+:DJK_W] == DJK_W'(kind) &&
-                 ev_djob_i[DJF_TRK_LSB+:TRK_W] == TRK_W'(trk)) -
+              2'(trk_counted && trk_djob_i[DJF_KIND_LSB+:DJK_W] == DJK_W'(kind) &&
+                 trk_job_trk == TRK_W'(trk)) +
+              2'(ev_counted && ev_djob_i[DJF_KIND_LSB+:DJK_W] == DJK_W'(kind) &&
+                 ev_job_trk == TRK_W'(trk)) -
               2'(dt_ddone_valid_o && done_known && done_kind == DJK_W'(kind) &&
-                 done_trk == TRK_W'(trk));
+                 done_trk == TRK_W'(trk)) -
+              2'(trk_drop && kind == int'(DJK_EXP_WBB) && trk_job_trk == TRK_W'(trk) &&
+                 job_count[kind][trk] != '0) -
+              2'(ev_drop && kind == int'(DJK_EXP_WBB) && ev_job_trk == TRK_W'(trk) &&
+                 job_count[kind][trk] != '0);
         end
       end
     end
@@ -248,5 +265,23 @@ module apl_data_chk #(
   a_ev_one_job_per_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
       ev_take |-> job_count[ev_djob_i[DJF_KIND_LSB+:DJK_W]][ev_djob_i[DJF_TRK_LSB+:TRK_W]] == '0);
+
+  // A drop retires an outstanding writeback expectation whose data never comes
+  a_trk_drop_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_drop |-> int'(trk_job_trk) < NUM_TRK && job_count[DJK_EXP_WBB][trk_job_trk] != '0);
+
+  a_ev_drop_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_drop |-> int'(ev_job_trk) < NUM_TRK && job_count[DJK_EXP_WBB][ev_job_trk] != '0);
+
+  a_drop_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_drop && ev_drop |-> trk_job_trk != ev_job_trk);
+
+  a_drop_without_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (trk_drop || ev_drop) && dt_ddone_valid_o && done_kind == DJK_EXP_WBB |->
+      (!trk_drop || done_trk != trk_job_trk) && (!ev_drop || done_trk != ev_job_trk));
 
 endmodule

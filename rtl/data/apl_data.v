@@ -69,6 +69,9 @@ module apl_data #(
   localparam [RESV_W-1:0] OUT_LIMIT = OUT_DEPTH[RESV_W-1:0];
   localparam [RD_DONE_COUNT_W:0] RD_DONE_LIMIT = RD_DONE_DEPTH[RD_DONE_COUNT_W:0];
 
+  // Writeback destination clears: inbound last beat, tracker drop, eviction drop
+  localparam integer WBB_CLEARS = 3;
+
   // Array destination record
   localparam integer ADF_SET_LSB = 0;
   localparam integer ADF_WAY_LSB = ADF_SET_LSB + SET_W;
@@ -164,6 +167,11 @@ module apl_data #(
   wire dt_arr_set_b;
   wire dt_wbb_set_a;
   wire dt_wbb_set_b;
+  wire dt_wbb_drop_a;
+  wire dt_wbb_drop_b;
+  wire dt_wbb_in_clear;
+  wire [WBB_CLEARS-1:0] dt_wbb_clear;
+  wire [WBB_CLEARS*TRK_W-1:0] dt_wbb_clear_id;
   wire dt_fdest_set_a;
   wire dt_fdest_set_b;
   wire [ADEST_W-1:0] dt_trk_adest;
@@ -338,7 +346,7 @@ module apl_data #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg dt_busy_q;
 
-  // Route jobs: reads queue up, expectations go straight to the tables
+  // Route jobs: reads queue up, expectations and drops go straight to the tables
   assign dt_trk_kind = trk_djob_i[DJF_KIND_LSB+:DJK_W];
   assign dt_ev_kind = ev_djob_i[DJF_KIND_LSB+:DJK_W];
   assign dt_trk_is_read = (dt_trk_kind == DJK_RD_HART) || (dt_trk_kind == DJK_RD_WBB);
@@ -356,6 +364,8 @@ module apl_data #(
   assign dt_arr_set_b = dt_ev_exp && (dt_ev_kind == DJK_EXP_ARRAY);
   assign dt_wbb_set_a = dt_trk_exp && (dt_trk_kind == DJK_EXP_WBB);
   assign dt_wbb_set_b = dt_ev_exp && (dt_ev_kind == DJK_EXP_WBB);
+  assign dt_wbb_drop_a = dt_trk_exp && (dt_trk_kind == DJK_DROP_WBB);
+  assign dt_wbb_drop_b = dt_ev_exp && (dt_ev_kind == DJK_DROP_WBB);
   assign dt_fdest_set_a = dt_trk_exp && (dt_trk_kind == DJK_EXP_FILL);
   assign dt_fdest_set_b = dt_ev_exp && (dt_ev_kind == DJK_EXP_FILL);
 
@@ -403,10 +413,18 @@ module apl_data #(
       .dt_look_data_o (dt_arr_look)
   );
 
+  // Clear a writeback destination on its last beat, or when a drop says no data will come
+  assign dt_wbb_in_clear = dt_in_accept && dt_in_in_last && dt_in_use_wbb;
+  assign dt_wbb_clear = {dt_wbb_drop_b, dt_wbb_drop_a, dt_wbb_in_clear};
+  assign dt_wbb_clear_id = {
+    ev_djob_i[DJF_TRK_LSB+:TRK_W], trk_djob_i[DJF_TRK_LSB+:TRK_W], dt_in_in_trk
+  };
+
   apl_data_dest #(
       .ENTRIES(NUM_TRK),
       .ID_W   (TRK_W),
-      .WIDTH  (WBB_W)
+      .WIDTH  (WBB_W),
+      .CLEARS (WBB_CLEARS)
   ) u_wbb_dest (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -416,8 +434,8 @@ module apl_data #(
       .dt_set_b_i     (dt_wbb_set_b),
       .dt_set_b_id_i  (ev_djob_i[DJF_TRK_LSB+:TRK_W]),
       .dt_set_b_data_i(ev_djob_i[DJF_WBB_LSB+:WBB_W]),
-      .dt_clear_i     (dt_in_accept && dt_in_in_last && dt_in_use_wbb),
-      .dt_clear_id_i  (dt_in_in_trk),
+      .dt_clear_i     (dt_wbb_clear),
+      .dt_clear_id_i  (dt_wbb_clear_id),
       .dt_look_id_i   (dt_in_in_trk),
       .dt_look_valid_o(dt_wbb_look_valid),
       .dt_look_data_o (dt_wbb_look)

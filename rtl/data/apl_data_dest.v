@@ -3,21 +3,22 @@
 module apl_data_dest #(
     parameter integer ENTRIES = 48,
     parameter integer ID_W    = 6,
-    parameter integer WIDTH   = 8
+    parameter integer WIDTH   = 8,
+    parameter integer CLEARS  = 1
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             dt_set_a_i,
-    input  wire [ ID_W-1:0] dt_set_a_id_i,
-    input  wire [WIDTH-1:0] dt_set_a_data_i,
-    input  wire             dt_set_b_i,
-    input  wire [ ID_W-1:0] dt_set_b_id_i,
-    input  wire [WIDTH-1:0] dt_set_b_data_i,
-    input  wire             dt_clear_i,
-    input  wire [ ID_W-1:0] dt_clear_id_i,
-    input  wire [ ID_W-1:0] dt_look_id_i,
-    output wire             dt_look_valid_o,
-    output wire [WIDTH-1:0] dt_look_data_o
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire                   dt_set_a_i,
+    input  wire [       ID_W-1:0] dt_set_a_id_i,
+    input  wire [      WIDTH-1:0] dt_set_a_data_i,
+    input  wire                   dt_set_b_i,
+    input  wire [       ID_W-1:0] dt_set_b_id_i,
+    input  wire [      WIDTH-1:0] dt_set_b_data_i,
+    input  wire [     CLEARS-1:0] dt_clear_i,
+    input  wire [CLEARS*ID_W-1:0] dt_clear_id_i,
+    input  wire [       ID_W-1:0] dt_look_id_i,
+    output wire                   dt_look_valid_o,
+    output wire [      WIDTH-1:0] dt_look_data_o
 );
 
   reg [ENTRIES-1:0] dt_valid_q;
@@ -27,15 +28,24 @@ module apl_data_dest #(
   wire [ENTRIES-1:0] dt_clear_hit;
 
   genvar entry;
+  genvar port;
 
-  // Decode the writers, a set beating a clear of the same entry
+  // Decode the writers, a set beating any clear of the same entry
   generate
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin : g_entry
       localparam integer ENTRY_ID = entry;
 
+      wire [CLEARS-1:0] entry_clear_match;
+
       assign dt_set_a_hit[entry] = dt_set_a_i && (dt_set_a_id_i == ENTRY_ID[ID_W-1:0]);
       assign dt_set_b_hit[entry] = dt_set_b_i && (dt_set_b_id_i == ENTRY_ID[ID_W-1:0]);
-      assign dt_clear_hit[entry] = dt_clear_i && (dt_clear_id_i == ENTRY_ID[ID_W-1:0]);
+
+      for (port = 0; port < CLEARS; port = port + 1) begin : g_clear
+        assign entry_clear_match[port] = dt_clear_i[port] &&
+            (dt_clear_id_i[port*ID_W+:ID_W] == ENTRY_ID[ID_W-1:0]);
+      end
+
+      assign dt_clear_hit[entry] = |entry_clear_match;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

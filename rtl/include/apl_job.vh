@@ -97,6 +97,8 @@ localparam [DJK_W-1:0] DJK_RD_WBB = 3'd1;
 localparam [DJK_W-1:0] DJK_EXP_ARRAY = 3'd2;
 localparam [DJK_W-1:0] DJK_EXP_WBB = 3'd3;
 localparam [DJK_W-1:0] DJK_EXP_FILL = 3'd4;
+// Clear a tracker's writeback destination that will get no data
+localparam [DJK_W-1:0] DJK_DROP_WBB = 3'd5;
 
 // Data job fields
 localparam integer DJF_KIND_LSB = 0;
