@@ -101,6 +101,7 @@ module apl_evict_chk (
   logic rd_done[NUM_TRK];
   logic exp_sent[NUM_TRK];
   logic exp_done[NUM_TRK];
+  logic drop_sent[NUM_TRK];
   logic snp_sent[NUM_TRK];
   logic snp_done[NUM_TRK];
   logic snp_data[NUM_TRK];
@@ -124,6 +125,7 @@ module apl_evict_chk (
         rd_done[start_trk] <= 1'b0;
         exp_sent[start_trk] <= 1'b0;
         exp_done[start_trk] <= 1'b0;
+        drop_sent[start_trk] <= 1'b0;
         snp_sent[start_trk] <= 1'b0;
         snp_done[start_trk] <= 1'b0;
         snp_data[start_trk] <= 1'b0;
@@ -132,6 +134,7 @@ module apl_evict_chk (
       end
       if (dj_take && dj_kind == DJK_RD_WBB) rd_sent[dj_trk] <= 1'b1;
       if (dj_take && dj_kind == DJK_EXP_WBB) exp_sent[dj_trk] <= 1'b1;
+      if (dj_take && dj_kind == DJK_DROP_WBB) drop_sent[dj_trk] <= 1'b1;
       if (dd_rd && int'(dd_trk) < NUM_TRK && active[dd_trk] && rd_sent[dd_trk]) begin
         rd_done[dd_trk] <= 1'b1;
       end
@@ -204,9 +207,18 @@ module apl_evict_chk (
       ev_djob_o[DJF_WBB_LSB+:WBB_W] == vic_wbb[dj_trk])
   else $error("expectation job of tracker %0d does not match its victim", dj_trk);
 
+  // Owner data expectation dropped once the owner answered without data
+  a_drop_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dj_take && dj_kind == DJK_DROP_WBB |-> active[dj_trk] && exp_sent[dj_trk] &&
+      !exp_done[dj_trk] && !drop_sent[dj_trk] && vic_state[dj_trk] == HST_E &&
+      snp_done[dj_trk] && !snp_data[dj_trk])
+  else $error("drop job of tracker %0d not allowed", dj_trk);
+
   a_djob_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_djob_valid_o |-> dj_kind == DJK_RD_WBB || dj_kind == DJK_EXP_WBB)
+      ev_djob_valid_o |-> dj_kind == DJK_RD_WBB || dj_kind == DJK_EXP_WBB ||
+      dj_kind == DJK_DROP_WBB)
   else $error("eviction data job of kind %0d", dj_kind);
 
   // Back-invalidation of every holder, after the owner data is expected
@@ -226,12 +238,12 @@ module apl_evict_chk (
       sd_take |-> int'(sd_trk) < NUM_TRK && active[sd_trk] && snp_sent[sd_trk] && !snp_done[sd_trk])
   else $error("snoop completion for tracker %0d without its job", sd_trk);
 
-  // Cancel only an owner entry that got no data
+  // Cancel only an owner entry that got no data, after its expectation is dropped
   a_cancel_job :
   assert property (@(posedge clk) disable iff (!rst_n)
       mj_take |-> ev_mjob_o[MJF_KIND_LSB+:MJK_W] == MJK_CANCEL && active[mj_trk] &&
       !cancel_sent[mj_trk] && vic_state[mj_trk] == HST_E &&
-      (vic_sharers[mj_trk] == '0 || (snp_done[mj_trk] && !snp_data[mj_trk])) &&
+      (vic_sharers[mj_trk] == '0 || (snp_done[mj_trk] && !snp_data[mj_trk] && drop_sent[mj_trk])) &&
       ev_mjob_o[MJF_WBB_LSB+:WBB_W] == vic_wbb[mj_trk])
   else $error("cancel of tracker %0d not allowed", mj_trk);
 
@@ -246,7 +258,8 @@ module apl_evict_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ev_edone_valid_o && !ed_safe |-> int'(ed_trk) < NUM_TRK && active[ed_trk] &&
       safe_sent[ed_trk] && (vic_sharers[ed_trk] == '0 || snp_done[ed_trk]) &&
-      (vic_state[ed_trk] != HST_E || exp_done[ed_trk] || cancel_sent[ed_trk]))
+      (vic_state[ed_trk] != HST_E || exp_done[ed_trk] || cancel_sent[ed_trk]) &&
+      (!exp_sent[ed_trk] || exp_done[ed_trk] || drop_sent[ed_trk]))
   else $error("done event of tracker %0d too early", ed_trk);
 
   // The owner data, when it comes, lands before done

@@ -28,14 +28,16 @@ module apl_evict (
   `include "apl_job.vh"
 
   // Data track of a victim
-  localparam integer DST_W = 3;
-  localparam [DST_W-1:0] DST_IDLE = 3'd0;
-  localparam [DST_W-1:0] DST_RD_REQ = 3'd1;
-  localparam [DST_W-1:0] DST_RD_WAIT = 3'd2;
-  localparam [DST_W-1:0] DST_EXP_REQ = 3'd3;
-  localparam [DST_W-1:0] DST_EXP_WAIT = 3'd4;
-  localparam [DST_W-1:0] DST_CANCEL_REQ = 3'd5;
-  localparam [DST_W-1:0] DST_CANCEL_OUT = 3'd6;
+  localparam integer DST_W = 4;
+  localparam [DST_W-1:0] DST_IDLE = 4'd0;
+  localparam [DST_W-1:0] DST_RD_REQ = 4'd1;
+  localparam [DST_W-1:0] DST_RD_WAIT = 4'd2;
+  localparam [DST_W-1:0] DST_EXP_REQ = 4'd3;
+  localparam [DST_W-1:0] DST_EXP_WAIT = 4'd4;
+  localparam [DST_W-1:0] DST_DROP_REQ = 4'd5;
+  localparam [DST_W-1:0] DST_DROP_OUT = 4'd6;
+  localparam [DST_W-1:0] DST_CANCEL_REQ = 4'd7;
+  localparam [DST_W-1:0] DST_CANCEL_OUT = 4'd8;
 
   // Snoop track of a victim
   localparam integer SST_W = 2;
@@ -116,12 +118,14 @@ module apl_evict (
   // Data job port
   wire [NUM_TRK-1:0] ev_dj_req;
   wire [NUM_TRK-1:0] ev_dj_is_exp;
+  wire [NUM_TRK-1:0] ev_dj_is_drop;
   wire [NUM_TRK-1:0] ev_dj_grant;
   wire [TRK_W-1:0] ev_dj_index;
   wire ev_dj_any;
   wire ev_dj_load;
   wire ev_dj_xfer;
   wire [NUM_TRK-1:0] ev_dj_exp_sent;
+  wire [NUM_TRK-1:0] ev_dj_drop_sent;
   reg [DJOB_W-1:0] ev_dj_next;
   reg ev_dj_valid_q;
   reg [DJOB_W-1:0] ev_dj_q;
@@ -158,6 +162,7 @@ module apl_evict (
 
   // Fields of the granted victim on each port
   reg ev_dj_sel_exp;
+  reg ev_dj_sel_drop;
   reg [LINE_W-1:0] ev_dj_sel_line;
   reg [WAY_W-1:0] ev_dj_sel_way;
   reg [WBB_W-1:0] ev_dj_sel_wbb;
@@ -226,6 +231,9 @@ module apl_evict (
   assign ev_dj_exp_sent = trk_one_hot(
       ev_dj_xfer && (ev_dj_q[DJF_KIND_LSB+:DJK_W] == DJK_EXP_WBB), ev_dj_q[DJF_TRK_LSB+:TRK_W]
   );
+  assign ev_dj_drop_sent = trk_one_hot(
+      ev_dj_xfer && (ev_dj_q[DJF_KIND_LSB+:DJK_W] == DJK_DROP_WBB), ev_dj_q[DJF_TRK_LSB+:TRK_W]
+  );
   assign ev_mj_xfer = ev_mj_valid_q && mem_ev_mjob_ready_i;
   assign ev_mj_sent = trk_one_hot(ev_mj_xfer, ev_mj_q[MJF_TRK_LSB+:TRK_W]);
 
@@ -249,8 +257,10 @@ module apl_evict (
       assign entry_ed_take = ev_ed_any && ev_ed_grant[entry];
 
       // Requests onto the ports
-      assign ev_dj_req[entry] = (entry_dstate == DST_RD_REQ) || (entry_dstate == DST_EXP_REQ);
+      assign ev_dj_req[entry] = (entry_dstate == DST_RD_REQ) || (entry_dstate == DST_EXP_REQ) ||
+          (entry_dstate == DST_DROP_REQ);
       assign ev_dj_is_exp[entry] = (entry_dstate == DST_EXP_REQ);
+      assign ev_dj_is_drop[entry] = (entry_dstate == DST_DROP_REQ);
       assign ev_sn_req[entry] = (entry_sstate == SST_REQ);
       assign ev_mj_req[entry] = (entry_dstate == DST_CANCEL_REQ);
       assign ev_done_ready[entry] = ev_busy_q[entry] && ev_safe_sent_q[entry] &&
@@ -281,6 +291,18 @@ module apl_evict (
             if (ev_exp_done[entry]) begin
               entry_dstate_d = DST_IDLE;
             end else if (ev_sdone_oh[entry] && !ev_sdone_data) begin
+              entry_dstate_d = DST_DROP_REQ;
+            end
+          end
+          // Retire the data array's expectation before the entry is freed, or a later
+          // snoop data line of this tracker would still be steered into that entry
+          DST_DROP_REQ: begin
+            if (entry_dj_take) begin
+              entry_dstate_d = DST_DROP_OUT;
+            end
+          end
+          DST_DROP_OUT: begin
+            if (ev_dj_drop_sent[entry]) begin
               entry_dstate_d = DST_CANCEL_REQ;
             end
           end
@@ -381,6 +403,7 @@ module apl_evict (
   // Select the granted victim's fields with one-hot grants
   always @* begin
     ev_dj_sel_exp   = 1'b0;
+    ev_dj_sel_drop  = 1'b0;
     ev_dj_sel_line  = {LINE_W{1'b0}};
     ev_dj_sel_way   = {WAY_W{1'b0}};
     ev_dj_sel_wbb   = {WBB_W{1'b0}};
@@ -391,6 +414,7 @@ module apl_evict (
     ev_ed_sel_safe  = 1'b0;
     for (slot = 0; slot < NUM_TRK; slot = slot + 1) begin
       ev_dj_sel_exp = ev_dj_sel_exp | (ev_dj_grant[slot] & ev_dj_is_exp[slot]);
+      ev_dj_sel_drop = ev_dj_sel_drop | (ev_dj_grant[slot] & ev_dj_is_drop[slot]);
       ev_dj_sel_line = ev_dj_sel_line |
           (ev_line_q[slot*LINE_W+:LINE_W] & {LINE_W{ev_dj_grant[slot]}});
       ev_dj_sel_way = ev_dj_sel_way | (ev_way_q[slot*WAY_W+:WAY_W] & {WAY_W{ev_dj_grant[slot]}});
@@ -406,7 +430,7 @@ module apl_evict (
     end
   end
 
-  // Issue data jobs: read-out of a dirty copy, or the owner data expectation
+  // Issue data jobs: read-out of a dirty copy, the owner data expectation, or its drop
   apl_rr_arb #(
       .NUM_REQ(NUM_TRK)
   ) u_dj_arb (
@@ -433,11 +457,17 @@ module apl_evict (
 
   always @* begin
     ev_dj_next = {DJOB_W{1'b0}};
-    ev_dj_next[DJF_KIND_LSB+:DJK_W] = ev_dj_sel_exp ? DJK_EXP_WBB : DJK_RD_WBB;
-    ev_dj_next[DJF_TRK_LSB+:TRK_W] = ev_dj_index;
+    if (ev_dj_sel_drop) begin
+      ev_dj_next[DJF_KIND_LSB+:DJK_W] = DJK_DROP_WBB;
+    end else if (ev_dj_sel_exp) begin
+      ev_dj_next[DJF_KIND_LSB+:DJK_W] = DJK_EXP_WBB;
+    end else begin
+      ev_dj_next[DJF_KIND_LSB+:DJK_W] = DJK_RD_WBB;
+    end
+    ev_dj_next[DJF_TRK_LSB+:TRK_W]   = ev_dj_index;
     ev_dj_next[DJF_LINE_LSB+:LINE_W] = ev_dj_sel_line;
-    ev_dj_next[DJF_WAY_LSB+:WAY_W] = ev_dj_sel_way;
-    ev_dj_next[DJF_WBB_LSB+:WBB_W] = ev_dj_sel_wbb;
+    ev_dj_next[DJF_WAY_LSB+:WAY_W]   = ev_dj_sel_way;
+    ev_dj_next[DJF_WBB_LSB+:WBB_W]   = ev_dj_sel_wbb;
   end
 
   always @(posedge clk) begin
