@@ -268,6 +268,9 @@ module apl_slice #(
   wire [SET_W-1:0] dt_ecc_set;
   wire [WAY_W-1:0] dt_ecc_way;
   wire dt_inject_ready;
+  wire hm_err_valid;
+  wire [TRK_W-1:0] hm_err_trk;
+  wire [HART_W-1:0] hm_err_hart;
   wire mem_err_valid;
   wire mem_err_write;
   wire [ADDR_W-1:0] mem_err_addr;
@@ -415,7 +418,10 @@ module apl_slice #(
       .dt_drsp_valid_i   (dt_drsp_valid),
       .dt_drsp_i         (dt_drsp),
       .hm_sdone_valid_o  (hm_sdone_valid),
-      .hm_sdone_o        (hm_sdone)
+      .hm_sdone_o        (hm_sdone),
+      .hm_err_valid_o    (hm_err_valid),
+      .hm_err_trk_o      (hm_err_trk),
+      .hm_err_hart_o     (hm_err_hart)
   );
 
   // Trackers
