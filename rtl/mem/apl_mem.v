@@ -159,6 +159,8 @@ module apl_mem (
   wire mem_pwt_free2;
   wire [NUM_PWT-1:0] mem_pwt_valid;
   wire [NUM_PWT-1:0] mem_pwt_retire;
+  wire [NUM_PWT-1:0] mem_pwt_replied;
+  wire [NUM_PWT-1:0] mem_pwt_fail;
   wire [NUM_PWT-1:0] mem_pwt_look_eq;
   wire [NUM_PWT-1:0] mem_pwt_job_eq;
   wire [NUM_PWT-1:0] mem_pwt_claim_eq;
@@ -233,6 +235,8 @@ module apl_mem (
       .mem_cancel_pwt_i (mem_cancel_pwt),
       .mem_pwt_valid_o  (mem_pwt_valid),
       .mem_pwt_retire_o (mem_pwt_retire),
+      .mem_pwt_replied_o(mem_pwt_replied),
+      .mem_pwt_fail_o   (mem_pwt_fail),
       .mem_look_line_i  (tp_wbb_look_line_s1_i),
       .mem_look_eq_o    (mem_pwt_look_eq),
       .mem_job_line_i   (mem_job_line),
@@ -341,6 +345,8 @@ module apl_mem (
       .mem_fwd_i           (mem_fwd),
       .mem_pwt_valid_i     (mem_pwt_valid),
       .mem_pwt_retire_i    (mem_pwt_retire),
+      .mem_pwt_replied_i   (mem_pwt_replied),
+      .mem_pwt_fail_i      (mem_pwt_fail),
       .mem_pin_valid_o     (mem_pin_valid),
       .mem_pin_wbb_o       (mem_pin_wbb),
       .mem_pin_trk_o       (mem_pin_trk),

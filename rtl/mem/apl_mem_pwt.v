@@ -17,6 +17,8 @@ module apl_mem_pwt (
     mem_cancel_pwt_i,
     mem_pwt_valid_o,
     mem_pwt_retire_o,
+    mem_pwt_replied_o,
+    mem_pwt_fail_o,
     mem_look_line_i,
     mem_look_eq_o,
     mem_job_line_i,
@@ -64,6 +66,8 @@ module apl_mem_pwt (
   // Table state
   output wire [NUM_PWT-1:0] mem_pwt_valid_o;
   output wire [NUM_PWT-1:0] mem_pwt_retire_o;
+  output wire [NUM_PWT-1:0] mem_pwt_replied_o;
+  output wire [NUM_PWT-1:0] mem_pwt_fail_o;
 
   // Line compares
   input wire [LINE_W-1:0] mem_look_line_i;
@@ -101,6 +105,7 @@ module apl_mem_pwt (
 
   // Write response pipeline
   reg mem_b1_valid_q;
+  reg mem_b1_new_q;
   reg [WBB_W-1:0] mem_b1_id_q;
   reg [SEQ_W-1:0] mem_b1_seq_q;
   reg mem_b1_err_q;
@@ -249,6 +254,7 @@ module apl_mem_pwt (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mem_b1_valid_q <= 1'b0;
+      mem_b1_new_q <= 1'b0;
       mem_b1_id_q <= {WBB_W{1'b0}};
       mem_b1_seq_q <= {SEQ_W{1'b0}};
       mem_b1_err_q <= 1'b0;
@@ -256,6 +262,7 @@ module apl_mem_pwt (
       mem_b2_match_q <= {NUM_PWT{1'b0}};
       mem_b2_err_q <= 1'b0;
     end else begin
+      mem_b1_new_q <= mem_b_accept;
       if (mem_b_accept) begin
         mem_b1_valid_q <= 1'b1;
         mem_b1_id_q <= m_axi_bid;
@@ -292,5 +299,12 @@ module apl_mem_pwt (
   assign mem_pwt_free2_o = mem_free2_q;
   assign mem_pwt_valid_o = mem_valid_q;
   assign mem_pwt_retire_o = mem_retire;
+
+  // Entries answered two or more cycles ago that have not retired yet
+  assign mem_pwt_replied_o = ((mem_b1_valid_q && !mem_b1_new_q) ? mem_b1_match : {NUM_PWT{1'b0}}) |
+      (mem_b2_valid_q ? mem_b2_match_q : {NUM_PWT{1'b0}});
+
+  // Entries retiring with an error response
+  assign mem_pwt_fail_o = (mem_b2_move && mem_b2_err_q) ? mem_b2_match_q : {NUM_PWT{1'b0}};
 
 endmodule

@@ -15,6 +15,8 @@ module apl_mem_rd (
     mem_fwd_i,
     mem_pwt_valid_i,
     mem_pwt_retire_i,
+    mem_pwt_replied_i,
+    mem_pwt_fail_i,
     mem_pin_valid_o,
     mem_pin_wbb_o,
     mem_pin_trk_o,
@@ -86,6 +88,8 @@ module apl_mem_rd (
   input wire [NUM_WBB-1:0] mem_fwd_i;
   input wire [NUM_PWT-1:0] mem_pwt_valid_i;
   input wire [NUM_PWT-1:0] mem_pwt_retire_i;
+  input wire [NUM_PWT-1:0] mem_pwt_replied_i;
+  input wire [NUM_PWT-1:0] mem_pwt_fail_i;
 
   // Forwarding
   output wire mem_pin_valid_o;
@@ -133,6 +137,7 @@ module apl_mem_rd (
   reg [LINE_W-1:0] mem_j2_line_q;
   reg [NUM_WBB-1:0] mem_j2_wbb_eq_q;
   reg [NUM_PWT-1:0] mem_j2_pwt_eq_q;
+  reg [NUM_PWT-1:0] mem_j2_replied_q;
 
   // Waiters
   reg [NUM_WAITERS-1:0] mem_w_valid_q;
@@ -140,6 +145,8 @@ module apl_mem_rd (
   reg [NUM_WAITERS*TRK_W-1:0] mem_w_trk_q;
   reg [NUM_WAITERS*LINE_W-1:0] mem_w_line_q;
   reg [NUM_WAITERS*NUM_PWT-1:0] mem_w_dep_q;
+  reg [NUM_WAITERS*NUM_PWT-1:0] mem_w_err_dep_q;
+  reg [NUM_WAITERS-1:0] mem_w_err_q;
 
   // Read address register and completions
   reg mem_ar_valid_q;
@@ -147,6 +154,7 @@ module apl_mem_rd (
   reg [LINE_W-1:0] mem_ar_line_q;
   reg mem_mdone_valid_q;
   reg [TRK_W-1:0] mem_mdone_trk_q;
+  reg mem_mdone_err_q;
 
   // Read error tracking
   reg [RID_SPACE-1:0] mem_err_seen_q;
@@ -159,6 +167,8 @@ module apl_mem_rd (
   wire [WBB_W-1:0] mem_fwd_wbb;
   wire mem_to_fwd;
   wire [NUM_PWT-1:0] mem_j2_dep;
+  wire [NUM_PWT-1:0] mem_j2_err_dep;
+  wire mem_j2_err;
   wire [NUM_WAITERS-1:0] mem_w_free;
   wire [WAITER_W-1:0] mem_w_free_id;
   wire mem_w_alloc;
@@ -225,6 +235,7 @@ module apl_mem_rd (
       mem_j2_trk_q <= {TRK_W{1'b0}};
       mem_j2_wbb_eq_q <= {NUM_WBB{1'b0}};
       mem_j2_pwt_eq_q <= {NUM_PWT{1'b0}};
+      mem_j2_replied_q <= {NUM_PWT{1'b0}};
     end else begin
       mem_ready_q <= mem_en_i && (mem_credit_d != {CREDIT_W{1'b0}});
       mem_credit_q <= mem_credit_d;
@@ -241,6 +252,7 @@ module apl_mem_rd (
         mem_j2_trk_q <= mem_j1_trk_q;
         mem_j2_wbb_eq_q <= mem_job_wbb_eq_i;
         mem_j2_pwt_eq_q <= mem_job_pwt_eq_i;
+        mem_j2_replied_q <= mem_pwt_replied_i;
       end
     end
   end
@@ -259,6 +271,12 @@ module apl_mem_rd (
   // Decide: forward from the buffer, or wait for pending writes
   assign mem_fwd_hit_vec = mem_j2_wbb_eq_q & mem_fwd_i;
   assign mem_j2_dep = mem_j2_pwt_eq_q & mem_pwt_valid_i & ~mem_pwt_retire_i;
+
+  // Fail a flush wait on its line's writes answered from the cycle it was taken on. Writes
+  // answered earlier can still sit in the response pipeline, so they are masked out.
+  assign mem_j2_err_dep = mem_j2_read_q ? {NUM_PWT{1'b0}} :
+      (mem_j2_pwt_eq_q & mem_pwt_valid_i & ~mem_j2_replied_q);
+  assign mem_j2_err = |(mem_j2_err_dep & mem_pwt_fail_i);
 
   apl_prio_enc #(
       .WIDTH(NUM_WBB)
@@ -296,8 +314,10 @@ module apl_mem_rd (
   generate
     for (waiter = 0; waiter < NUM_WAITERS; waiter = waiter + 1) begin : g_waiter
       wire [NUM_PWT-1:0] waiter_dep;
+      wire [NUM_PWT-1:0] waiter_err_dep;
 
       assign waiter_dep = mem_w_dep_q[waiter*NUM_PWT+:NUM_PWT];
+      assign waiter_err_dep = mem_w_err_dep_q[waiter*NUM_PWT+:NUM_PWT];
       assign mem_w_ready[waiter] = mem_w_valid_q[waiter] && (waiter_dep == {NUM_PWT{1'b0}});
       assign mem_w_req[waiter] = mem_w_ready[waiter] && (!mem_w_read_q[waiter] || mem_ar_free);
 
@@ -306,14 +326,20 @@ module apl_mem_rd (
           mem_w_valid_q[waiter] <= 1'b0;
           mem_w_read_q[waiter] <= 1'b0;
           mem_w_dep_q[waiter*NUM_PWT+:NUM_PWT] <= {NUM_PWT{1'b0}};
+          mem_w_err_dep_q[waiter*NUM_PWT+:NUM_PWT] <= {NUM_PWT{1'b0}};
+          mem_w_err_q[waiter] <= 1'b0;
         end else begin
           mem_w_valid_q[waiter] <= (mem_w_valid_q[waiter] || mem_w_alloc_oh[waiter]) &&
               !mem_w_release[waiter];
           if (mem_w_alloc_oh[waiter]) begin
             mem_w_read_q[waiter] <= mem_j2_read_q;
             mem_w_dep_q[waiter*NUM_PWT+:NUM_PWT] <= mem_j2_dep;
+            mem_w_err_dep_q[waiter*NUM_PWT+:NUM_PWT] <= mem_j2_err_dep & ~mem_pwt_retire_i;
+            mem_w_err_q[waiter] <= mem_j2_err;
           end else begin
             mem_w_dep_q[waiter*NUM_PWT+:NUM_PWT] <= waiter_dep & ~mem_pwt_retire_i;
+            mem_w_err_dep_q[waiter*NUM_PWT+:NUM_PWT] <= waiter_err_dep & ~mem_pwt_retire_i;
+            mem_w_err_q[waiter] <= mem_w_err_q[waiter] || (|(waiter_err_dep & mem_pwt_fail_i));
           end
         end
       end
@@ -352,6 +378,7 @@ module apl_mem_rd (
       mem_ar_id_q <= {TRK_W{1'b0}};
       mem_mdone_valid_q <= 1'b0;
       mem_mdone_trk_q <= {TRK_W{1'b0}};
+      mem_mdone_err_q <= 1'b0;
     end else begin
       if (mem_ar_load) begin
         mem_ar_valid_q <= 1'b1;
@@ -362,6 +389,7 @@ module apl_mem_rd (
       mem_mdone_valid_q <= mem_w_any && !mem_w_pick_read;
       if (mem_w_any && !mem_w_pick_read) begin
         mem_mdone_trk_q <= mem_w_pick_trk;
+        mem_mdone_err_q <= mem_w_err_q[mem_w_pick];
       end
     end
   end
@@ -382,7 +410,7 @@ module apl_mem_rd (
   assign mem_mdone_valid_o = mem_mdone_valid_q;
   assign mem_mdone_o[MDF_KIND_LSB+:MJK_W] = MJK_FLUSH_WAIT;
   assign mem_mdone_o[MDF_TRK_LSB+:TRK_W] = mem_mdone_trk_q;
-  assign mem_mdone_o[MDF_ERR_LSB] = 1'b0;
+  assign mem_mdone_o[MDF_ERR_LSB] = mem_mdone_err_q;
 
   // Line of each tracker's read, for the error report
   apl_ram_1r1w #(
