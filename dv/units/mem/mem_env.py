@@ -74,13 +74,16 @@ class AxiMemoryShim:
     store. Read bursts become ready after a random latency, and each R beat is
     taken from a random ready burst, so beats of different IDs interleave. A
     write is stored once its address and both beats are in, and its response
-    follows after a random latency, in order per ID.
+    follows after a random latency, in order per ID. Lines in hold_lines get no
+    response until they leave it, and a list in write_resp gives the responses
+    of the next writes of its line in order.
     """
 
     def __init__(self, env):
         self.env = env
         self.memory = Memory(size=2**P.ADDR_W)
         self.hold_lines = set()
+        self.write_resp = {}
         self.interleaved = 0
         self.reordered = 0
         self.reset()
@@ -205,6 +208,9 @@ class AxiMemoryShim:
         if write is not None:
             self.store_line(write.line, record["beats"])
         resp = AXI_RESP_SLVERR if self.env.rng.random() < self.env.knobs.write_error else AXI_RESP_OKAY
+        forced = self.write_resp.get(write.line) if write is not None else None
+        if forced:
+            resp = forced.pop(0)
         self.responses.append(
             {
                 "id": record["id"],
@@ -291,6 +297,20 @@ class MemEnv:
         "araddr": "m_axi_araddr",
         "arvalid": "m_axi_arvalid",
         "rready": "m_axi_rready",
+    }
+
+    # Outputs that must be known after reset, and the payloads that must be
+    # known while each valid is high
+    CONTROLS = ("trk_ready", "ev_ready", "awvalid", "wvalid", "arvalid", "fill_valid", "bready", "rready",
+                "mdone_valid", "err_valid", "free", "free2", "freed")
+    PAYLOADS = {
+        "mdone_valid": ("mdone",),
+        "fill_valid": ("fill",),
+        "err_valid": ("err_write", "err_addr"),
+        "free": ("free_id",),
+        "awvalid": ("awid", "awaddr"),
+        "wvalid": ("wdata", "wlast"),
+        "arvalid": ("arid", "araddr"),
     }
 
     INPUTS = (
@@ -436,10 +456,13 @@ class MemEnv:
             self._enter_reset()
             self._drive_reset(busy=self.reset_request > 0)
             return
-        for key in ("trk_ready", "ev_ready", "awvalid", "wvalid", "arvalid", "fill_valid", "bready", "rready"):
+        for key in self.CONTROLS:
             if s[key] is None:
-                self.model.fail(cycle, f"{self.OUTPUTS[key]} is unknown")
+                self.model.fail(cycle, f"{self.OUTPUTS[key]} is unknown (X or Z)")
                 s[key] = 0
+        if not self._payloads_known(cycle, s):
+            self.abort.set()
+            return
         self._observe(cycle, s)
         self.shim.sample(cycle, s)
         for write in self.model.resolve_cancels(cycle):
@@ -457,12 +480,23 @@ class MemEnv:
         if self.model.errors:
             self.abort.set()
 
+    def _payloads_known(self, cycle, s):
+        # Stop before an unknown payload reaches the model or the shim
+        known = True
+        for valid, payloads in self.PAYLOADS.items():
+            unknown = [self.OUTPUTS[key] for key in payloads if s[valid] and s[key] is None]
+            if unknown:
+                self.model.fail(cycle, f"{', '.join(unknown)} unknown (X or Z) while {self.OUTPUTS[valid]} is high")
+                known = False
+        return known
+
     def _check_quiet(self, cycle, s):
         # Nothing may be accepted or sent while reset is asserted
         for key in ("trk_ready", "ev_ready", "bready", "rready", "awvalid", "wvalid", "arvalid", "fill_valid",
                     "mdone_valid", "err_valid", "free", "free2", "freed"):
             if s[key] != 0:
-                self.model.fail(cycle, f"{self.OUTPUTS[key]} is {s[key]} during reset")
+                value = "unknown (X or Z)" if s[key] is None else s[key]
+                self.model.fail(cycle, f"{self.OUTPUTS[key]} is {value} during reset")
 
     def _drive_reset(self, busy):
         # Offer transfers on every port during reset, so that a port taking one shows

@@ -17,6 +17,11 @@ AXI_RESP_DECERR = 3
 # that, and a claim up to then wins.
 FORWARD_DECIDE_WINDOW = 2
 
+# Cycles after acceptance in which a claim of the line still joins the writes a
+# flush wait waits for. The port compares the line in the cycle after it takes
+# the job, and a claim in that cycle is compared too.
+FLUSH_DECIDE_WINDOW = 1
+
 # Cycles allowed between an event and the pulse or report it causes
 FREED_LATENCY = 6
 ERROR_LATENCY = 12
@@ -43,6 +48,7 @@ class Write:
         self.w_beats = 0
         self.w_done_cycle = None
         self.b_cycle = None
+        self.b_resp = None
 
     @property
     def cancelled(self):
@@ -76,11 +82,24 @@ class ReadJob:
 
 
 class FlushJob:
+    """A flush wait and the writes it waits for
+
+    These are the writes of its line still pending in the cycle it is accepted
+    (claimed, and neither cancelled nor answered on B in an earlier cycle), and
+    the claims of its line made in its decide window. The completion carries
+    err when any of them was answered with SLVERR or DECERR.
+    """
+
     def __init__(self, trk, line, cycle, waits):
         self.trk = trk
         self.line = line
         self.accept_cycle = cycle
         self.waits = waits
+        self.err = None
+
+    @property
+    def expected_err(self):
+        return any(is_error(write.b_resp) for write in self.waits)
 
 
 class MemModel:
@@ -171,6 +190,9 @@ class MemModel:
         self.entries[entry] = write
         self.history[line].append(write)
         self._changed(cycle, line)
+        for job in self.flushes.values():
+            if job.line == line and cycle - job.accept_cycle <= FLUSH_DECIDE_WINDOW:
+                job.waits.append(write)
         if self.pending_count() > NUM_PWT:
             self.fail(cycle, f"claim accepted with {NUM_PWT} writes already pending")
         self.stats["claims"] += 1
@@ -308,14 +330,23 @@ class MemModel:
         if job is None:
             self.fail(cycle, f"memory completion for tracker {trk}, which has no flush wait")
             return None
-        if kind != flush_kind or err:
-            self.fail(cycle, f"flush completion of tracker {trk} with kind {kind} err {err}")
+        if kind != flush_kind:
+            self.fail(cycle, f"flush completion of tracker {trk} with kind {kind}")
+        job.err = int(err)
         last = job.accept_cycle
         for write in job.waits:
             if not write.retired or write.retire_cycle >= cycle:
                 self.fail(cycle, f"flush of line {job.line:#x} completed before the response of {write}")
             else:
                 last = max(last, write.retire_cycle)
+        if job.err != job.expected_err:
+            failed = [write for write in job.waits if is_error(write.b_resp)]
+            self.fail(
+                cycle,
+                f"flush of line {job.line:#x} (tracker {trk}) completed with err {job.err}, expected "
+                f"{int(job.expected_err)}; failed writes waited for: {failed or 'none'}",
+            )
+        self.stats["flush_errors"] += job.err
         if self.flush_bound is not None and cycle - last > self.flush_bound:
             self.fail(cycle, f"flush of line {job.line:#x} completed {cycle - last} cycles after its last write")
         return job
@@ -358,6 +389,7 @@ class MemModel:
 
     def b(self, cycle, write, resp):
         write.b_cycle = cycle
+        write.b_resp = resp
         self._changed(cycle, write.line)
         if is_error(resp):
             self.expected_errors.append(

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import ReadOnly
 
 from mem_env import P, Knobs, MemEnv, Traffic, pack_mjob
-from mem_model import NUM_PWT, NUM_WBB
+from mem_model import AXI_RESP_DECERR, AXI_RESP_OKAY, AXI_RESP_SLVERR, NUM_PWT, NUM_WBB
 
 # Fixed seeds of the random streams
 RANDOM_SEEDS = (11, 29, 47)
@@ -336,6 +336,138 @@ async def test_flush_wait(dut):
         await env.settle()
 
     await env.run(body(), 8000)
+
+
+@cocotb.test()
+async def test_flush_wait_write_error(dut):
+    """A flush wait completes with err when a write it waited for was answered with SLVERR or DECERR"""
+    env = await start_env(dut, 67, Knobs(b_latency=(20, 30)))
+    forced = env.shim.write_resp
+    held = env.shim.hold_lines
+
+    def check(job, what, failing):
+        # The model gives the flag; the case must also set up the failure it is meant to show
+        assert job.expected_err == failing, f"{what}: the case did not set up the intended failure"
+        assert job.err == job.expected_err, f"{what}: flush err {job.err}, model expects {int(job.expected_err)}"
+        env.log.info("%s: flush err %d", what, job.err)
+
+    async def flush_at(cycle, line):
+        # Present a flush wait from a chosen cycle and return the model's job once it completes
+        steps = {}
+        env.at(cycle, lambda: steps.update(job=env.push_job(P.MJK_FLUSH_WAIT, line)))
+        await env.until(lambda: "job" in steps and "model" in steps["job"], 200, "the flush to be taken")
+        job = steps["job"]["model"]
+        await env.until(lambda: job.err is not None, 2000, "the flush completion")
+        return job
+
+    async def body():
+        # Nothing pending
+        (line,) = env.new_lines(1)
+        check(await env.flush(line), "nothing pending", False)
+
+        # Claimed entry whose data comes after the flush is taken
+        (line,) = env.new_lines(1)
+        forced[line] = [AXI_RESP_SLVERR]
+        write = await env.claim(line)
+        flush = cocotb.start_soon(env.flush(line))
+        await env.cycles(10)
+        await env.write_data(write, env.random_line())
+        check(await flush, "claimed entry answered SLVERR", True)
+
+        # Written-out line waiting for its response
+        (line,) = env.new_lines(1)
+        forced[line] = [AXI_RESP_DECERR]
+        held.add(line)
+        write = await env.write_line(line)
+        await wait_write_data_taken(env, write)
+        flush = cocotb.start_soon(env.flush(line))
+        await env.cycles(20)
+        held.discard(line)
+        check(await flush, "pending write answered DECERR", True)
+
+        # Two writes of the line, the second waiting for the first one's response
+        for responses in ([AXI_RESP_DECERR, AXI_RESP_OKAY], [AXI_RESP_OKAY, AXI_RESP_SLVERR],
+                          [AXI_RESP_OKAY, AXI_RESP_OKAY]):
+            (line,) = env.new_lines(1)
+            forced[line] = list(responses)
+            held.add(line)
+            await env.write_line(line)
+            await env.write_line(line)
+            flush = cocotb.start_soon(env.flush(line))
+            await env.cycles(20)
+            held.discard(line)
+            failing = any(resp != AXI_RESP_OKAY for resp in responses)
+            check(await flush, f"two writes answered {responses}", failing)
+
+        # A failed write answered before the flush, and a failed write of another line
+        line, other = env.new_lines(2)
+        forced[line] = [AXI_RESP_SLVERR]
+        forced[other] = [AXI_RESP_SLVERR]
+        write = await env.write_line(line)
+        await env.wait_b(write)
+        held.add(other)
+        await env.write_line(other)
+        check(await env.flush(line), "failures answered earlier or on another line", False)
+        held.discard(other)
+
+        # A cancelled claim gets no response
+        (line,) = env.new_lines(1)
+        write = await env.claim(line)
+        flush = cocotb.start_soon(env.flush(line))
+        await env.cycles(4)
+        await env.cancel(write)
+        check(await flush, "cancelled claim", False)
+
+        # Failing claims of the line made from the cycle the flush is taken on
+        waited = {}
+        for delay in range(4):
+            (line,) = env.new_lines(1)
+            forced[line] = [AXI_RESP_SLVERR]
+            start = env.cycle + 4
+            steps = {}
+            env.at(start + delay, lambda line=line, steps=steps: steps.update(claim=env.push_claim(line)))
+            flush = cocotb.start_soon(flush_at(start, line))
+            await env.until(lambda steps=steps: "claim" in steps and "write" in steps["claim"], 200, "the claim")
+            write = steps["claim"]["write"]
+            env.push_data(write, env.random_line())
+            job = await flush
+            await env.wait_b(write)
+            distance = write.claim_cycle - job.accept_cycle
+            waited[distance] = write in job.waits
+            check(job, f"claim {distance} cycles after the flush was taken", waited[distance])
+        assert True in waited.values() and False in waited.values(), f"decide window not crossed: {waited}"
+
+        # Flushes taken around a burst of failed responses, which queue behind each other
+        # on their way to the error report
+        seen = set()
+        for offset in range(-2, 14):
+            for target in range(4):
+                lines = env.new_lines(4)
+                for burst_line in lines:
+                    forced[burst_line] = [AXI_RESP_SLVERR]
+                held.update(lines)
+                writes = [await env.write_line(burst_line) for burst_line in lines]
+                for write in writes:
+                    await wait_write_data_taken(env, write)
+                await env.cycles(40)
+                release = env.cycle + 2
+                env.at(release, lambda lines=lines: held.difference_update(lines))
+                job = await flush_at(release + offset, lines[target])
+                write = writes[target]
+                await env.wait_b(write)
+                distance = write.b_cycle - job.accept_cycle
+                assert job.err == job.expected_err, (
+                    f"failed response {distance:+d} cycles from the flush's acceptance: flush err {job.err}, "
+                    f"model expects {int(job.expected_err)}")
+                seen.add(distance)
+                await env.settle()
+        env.log.info("burst: failed responses seen at %s cycles from the flush's acceptance", sorted(seen))
+        for distance in (-3, -2, -1, 0, 1, 2):
+            assert distance in seen, f"no failed response {distance:+d} cycles from a flush's acceptance"
+        env.log.info("flush completions with err: %d", env.model.stats["flush_errors"])
+        await env.settle()
+
+    await env.run(body(), 40000)
 
 
 @cocotb.test()
