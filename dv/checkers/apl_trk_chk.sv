@@ -1,0 +1,312 @@
+// Tracker checker
+
+module apl_trk_chk #(
+    parameter int NUM_SLICES = 8,
+    parameter int SETS       = 2048,
+    parameter int QUOTA_EN   = 1
+) (
+    clk,
+    rst_n,
+    cfg_quota_i,
+    trk_free_o,
+    trk_free_any_o,
+    trk_free_id_o,
+    trk_part_full_o,
+    ig_take_i,
+    ig_take_granted_i,
+    ig_take_part_i,
+    ig_take_hart_i,
+    ig_refuse_i,
+    tp_cam_valid_s1_i,
+    tp_cam_line_s1_i,
+    tp_cam_trk_s1_i,
+    tp_cam_replay_s1_i,
+    trk_cam_hit_s2_o,
+    tp_start_valid_i,
+    tp_start_i,
+    trk_op_valid_o,
+    tp_trk_op_ready_i,
+    trk_op_o,
+    trk_rspo_valid_o,
+    ig_rspo_ready_i,
+    trk_rspo_flit_o,
+    trk_snp_valid_o,
+    hm_trk_snp_ready_i,
+    trk_snp_o,
+    trk_djob_valid_o,
+    dt_trk_djob_ready_i,
+    trk_djob_o,
+    trk_mjob_valid_o,
+    mem_trk_mjob_ready_i,
+    trk_mjob_o,
+    trk_rel_valid,
+    trk_rel_id,
+    trk_hold,
+    trk_startable,
+    trk_updating,
+    req_valid,
+    req_line,
+    vic_valid,
+    vic_line,
+    holder,
+    rsv,
+    unrsv,
+    part_count,
+    owed,
+    waiting,
+    count_dec,
+    cg_fire,
+    cg_hart
+);
+
+  `include "apl_cfg.vh"
+  `include "apl_state.vh"
+  `include "apl_msg.vh"
+  `include "apl_job.vh"
+
+  localparam int SLICE_W = $clog2(NUM_SLICES);
+  localparam int SET_W = $clog2(SETS);
+  localparam int OWED_W = TXN_W + 1;
+  localparam int NUM_TRK_W = TRK_W + 1;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [NUM_PARTS*TRK_W-1:0] cfg_quota_i;
+  input logic trk_free_o;
+  input logic trk_free_any_o;
+  input logic [TRK_W-1:0] trk_free_id_o;
+  input logic [NUM_PARTS-1:0] trk_part_full_o;
+  input logic ig_take_i;
+  input logic ig_take_granted_i;
+  input logic [PART_W-1:0] ig_take_part_i;
+  input logic [HART_W-1:0] ig_take_hart_i;
+  input logic ig_refuse_i;
+  input logic tp_cam_valid_s1_i;
+  input logic [LINE_W-1:0] tp_cam_line_s1_i;
+  input logic [TRK_W-1:0] tp_cam_trk_s1_i;
+  input logic tp_cam_replay_s1_i;
+  input logic trk_cam_hit_s2_o;
+  input logic tp_start_valid_i;
+  input logic [START_W-1:0] tp_start_i;
+  input logic trk_op_valid_o;
+  input logic tp_trk_op_ready_i;
+  input logic [OP_W-1:0] trk_op_o;
+  input logic trk_rspo_valid_o;
+  input logic ig_rspo_ready_i;
+  input logic [RSPO_FLIT_W-1:0] trk_rspo_flit_o;
+  input logic trk_snp_valid_o;
+  input logic hm_trk_snp_ready_i;
+  input logic [SJOB_W-1:0] trk_snp_o;
+  input logic trk_djob_valid_o;
+  input logic dt_trk_djob_ready_i;
+  input logic [DJOB_W-1:0] trk_djob_o;
+  input logic trk_mjob_valid_o;
+  input logic mem_trk_mjob_ready_i;
+  input logic [MJOB_W-1:0] trk_mjob_o;
+  input logic trk_rel_valid;
+  input logic [TRK_W-1:0] trk_rel_id;
+  input logic [NUM_TRK-1:0] trk_hold;
+  input logic [NUM_TRK-1:0] trk_startable;
+  input logic [NUM_TRK-1:0] trk_updating;
+  input logic [NUM_TRK-1:0] req_valid;
+  input logic [NUM_TRK*LINE_W-1:0] req_line;
+  input logic [NUM_TRK-1:0] vic_valid;
+  input logic [NUM_TRK*LINE_W-1:0] vic_line;
+  input logic [NUM_TRK*TRK_W-1:0] holder;
+  input logic [NUM_TRK_W-1:0] rsv;
+  input logic [NUM_TRK_W-1:0] unrsv;
+  input logic [NUM_PARTS*TRK_W-1:0] part_count;
+  input logic [NUM_HARTS*OWED_W-1:0] owed;
+  input logic [NUM_HARTS*OWED_W-1:0] waiting;
+  input logic [NUM_PARTS*TRK_W-1:0] count_dec;
+  input logic cg_fire;
+  input logic [HART_W-1:0] cg_hart;
+
+  logic [TRK_W-1:0] start_trk;
+  logic [STM_W-1:0] start_mode;
+  logic start_new;
+  logic two_hold;
+  logic replay_behind;
+  logic same_set;
+  int unsigned arrival[NUM_TRK];
+  int unsigned arrivals;
+
+  assign start_trk  = tp_start_i[STF_TRK_LSB+:TRK_W];
+  assign start_mode = tp_start_i[STF_MODE_LSB+:STM_W];
+  assign start_new  = tp_start_valid_i && (start_mode != STM_UPDATED);
+
+  // Number requests on their line in arrival order
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrivals <= 0;
+      for (int t = 0; t < NUM_TRK; t++) begin
+        arrival[t] <= 0;
+      end
+    end else if (start_new && (start_mode != STM_DONE) && !req_valid[start_trk]) begin
+      arrival[start_trk] <= arrivals;
+      arrivals <= arrivals + 1;
+    end
+  end
+
+  // Look for two holders of one line, and for a replay behind another request
+  always_comb begin
+    two_hold = 1'b0;
+    replay_behind = 1'b0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      for (int j = 0; j < NUM_TRK; j++) begin
+        if (i != j && trk_hold[i] && req_valid[i]) begin
+          if (j > i && trk_hold[j] && req_valid[j] &&
+              req_line[i*LINE_W+:LINE_W] == req_line[j*LINE_W+:LINE_W]) begin
+            two_hold = 1'b1;
+          end
+          if (vic_valid[j] && req_line[i*LINE_W+:LINE_W] == vic_line[j*LINE_W+:LINE_W]) begin
+            two_hold = 1'b1;
+          end
+        end
+      end
+      if (tp_cam_valid_s1_i && tp_cam_replay_s1_i && i != tp_cam_trk_s1_i && req_valid[i] &&
+          req_line[i*LINE_W+:LINE_W] == tp_cam_line_s1_i && arrival[i] < arrival[tp_cam_trk_s1_i]) begin
+        replay_behind = 1'b1;
+      end
+    end
+  end
+
+  assign same_set = start_new &&
+      (tp_start_i[STF_LINE_LSB+SLICE_W+:SET_W] == tp_cam_line_s1_i[SLICE_W+:SET_W]);
+
+  // Line serialization
+  a_one_holder :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_hold)
+  else $error("two active trackers hold one line");
+
+  a_replay_head :
+  assert property (@(posedge clk) disable iff (!rst_n) !replay_behind)
+  else $error("a tracker replays behind an older request on its line");
+
+  a_lookup_set :
+  assert property (@(posedge clk) disable iff (!rst_n) !(tp_cam_valid_s1_i && same_set))
+  else $error("a lookup and a start of one set in one cycle");
+
+  // Starts
+  a_start_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) start_new |-> trk_startable[start_trk])
+  else $error("start of a tracker that is not reserved for it");
+
+  a_update_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_start_valid_i && (start_mode == STM_UPDATED) |-> trk_updating[start_trk])
+  else $error("directory update acknowledged for a tracker that sent none");
+
+  a_holder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_start_valid_i && (start_mode == STM_WAIT_LINE) |->
+      tp_start_i[STF_HOLDER_LSB+:TRK_W] == holder[start_trk*TRK_W+:TRK_W])
+  else $error("start waits behind another holder than the lookup gave");
+
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_rel_valid |-> !trk_startable[trk_rel_id])
+  else $error("release of a tracker that has not started");
+
+  // Reservation
+  a_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ig_take_i |-> (ig_take_granted_i ? trk_free_any_o : trk_free_o))
+  else $error("take without a tracker offered");
+
+  a_take_or_refuse :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ig_take_i && ig_refuse_i))
+  else $error("take and refusal in one cycle");
+
+  a_new_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ig_take_i |=> !trk_free_any_o || (trk_free_id_o != $past(
+      trk_free_id_o
+  )))
+  else $error("the offered tracker did not change after a take");
+
+  a_granted_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ig_take_i && ig_take_granted_i |-> owed[ig_take_hart_i*OWED_W+:OWED_W] != '0)
+  else $error("granted resend from a hart that owes nothing");
+
+  a_granted_rsv :
+  assert property (@(posedge clk) disable iff (!rst_n) ig_take_i && ig_take_granted_i |-> rsv != '0)
+  else $error("granted resend without a reservation");
+
+  a_grant_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) cg_fire |-> waiting[cg_hart*OWED_W+:OWED_W] != '0)
+  else $error("credit grant to a hart with no ungranted refusal");
+
+  a_rsv_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) rsv <= NUM_TRK_W'(MAX_GRANT_RSV))
+  else $error("grant reservations above the cap");
+
+  a_free_range :
+  assert property (@(posedge clk) disable iff (!rst_n) (unrsv + rsv) <= NUM_TRK_W'(NUM_TRK))
+  else $error("free tracker count out of range");
+
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_part
+    a_count_range :
+    assert property (@(posedge clk) disable iff (!rst_n) part_count[p*TRK_W+:TRK_W] <= TRK_W'(NUM_TRK))
+    else $error("partition count out of range");
+
+    a_count_floor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        count_dec[p*TRK_W+:TRK_W] <= part_count[p*TRK_W+:TRK_W])
+    else $error("partition count would go below zero");
+
+    if (QUOTA_EN == 0) begin : g_off
+      a_never_full :
+      assert property (@(posedge clk) disable iff (!rst_n) !trk_part_full_o[p])
+      else $error("partition full with quotas off");
+    end
+  end
+
+  if (QUOTA_EN == 0) begin : g_no_grants
+    a_no_grant :
+    assert property (@(posedge clk) disable iff (!rst_n) !cg_fire)
+    else $error("credit grant with quotas off");
+  end
+
+  // Handshakes hold until taken
+  a_op_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_op_valid_o && !tp_trk_op_ready_i |=> trk_op_valid_o && $stable(
+      trk_op_o
+  ))
+  else $error("re-entry dropped or changed before it was taken");
+
+  a_rspo_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_rspo_valid_o && !ig_rspo_ready_i |=> trk_rspo_valid_o && $stable(
+      trk_rspo_flit_o
+  ))
+  else $error("RSP out flit dropped or changed before it was taken");
+
+  a_snp_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_snp_valid_o && !hm_trk_snp_ready_i |=> trk_snp_valid_o && $stable(
+      trk_snp_o
+  ))
+  else $error("snoop job dropped or changed before it was taken");
+
+  a_djob_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_djob_valid_o && !dt_trk_djob_ready_i |=> trk_djob_valid_o && $stable(
+      trk_djob_o
+  ))
+  else $error("data job dropped or changed before it was taken");
+
+  a_mjob_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_mjob_valid_o && !mem_trk_mjob_ready_i |=> trk_mjob_valid_o && $stable(
+      trk_mjob_o
+  ))
+  else $error("memory job dropped or changed before it was taken");
+
+  // Known CAM answers
+  a_hit_known :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |-> !$isunknown(trk_cam_hit_s2_o))
+  else $error("CAM answer unknown");
+
+endmodule

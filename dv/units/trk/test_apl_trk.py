@@ -1,0 +1,278 @@
+# Tracker unit tests
+
+import cocotb
+
+from trk_env import HARTS, TrkEnv
+from trk_model import CI, CS, CU, EC, MI, RS, RU, WB, P
+
+SEED_BASE = 0x7C4
+
+
+async def start(dut, salt, generate=True):
+    seed = SEED_BASE + salt + cocotb.RANDOM_SEED
+    env = TrkEnv(dut, seed, dut._log)
+    dut._log.info("seed %d, %d sets, %d slices, quotas %s", seed, env.sets, env.num_slices,
+                  "on" if env.quota_en else "off")
+    await env.reset()
+    env.generate = generate
+    return env
+
+
+def report(env, *required):
+    counts = dict(env.stats)
+    counts.update(env.model.stats)
+    env.log.info("after %d cycles: %s", env.cycle, ", ".join(f"{k} {v}" for k, v in sorted(counts.items())))
+    for key in required:
+        assert counts.get(key, 0) > 0, f"the test never reached {key}"
+
+
+def no_quota_effects(env):
+    """With quotas off nothing is refused and no grant is sent"""
+    assert env.stats.get("refusals", 0) == 0, "a request was refused with quotas off"
+    assert env.model.grants == 0, "a credit grant was sent with quotas off"
+
+
+@cocotb.test()
+async def test_random_mixed(dut):
+    """Random requests of every kind over four sets, with every responder at random delays"""
+    env = await start(dut, 1)
+    env.max_cycles = 16000
+    await env.run(9000)
+    await env.drain()
+    report(env, "ACTIVE", "DONE", "WAIT_LINE", "replays", "dirupds", "fills", "fill_errors", "cancels",
+           "fwd_none", "fwd_holds", "fwd_evicting", "comps", "error_comps", "cam_hits", "hold_cycles")
+
+
+@cocotb.test()
+async def test_line_chains(dut):
+    """Many harts on a few lines, so requests queue on lines in arrival order"""
+    env = await start(dut, 2)
+    env.sets_used = [3, 7]
+    env.tags = [1, 2, 3]
+    env.p_request = 0.9
+    env.delays["ack"] = (10, 60)
+    env.max_cycles = 14000
+    await env.run(8000)
+    await env.drain()
+    report(env, "WAIT_LINE", "replays", "cam_hits")
+    assert env.model.stats.get("WAIT_LINE", 0) > 100, "too few requests queued on a line"
+
+
+@cocotb.test()
+async def test_set_waits(dut):
+    """One-way and two-way masks with long transactions, so misses find every allowed way busy"""
+    env = await start(dut, 3)
+    env.sets_used = [2, 5]
+    env.tags = list(range(1, 25))
+    masks = (0x0001, 0x0003, 0x0001, 0x0006, 0x0002, 0x000C, 0x0008, 0x0003)
+    env.hart_mask.update({hart: mask for hart, mask in zip(HARTS, masks)})
+    env.op_weights = {RS: 40, RU: 20, CU: 4, WB: 4, EC: 6, CS: 2, CI: 2, MI: 2}
+    env.delays["ack"] = (20, 120)
+    env.max_cycles = 16000
+    await env.run(9000)
+    await env.drain()
+    report(env, "WAIT_SET", "replays")
+
+
+@cocotb.test()
+async def test_wbb_waits(dut):
+    """A writeback buffer that is often full, so misses wait for a freed entry"""
+    env = await start(dut, 4)
+    env.p_wbb_slow = 0.6
+    env.p_freed = 0.02
+    env.op_weights = {RS: 40, RU: 20, CU: 2, WB: 2, EC: 2, CS: 2, CI: 2, MI: 1}
+    env.tags = list(range(1, 40))
+    env.max_cycles = 14000
+    await env.run(8000)
+    await env.drain()
+    report(env, "WAIT_WBB", "replays")
+
+
+async def race_round(env, kind, offset, line):
+    """One release of a wait reason placed near the lookup of the request that waits for it"""
+    helper, hart = HARTS[1], HARTS[2]
+    if kind != "wbb":
+        env.hold_acks.add(helper)
+        if kind == "set":
+            # The holder keeps the only way that the request may use
+            env.hart_mask[helper] = 0x0001
+            env.hart_mask[hart] = 0x0001
+            other = env.amap.line_of(0, env.amap.set_of(line), env.amap.tag_of(line) + 1)
+        else:
+            other = line
+        env.request(helper, RS, line)
+        await env.run_until(lambda: env.only_ack_left(helper, line), 2000, "the holder waiting only for its CompAck")
+    else:
+        env.p_wbb_slow = 1.0
+        other = line
+    # A negative offset frees the reason before the request is queued
+    if offset < 0 and kind != "wbb":
+        env.hold_acks.discard(helper)
+        env.release_acks(helper)
+        await env.run(-offset)
+    env.request(hart, RS, other)
+    enqueued = env.cycle
+    await env.run_until(lambda: env.cycle >= enqueued + offset, 200, "the release point")
+    if kind == "wbb":
+        # Keep the buffer full through S3, and free an entry again later for a request that missed this one
+        env.ports["freed"].push(env.cycle, 1)
+        await env.run(3)
+        env.p_wbb_slow = 0.0
+        env.ports["freed"].push(env.cycle + 20, 1)
+    elif offset >= 0:
+        env.hold_acks.discard(helper)
+        env.release_acks(helper)
+    await env.run_until(lambda: not env.busy(), 3000, "the end of the round")
+    env.hart_mask[helper] = 0xFFFF
+    env.hart_mask[hart] = 0xFFFF
+
+
+@cocotb.test()
+async def test_release_race(dut):
+    """A holder released between a request's lookup and its start: the request goes again at once"""
+    env = await start(dut, 5, generate=False)
+    env.p_freed = 0.0
+    # Nothing else competes for the re-entry port, so a woken request must go again at once
+    env.model.replay_bound = 16
+    env.max_cycles = 40000
+    env.delays["ack"] = (1, 2)
+    found = {}
+    tag = 1
+    for kind in ("line", "set", "wbb"):
+        before = env.model.stats.get("races", 0)
+        for offset in range(-4, 12):
+            set_index = 1 + (tag % 3)
+            line = env.amap.line_of(0, set_index, 100 + tag)
+            tag += 2
+            await race_round(env, kind, offset, line)
+        found[kind] = env.model.stats.get("races", 0) - before
+        env.log.info("%s races: %d", kind, found[kind])
+    await env.drain()
+    report(env, "WAIT_LINE", "WAIT_SET", "WAIT_WBB", "replays")
+    for kind, count in found.items():
+        assert count > 0, f"no {kind} release fell between a lookup and its start"
+
+
+@cocotb.test()
+async def test_quota_refusals(dut):
+    """Low quotas in three partitions: refusals, credit grants in round-robin order and granted resends"""
+    env = await start(dut, 6)
+    for index, hart in enumerate(HARTS):
+        env.hart_part[hart] = index % 3
+    env.quota[0] = 2
+    env.quota[1] = 3
+    env.quota[2] = 5
+    env.p_request = 0.9
+    env.delays["ack"] = (10, 40)
+    env.tags = list(range(1, 30))
+    env.max_cycles = 16000
+    await env.run(4000)
+    env.quota[1] = 8
+    await env.run(2000)
+    env.quota[1] = 1
+    await env.run(2000)
+    await env.drain()
+    if env.quota_en:
+        report(env, "refusals", "grants", "takes")
+    else:
+        no_quota_effects(env)
+        report(env, "takes")
+
+
+@cocotb.test()
+async def test_grant_reservation_limit(dut):
+    """Grants stop at 47 reservations, so a request blocking the resends still gets a tracker"""
+    env = await start(dut, 7, generate=False)
+    env.max_cycles = 30000
+    env.hang_cycles = 2000
+    harts = list(range(20))
+    for hart in range(P.NUM_HARTS):
+        env.hart_part[hart] = 0
+    env.hart_part[31] = 1
+    env.quota[0] = 8
+    env.resend_delay = (400, 500)
+    env.sets_used = list(range(env.sets))
+
+    def line(index):
+        return env.amap.line_of(0, index % env.sets, 200 + index)
+
+    # Eight busy trackers of partition 0, held by their CompAcks
+    for index in range(8):
+        env.hold_acks.add(harts[index])
+        env.request(harts[index], RS, line(index))
+    await env.run_until(lambda: all(env.acks_held(harts[i]) for i in range(8)), 3000, "eight held trackers")
+
+    if not env.quota_en:
+        # Nothing is refused, so the same traffic must simply drain
+        for index in range(8):
+            env.hold_acks.discard(harts[index])
+            env.release_acks(harts[index])
+        serial = 8
+        for round_index in range(3):
+            for hart in harts:
+                env.request(hart, RS, line(serial))
+                serial += 1
+        env.request(31, RS, line(serial))
+        await env.drain(limit=20000)
+        no_quota_effects(env)
+        return
+
+    # Sixty refused requests of twenty harts
+    serial = 8
+    for round_index in range(3):
+        for hart in harts:
+            env.request(hart, RS, line(serial))
+            serial += 1
+    await env.run_until(lambda: not env.req_fifo, 3000, "the refusals")
+    assert env.stats.get("refusals", 0) == 60, f"{env.stats.get('refusals', 0)} refusals, expected 60"
+
+    # Raise the quota and let the grants reserve every free tracker
+    env.quota[0] = P.NUM_TRK
+    await env.run_until(lambda: env.model.rsv == P.NUM_TRK - 8, 2000, "grants for every free tracker")
+
+    # A first-time read of partition 1 now heads the REQ buffer with no tracker free
+    env.request(31, RS, line(serial))
+    await env.run(40)
+    assert env.req_fifo and env.req_fifo[0].hart == 31, "the partition 1 read did not wait at the head"
+    assert not env.sample_free(), "a tracker was offered while every free one was reserved"
+
+    # Release the eight held trackers, then everything must drain
+    for index in range(8):
+        env.hold_acks.discard(harts[index])
+        env.release_acks(harts[index])
+    await env.drain(limit=20000)
+    assert env.model.max_rsv == P.MAX_GRANT_RSV, (
+        f"grant reservations peaked at {env.model.max_rsv}, expected the cap of {P.MAX_GRANT_RSV}")
+    report(env, "refusals", "grants")
+
+
+@cocotb.test()
+async def test_tracker_exhaustion(dut):
+    """Every tracker busy on slow fills: the REQ buffer waits, then the trackers come back"""
+    env = await start(dut, 8, generate=False)
+    env.max_cycles = 20000
+    # Two partitions, so that neither reaches its quota of 48
+    for index, hart in enumerate(HARTS):
+        env.hart_part[hart] = index % 2
+    env.delays["mem"] = (150, 300)
+    env.sets_used = list(range(env.sets))
+    for index in range(P.NUM_TRK + 20):
+        hart = HARTS[index % len(HARTS)]
+        env.request(hart, RS if index % 2 else RU, env.amap.line_of(0, index % env.sets, 300 + index))
+    await env.run_until(lambda: env.model.free_count() == 0, 3000, "every tracker in use")
+    await env.run(60)
+    assert env.req_fifo, "requests did not wait with every tracker in use"
+    await env.drain()
+    report(env, "takes", "fills")
+
+
+@cocotb.test()
+async def test_clean_flows(dut):
+    """Cleans, flushes and invalidations on lines in every state, with every snoop answer"""
+    env = await start(dut, 9)
+    env.op_weights = {RS: 20, RU: 10, CU: 4, WB: 10, EC: 4, CS: 15, CI: 15, MI: 10}
+    env.p_look = 0.4
+    env.max_cycles = 14000
+    await env.run(8000)
+    await env.drain()
+    report(env, "clean_keep", "clean_keep_dirty", "clean_none", "clean_evicting", "cancels", "dirupds")

@@ -1,0 +1,507 @@
+// Trackers of a slice
+
+module apl_trk #(
+    parameter integer NUM_SLICES = 8,
+    parameter integer SETS = 2048,
+    parameter integer QUOTA_EN = 1
+) (
+    clk,
+    rst_n,
+    cfg_quota_i,
+    trk_free_o,
+    trk_free_any_o,
+    trk_free_id_o,
+    trk_part_full_o,
+    trk_hart_owed_o,
+    ig_take_i,
+    ig_take_granted_i,
+    ig_take_part_i,
+    ig_take_hart_i,
+    ig_refuse_i,
+    ig_refuse_hart_i,
+    ig_refuse_part_i,
+    tp_cam_valid_s1_i,
+    tp_cam_line_s1_i,
+    tp_cam_trk_s1_i,
+    tp_cam_replay_s1_i,
+    trk_cam_hit_s2_o,
+    trk_cam_tail_s2_o,
+    trk_cam_busy_s2_o,
+    tp_start_valid_i,
+    tp_start_i,
+    trk_op_valid_o,
+    tp_trk_op_ready_i,
+    trk_op_o,
+    trk_rspo_valid_o,
+    ig_rspo_ready_i,
+    trk_rspo_flit_o,
+    ig_rsp_valid_i,
+    ig_rsp_i,
+    trk_snp_valid_o,
+    hm_trk_snp_ready_i,
+    trk_snp_o,
+    hm_sdone_valid_i,
+    hm_sdone_i,
+    trk_djob_valid_o,
+    dt_trk_djob_ready_i,
+    trk_djob_o,
+    dt_ddone_valid_i,
+    dt_ddone_i,
+    trk_mjob_valid_o,
+    mem_trk_mjob_ready_i,
+    trk_mjob_o,
+    mem_mdone_valid_i,
+    mem_mdone_i,
+    ev_edone_valid_i,
+    ev_edone_i,
+    mem_wbb_freed_i
+);
+
+  `include "apl_cfg.vh"
+  `include "apl_state.vh"
+  `include "apl_msg.vh"
+  `include "apl_job.vh"
+
+  // Requesters per first-level arbiter
+  localparam integer ISSUE_GROUP = 8;
+  localparam integer REL_W = 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  // Reservation
+  input wire [NUM_PARTS*TRK_W-1:0] cfg_quota_i;
+  output wire trk_free_o;
+  output wire trk_free_any_o;
+  output wire [TRK_W-1:0] trk_free_id_o;
+  output wire [NUM_PARTS-1:0] trk_part_full_o;
+  output wire [NUM_HARTS-1:0] trk_hart_owed_o;
+  input wire ig_take_i;
+  input wire ig_take_granted_i;
+  input wire [PART_W-1:0] ig_take_part_i;
+  input wire [HART_W-1:0] ig_take_hart_i;
+  input wire ig_refuse_i;
+  input wire [HART_W-1:0] ig_refuse_hart_i;
+  input wire [PART_W-1:0] ig_refuse_part_i;
+
+  // Line CAM
+  input wire tp_cam_valid_s1_i;
+  input wire [LINE_W-1:0] tp_cam_line_s1_i;
+  input wire [TRK_W-1:0] tp_cam_trk_s1_i;
+  input wire tp_cam_replay_s1_i;
+  output wire trk_cam_hit_s2_o;
+  output wire [TRK_W-1:0] trk_cam_tail_s2_o;
+  output wire [NUM_WAYS-1:0] trk_cam_busy_s2_o;
+
+  // Starts and re-entries
+  input wire tp_start_valid_i;
+  input wire [START_W-1:0] tp_start_i;
+  output wire trk_op_valid_o;
+  input wire tp_trk_op_ready_i;
+  output wire [OP_W-1:0] trk_op_o;
+
+  // Responses out and in
+  output wire trk_rspo_valid_o;
+  input wire ig_rspo_ready_i;
+  output wire [RSPO_FLIT_W-1:0] trk_rspo_flit_o;
+  input wire ig_rsp_valid_i;
+  // Only the opcode and tracker of a response are used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [REVT_W-1:0] ig_rsp_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Snoop jobs
+  output wire trk_snp_valid_o;
+  input wire hm_trk_snp_ready_i;
+  output wire [SJOB_W-1:0] trk_snp_o;
+  input wire hm_sdone_valid_i;
+  input wire [SDONE_W-1:0] hm_sdone_i;
+
+  // Data jobs
+  output wire trk_djob_valid_o;
+  input wire dt_trk_djob_ready_i;
+  output wire [DJOB_W-1:0] trk_djob_o;
+  input wire dt_ddone_valid_i;
+  input wire [DDONE_W-1:0] dt_ddone_i;
+
+  // Memory jobs
+  output wire trk_mjob_valid_o;
+  input wire mem_trk_mjob_ready_i;
+  output wire [MJOB_W-1:0] trk_mjob_o;
+  input wire mem_mdone_valid_i;
+  input wire [MDONE_W-1:0] mem_mdone_i;
+
+  // Eviction progress and freed writeback entries
+  input wire ev_edone_valid_i;
+  input wire [EDONE_W-1:0] ev_edone_i;
+  input wire mem_wbb_freed_i;
+
+  // Tracker releases and victim line releases
+  wire trk_rel_valid;
+  wire [TRK_W-1:0] trk_rel_id;
+  wire trk_vrel_valid;
+  wire [TRK_W-1:0] trk_vrel_id;
+
+  // Registered eviction events
+  reg trk_edone_valid_q;
+  reg [EDONE_W-1:0] trk_edone_q;
+
+  wire [NUM_TRK-1:0] trk_taken;
+  wire trk_cg_valid;
+  wire trk_cg_ready;
+  wire [HART_W-1:0] trk_cg_hart;
+  wire [NUM_TRK*LINE_W-1:0] trk_line;
+  wire [NUM_TRK-1:0] trk_wake_line;
+  wire [NUM_TRK-1:0] trk_wake_set;
+  wire [NUM_TRK-1:0] trk_wake_wbb;
+
+  // Events decoded per tracker
+  wire [NUM_TRK-1:0] trk_start_oh;
+  wire [NUM_TRK-1:0] trk_ack_oh;
+  wire [NUM_TRK-1:0] trk_sdone_oh;
+  wire [NUM_TRK-1:0] trk_ddone_oh;
+  wire [NUM_TRK-1:0] trk_mdone_oh;
+  wire [NUM_TRK-1:0] trk_edone_oh;
+  wire [NUM_TRK-1:0] trk_rel_oh;
+
+  // Requests, payloads, loads and transfers of each port
+  wire [NUM_TRK-1:0] trk_op_req;
+  wire [NUM_TRK*OP_W-1:0] trk_op_data;
+  wire [NUM_TRK-1:0] trk_op_load;
+  wire [NUM_TRK-1:0] trk_rspo_req;
+  wire [NUM_TRK*RSPO_FLIT_W-1:0] trk_rspo_data;
+  wire [NUM_TRK-1:0] trk_rspo_load;
+  wire [NUM_TRK-1:0] trk_snp_req;
+  wire [NUM_TRK*SJOB_W-1:0] trk_snp_data;
+  wire [NUM_TRK-1:0] trk_snp_load;
+  wire [NUM_TRK-1:0] trk_djob_req;
+  wire [NUM_TRK*DJOB_W-1:0] trk_djob_data;
+  wire [NUM_TRK-1:0] trk_djob_load;
+  wire [NUM_TRK-1:0] trk_djob_sent;
+  wire [NUM_TRK-1:0] trk_mjob_req;
+  wire [NUM_TRK*MJOB_W-1:0] trk_mjob_data;
+  wire [NUM_TRK-1:0] trk_mjob_load;
+  wire [NUM_TRK-1:0] trk_rel_req;
+  wire [NUM_TRK-1:0] trk_rel_load;
+
+  // Tracker state for the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_TRK-1:0] trk_hold;
+  wire [NUM_TRK-1:0] trk_startable;
+  wire [NUM_TRK-1:0] trk_updating;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // RSP out merge of tracker responses and credit grants
+  wire trk_resp_valid;
+  wire trk_resp_ready;
+  wire [RSPO_FLIT_W-1:0] trk_resp_flit;
+  wire [RSPO_FLIT_W-1:0] trk_cg_flit;
+  wire trk_merge_load;
+  wire trk_merge_pick_cg;
+  reg trk_merge_cg_last_q;
+  reg trk_rspo_valid_q;
+  reg [RSPO_FLIT_W-1:0] trk_rspo_flit_q;
+
+  // Issue outputs that only some ports use
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [REL_W-1:0] trk_rel_data;
+  wire [NUM_TRK-1:0] trk_rel_sent;
+  wire [NUM_TRK-1:0] trk_op_sent;
+  wire [NUM_TRK-1:0] trk_rspo_sent;
+  wire [NUM_TRK-1:0] trk_snp_sent;
+  wire [NUM_TRK-1:0] trk_mjob_sent;
+  wire [TRK_W-1:0] trk_op_index;
+  wire [TRK_W-1:0] trk_resp_index;
+  wire [TRK_W-1:0] trk_snp_index;
+  wire [TRK_W-1:0] trk_djob_index;
+  wire [TRK_W-1:0] trk_mjob_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar entry;
+
+  function automatic [NUM_TRK-1:0] trk_one_hot;
+    input enable;
+    input [TRK_W-1:0] index;
+    begin
+      trk_one_hot = enable ? ({{(NUM_TRK - 1) {1'b0}}, 1'b1} << index) : {NUM_TRK{1'b0}};
+    end
+  endfunction
+
+  // Reservation, quotas and credit grants
+  apl_trk_alloc #(
+      .QUOTA_EN(QUOTA_EN)
+  ) u_alloc (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_quota_i      (cfg_quota_i),
+      .trk_free_o       (trk_free_o),
+      .trk_free_any_o   (trk_free_any_o),
+      .trk_free_id_o    (trk_free_id_o),
+      .trk_part_full_o  (trk_part_full_o),
+      .trk_hart_owed_o  (trk_hart_owed_o),
+      .ig_take_i        (ig_take_i),
+      .ig_take_granted_i(ig_take_granted_i),
+      .ig_take_part_i   (ig_take_part_i),
+      .ig_take_hart_i   (ig_take_hart_i),
+      .ig_refuse_i      (ig_refuse_i),
+      .ig_refuse_hart_i (ig_refuse_hart_i),
+      .ig_refuse_part_i (ig_refuse_part_i),
+      .trk_rel_valid_i  (trk_rel_valid),
+      .trk_rel_id_i     (trk_rel_id),
+      .trk_taken_o      (trk_taken),
+      .trk_cg_valid_o   (trk_cg_valid),
+      .trk_cg_ready_i   (trk_cg_ready),
+      .trk_cg_hart_o    (trk_cg_hart)
+  );
+
+  // Line CAM
+  apl_trk_cam #(
+      .NUM_SLICES(NUM_SLICES),
+      .SETS      (SETS)
+  ) u_cam (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tp_cam_valid_s1_i (tp_cam_valid_s1_i),
+      .tp_cam_line_s1_i  (tp_cam_line_s1_i),
+      .tp_cam_trk_s1_i   (tp_cam_trk_s1_i),
+      .tp_cam_replay_s1_i(tp_cam_replay_s1_i),
+      .trk_cam_hit_s2_o  (trk_cam_hit_s2_o),
+      .trk_cam_tail_s2_o (trk_cam_tail_s2_o),
+      .trk_cam_busy_s2_o (trk_cam_busy_s2_o),
+      .tp_start_valid_i  (tp_start_valid_i),
+      .tp_start_i        (tp_start_i),
+      .trk_rel_valid_i   (trk_rel_valid),
+      .trk_rel_id_i      (trk_rel_id),
+      .trk_vrel_valid_i  (trk_vrel_valid),
+      .trk_vrel_id_i     (trk_vrel_id),
+      .mem_wbb_freed_i   (mem_wbb_freed_i),
+      .trk_line_o        (trk_line),
+      .trk_wake_line_o   (trk_wake_line),
+      .trk_wake_set_o    (trk_wake_set),
+      .trk_wake_wbb_o    (trk_wake_wbb)
+  );
+
+  // Register eviction events, whose victim release feeds the CAM set compares
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_edone_valid_q <= 1'b0;
+      trk_edone_q <= {EDONE_W{1'b0}};
+    end else begin
+      trk_edone_valid_q <= ev_edone_valid_i;
+      if (ev_edone_valid_i) begin
+        trk_edone_q <= ev_edone_i;
+      end
+    end
+  end
+
+  assign trk_vrel_valid = trk_edone_valid_q && (trk_edone_q[EDF_KIND_LSB+:EDK_W] == EDK_DONE);
+  assign trk_vrel_id = trk_edone_q[EDF_TRK_LSB+:TRK_W];
+
+  // Decode events per tracker
+  assign trk_start_oh = trk_one_hot(tp_start_valid_i, tp_start_i[STF_TRK_LSB+:TRK_W]);
+  assign trk_ack_oh = trk_one_hot(
+      ig_rsp_valid_i && (ig_rsp_i[REF_OP_LSB+:RSPI_OP_W] == RSPI_COMP_ACK),
+      ig_rsp_i[REF_TRK_LSB+:TRK_W]
+  );
+  assign trk_sdone_oh = trk_one_hot(
+      hm_sdone_valid_i && (hm_sdone_i[SDF_SRC_LSB+:SJS_W] == SJS_TRK),
+      hm_sdone_i[SDF_TRK_LSB+:TRK_W]
+  );
+  assign trk_ddone_oh = trk_one_hot(dt_ddone_valid_i, dt_ddone_i[DDF_TRK_LSB+:TRK_W]);
+  assign trk_mdone_oh = trk_one_hot(mem_mdone_valid_i, mem_mdone_i[MDF_TRK_LSB+:TRK_W]);
+  assign trk_edone_oh = trk_one_hot(trk_edone_valid_q, trk_edone_q[EDF_TRK_LSB+:TRK_W]);
+  assign trk_rel_oh = trk_one_hot(trk_rel_valid, trk_rel_id);
+
+  // Trackers
+  generate
+    for (entry = 0; entry < NUM_TRK; entry = entry + 1) begin : g_entry
+      apl_trk_entry #(
+          .ENTRY(entry)
+      ) u_entry (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .trk_taken_i     (trk_taken[entry]),
+          .trk_start_i     (trk_start_oh[entry]),
+          .tp_start_i      (tp_start_i),
+          .trk_line_i      (trk_line[entry*LINE_W+:LINE_W]),
+          .trk_wake_line_i (trk_wake_line[entry]),
+          .trk_wake_set_i  (trk_wake_set[entry]),
+          .trk_wake_wbb_i  (trk_wake_wbb[entry]),
+          .trk_ack_i       (trk_ack_oh[entry]),
+          .trk_sdone_i     (trk_sdone_oh[entry]),
+          .hm_sdone_i      (hm_sdone_i),
+          .trk_ddone_i     (trk_ddone_oh[entry]),
+          .dt_ddone_i      (dt_ddone_i),
+          .trk_mdone_i     (trk_mdone_oh[entry]),
+          .mem_mdone_i     (mem_mdone_i),
+          .trk_edone_i     (trk_edone_oh[entry]),
+          .trk_edone_kind_i(trk_edone_q[EDF_KIND_LSB+:EDK_W]),
+          .trk_rel_i       (trk_rel_oh[entry]),
+          .trk_op_req_o    (trk_op_req[entry]),
+          .trk_op_o        (trk_op_data[entry*OP_W+:OP_W]),
+          .trk_op_load_i   (trk_op_load[entry]),
+          .trk_rspo_req_o  (trk_rspo_req[entry]),
+          .trk_rspo_o      (trk_rspo_data[entry*RSPO_FLIT_W+:RSPO_FLIT_W]),
+          .trk_rspo_load_i (trk_rspo_load[entry]),
+          .trk_snp_req_o   (trk_snp_req[entry]),
+          .trk_snp_o       (trk_snp_data[entry*SJOB_W+:SJOB_W]),
+          .trk_snp_load_i  (trk_snp_load[entry]),
+          .trk_djob_req_o  (trk_djob_req[entry]),
+          .trk_djob_o      (trk_djob_data[entry*DJOB_W+:DJOB_W]),
+          .trk_djob_load_i (trk_djob_load[entry]),
+          .trk_djob_sent_i (trk_djob_sent[entry]),
+          .trk_mjob_req_o  (trk_mjob_req[entry]),
+          .trk_mjob_o      (trk_mjob_data[entry*MJOB_W+:MJOB_W]),
+          .trk_mjob_load_i (trk_mjob_load[entry]),
+          .trk_rel_req_o   (trk_rel_req[entry]),
+          .trk_rel_load_i  (trk_rel_load[entry]),
+          .trk_hold_o      (trk_hold[entry]),
+          .trk_startable_o (trk_startable[entry]),
+          .trk_updating_o  (trk_updating[entry])
+      );
+    end
+  endgenerate
+
+  // Re-entries
+  apl_trk_issue #(
+      .NUM_REQ   (NUM_TRK),
+      .GROUP_SIZE(ISSUE_GROUP),
+      .WIDTH     (OP_W)
+  ) u_op_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .trk_req_i  (trk_op_req),
+      .trk_data_i (trk_op_data),
+      .trk_load_o (trk_op_load),
+      .trk_sent_o (trk_op_sent),
+      .trk_valid_o(trk_op_valid_o),
+      .trk_ready_i(tp_trk_op_ready_i),
+      .trk_data_o (trk_op_o),
+      .trk_index_o(trk_op_index)
+  );
+
+  // Comp and DataPull
+  apl_trk_issue #(
+      .NUM_REQ   (NUM_TRK),
+      .GROUP_SIZE(ISSUE_GROUP),
+      .WIDTH     (RSPO_FLIT_W)
+  ) u_rspo_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .trk_req_i  (trk_rspo_req),
+      .trk_data_i (trk_rspo_data),
+      .trk_load_o (trk_rspo_load),
+      .trk_sent_o (trk_rspo_sent),
+      .trk_valid_o(trk_resp_valid),
+      .trk_ready_i(trk_resp_ready),
+      .trk_data_o (trk_resp_flit),
+      .trk_index_o(trk_resp_index)
+  );
+
+  // Snoop jobs
+  apl_trk_issue #(
+      .NUM_REQ   (NUM_TRK),
+      .GROUP_SIZE(ISSUE_GROUP),
+      .WIDTH     (SJOB_W)
+  ) u_snp_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .trk_req_i  (trk_snp_req),
+      .trk_data_i (trk_snp_data),
+      .trk_load_o (trk_snp_load),
+      .trk_sent_o (trk_snp_sent),
+      .trk_valid_o(trk_snp_valid_o),
+      .trk_ready_i(hm_trk_snp_ready_i),
+      .trk_data_o (trk_snp_o),
+      .trk_index_o(trk_snp_index)
+  );
+
+  // Data jobs
+  apl_trk_issue #(
+      .NUM_REQ   (NUM_TRK),
+      .GROUP_SIZE(ISSUE_GROUP),
+      .WIDTH     (DJOB_W)
+  ) u_djob_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .trk_req_i  (trk_djob_req),
+      .trk_data_i (trk_djob_data),
+      .trk_load_o (trk_djob_load),
+      .trk_sent_o (trk_djob_sent),
+      .trk_valid_o(trk_djob_valid_o),
+      .trk_ready_i(dt_trk_djob_ready_i),
+      .trk_data_o (trk_djob_o),
+      .trk_index_o(trk_djob_index)
+  );
+
+  // Memory jobs
+  apl_trk_issue #(
+      .NUM_REQ   (NUM_TRK),
+      .GROUP_SIZE(ISSUE_GROUP),
+      .WIDTH     (MJOB_W)
+  ) u_mjob_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .trk_req_i  (trk_mjob_req),
+      .trk_data_i (trk_mjob_data),
+      .trk_load_o (trk_mjob_load),
+      .trk_sent_o (trk_mjob_sent),
+      .trk_valid_o(trk_mjob_valid_o),
+      .trk_ready_i(mem_trk_mjob_ready_i),
+      .trk_data_o (trk_mjob_o),
+      .trk_index_o(trk_mjob_index)
+  );
+
+  // Releases, one per cycle, always taken
+  apl_trk_issue #(
+      .NUM_REQ   (NUM_TRK),
+      .GROUP_SIZE(ISSUE_GROUP),
+      .WIDTH     (REL_W)
+  ) u_rel_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .trk_req_i  (trk_rel_req),
+      .trk_data_i ({NUM_TRK * REL_W{1'b0}}),
+      .trk_load_o (trk_rel_load),
+      .trk_sent_o (trk_rel_sent),
+      .trk_valid_o(trk_rel_valid),
+      .trk_ready_i(1'b1),
+      .trk_data_o (trk_rel_data),
+      .trk_index_o(trk_rel_id)
+  );
+
+  // Merge credit grants into RSP out, alternating when both wait
+  assign trk_cg_flit[RSPOF_OP_LSB+:RSPO_OP_W] = RSPO_CREDIT_GRANT;
+  assign trk_cg_flit[RSPOF_HART_LSB+:HART_W] = trk_cg_hart;
+  assign trk_cg_flit[RSPOF_TXN_LSB+:TXN_W] = {TXN_W{1'b0}};
+  assign trk_cg_flit[RSPOF_TRK_LSB+:TRK_W] = {TRK_W{1'b0}};
+  assign trk_cg_flit[RSPOF_GRANT_LSB+:GRANT_W] = GRANT_NONE;
+  assign trk_cg_flit[RSPOF_ERR_LSB] = 1'b0;
+
+  assign trk_merge_load = !trk_rspo_valid_q || ig_rspo_ready_i;
+  assign trk_merge_pick_cg = trk_cg_valid && (!trk_resp_valid || !trk_merge_cg_last_q);
+  assign trk_cg_ready = trk_merge_load && trk_merge_pick_cg;
+  assign trk_resp_ready = trk_merge_load && !trk_merge_pick_cg;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_rspo_valid_q <= 1'b0;
+      trk_merge_cg_last_q <= 1'b0;
+    end else if (trk_merge_load) begin
+      trk_rspo_valid_q <= trk_cg_valid || trk_resp_valid;
+      if (trk_cg_valid || trk_resp_valid) begin
+        trk_merge_cg_last_q <= trk_merge_pick_cg;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trk_merge_load) begin
+      trk_rspo_flit_q <= trk_merge_pick_cg ? trk_cg_flit : trk_resp_flit;
+    end
+  end
+
+  assign trk_rspo_valid_o = trk_rspo_valid_q;
+  assign trk_rspo_flit_o  = trk_rspo_flit_q;
+
+endmodule

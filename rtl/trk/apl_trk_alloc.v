@@ -1,0 +1,421 @@
+// Tracker reservation, quotas and credit grants
+
+module apl_trk_alloc #(
+    parameter integer QUOTA_EN = 1
+) (
+    clk,
+    rst_n,
+    cfg_quota_i,
+    trk_free_o,
+    trk_free_any_o,
+    trk_free_id_o,
+    trk_part_full_o,
+    trk_hart_owed_o,
+    ig_take_i,
+    ig_take_granted_i,
+    ig_take_part_i,
+    ig_take_hart_i,
+    ig_refuse_i,
+    ig_refuse_hart_i,
+    ig_refuse_part_i,
+    trk_rel_valid_i,
+    trk_rel_id_i,
+    trk_taken_o,
+    trk_cg_valid_o,
+    trk_cg_ready_i,
+    trk_cg_hart_o
+);
+
+  `include "apl_cfg.vh"
+  `include "apl_state.vh"
+  `include "apl_msg.vh"
+  `include "apl_job.vh"
+
+  // A hart may have every one of its transaction IDs refused
+  localparam integer OWED_W = TXN_W + 1;
+  localparam integer NUM_TRK_W = TRK_W + 1;
+  localparam integer CG_DEPTH = 2;
+  localparam integer CG_COUNT_W = $clog2(CG_DEPTH + 1);
+  localparam [NUM_TRK_W-1:0] ALL_TRK = NUM_TRK[NUM_TRK_W-1:0];
+  localparam [NUM_TRK_W-1:0] RSV_LIMIT = MAX_GRANT_RSV[NUM_TRK_W-1:0];
+  localparam [NUM_TRK_W-1:0] ONE_TRK = {{(NUM_TRK_W - 1) {1'b0}}, 1'b1};
+  localparam [NUM_TRK_W-1:0] TWO_TRK = {{(NUM_TRK_W - 2) {1'b0}}, 2'd2};
+  localparam [OWED_W-1:0] ONE_OWED = {{(OWED_W - 1) {1'b0}}, 1'b1};
+  localparam integer LAST_HART_ID = NUM_HARTS - 1;
+  localparam integer LAST_PART_ID = NUM_PARTS - 1;
+  localparam [HART_W-1:0] LAST_HART = LAST_HART_ID[HART_W-1:0];
+  localparam [PART_W-1:0] LAST_PART = LAST_PART_ID[PART_W-1:0];
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [NUM_PARTS*TRK_W-1:0] cfg_quota_i;
+
+  // Reservation, to apl_ingress
+  output wire trk_free_o;
+  output wire trk_free_any_o;
+  output wire [TRK_W-1:0] trk_free_id_o;
+  output wire [NUM_PARTS-1:0] trk_part_full_o;
+  output wire [NUM_HARTS-1:0] trk_hart_owed_o;
+  input wire ig_take_i;
+  input wire ig_take_granted_i;
+  input wire [PART_W-1:0] ig_take_part_i;
+  input wire [HART_W-1:0] ig_take_hart_i;
+  input wire ig_refuse_i;
+  input wire [HART_W-1:0] ig_refuse_hart_i;
+  input wire [PART_W-1:0] ig_refuse_part_i;
+
+  // Tracker returned, and tracker taken
+  input wire trk_rel_valid_i;
+  input wire [TRK_W-1:0] trk_rel_id_i;
+  output wire [NUM_TRK-1:0] trk_taken_o;
+
+  // Credit grants to send
+  output wire trk_cg_valid_o;
+  input wire trk_cg_ready_i;
+  output wire [HART_W-1:0] trk_cg_hart_o;
+
+  // Free list and the tracker offered to apl_ingress
+  reg [NUM_TRK-1:0] al_free_q;
+  reg al_cur_valid_q;
+  reg [TRK_W-1:0] al_cur_id_q;
+  reg [NUM_TRK*PART_W-1:0] al_trk_part_q;
+
+  // Free trackers not reserved for grants, and grant reservations
+  reg [NUM_TRK_W-1:0] al_unrsv_q;
+  reg [NUM_TRK_W-1:0] al_rsv_q;
+
+  // Partition counts, owed and ungranted refusals per hart
+  reg [NUM_PARTS*TRK_W-1:0] al_count_q;
+  wire [NUM_PARTS*TRK_W-1:0] al_count_dec;
+  reg [NUM_HARTS*OWED_W-1:0] al_owed_q;
+  reg [NUM_HARTS*OWED_W-1:0] al_wait_q;
+  reg [NUM_HARTS*PART_W-1:0] al_hart_part_q;
+
+  // Grant candidates and round-robin pointers
+  reg [NUM_PARTS-1:0] al_cand_valid_q;
+  reg [NUM_PARTS*HART_W-1:0] al_cand_hart_q;
+  reg [NUM_PARTS*HART_W-1:0] al_last_hart_q;
+  reg [PART_W-1:0] al_last_part_q;
+  reg al_block_q;
+
+  wire al_load;
+  wire al_pick_valid;
+  wire [TRK_W-1:0] al_pick_id;
+  wire [NUM_TRK-1:0] al_pick_oh;
+  wire [NUM_TRK-1:0] al_rel_oh;
+  wire al_take_new;
+  wire al_take_granted;
+  wire [PART_W-1:0] al_granted_part;
+
+  wire [NUM_HARTS-1:0] al_waiting;
+  wire [NUM_PARTS-1:0] al_cand_valid_d;
+  wire [NUM_PARTS*HART_W-1:0] al_cand_hart_d;
+  wire [NUM_PARTS-1:0] al_part_ok;
+  wire [NUM_PARTS-1:0] al_part_above;
+  wire [NUM_PARTS-1:0] al_part_masked;
+  wire al_part_masked_valid;
+  wire [PART_W-1:0] al_part_masked_index;
+  wire al_part_any_valid;
+  wire [PART_W-1:0] al_part_any_index;
+  wire [PART_W-1:0] al_cg_part;
+  wire [HART_W-1:0] al_cg_hart;
+  wire al_slot_ok;
+  wire al_cg_space;
+  wire al_cg_fire;
+
+  // Only the grant queue's ready is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CG_COUNT_W-1:0] al_cg_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar trk;
+  genvar hart;
+  genvar part;
+
+  // Offer the lowest free tracker, and replace it the cycle after a take
+  apl_prio_enc #(
+      .WIDTH(NUM_TRK)
+  ) u_free_enc (
+      .in_i   (al_free_q),
+      .valid_o(al_pick_valid),
+      .index_o(al_pick_id)
+  );
+
+  assign al_load = ig_take_i || !al_cur_valid_q;
+  assign al_pick_oh = (al_load && al_pick_valid) ? ({{(NUM_TRK - 1) {1'b0}}, 1'b1} << al_pick_id) :
+      {NUM_TRK{1'b0}};
+  assign al_rel_oh = trk_rel_valid_i ? ({{(NUM_TRK - 1) {1'b0}}, 1'b1} << trk_rel_id_i) :
+      {NUM_TRK{1'b0}};
+  assign trk_taken_o = ig_take_i ? ({{(NUM_TRK - 1) {1'b0}}, 1'b1} << al_cur_id_q) :
+      {NUM_TRK{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_free_q <= {NUM_TRK{1'b1}};
+      al_cur_valid_q <= 1'b0;
+      al_cur_id_q <= {TRK_W{1'b0}};
+    end else begin
+      al_free_q <= (al_free_q & ~al_pick_oh) | al_rel_oh;
+      if (al_load) begin
+        al_cur_valid_q <= al_pick_valid;
+        al_cur_id_q <= al_pick_id;
+      end
+    end
+  end
+
+  assign trk_free_o = al_cur_valid_q && (al_unrsv_q != {NUM_TRK_W{1'b0}});
+  assign trk_free_any_o = al_cur_valid_q;
+  assign trk_free_id_o = al_cur_id_q;
+
+  // Record the partition that each taken tracker counts against
+  generate
+    for (trk = 0; trk < NUM_TRK; trk = trk + 1) begin : g_trk_part
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          al_trk_part_q[trk*PART_W+:PART_W] <= {PART_W{1'b0}};
+        end else if (trk_taken_o[trk]) begin
+          al_trk_part_q[trk*PART_W+:PART_W] <= ig_take_part_i;
+        end
+      end
+    end
+  endgenerate
+
+  // Count free trackers against grant reservations
+  assign al_take_new = ig_take_i && !ig_take_granted_i;
+  assign al_take_granted = ig_take_i && ig_take_granted_i;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_unrsv_q <= ALL_TRK;
+      al_rsv_q   <= {NUM_TRK_W{1'b0}};
+    end else begin
+      al_unrsv_q <= al_unrsv_q + {{(NUM_TRK_W - 1) {1'b0}}, trk_rel_valid_i} -
+          {{(NUM_TRK_W - 1) {1'b0}}, al_take_new} - {{(NUM_TRK_W - 1) {1'b0}}, al_cg_fire};
+      if (al_cg_fire && !al_take_granted) begin
+        al_rsv_q <= al_rsv_q + ONE_TRK;
+      end else if (!al_cg_fire && al_take_granted && (al_rsv_q != {NUM_TRK_W{1'b0}})) begin
+        al_rsv_q <= al_rsv_q - ONE_TRK;
+      end
+    end
+  end
+
+  // Keep the partition counts. A granted resend moves its reservation from the partition that
+  // was granted to the partition of the take, which is the same one unless software broke the
+  // rule on partition changes.
+  assign al_granted_part = al_hart_part_q[ig_take_hart_i*PART_W+:PART_W];
+
+  generate
+    for (part = 0; part < NUM_PARTS; part = part + 1) begin : g_part
+      localparam [PART_W-1:0] PART_ID = part;
+      wire [TRK_W-1:0] count;
+      wire [TRK_W-1:0] quota;
+      wire count_up;
+      wire count_cg;
+      wire count_down;
+      wire count_moved;
+      wire [TRK_W-1:0] count_plus;
+      wire [TRK_W-1:0] count_minus;
+
+      assign count = al_count_q[part*TRK_W+:TRK_W];
+      assign quota = cfg_quota_i[part*TRK_W+:TRK_W];
+      assign count_up = ig_take_i && (ig_take_part_i == PART_ID);
+      assign count_cg = al_cg_fire && (al_cg_part == PART_ID);
+      assign count_down = trk_rel_valid_i &&
+          (al_trk_part_q[trk_rel_id_i*PART_W+:PART_W] == PART_ID);
+      assign count_moved = al_take_granted && (al_granted_part == PART_ID);
+      assign count_plus = {{(TRK_W - 1) {1'b0}}, count_up} + {{(TRK_W - 1) {1'b0}}, count_cg};
+      assign count_minus = {{(TRK_W - 1) {1'b0}}, count_down} + {{(TRK_W - 1) {1'b0}}, count_moved};
+      assign al_count_dec[part*TRK_W+:TRK_W] = count_minus;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          al_count_q[part*TRK_W+:TRK_W] <= {TRK_W{1'b0}};
+        end else begin
+          al_count_q[part*TRK_W+:TRK_W] <= count + count_plus - al_count_dec[part*TRK_W+:TRK_W];
+        end
+      end
+
+      // Report quota, and allow a grant only below it
+      if (QUOTA_EN != 0) begin : g_quota
+        assign trk_part_full_o[part] = (count >= quota);
+        assign al_part_ok[part] = al_cand_valid_q[part] && (count < quota) &&
+            !(al_take_new && (ig_take_part_i == PART_ID));
+      end else begin : g_no_quota
+        // Quotas and grants are not built
+        /* verilator lint_off UNUSEDSIGNAL */
+        wire quota_unused;
+        /* verilator lint_on UNUSEDSIGNAL */
+        assign quota_unused = ^{quota, al_cand_valid_q[part]};
+        assign trk_part_full_o[part] = 1'b0;
+        assign al_part_ok[part] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // Count owed and ungranted refusals per hart
+  generate
+    for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin : g_hart
+      localparam [HART_W-1:0] HART_ID = hart;
+      wire [OWED_W-1:0] owed;
+      wire [OWED_W-1:0] wait_count;
+      wire refused;
+      wire resent;
+      wire granted;
+
+      assign owed = al_owed_q[hart*OWED_W+:OWED_W];
+      assign wait_count = al_wait_q[hart*OWED_W+:OWED_W];
+      assign refused = ig_refuse_i && (ig_refuse_hart_i == HART_ID);
+      assign resent = al_take_granted && (ig_take_hart_i == HART_ID) && (owed != {OWED_W{1'b0}});
+      assign granted = al_cg_fire && (al_cg_hart == HART_ID);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          al_owed_q[hart*OWED_W+:OWED_W] <= {OWED_W{1'b0}};
+          al_wait_q[hart*OWED_W+:OWED_W] <= {OWED_W{1'b0}};
+          al_hart_part_q[hart*PART_W+:PART_W] <= {PART_W{1'b0}};
+        end else begin
+          if (refused && !resent) begin
+            al_owed_q[hart*OWED_W+:OWED_W] <= owed + ONE_OWED;
+          end else if (resent && !refused) begin
+            al_owed_q[hart*OWED_W+:OWED_W] <= owed - ONE_OWED;
+          end
+          if (refused && !granted) begin
+            al_wait_q[hart*OWED_W+:OWED_W] <= wait_count + ONE_OWED;
+          end else if (granted && !refused) begin
+            al_wait_q[hart*OWED_W+:OWED_W] <= wait_count - ONE_OWED;
+          end
+          if (refused) begin
+            al_hart_part_q[hart*PART_W+:PART_W] <= ig_refuse_part_i;
+          end
+        end
+      end
+
+      assign trk_hart_owed_o[hart] = (owed != {OWED_W{1'b0}});
+      assign al_waiting[hart] = (wait_count != {OWED_W{1'b0}});
+    end
+  endgenerate
+
+  // Pick a waiting hart in every partition, round-robin after the last one granted
+  generate
+    for (part = 0; part < NUM_PARTS; part = part + 1) begin : g_cand
+      localparam [PART_W-1:0] PART_ID = part;
+      wire [NUM_HARTS-1:0] cand_req;
+      wire [NUM_HARTS-1:0] cand_above;
+      wire [HART_W-1:0] last_hart;
+      wire masked_valid;
+      wire [HART_W-1:0] masked_index;
+      wire any_valid;
+      wire [HART_W-1:0] any_index;
+
+      assign last_hart = al_last_hart_q[part*HART_W+:HART_W];
+
+      for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin : g_req
+        localparam [HART_W-1:0] HART_ID = hart;
+        assign cand_req[hart] = al_waiting[hart] &&
+            (al_hart_part_q[hart*PART_W+:PART_W] == PART_ID);
+        if (hart == 0) begin : g_first
+          assign cand_above[hart] = 1'b0;
+        end else begin : g_rest
+          assign cand_above[hart] = (HART_ID > last_hart);
+        end
+      end
+
+      apl_prio_enc #(
+          .WIDTH(NUM_HARTS)
+      ) u_masked_enc (
+          .in_i   (cand_req & cand_above),
+          .valid_o(masked_valid),
+          .index_o(masked_index)
+      );
+
+      apl_prio_enc #(
+          .WIDTH(NUM_HARTS)
+      ) u_any_enc (
+          .in_i   (cand_req),
+          .valid_o(any_valid),
+          .index_o(any_index)
+      );
+
+      assign al_cand_valid_d[part] = any_valid;
+      assign al_cand_hart_d[part*HART_W+:HART_W] = masked_valid ? masked_index : any_index;
+    end
+  endgenerate
+
+  // Candidates are one cycle old, so a grant blocks the next cycle's decision
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_cand_valid_q <= {NUM_PARTS{1'b0}};
+      al_cand_hart_q <= {NUM_PARTS * HART_W{1'b0}};
+      al_block_q <= 1'b0;
+    end else begin
+      al_cand_valid_q <= al_cand_valid_d;
+      al_cand_hart_q <= al_cand_hart_d;
+      al_block_q <= al_cg_fire;
+    end
+  end
+
+  // Choose a partition round-robin, and grant while a tracker is left over and under the cap
+  generate
+    for (part = 0; part < NUM_PARTS; part = part + 1) begin : g_part_above
+      localparam [PART_W-1:0] PART_ID = part;
+      if (part == 0) begin : g_first
+        assign al_part_above[part] = 1'b0;
+      end else begin : g_rest
+        assign al_part_above[part] = (PART_ID > al_last_part_q);
+      end
+    end
+  endgenerate
+
+  assign al_part_masked = al_part_ok & al_part_above;
+
+  apl_prio_enc #(
+      .WIDTH(NUM_PARTS)
+  ) u_part_masked_enc (
+      .in_i   (al_part_masked),
+      .valid_o(al_part_masked_valid),
+      .index_o(al_part_masked_index)
+  );
+
+  apl_prio_enc #(
+      .WIDTH(NUM_PARTS)
+  ) u_part_any_enc (
+      .in_i   (al_part_ok),
+      .valid_o(al_part_any_valid),
+      .index_o(al_part_any_index)
+  );
+
+  assign al_cg_part = al_part_masked_valid ? al_part_masked_index : al_part_any_index;
+  assign al_cg_hart = al_cand_hart_q[al_cg_part*HART_W+:HART_W];
+
+  assign al_slot_ok = (al_rsv_q < RSV_LIMIT) &&
+      ((al_unrsv_q >= TWO_TRK) || ((al_unrsv_q == ONE_TRK) && !al_take_new));
+  assign al_cg_fire = al_part_any_valid && al_slot_ok && al_cg_space && !al_block_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_last_hart_q <= {NUM_PARTS{LAST_HART}};
+      al_last_part_q <= LAST_PART;
+    end else if (al_cg_fire) begin
+      al_last_hart_q[al_cg_part*HART_W+:HART_W] <= al_cg_hart;
+      al_last_part_q <= al_cg_part;
+    end
+  end
+
+  // Queue the grants for RSP out
+  apl_fifo #(
+      .WIDTH(HART_W),
+      .DEPTH(CG_DEPTH)
+  ) u_cg_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (al_cg_fire),
+      .in_ready_o (al_cg_space),
+      .in_data_i  (al_cg_hart),
+      .out_valid_o(trk_cg_valid_o),
+      .out_ready_i(trk_cg_ready_i),
+      .out_data_o (trk_cg_hart_o),
+      .count_o    (al_cg_count)
+  );
+
+endmodule
