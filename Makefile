@@ -11,6 +11,7 @@ SLANG ?= slang
 
 # Simulator and synthesis commands
 include tools/flow.mk
+include dv/mutants/mutants.mk
 
 TOP := apl_llc
 RTL_LIST := rtl/apl_llc.f
