@@ -51,7 +51,10 @@ module apl_mem_chk (
     mem_pin_valid,
     mem_pin_ready,
     waiter_alloc,
-    waiter_free
+    waiter_free,
+    mem_en_q,
+    mem_cancel_req,
+    mem_cancel_req_wbb
 );
 
   `include "apl_cfg.vh"
@@ -113,11 +116,23 @@ module apl_mem_chk (
   input wire mem_pin_ready;
   input wire waiter_alloc;
   input wire waiter_free;
+  input wire mem_en_q;
+  input wire mem_cancel_req;
+  input wire [WBB_W-1:0] mem_cancel_req_wbb;
 
   wire [WBB_W-1:0] write_wbb = dt_wbb_i[WBF_WBB_LSB+:WBB_W];
   wire [MJK_W-1:0] trk_kind = trk_mjob_i[MJF_KIND_LSB+:MJK_W];
   wire [MJK_W-1:0] ev_kind = ev_mjob_i[MJF_KIND_LSB+:MJK_W];
   wire [WBB_W-1:0] ev_wbb = ev_mjob_i[MJF_WBB_LSB+:WBB_W];
+  wire [WBB_W-1:0] trk_wbb = trk_mjob_i[MJF_WBB_LSB+:WBB_W];
+
+  // Cancels offered and taken on each port
+  wire trk_cancel = trk_mjob_valid_i && trk_kind == MJK_CANCEL;
+  wire ev_cancel = ev_mjob_valid_i && ev_kind == MJK_CANCEL;
+  wire trk_cancel_take = trk_cancel && mem_trk_mjob_ready_o;
+  wire ev_cancel_take = ev_cancel && mem_ev_mjob_ready_o;
+  wire trk_other_take = trk_mjob_valid_i && mem_trk_mjob_ready_o &&
+      trk_kind != MJK_READ && trk_kind != MJK_FLUSH_WAIT;
 
   // Payloads of the AXI channels the port drives
   wire [AXI_WID_W+ADDR_W+AXI_LEN_W+AXI_SIZE_W+AXI_BURST_W-1:0] aw_payload = {
@@ -207,7 +222,8 @@ module apl_mem_chk (
   // Jobs come in the kinds each port carries
   a_trk_job_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_mjob_valid_i |-> trk_kind == MJK_READ || trk_kind == MJK_FLUSH_WAIT)
+      trk_mjob_valid_i |-> trk_kind == MJK_READ || trk_kind == MJK_FLUSH_WAIT ||
+      trk_kind == MJK_CANCEL)
   else $error("tracker memory job of an unexpected kind");
   a_ev_job_kind :
   assert property (@(posedge clk) disable iff (!rst_n) ev_mjob_valid_i |-> ev_kind == MJK_CANCEL)
@@ -216,8 +232,47 @@ module apl_mem_chk (
   // A cancel names a claimed entry that no read is filled from
   a_cancel_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ev_mjob_valid_i && mem_ev_mjob_ready_o |-> wbb_claimed[ev_wbb] && !wbb_pin[ev_wbb])
+      ev_cancel_take |-> wbb_claimed[ev_wbb] && !wbb_pin[ev_wbb])
   else $error("cancel of an entry that is free or pinned");
+  a_trk_cancel_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_cancel_take |-> wbb_claimed[trk_wbb] && !wbb_pin[trk_wbb])
+  else $error("tracker cancel of an entry that is free or pinned");
+
+  // Cancels are taken one per cycle, and one waits only while the other port's is taken
+  a_cancel_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(trk_cancel_take && ev_cancel_take))
+  else $error("cancels taken from both ports in one cycle");
+  a_trk_cancel_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_en_q && trk_cancel && !mem_trk_mjob_ready_o |-> ev_cancel_take)
+  else $error("tracker cancel refused without an eviction cancel taken");
+  a_ev_cancel_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_en_q && ev_cancel && !mem_ev_mjob_ready_o |-> trk_cancel_take)
+  else $error("eviction cancel refused without a tracker cancel taken");
+
+  // The cancel path gets exactly the cancel taken, with its entry
+  a_cancel_path :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_cancel_req == (trk_cancel_take || ev_cancel_take) &&
+      (!mem_cancel_req || mem_cancel_req_wbb == (trk_cancel_take ? trk_wbb : ev_wbb)))
+  else $error("cancel path given no cancel, an extra one, or another entry");
+
+  // A cancel that lost the arbitration wins it in the next cycle
+  a_trk_cancel_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_en_q && trk_cancel && !mem_trk_mjob_ready_o |=> mem_trk_mjob_ready_o)
+  else $error("tracker cancel refused in two cycles running");
+  a_ev_cancel_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_en_q && ev_cancel && !mem_ev_mjob_ready_o |=> mem_ev_mjob_ready_o)
+  else $error("eviction cancel refused in two cycles running");
+
+  // Only reads and flush waits take a waiter, two cycles after they are taken
+  a_other_no_waiter :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_other_take |-> ##2 !waiter_alloc)
+  else $error("tracker job other than a read or flush wait took a waiter");
 
   // Buffer data goes only to claimed entries
   a_write_claimed :

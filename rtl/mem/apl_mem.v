@@ -67,6 +67,11 @@ module apl_mem (
   localparam integer PWT_W = $clog2(NUM_PWT);
   localparam integer WRITTEN_W = NUM_WBB * BEATS_PER_LINE;
 
+  // Cancel sources
+  localparam integer CANCEL_SRCS = 2;
+  localparam integer CANCEL_EV = 0;
+  localparam integer CANCEL_TRK = 1;
+
   input wire clk;
   input wire rst_n;
 
@@ -167,6 +172,13 @@ module apl_mem (
   wire mem_issue;
   wire [PWT_W-1:0] mem_issue_pwt;
   wire [WBB_W-1:0] mem_issue_wbb;
+  wire mem_trk_wait_job;
+  wire mem_trk_cancel_job;
+  wire mem_ev_cancel_job;
+  wire mem_rd_ready;
+  wire [CANCEL_SRCS-1:0] mem_cancel_offer;
+  wire [CANCEL_SRCS-1:0] mem_cancel_grant;
+  wire [WBB_W-1:0] mem_cancel_req_wbb;
   wire mem_cancel_req;
   wire mem_cancel;
   wire [PWT_W-1:0] mem_cancel_pwt;
@@ -197,9 +209,11 @@ module apl_mem (
   wire mem_err_pick_write;
   wire mem_err_pick_read;
 
-  // Eviction job fields that a cancel does not use
+  // Eviction job fields that a cancel does not use, and the arbiter index that the
+  // grant vector repeats
   /* verilator lint_off UNUSEDSIGNAL */
   wire [TRK_W+LINE_W-1:0] mem_ev_unused;
+  wire mem_cancel_pick;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
@@ -210,11 +224,37 @@ module apl_mem (
     end
   end
 
-  // Cancels are always taken and applied in the next cycle
-  assign mem_ev_mjob_ready_o = mem_en_q;
-  assign mem_cancel_req = ev_mjob_valid_i && mem_en_q &&
-      (ev_mjob_i[MJF_KIND_LSB+:MJK_W] == MJK_CANCEL);
+  // Decode job kinds
+  assign mem_trk_wait_job = (trk_mjob_i[MJF_KIND_LSB+:MJK_W] == MJK_READ) ||
+      (trk_mjob_i[MJF_KIND_LSB+:MJK_W] == MJK_FLUSH_WAIT);
+  assign mem_trk_cancel_job = (trk_mjob_i[MJF_KIND_LSB+:MJK_W] == MJK_CANCEL);
+  assign mem_ev_cancel_job = (ev_mjob_i[MJF_KIND_LSB+:MJK_W] == MJK_CANCEL);
   assign mem_ev_unused = {ev_mjob_i[MJF_TRK_LSB+:TRK_W], ev_mjob_i[MJF_LINE_LSB+:LINE_W]};
+
+  // Take one cancel per cycle from either port, round robin, and apply it in the next
+  // cycle. A tracker cancel bypasses the read side, so it never waits for a waiter.
+  assign mem_cancel_offer[CANCEL_EV] = ev_mjob_valid_i && mem_en_q && mem_ev_cancel_job;
+  assign mem_cancel_offer[CANCEL_TRK] = trk_mjob_valid_i && mem_en_q && mem_trk_cancel_job;
+
+  apl_rr_arb #(
+      .NUM_REQ(CANCEL_SRCS)
+  ) u_cancel_arb (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_i        (mem_cancel_offer),
+      .accept_i     (mem_cancel_req),
+      .grant_o      (mem_cancel_grant),
+      .grant_index_o(mem_cancel_pick),
+      .grant_valid_o(mem_cancel_req)
+  );
+
+  assign mem_cancel_req_wbb = mem_cancel_grant[CANCEL_TRK] ? trk_mjob_i[MJF_WBB_LSB+:WBB_W] :
+      ev_mjob_i[MJF_WBB_LSB+:WBB_W];
+
+  // Jobs of any other kind are taken and dropped, and the bound checker flags them
+  assign mem_ev_mjob_ready_o = mem_en_q && (!mem_ev_cancel_job || mem_cancel_grant[CANCEL_EV]);
+  assign mem_trk_mjob_ready_o = mem_trk_wait_job ? mem_rd_ready :
+      (mem_en_q && (!mem_trk_cancel_job || mem_cancel_grant[CANCEL_TRK]));
 
   assign mem_wr = dt_wbb_valid_i && mem_en_q;
 
@@ -271,7 +311,7 @@ module apl_mem (
       .mem_issue_pwt_o     (mem_issue_pwt),
       .mem_issue_wbb_o     (mem_issue_wbb),
       .mem_cancel_req_i    (mem_cancel_req),
-      .mem_cancel_req_wbb_i(ev_mjob_i[MJF_WBB_LSB+:WBB_W]),
+      .mem_cancel_req_wbb_i(mem_cancel_req_wbb),
       .mem_cancel_o        (mem_cancel),
       .mem_cancel_pwt_o    (mem_cancel_pwt),
       .mem_wr_i            (mem_wr),
@@ -334,8 +374,8 @@ module apl_mem (
       .clk                 (clk),
       .rst_n               (rst_n),
       .mem_en_i            (mem_en_q),
-      .trk_mjob_valid_i    (trk_mjob_valid_i),
-      .mem_trk_mjob_ready_o(mem_trk_mjob_ready_o),
+      .trk_mjob_valid_i    (trk_mjob_valid_i && mem_trk_wait_job),
+      .mem_trk_mjob_ready_o(mem_rd_ready),
       .trk_mjob_i          (trk_mjob_i),
       .mem_mdone_valid_o   (mem_mdone_valid_o),
       .mem_mdone_o         (mem_mdone_o),
