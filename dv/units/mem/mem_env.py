@@ -522,19 +522,31 @@ class MemEnv:
         drive = self.drive
         model = self.model
 
+        # Cancels first, so the arbitration is checked on what was presented
+        offered = {
+            "ev": bool(drive["ev_mjob_valid_i"]),
+            "trk": bool(drive["trk_mjob_valid_i"]) and self.job_current["kind"] == P.MJK_CANCEL,
+        }
+        taken = {"ev": offered["ev"] and bool(s["ev_ready"]), "trk": offered["trk"] and bool(s["trk_ready"])}
+        model.cancel_offers(cycle, offered, taken)
+
         if drive["trk_mjob_valid_i"] and s["trk_ready"]:
             job = self.job_current
             self.job_current = None
             if job["kind"] == P.MJK_READ:
                 job["model"] = model.read_job(cycle, job["trk"], job["line"])
-            else:
+            elif job["kind"] == P.MJK_FLUSH_WAIT:
                 job["model"] = model.flush_job(cycle, job["trk"], job["line"])
+            else:
+                model.cancel(cycle, job["wbb"], "trk")
+                job["model"] = model.entries.get(job["wbb"])
             job["accept"] = cycle
 
         if drive["ev_mjob_valid_i"] and s["ev_ready"]:
             cancel = self.ev_current
             self.ev_current = None
-            model.cancel(cycle, cancel["entry"])
+            model.cancel(cycle, cancel["entry"], "ev")
+            cancel["accept"] = cycle
 
         if self.claim_now is not None:
             request = self.claim_now
@@ -718,10 +730,21 @@ class MemEnv:
         return write
 
     def push_cancel(self, write):
-        self.ev_q.append({"entry": write.entry, "line": write.line})
+        """Cancel a claim on the eviction port"""
+        request = {"entry": write.entry, "line": write.line}
+        self.ev_q.append(request)
+        return request
 
     async def cancel(self, write):
         self.push_cancel(write)
+        await self._wait_for(("cancel", write.entry))
+
+    def push_trk_cancel(self, write, trk=None):
+        """Cancel a claim on the tracker port, in order with that port's other jobs"""
+        return self.push_job(P.MJK_CANCEL, write.line, trk, write.entry)
+
+    async def trk_cancel(self, write, trk=None):
+        self.push_trk_cancel(write, trk)
         await self._wait_for(("cancel", write.entry))
 
     def free_tracker(self):
@@ -731,9 +754,9 @@ class MemEnv:
         free = [trk for trk in range(P.NUM_TRK) if trk not in busy]
         return self.rng.choice(free) if free else None
 
-    def push_job(self, kind, line, trk=None):
+    def push_job(self, kind, line, trk=None, wbb=0):
         trk = self.free_tracker() if trk is None else trk
-        job = {"kind": kind, "trk": trk, "line": line, "word": pack_mjob(kind, trk, line)}
+        job = {"kind": kind, "trk": trk, "line": line, "wbb": wbb, "word": pack_mjob(kind, trk, line, wbb)}
         self.job_q.append(job)
         return job
 
@@ -812,7 +835,9 @@ class Traffic:
 
     A line never has a read and a claim in progress together, and is read only
     once its newest write has both beats, as the trackers' per-line order
-    guarantees in the slice.
+    guarantees in the slice. For the same reason a line is not flushed while
+    a tracker cancel of its claim waits on the tracker port, because the flush
+    wait would hold a waiter that the cancel queued behind it may need.
     """
 
     def __init__(self, env, lines, rates, total_ops):
@@ -824,12 +849,14 @@ class Traffic:
         self.writing = set()
         self.flushing = 0
         self.pending_data = {}
+        self.trk_cancelling = set()
 
     def on_reset(self):
         self.reading.clear()
         self.writing.clear()
         self.flushing = 0
         self.pending_data.clear()
+        self.trk_cancelling.clear()
 
     def busy(self):
         return self.left > 0 or self.reading or self.writing or self.flushing
@@ -857,16 +884,24 @@ class Traffic:
                 env.push_job(P.MJK_READ, line)
                 self.left -= 1
         if rng.random() < rates.get("flush", 0.0) and env.free_tracker() is not None:
-            line = rng.choice(self.lines)
-            self.flushing += 1
-            env.push_job(P.MJK_FLUSH_WAIT, line)
-            self.left -= 1
+            free = [line for line in self.lines if line not in self.trk_cancelling]
+            if free:
+                line = rng.choice(free)
+                self.flushing += 1
+                env.push_job(P.MJK_FLUSH_WAIT, line)
+                self.left -= 1
 
     def on_claim(self, cycle, write):
         env = self.env
         rng = env.rng
         if rng.random() < self.rates.get("cancel", 0.0):
-            env.push_cancel(write)
+            # The tracker port's share is drawn only where a rate for it is given
+            trk_share = self.rates.get("trk_cancel")
+            if trk_share and rng.random() < trk_share and env.free_tracker() is not None:
+                self.trk_cancelling.add(write.line)
+                env.push_trk_cancel(write)
+            else:
+                env.push_cancel(write)
             return
         poison = (rng.random() < self.rates.get("poison", 0.0), rng.random() < self.rates.get("poison", 0.0))
         env.push_data(write, env.random_line(), poison, delay=rng.randint(*env.knobs.wbb_gap),
@@ -877,6 +912,7 @@ class Traffic:
 
     def on_cancel(self, write):
         self.writing.discard(write.line)
+        self.trk_cancelling.discard(write.line)
 
     def on_read_done(self, job):
         self.reading.discard(job.line)

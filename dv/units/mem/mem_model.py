@@ -26,6 +26,12 @@ FLUSH_DECIDE_WINDOW = 1
 FREED_LATENCY = 6
 ERROR_LATENCY = 12
 
+# Cycles after the last reset cycle in which the job ports take nothing yet
+PORTS_CLOSED_CYCLES = 1
+
+# Job ports that carry cancels
+CANCEL_PORTS = ("ev", "trk")
+
 
 def is_error(resp):
     return resp in (AXI_RESP_SLVERR, AXI_RESP_DECERR)
@@ -42,6 +48,7 @@ class Write:
         self.data = [None] * BEATS
         self.data_cycle = [None] * BEATS
         self.poison = False
+        self.cancel_port = None
         self.cancel_cycle = None
         self.reused_cycle = None
         self.aw_cycle = None
@@ -110,6 +117,14 @@ class MemModel:
     not cancelled, else what memory held when the model was last reset. An
     entry forwards a line while it holds that line's newest claim and has not
     been claimed again.
+
+    A cancel comes from the eviction port or the tracker port and does the
+    same from either. It is no tracker job: it gets no completion, holds no
+    place among the read and flush jobs, and leaves its tracker free for its
+    next job. The two ports share one cancel per cycle. A cancel is taken in
+    the cycle it is presented unless the other port's cancel is taken in that
+    cycle, and when both ports present one, the port whose cancel was taken
+    less recently wins, so a cancel waits at most one cycle.
     """
 
     def __init__(self, memory_line, log):
@@ -131,6 +146,7 @@ class MemModel:
         self.freed_expected = []
         self.lookup_changes = defaultdict(list)
         self.pending_cancels = []
+        self.last_cancel_port = None
         self.seq = 0
         self.reset_cycle = cycle
 
@@ -207,12 +223,36 @@ class MemModel:
         write.data_cycle[beat] = cycle
         write.poison = write.poison or poison
 
-    def cancel(self, cycle, entry):
+    def cancel(self, cycle, entry, port="ev"):
         write = self.entries.get(entry)
         if write is None or write.cancelled or write.reused_cycle is not None:
             self.fail(cycle, f"testbench cancelled entry {entry}, which holds no claim")
             return
+        if any(pending is write for _, pending in self.pending_cancels):
+            self.fail(cycle, f"testbench cancelled {write} twice")
+            return
+        write.cancel_port = port
         self.pending_cancels.append((cycle, write))
+        self.stats[f"cancels_taken_{port}"] += 1
+
+    def cancel_offers(self, cycle, offered, taken):
+        """Check which cancels the ports took in a cycle, given per port whether one was presented and taken"""
+        if cycle <= self.reset_cycle + PORTS_CLOSED_CYCLES:
+            return
+        winners = [port for port in CANCEL_PORTS if offered[port] and taken[port]]
+        losers = [port for port in CANCEL_PORTS if offered[port] and not taken[port]]
+        if len(winners) > 1:
+            self.fail(cycle, "cancels taken from both ports in one cycle")
+        for port in losers:
+            if not winners:
+                self.fail(cycle, f"cancel on the {port} port not taken, and no other cancel taken")
+        if winners and losers:
+            self.stats["cancel_contests"] += 1
+            self.stats[f"cancel_contests_won_{winners[0]}"] += 1
+            if winners[0] == self.last_cancel_port:
+                self.fail(cycle, f"the {winners[0]} port won a cancel contest although its cancel was taken last")
+        if winners:
+            self.last_cancel_port = winners[0]
 
     def resolve_cancels(self, cycle):
         # A cancel takes effect in the cycle after it is accepted, unless the write

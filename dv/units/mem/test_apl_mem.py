@@ -3,13 +3,16 @@
 import random
 
 import cocotb
-from cocotb.triggers import ReadOnly
+from cocotb.triggers import ReadOnly, SimTimeoutError, with_timeout
 
-from mem_env import P, Knobs, MemEnv, Traffic, pack_mjob
+from mem_env import CLOCK_NS, P, Knobs, MemEnv, Traffic, pack_mjob
 from mem_model import AXI_RESP_DECERR, AXI_RESP_OKAY, AXI_RESP_SLVERR, NUM_PWT, NUM_WBB
 
 # Fixed seeds of the random streams
 RANDOM_SEEDS = (11, 29, 47)
+
+# Cycles allowed for one step of a directed test that has nothing held back
+STEP_CYCLES = 500
 
 # Reads, writes, flushes and lookups per cycle in the random streams
 STREAM_RATES = {
@@ -712,3 +715,162 @@ async def test_aw_on_first_beat(dut):
         await env.settle()
 
     await env.run(body(), 4000)
+
+
+@cocotb.test()
+async def test_tracker_cancel(dut):
+    """A cancel on the tracker port frees a claim as one on the eviction port does, and takes no waiter"""
+    env = await start_env(dut, 71, Knobs(b_latency=(20, 40)))
+    env.model.flush_bound = 12
+
+    async def within(awaitable, cycles, what):
+        # Fail a step that hangs at once, instead of at the watchdog
+        try:
+            return await with_timeout(awaitable, cycles * CLOCK_NS, "ns")
+        except SimTimeoutError as error:
+            raise AssertionError(f"timed out waiting for {what}") from error
+
+    async def flush(line, trk=None):
+        return await within(env.flush(line, trk), STEP_CYCLES, f"the flush wait of line {line:#x}")
+
+    async def read(line):
+        return await within(env.read(line), STEP_CYCLES, f"the read of line {line:#x}")
+
+    async def steer_offer(entry, limit=NUM_WBB):
+        # Claim spare lines until the given entry is the one offered, and return those claims
+        held = []
+        for _ in range(limit):
+            await env.cycles(2)
+            await ReadOnly()
+            if int(dut.mem_wbb_free_o.value) and int(dut.mem_wbb_free_id_o.value) == entry:
+                return held
+            (spare,) = env.new_lines(1)
+            held.append(await within(env.claim(spare), STEP_CYCLES, "a spare claim"))
+        raise AssertionError(f"entry {entry} was not offered after {limit} claims")
+
+    async def body():
+        # Claim, tracker cancel, then a flush wait of the same tracker after a gap
+        line = env.new_lines(1)[0]
+        freed_before = env.freed_count
+        write = await env.claim(line)
+        assert await env.lookup(line) == 1
+        trk = env.free_tracker()
+        await within(env.trk_cancel(write, trk), STEP_CYCLES, "the tracker cancel")
+        assert write.cancelled and write.cancel_port == "trk"
+        await env.cycles(8)
+        assert env.freed_count > freed_before, "no freed pulse after a tracker cancel"
+        assert await env.lookup(line) == 0, "a cancelled claim still hits the lookup"
+        job = await flush(line, trk)
+        env.log.info("flush wait after a tracker cancel completed %d cycles after it was taken",
+                     env.cycle - job.accept_cycle)
+
+        # Cancel and flush wait back to back from one tracker, as a clean of an E line
+        # whose owner returned no data sends them
+        for _ in range(4):
+            line = env.new_lines(1)[0]
+            write = await env.claim(line)
+            trk = env.free_tracker()
+            cancel = env.push_trk_cancel(write, trk)
+            job = await flush(line, trk)
+            assert write.cancelled
+            assert await env.lookup(line) == 0, "a cancelled claim still hits the lookup"
+            env.log.info("back to back: cancel taken in cycle %d, flush wait in %d (%s the claim), done %d "
+                         "cycles later", cancel["accept"], job.accept_cycle,
+                         "waiting for" if write in job.waits else "after", env.cycle - job.accept_cycle)
+
+        # With every waiter held by flush waits on a claimed line, the tracker port still
+        # takes the cancel that lets them finish
+        line = env.new_lines(1)[0]
+        write = await env.claim(line)
+        flushes = []
+        for _ in range(3 * NUM_WBB):
+            job = env.push_job(P.MJK_FLUSH_WAIT, line)
+            await env.until(lambda job=job: "accept" in job, 50, "a flush wait to be taken")
+            flushes.append(job)
+            await env.cycles(3)
+            await ReadOnly()
+            if not int(dut.mem_trk_mjob_ready_o.value):
+                break
+        else:
+            raise AssertionError("the tracker port never refused a flush wait")
+        env.log.info("%d flush waits hold every waiter", len(flushes))
+        await env.cycles(1)
+        env.push_trk_cancel(write)
+        await env.until(lambda: write.cancelled, 20, "the tracker cancel with every waiter in use")
+        for job in flushes:
+            await env.until(lambda job=job: job["model"].err is not None, 100, "the held flush waits")
+        env.log.info("cancel taken with every waiter in use, all %d flush waits done", len(flushes))
+
+        # Cancels presented on both ports in one cycle for two entries; an extra cancel on
+        # the eviction port before every second contest gives each port a turn to win
+        for round_index in range(6):
+            first_line, second_line = env.new_lines(2)
+            first = await env.claim(first_line)
+            second = await env.claim(second_line)
+            if round_index % 2:
+                (spare,) = env.new_lines(1)
+                await within(env.cancel(await env.claim(spare)), STEP_CYCLES, "the spare cancel")
+            steps = {}
+            trk = env.free_tracker()
+            start = env.cycle + 2
+            env.at(start, lambda steps=steps, trk=trk, first=first, second=second: steps.update(
+                ev=env.push_cancel(first), trk=env.push_trk_cancel(second, trk)))
+            await env.until(lambda: first.cancelled and second.cancelled, 50, "both cancels")
+            ev_cycle, trk_cycle = steps["ev"]["accept"], steps["trk"]["accept"]
+            assert abs(ev_cycle - trk_cycle) == 1, f"cancels taken in cycles {ev_cycle} and {trk_cycle}"
+            env.log.info("round %d: both ports cancel in one cycle, %s port taken first", round_index,
+                         "eviction" if ev_cycle < trk_cycle else "tracker")
+            assert await env.lookup(first_line) == 0 and await env.lookup(second_line) == 0
+            await flush(first_line)
+            await flush(second_line, trk)
+        won = {port: env.model.stats[f"cancel_contests_won_{port}"] for port in ("ev", "trk")}
+        assert won["ev"] > 0 and won["trk"] > 0, f"a port never won a cancel contest: {won}"
+
+        # A new claim of the line takes the entry that the tracker cancel freed. Every other
+        # entry is given forwarding data first, so the freed entry is the one offered.
+        await env.settle()
+        await env.reset(3)
+        spares = [await env.write_line(spare) for spare in env.new_lines(NUM_WBB - 1)]
+        for spare in spares:
+            await wait_write_data_taken(env, spare)
+        line = env.new_lines(1)[0]
+        old = await env.claim(line)
+        await within(env.trk_cancel(old), STEP_CYCLES, "the tracker cancel")
+        held = await steer_offer(old.entry)
+        new = await within(env.write_line(line), STEP_CYCLES, "the new claim")
+        assert new.entry == old.entry, f"steered to entry {old.entry}, claimed entry {new.entry}"
+        env.log.info("entry %d freed by a tracker cancel and claimed again for line %#x", new.entry, line)
+        job = await read(line)
+        assert job.source is new, "the read did not return the data of the new claim"
+        await flush(line)
+        assert new.b_cycle is not None, "the flush wait completed before the new claim's write response"
+        for hold in held:
+            await within(env.trk_cancel(hold), STEP_CYCLES, "the cancel of a spare claim")
+
+        # A new claim of the line at distances around the tracker cancel
+        for distance in range(-2, 5):
+            line = env.new_lines(1)[0]
+            old = await env.claim(line)
+            steps = {}
+            start = env.cycle + 3
+            env.at(start, lambda steps=steps, old=old: steps.update(cancel=env.push_trk_cancel(old)))
+            env.at(start + distance, lambda steps=steps, line=line: steps.update(claim=env.push_claim(line)))
+            await env.until(lambda steps=steps: "claim" in steps and "write" in steps["claim"], 100, "the new claim")
+            new = steps["claim"]["write"]
+            await within(env.write_data(new, env.random_line()), STEP_CYCLES, "the new claim's data")
+            await env.until(lambda old=old: old.cancelled, 100, "the tracker cancel")
+            job = await read(line)
+            assert job.source is new and job.path == "fwd", "the new claim does not forward the line"
+            await flush(line)
+            env.log.info("new claim %+d cycles from the cancel: entry %d after entry %d, read %s", distance,
+                         new.entry, old.entry, job.path)
+
+        # Tracker and eviction cancels mixed with random traffic
+        rates = dict(STREAM_RATES, cancel=0.3, trk_cancel=0.5)
+        env.traffic = Traffic(env, env.new_lines(10), rates, 1500)
+        await env.settle(40000)
+        env.traffic = None
+        env.log.info("mixed traffic: %s", dict(env.model.stats))
+        assert env.model.stats["cancels_taken_trk"] > 0 and env.model.stats["cancels_taken_ev"] > 0
+
+    await env.run(body(), 80000)
