@@ -242,7 +242,7 @@ module apl_trk_alloc #(
         assign al_part_ok[part] = al_cand_valid_q[part] && (count < quota) &&
             !(al_take_new && (ig_take_part_i == PART_ID));
       end else begin : g_no_quota
-        // Quotas and grants are not built
+        // Without quotas, the quota inputs go unread
         /* verilator lint_off UNUSEDSIGNAL */
         wire quota_unused;
         /* verilator lint_on UNUSEDSIGNAL */
