@@ -200,7 +200,7 @@ module apl_data_chk #(
       ig_dat_valid_i |-> ##[0:IN_WAIT_MAX] dt_dat_ready_o);
 
   // Count accepted jobs per kind and tracker so that every completion matches one.
-  // A writeback drop is not counted itself, it retires the tracker's writeback expectation.
+  // A drop is not counted itself, it retires the tracker's expectation of the same destination.
   localparam int KINDS = 1 << DJK_W;
 
   logic [1:0] job_count[KINDS][NUM_TRK];
@@ -212,13 +212,17 @@ module apl_data_chk #(
   logic trk_counted;
   logic ev_counted;
   logic trk_drop;
+  logic trk_drop_wbb;
+  logic trk_drop_arr;
   logic ev_drop;
   logic [TRK_W-1:0] trk_job_trk;
   logic [TRK_W-1:0] ev_job_trk;
 
   assign trk_take = trk_djob_valid_i && dt_trk_djob_ready_o;
   assign ev_take = ev_djob_valid_i && dt_ev_djob_ready_o;
-  assign trk_drop = trk_take && trk_djob_i[DJF_KIND_LSB+:DJK_W] == DJK_DROP_WBB;
+  assign trk_drop_wbb = trk_take && trk_djob_i[DJF_KIND_LSB+:DJK_W] == DJK_DROP_WBB;
+  assign trk_drop_arr = trk_take && trk_djob_i[DJF_KIND_LSB+:DJK_W] == DJK_DROP_ARRAY;
+  assign trk_drop = trk_drop_wbb || trk_drop_arr;
   assign ev_drop = ev_take && ev_djob_i[DJF_KIND_LSB+:DJK_W] == DJK_DROP_WBB;
   assign trk_counted = trk_take && !trk_drop;
   assign ev_counted = ev_take && !ev_drop;
@@ -245,7 +249,9 @@ module apl_data_chk #(
                  ev_job_trk == TRK_W'(trk)) -
               2'(dt_ddone_valid_o && done_known && done_kind == DJK_W'(kind) &&
                  done_trk == TRK_W'(trk)) -
-              2'(trk_drop && kind == int'(DJK_EXP_WBB) && trk_job_trk == TRK_W'(trk) &&
+              2'(trk_drop_wbb && kind == int'(DJK_EXP_WBB) && trk_job_trk == TRK_W'(trk) &&
+                 job_count[kind][trk] != '0) -
+              2'(trk_drop_arr && kind == int'(DJK_EXP_ARRAY) && trk_job_trk == TRK_W'(trk) &&
                  job_count[kind][trk] != '0) -
               2'(ev_drop && kind == int'(DJK_EXP_WBB) && ev_job_trk == TRK_W'(trk) &&
                  job_count[kind][trk] != '0);
@@ -266,10 +272,19 @@ module apl_data_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ev_take |-> job_count[ev_djob_i[DJF_KIND_LSB+:DJK_W]][ev_djob_i[DJF_TRK_LSB+:TRK_W]] == '0);
 
-  // A drop retires an outstanding writeback expectation whose data never comes
+  // A drop retires an outstanding expectation whose data never comes
   a_trk_drop_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_drop |-> int'(trk_job_trk) < NUM_TRK && job_count[DJK_EXP_WBB][trk_job_trk] != '0);
+      trk_drop_wbb |-> int'(trk_job_trk) < NUM_TRK && job_count[DJK_EXP_WBB][trk_job_trk] != '0);
+
+  a_trk_drop_array_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_drop_arr |-> int'(trk_job_trk) < NUM_TRK && job_count[DJK_EXP_ARRAY][trk_job_trk] != '0);
+
+  // Only trackers clear array destinations
+  a_ev_no_array_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_take |-> ev_djob_i[DJF_KIND_LSB+:DJK_W] != DJK_DROP_ARRAY);
 
   a_ev_drop_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -277,11 +292,15 @@ module apl_data_chk #(
 
   a_drop_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_drop && ev_drop |-> trk_job_trk != ev_job_trk);
+      trk_drop_wbb && ev_drop |-> trk_job_trk != ev_job_trk);
 
   a_drop_without_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (trk_drop || ev_drop) && dt_ddone_valid_o && done_kind == DJK_EXP_WBB |->
-      (!trk_drop || done_trk != trk_job_trk) && (!ev_drop || done_trk != ev_job_trk));
+      (trk_drop_wbb || ev_drop) && dt_ddone_valid_o && done_kind == DJK_EXP_WBB |->
+      (!trk_drop_wbb || done_trk != trk_job_trk) && (!ev_drop || done_trk != ev_job_trk));
+
+  a_drop_array_without_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_drop_arr && dt_ddone_valid_o && done_kind == DJK_EXP_ARRAY |-> done_trk != trk_job_trk);
 
 endmodule

@@ -72,6 +72,9 @@ module apl_data #(
   // Writeback destination clears: inbound last beat, tracker drop, eviction drop
   localparam integer WBB_CLEARS = 3;
 
+  // Array destination clears: inbound last beat, tracker drop
+  localparam integer ARR_CLEARS = 2;
+
   // Array destination record
   localparam integer ADF_SET_LSB = 0;
   localparam integer ADF_WAY_LSB = ADF_SET_LSB + SET_W;
@@ -165,6 +168,10 @@ module apl_data #(
   // Destination tables
   wire dt_arr_set_a;
   wire dt_arr_set_b;
+  wire dt_arr_drop;
+  wire dt_arr_in_clear;
+  wire [ARR_CLEARS-1:0] dt_arr_clear;
+  wire [ARR_CLEARS*TRK_W-1:0] dt_arr_clear_id;
   wire dt_wbb_set_a;
   wire dt_wbb_set_b;
   wire dt_wbb_drop_a;
@@ -362,6 +369,7 @@ module apl_data #(
   // Fill the destination tables
   assign dt_arr_set_a = dt_trk_exp && (dt_trk_kind == DJK_EXP_ARRAY);
   assign dt_arr_set_b = dt_ev_exp && (dt_ev_kind == DJK_EXP_ARRAY);
+  assign dt_arr_drop = dt_trk_exp && (dt_trk_kind == DJK_DROP_ARRAY);
   assign dt_wbb_set_a = dt_trk_exp && (dt_trk_kind == DJK_EXP_WBB);
   assign dt_wbb_set_b = dt_ev_exp && (dt_ev_kind == DJK_EXP_WBB);
   assign dt_wbb_drop_a = dt_trk_exp && (dt_trk_kind == DJK_DROP_WBB);
@@ -393,10 +401,16 @@ module apl_data #(
   assign dt_ev_fdest[FDF_GRANT_LSB+:GRANT_W] = ev_djob_i[DJF_GRANT_LSB+:GRANT_W];
   assign dt_ev_fdest[FDF_ERR_LSB] = ev_djob_i[DJF_ERR_LSB];
 
+  // Clear an array destination on its last beat, or when a drop says no data will come
+  assign dt_arr_in_clear = dt_in_accept && dt_in_in_last && dt_in_use_arr;
+  assign dt_arr_clear = {dt_arr_drop, dt_arr_in_clear};
+  assign dt_arr_clear_id = {trk_djob_i[DJF_TRK_LSB+:TRK_W], dt_in_in_trk};
+
   apl_data_dest #(
       .ENTRIES(NUM_TRK),
       .ID_W   (TRK_W),
-      .WIDTH  (ADEST_W)
+      .WIDTH  (ADEST_W),
+      .CLEARS (ARR_CLEARS)
   ) u_arr_dest (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -406,8 +420,8 @@ module apl_data #(
       .dt_set_b_i     (dt_arr_set_b),
       .dt_set_b_id_i  (ev_djob_i[DJF_TRK_LSB+:TRK_W]),
       .dt_set_b_data_i(dt_ev_adest),
-      .dt_clear_i     (dt_in_accept && dt_in_in_last && dt_in_use_arr),
-      .dt_clear_id_i  (dt_in_in_trk),
+      .dt_clear_i     (dt_arr_clear),
+      .dt_clear_id_i  (dt_arr_clear_id),
       .dt_look_id_i   (dt_in_in_trk),
       .dt_look_valid_o(dt_arr_look_valid),
       .dt_look_data_o (dt_arr_look)

@@ -99,6 +99,8 @@ localparam [DJK_W-1:0] DJK_EXP_WBB = 3'd3;
 localparam [DJK_W-1:0] DJK_EXP_FILL = 3'd4;
 // Clear a tracker's writeback destination that will get no data
 localparam [DJK_W-1:0] DJK_DROP_WBB = 3'd5;
+// Clear a tracker's array destination that will get no data
+localparam [DJK_W-1:0] DJK_DROP_ARRAY = 3'd6;
 
 // Data job fields
 localparam integer DJF_KIND_LSB = 0;
