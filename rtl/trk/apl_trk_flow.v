@@ -51,11 +51,12 @@ module apl_trk_flow #(
   localparam [TRK_W-1:0] SELF = ENTRY[TRK_W-1:0];
 
   // Data job choices
-  localparam integer DSEL_W = 2;
-  localparam [DSEL_W-1:0] DSEL_EXP_ARRAY = 2'd0;
-  localparam [DSEL_W-1:0] DSEL_EXP_FILL = 2'd1;
-  localparam [DSEL_W-1:0] DSEL_RD_HART = 2'd2;
-  localparam [DSEL_W-1:0] DSEL_RD_WBB = 2'd3;
+  localparam integer DSEL_W = 3;
+  localparam [DSEL_W-1:0] DSEL_EXP_ARRAY = 3'd0;
+  localparam [DSEL_W-1:0] DSEL_EXP_FILL = 3'd1;
+  localparam [DSEL_W-1:0] DSEL_RD_HART = 3'd2;
+  localparam [DSEL_W-1:0] DSEL_RD_WBB = 3'd3;
+  localparam [DSEL_W-1:0] DSEL_DROP_ARRAY = 3'd4;
 
   // Memory job choices
   localparam integer MSEL_W = 2;
@@ -143,6 +144,8 @@ module apl_trk_flow #(
   reg fl_exp_array_sent_q;
   reg fl_exp_fill_load_q;
   reg fl_exp_fill_sent_q;
+  reg fl_drop_load_q;
+  reg fl_drop_sent_q;
   reg fl_snp_load_q;
   reg fl_snp_done_q;
   reg fl_snp_data_q;
@@ -180,6 +183,8 @@ module apl_trk_flow #(
 
   wire fl_want_exp_array;
   wire fl_want_exp_fill;
+  wire fl_need_drop;
+  wire fl_want_drop;
   wire fl_want_rd_hart;
   wire fl_want_rd_wbb;
   reg [DSEL_W-1:0] fl_dsel;
@@ -197,6 +202,7 @@ module apl_trk_flow #(
   wire fl_dj_load_exp_fill;
   wire fl_dj_load_rd_hart;
   wire fl_dj_load_rd_wbb;
+  wire fl_dj_load_drop;
 
 
   // Decode completions
@@ -332,6 +338,7 @@ module apl_trk_flow #(
   assign fl_dj_load_exp_fill = trk_djob_load_i && (fl_dsel == DSEL_EXP_FILL);
   assign fl_dj_load_rd_hart = trk_djob_load_i && (fl_dsel == DSEL_RD_HART);
   assign fl_dj_load_rd_wbb = trk_djob_load_i && (fl_dsel == DSEL_RD_WBB);
+  assign fl_dj_load_drop = trk_djob_load_i && (fl_dsel == DSEL_DROP_ARRAY);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -339,6 +346,8 @@ module apl_trk_flow #(
       fl_exp_array_sent_q <= 1'b0;
       fl_exp_fill_load_q <= 1'b0;
       fl_exp_fill_sent_q <= 1'b0;
+      fl_drop_load_q <= 1'b0;
+      fl_drop_sent_q <= 1'b0;
       fl_snp_load_q <= 1'b0;
       fl_snp_done_q <= 1'b0;
       fl_snp_data_q <= 1'b0;
@@ -364,6 +373,8 @@ module apl_trk_flow #(
       fl_exp_array_sent_q <= 1'b0;
       fl_exp_fill_load_q <= 1'b0;
       fl_exp_fill_sent_q <= 1'b0;
+      fl_drop_load_q <= 1'b0;
+      fl_drop_sent_q <= 1'b0;
       fl_snp_load_q <= 1'b0;
       fl_snp_done_q <= 1'b0;
       fl_snp_data_q <= 1'b0;
@@ -398,12 +409,19 @@ module apl_trk_flow #(
       if (fl_dj_load_rd_wbb) begin
         fl_rd_wbb_load_q <= 1'b1;
       end
+      if (fl_dj_load_drop) begin
+        fl_drop_load_q <= 1'b1;
+      end
       // An expectation is the first data job of a flow, so the first transfer after it is its own
       if (trk_djob_sent_i && fl_exp_array_load_q) begin
         fl_exp_array_sent_q <= 1'b1;
       end
       if (trk_djob_sent_i && fl_exp_fill_load_q) begin
         fl_exp_fill_sent_q <= 1'b1;
+      end
+      // A drop waits for the expectations, and reads wait for it, so nothing is ahead of it
+      if (trk_djob_sent_i && fl_drop_load_q) begin
+        fl_drop_sent_q <= 1'b1;
       end
       if (trk_snp_load_i) begin
         fl_snp_load_q <= 1'b1;
@@ -467,8 +485,17 @@ module apl_trk_flow #(
   assign fl_snoop_ok = !fl_need_snp_q || fl_snp_done_q;
   assign fl_want_exp_array = fl_need_exp_array_q && !fl_exp_array_load_q;
   assign fl_want_exp_fill = fl_need_exp_fill_q && !fl_exp_fill_load_q;
-  assign fl_want_rd_hart = fl_need_rd_hart_q && !fl_rd_hart_load_q && fl_snoop_ok;
+
+  // Clear the deposit destination when the snoop brought no data, so no stale entry outlives
+  // the flow. The tracker's next expectation would otherwise find it still registered.
+  assign fl_need_drop = fl_deposit_q && !fl_need_pull_q && fl_snp_done_q && !fl_snp_data_q;
+  assign fl_want_drop = fl_need_drop && !fl_drop_load_q &&
+      (!fl_need_exp_fill_q || fl_exp_fill_sent_q);
+
+  assign fl_want_rd_hart = fl_need_rd_hart_q && !fl_rd_hart_load_q && fl_snoop_ok &&
+      (!fl_need_drop || fl_drop_load_q);
   assign fl_want_rd_wbb = fl_need_rd_wbb_q && !fl_rd_wbb_load_q && fl_snoop_ok &&
+      (!fl_need_drop || fl_drop_load_q) &&
       (!fl_deposit_q || fl_landed_q);
 
   always @* begin
@@ -476,6 +503,8 @@ module apl_trk_flow #(
       fl_dsel = DSEL_EXP_ARRAY;
     end else if (fl_want_exp_fill) begin
       fl_dsel = DSEL_EXP_FILL;
+    end else if (fl_want_drop) begin
+      fl_dsel = DSEL_DROP_ARRAY;
     end else if (fl_want_rd_hart) begin
       fl_dsel = DSEL_RD_HART;
     end else begin
@@ -484,7 +513,7 @@ module apl_trk_flow #(
   end
 
   assign trk_djob_req_o = trk_active_i &&
-      (fl_want_exp_array || fl_want_exp_fill || fl_want_rd_hart || fl_want_rd_wbb);
+      (fl_want_exp_array || fl_want_exp_fill || fl_want_drop || fl_want_rd_hart || fl_want_rd_wbb);
 
   always @* begin
     trk_djob_o = {DJOB_W{1'b0}};
@@ -504,6 +533,9 @@ module apl_trk_flow #(
         trk_djob_o[DJF_KIND_LSB+:DJK_W] = DJK_EXP_FILL;
         trk_djob_o[DJF_TO_HART_LSB] = 1'b1;
         trk_djob_o[DJF_TO_ARRAY_LSB] = 1'b1;
+      end
+      DSEL_DROP_ARRAY: begin
+        trk_djob_o[DJF_KIND_LSB+:DJK_W] = DJK_DROP_ARRAY;
       end
       DSEL_RD_HART: begin
         trk_djob_o[DJF_KIND_LSB+:DJK_W] = DJK_RD_HART;
@@ -534,6 +566,7 @@ module apl_trk_flow #(
   // DataPull once the write data is registered, Comp once everything it covers is over
   assign fl_want_pull = fl_need_pull_q && !fl_pull_load_q && fl_exp_array_sent_q;
   assign fl_want_comp = fl_need_comp_q && !fl_comp_load_q && fl_snoop_ok &&
+      (!fl_need_drop || fl_drop_sent_q) &&
       (!fl_need_pull_q || (fl_pull_load_q && fl_landed_q)) &&
       (!fl_need_flush_q || fl_flush_done_q);
   assign trk_rspo_req_o = trk_active_i && (fl_want_pull || fl_want_comp);
@@ -594,6 +627,7 @@ module apl_trk_flow #(
       (!fl_need_exp_fill_q || fl_fill_done_q) && fl_snoop_ok &&
       (!fl_need_pull_q || fl_landed_q) &&
       (!(fl_deposit_q && fl_snp_done_q && fl_snp_data_q) || fl_landed_q) &&
+      (!fl_need_drop || fl_drop_sent_q) &&
       (!fl_need_read_q || fl_read_load_q) && (!fl_need_rd_hart_q || fl_rd_hart_done_q) &&
       (!fl_need_comp_q || fl_comp_load_q) && (!fl_need_rd_wbb_q || fl_rd_wbb_done_q) &&
       (!fl_need_cancel_q || fl_cancel_load_q) && (!fl_need_flush_q || fl_flush_done_q) &&

@@ -527,7 +527,7 @@ class TrkEnv:
         ready = int(rng.random() < self.ready["djob"])
         if self._int(dut.trk_djob_valid_o):
             kind = unpack(DJOB_FIELDS, self._int(dut.trk_djob_o))["kind"]
-            if kind in (P.DJK_EXP_ARRAY, P.DJK_EXP_FILL):
+            if kind in (P.DJK_EXP_ARRAY, P.DJK_EXP_FILL, P.DJK_DROP_ARRAY):
                 ready = 1
         self.drive["dt_trk_djob_ready_i"] = ready
 
@@ -759,6 +759,10 @@ class TrkEnv:
             self.exp_array[ident] = job
         elif kind == P.DJK_EXP_FILL:
             self.exp_fill[ident] = job
+        elif kind == P.DJK_DROP_ARRAY:
+            if ident not in self.exp_array:
+                raise ModelError(f"tracker {ident}: array destination dropped with none registered")
+            del self.exp_array[ident]
         elif kind == P.DJK_RD_HART:
             due = self._delay("data")
             self.ports["ddone"].push(due, dict(kind=P.DJK_RD_HART, trk=ident, err=job["err"]))

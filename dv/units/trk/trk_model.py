@@ -319,6 +319,9 @@ class Flow:
                   f"tracker {ident}: Comp before the WriteData landed")
             check(self.done_before("flush", cycle), f"tracker {ident}: Comp before the flush wait completed")
             check(self.before("pull", cycle), f"tracker {ident}: Comp before DataPull")
+            check(self.before("drop_array", cycle), f"tracker {ident}: Comp before the unused deposit was dropped")
+        if key == "drop_array":
+            check(self.snooped_before(cycle), f"tracker {ident}: deposit dropped before the snoop answer")
         if key == "rd_wbb" and rec["deposit"]:
             check(self.snooped_before(cycle), f"tracker {ident}: write of deposited data before the snoop answer")
             check(self.landed is not None and self.landed < cycle,
@@ -348,6 +351,9 @@ class Flow:
             else:
                 self.needs["cancel"] = Job("MJK_CANCEL", dict(kind=P.MJK_CANCEL, trk=self.ident, line=rec["line"],
                                                               wbb=rec["wbb"]))
+        if rec["deposit"] and not rec["pull"] and not answer["data"]:
+            # No data comes, so the array destination registered for the deposit is cleared
+            self.needs["drop_array"] = Job("DROP_ARRAY", dict(kind=P.DJK_DROP_ARRAY, trk=self.ident))
         self._plan_dirupd()
 
     def _plan_dirupd(self):
@@ -850,7 +856,7 @@ class TrackerModel:
 
     def data_job(self, job, cycle):
         names = {P.DJK_RD_HART: "rd_hart", P.DJK_RD_WBB: "rd_wbb", P.DJK_EXP_ARRAY: "exp_array",
-                 P.DJK_EXP_FILL: "exp_fill"}
+                 P.DJK_EXP_FILL: "exp_fill", P.DJK_DROP_ARRAY: "drop_array"}
         check(job["kind"] in names, f"data job of kind {job['kind']} from a tracker")
         self.flow_of(job["trk"], "data job").take(names[job["kind"]], job, cycle)
 
