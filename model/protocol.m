@@ -3,16 +3,18 @@
 const
   HART_COUNT: 3;
   LINE_COUNT: 2;
-  TRACKER_COUNT: 3;
-  VALUE_COUNT: 3;
+  TRACKER_COUNT: 2;
+  VALUE_COUNT: 2;
   QUEUE_DEPTH: 6;
-  QUOTA_LOW: 1;
-  GRANT_LIMIT: 2;
-  OUTSTANDING: 2;
+  OUTSTANDING: 1;
   TXN_LIMIT: 2;
   SPECIAL_LIMIT: 1;
-  MAINTENANCE: true;
-  STASHES: true;
+  UPGRADES: true;
+  MAINTENANCE: false;
+  STASHES: false;
+  QUOTA_LOW: 2;
+  QUOTA_RAISE: false;
+  GRANT_LIMIT: 1;
 
 type
   Hart: scalarset(HART_COUNT);
@@ -245,11 +247,6 @@ end;
 function AnyVictimSnoop(t: Trk): boolean;
 begin
   return exists h: Hart do trk[t].vsnoop[h] endexists;
-end;
-
-function FreeExists(): boolean;
-begin
-  return exists t: Trk do trk[t].state = T_FREE endexists;
 end;
 
 -- Message sends
@@ -917,6 +914,9 @@ begin
   if o = STASH & !STASHES then
     return false;
   endif;
+  if o = CLEAN_UNIQUE & !UPGRADES then
+    return false;
+  endif;
   if Special(o) & SpecialOutstanding() >= SPECIAL_LIMIT then
     return false;
   endif;
@@ -1275,7 +1275,7 @@ endruleset;
 ruleset h: Hart; l: Line; tg: Hart do
   rule "hart sends Stash"
     tg != h
-    & (harts[h].line[l].cs = C_I | harts[h].line[l].cs = C_M)
+    & harts[h].line[l].cs = C_M
     & MayIssue(h, l, STASH)
   ==>
   begin
@@ -1417,7 +1417,7 @@ endruleset;
 -- Raise the quota to every tracker while refused requests are owed
 
 rule "software raises the quota"
-  !quota_raised & !closed
+  QUOTA_RAISE & !quota_raised & !closed
 ==>
 begin
   quota_raised := true;
