@@ -1,0 +1,189 @@
+=============
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+only faults that they could show with a failing case. A second reading of the
+plan later found six more cases, and all six held. The table gives each case,
+its severity, the fix now in the design and the test or run that covers it.
+A test named here was not run for this table, and a test marked "not yet
+written" does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 32 9 31 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - The dirty E owner of a line evicts it while a read of the line is
+       forwarded to it. It forwards from its writeback buffer and answers I,
+       which looked like a clean eviction, so the reader got a second, stale
+       copy and the owner's WriteBack was later judged stale and lost.
+     - High
+     - Snoop answers carry a forwarded flag. An owner forwarding a
+       SnpSharedFwd from its writeback buffer also returns the line as
+       SnpRespData (I, dirty, forwarded). The slice sends data itself only
+       after an answer that was not forwarded.
+     - ``test_fwd_writeback_cross`` (``dv/tests/test_races.py``),
+       ``make model``
+   * - 2
+     - A request that completes in the pipeline ignored trackers holding its
+       line. A WriteBack could be judged stale while its line was a victim
+       being back-invalidated, and an old EvictClean could clear the bit of a
+       hart that had just accepted a stash of the line.
+     - High
+     - A request whose line is held by any tracker, as its line or its victim,
+       takes a tracker and waits. WriteBack and EvictClean are judged only
+       when no tracker holds the line.
+     - ``test_s4_held_line`` (``dv/tests/test_races.py``), ``make model``
+   * - 3
+     - A miss whose allowed ways all held lines in use waited for a fill that
+       never came, or could evict a line whose data was still in flight.
+     - High
+     - A way is busy while any tracker holds its line, and a busy way is
+       never a victim. Every release of a line in a set wakes the misses
+       waiting for that set.
+     - ``test_busy_way_wait`` (``dv/tests/test_evictions.py``),
+       ``make model``
+   * - 4
+     - A CleanUnique from a hart whose copy was invalidated while the request
+       was in flight was served as a dataless upgrade, so the hart owned a
+       line without its data.
+     - High
+     - A CleanUnique is a dataless upgrade only while its hart is listed.
+       Otherwise it is served as a ReadUnique with data.
+     - ``test_upgrade_lost_copy`` (``dv/tests/test_races.py``),
+       ``make model``
+   * - 5
+     - After a quota refusal and its CreditGrant, the hart's MaskUpdate
+       arrived before the granted resend and was applied, so a request issued
+       before the mask write filled under the new mask.
+     - Moderate
+     - A refused request stays owed until its granted resend arrives, and a
+       MaskUpdate from a hart that owes a request is itself refused.
+     - ``test_mask_update_owed`` (not yet written)
+   * - 6
+     - A double-bit error in one directory way failed an unrelated hit and
+       wrote the way invalid, after which a miss granted E from memory while
+       another hart still held the line dirty.
+     - High
+     - The damaged way is fenced, never matched and never a victim. Hits in
+       good ways are served, a miss in a fenced set gets an error response,
+       and the error is logged as uncontained.
+     - ``test_dir_double_error`` (not yet written)
+   * - 7
+     - A dirty victim with a double-bit error was written to memory as read,
+       and later reads returned it with no error flag.
+     - High
+     - The writeback buffer entry is marked poisoned and the line enters a
+       poisoned-line table. Reads of the line get an error response until a
+       Stash, a MakeInvalid or a register write clears it.
+     - ``test_dirty_victim_double_error`` (not yet written)
+   * - 8
+     - A CleanInvalid of a line whose write to memory was still outstanding
+       missed the directory and completed before the data was in memory.
+     - Medium
+     - A clean, invalidate or flush of a line in the writeback buffer or the
+       pending-write table completes only after the write response.
+     - ``test_clean_pending_write`` (``dv/tests/test_evictions.py``)
+   * - 9
+     - With half the streamed lines written back by harts, fills and inbound
+       data needed about 1.2 write beats per cycle on one write path, capping
+       the dirty streaming target near 67%.
+     - High (target)
+     - The data array has two write paths, fills and inbound data, to
+       different banks in the same cycle.
+     - ``test_stream_dirty`` (``dv/tests/test_perf.py``)
+   * - 10
+     - Holding each writeback buffer entry until its write response left too
+       few entries for the dirty streaming target and forced extra passes
+       when the buffer was full.
+     - High (target)
+     - An entry is reused once its W beats are accepted and forwards its data
+       until then. A 32-entry pending-write table keeps each address until its
+       write response, and a read of such a line waits for it.
+     - ``test_wbb_reuse_forward`` (``dv/tests/test_evictions.py``),
+       ``test_stream_dirty``
+   * - 11
+     - Refusing requests at S4 when no tracker was free cost about three
+       pipeline passes and three REQ messages per line, capping streaming.
+     - High (target)
+     - Trackers are reserved at decode. Only quota refusals get RetryAck, at
+       decode, and with no tracker free the REQ buffer stops draining. A hart
+       holds its other refusable requests to the slice until its granted
+       resend.
+     - ``test_stream_quota`` (not yet written), ``make model``
+   * - 12
+     - Forwarding the row that S4 computes into S3 in the same cycle could
+       not close at 480 MHz.
+     - High (clock)
+     - An operation meeting an older one of the same set in S2 to S4 is held
+       at S1, and only registered rows are bypassed. The model showed that a
+       queued row written to the bank while the younger operation is in S2
+       escapes the S3 bypass, so the read at S1 also takes the newest queued
+       row of its set.
+     - ``test_same_set_back_to_back`` (``dv/tests/test_races.py``),
+       ``make model``, the synthesis timing of the tag pipeline
+   * - 13
+     - A line evicted dirty twice left two writeback buffer entries matching
+       it. When the newer one was reused first, the older one filled a later
+       read with the first, stale value.
+     - High
+     - Claiming an entry for a line stops every older entry of that line from
+       forwarding. Their memory writes and pending-write records go on.
+     - ``test_wbb_stale_entry`` (``dv/units/mem/test_apl_mem.py``)
+   * - 14
+     - A miss that matched a writeback buffer entry at S1 could see that entry
+       claimed for its own dirty victim, or for another miss, and overwritten
+       before the fill read it.
+     - High
+     - The source entry is pinned from the S4 recheck until both fill beats
+       are read, and a pinned entry is not free for any claim.
+     - ``test_wbb_pinned_source`` (``dv/units/mem/test_apl_mem.py``)
+   * - 15
+     - Credit grants reserved every tracker while their resends waited behind
+       a request at the head of the REQ buffer that needed a tracker, so the
+       slice hung.
+     - High
+     - At most 47 trackers are reserved for grants whose resends have not
+       been decoded, over all partitions.
+     - ``test_grant_reservation_limit`` (``dv/units/trk/test_apl_trk.py``),
+       ``make model``
+   * - 16
+     - A tracker released between a request's S1 lookup and its S4 start,
+       with no pipeline pass, left the request waiting behind it for a wakeup
+       that had passed. A miss that found all its ways busy had the same gap
+       when the last release came before it was recorded as waiting.
+     - High
+     - S4 compares the recorded holder with every release since the lookup,
+       that cycle included, and a miss that would wait for a way or an entry
+       checks the releases of its set and of entries the same way. When the
+       reason to wait is gone, the tracker holds its line and re-enters at S0.
+     - ``test_release_before_start`` (``dv/tests/test_races.py``),
+       ``make model``
+   * - 17
+     - A stash that hit the line in the producer's ways wrote it in place, so
+       it stayed outside the target's ways and the producer's streaming could
+       evict it.
+     - Medium
+     - A stash hit outside the target's mask moves the line into a way of the
+       target's mask through the normal victim choice, and the old way is
+       invalidated in the same row write. The stash engine is not built yet,
+       so this rule is in the specification only.
+     - ``test_stash_target_ways`` (``dv/tests/test_evictions.py``), which
+       fails until the stash engine is built
+   * - 18
+     - A reset in mid-traffic let the mesh spend credits it still held, so
+       requests sent during reset were lost, or the slice later issued more
+       credits than its buffers hold, while the slice's cleared outbound
+       counters left it unable to send.
+     - High
+     - The mesh endpoint and the private caches are reset with the block.
+       Both ends hold no credits after reset, and the slice returns its
+       credits only after its directory walk.
+     - ``test_reset_link`` (``dv/tests/test_reset.py``)
