@@ -1,0 +1,46 @@
+# laypnr timing of a synthesized netlist at the slow and fast corners
+
+# Check the settings
+foreach name {SYN_TOP SYN_NETLIST SYN_SDC SYN_WC_LIBS SYN_BC_LIBS SYN_OUT} {
+  if {![info exists ::env($name)] || [string trim $::env($name)] eq ""} {
+    puts stderr "syn: $name is not set"
+    exit 2
+  }
+}
+set out $::env(SYN_OUT)
+puts "syn: timing $::env(SYN_TOP) at corners WC and BC"
+
+# Read both corners
+define_corners WC BC
+foreach lib $::env(SYN_WC_LIBS) {
+  read_liberty -corner WC $lib
+}
+foreach lib $::env(SYN_BC_LIBS) {
+  read_liberty -corner BC $lib
+}
+
+# Link from Liberty alone, refusing cells that no library has
+read_verilog $::env(SYN_NETLIST)
+if {![link_design -no_black_boxes $::env(SYN_TOP)]} {
+  puts stderr "syn: $::env(SYN_TOP) holds cells that no library describes"
+  exit 1
+}
+foreach sdc_file $::env(SYN_SDC) {
+  read_sdc $sdc_file
+}
+
+# Report setup and hold at each corner
+# No wires exist before placement, so these times hold cells and pins alone.
+foreach corner {WC BC} {
+  report_checks -path_delay max -scenes $corner -group_path_count 10 -digits 1 > $out/setup_$corner.rpt
+  report_checks -path_delay min -scenes $corner -group_path_count 10 -digits 1 > $out/hold_$corner.rpt
+}
+report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/limits_corners.rpt
+
+set summary [open $out/corners.rpt w]
+foreach corner {WC BC} {
+  puts $summary "setup_slack $corner [worst_slack -max -scene $corner]"
+  puts $summary "hold_slack $corner [worst_slack -min -scene $corner]"
+}
+close $summary
+puts "syn: corners done"
