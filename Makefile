@@ -13,6 +13,9 @@ SLANG ?= slang
 include tools/flow.mk
 include dv/mutants/mutants.mk
 
+# Synthesis, timing and layout
+include tools/syn.mk
+
 TOP := apl_llc
 RTL_LIST := rtl/apl_llc.f
 SIM_LIST := rtl/sim.f
