@@ -83,7 +83,14 @@ Each figure below names the make target that measured it. Tests run two slices o
 | Hart 0 hit rate and latency with 4 ways while seven harts stream | not measured | no test yet |
 | Consumer reads needing no memory read in the ping-pong stash workload | not measured | the stash engine is not built |
 
-The figures in the first three rows are per slice (slice 0, then slice 1). The last `make test` run passed 113 tests and listed 16 known failures. `make mutants` killed 13 of the 15 mutants of the units in CI and waived the other two. Synthesis timing of each unit at the slow corner is run with `make synth-units` (see [tools/syn.rst](tools/syn.rst)).
+The figures in the first three rows are per slice (slice 0, then slice 1). The last `make test` run passed 113 tests and listed 16 known failures. `make mutants` killed 13 of the 15 mutants of the units in CI and waived the other two. Synthesis and layout run at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [tools/syn.rst](tools/syn.rst)). These figures were measured on the RTL of a few hours before this landing, before the last changes to the trackers, the data array and eviction, and were not run again:
+
+| Run | Figure | Measured by |
+| --- | --- | --- |
+| Full default design, 8 slices of 2 MiB | 2.72 million cells, setup slack +23 ps by the layout estimate at the slow corner, no latch | `make synth` |
+| Each unit at 256 KiB | setup met in every unit, worst estimate 0 ps (tag pipeline and memory port) | `make synth-units` |
+| One slice of 256 KiB, placed and routed | every net routed, 0 router DRC violations, setup slack +130 ps (slow) and +732 ps (fast), hold slack +41 ps (slow) and +6.8 ps (fast) | `make pnr` |
+
 
 ## Known issues
 
@@ -115,4 +122,5 @@ Weaknesses found and not yet mended:
 * Two surviving mutants are waived by argument, not proved equivalent (`dv/mutants/waivers.tsv`). The rows drawn for `apl_data`, `apl_ingress`, `apl_maint` and `apl_regs` are in the table but not yet run in CI.
 * Verilator lint does not read the checkers, because `disable iff` on the asynchronous reset gives SYNCASYNCNET warnings there. slang lints them.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
+* Synthesis warns that reads by a 6-bit index into 48-entry arrays of the trackers can pass the end, and the release broadcast to the 48 trackers fails timing with ideal clocks and fan-out wires (-309 ps), although it meets the layout estimate. `make pnr` does not yet run the equivalence check, the gate-level test or the reset-from-unknown check, and `make synth-units` fails on `apl_stash`, which does not exist yet.
 * CI took about five minutes on this 8-core machine, and longer on a 2-core one, mostly for the top-level random and performance tests.
