@@ -1589,6 +1589,36 @@ No transaction waits forever. A transaction that makes no progress for
 10,000 cycles, while the testbench returns credits and memory answers within
 its latency, is a hang.
 
+Rules settled by the model checks
+=================================
+
+The Murphi models of the protocol and of the tag pipeline (see Model checks,
+document, Decisions) had to settle the rules below. Each of them holds at the ports.
+
+* The slice writes a line's directory entry with its planned final state when
+  it decides a request, before its snoops are answered. A hart that is being
+  snooped for the line can therefore hold a copy while its sharer bit is
+  already clear. Such a copy counts as known to the slice until the hart
+  answers the snoop, and the inclusion check of a testbench must count it so.
+* ReadUnique and CleanUnique of a line in S or O send SnpInvalid to the other
+  holders, and the grant is sent only after every answer has arrived.
+* A WriteBack from the listed owner gets DataPull. The slice writes the data
+  and then sends Comp.
+* SnpClean leaves the snooped copy in S, because a snoop answer reports only I
+  or S. A CleanShared of E{B} therefore leaves S{B}, or S{} when B answers I.
+* The deposit of a SnpSharedFwd always carries the line, also from a clean E
+  owner, and the line becomes O.
+* A Stash writes its line once its WriteData and every SnpMakeInvalid answer
+  have arrived, then sends Comp to the producer and then the StashOffer. The
+  producer's snoop answer and its WriteData can be in flight together.
+* MakeInvalid discards dirty data. Once every holder has answered, the line's
+  value is the one in memory.
+* EvictClean is never refused for quota, but it takes a tracker at decode like
+  any request and waits at the head of the REQ buffer while none is free.
+* A CreditGrant can reach the hart before the RetryAck of the request that it
+  answers. The hart keeps the grant and makes the granted resend once it has
+  the RetryAck.
+
 Memory port
 ===========
 

@@ -2,7 +2,7 @@
 
 Appleby-LLC is the shared last-level cache and coherence home agent of a 32-hart RISC-V chip. It has eight slices of 2 MiB (16 MiB in all), each 16-way set-associative with 64-byte lines, inclusive of the harts' private caches and with a full 32-bit sharer vector per line. The private caches are MESI. Each slice keeps five home states per line (I, S, E, O, M), forwards reads of an exclusive line cache to cache and deposits the data in the slice, and writes memory only when it evicts a dirty line. The RTL is Verilog-2005 with bound SystemVerilog checkers, and the testbench is cocotb.
 
-The interface is specified in [doc/interface.rst](doc/interface.rst). That document is what the reference model and the tests are written from.
+The interface is specified in [Appleby-LLC interface](doc/interface.rst). That document is what the reference model and the tests are written from.
 
 ## Block diagram
 
@@ -56,7 +56,7 @@ The stash engine, the poisoned-line table, the partition flush walk, the counter
 
 ## Using it
 
-You need the programs listed in [tools/README.rst](tools/README.rst), which also says which tool runs each step. `.ci/run` installs the Python packages into `build/venv` and runs the CI targets.
+You need the programs listed in [Tools](tools/README.rst), which also says which tool runs each step. `.ci/run` installs the Python packages into `build/venv` and runs the CI targets.
 
 | Command | What it does |
 | --- | --- |
@@ -65,7 +65,7 @@ You need the programs listed in [tools/README.rst](tools/README.rst), which also
 | `make test` | Every unit and top-level cocotb test on the simulator, ending with `N passed, N failed` |
 | `make elab` | Synthesis lint of the whole design, refusing latches, loops and undriven or multiply driven nets |
 | `make mutants` | The mutation check of the units listed in `dv/mutants/run.py` (see `dv/mutants/mutants.tsv`) |
-| `make model` | The Murphi models of the protocol and the tag pipeline (outside CI, see [doc/model_check.rst](doc/model_check.rst)) |
+| `make model` | The Murphi models of the protocol and the tag pipeline (outside CI, see [Model checks](doc/model_check.rst)) |
 
 The file lists are `rtl/apl_llc.f` for the design and `rtl/sim.f` for the RAM macro models used in simulation. Define `APL_SYNTH_MACROS` to tile the ASAP7 SRAM macros in the RAM wrappers instead of behavioral arrays.
 
@@ -83,7 +83,7 @@ Each figure below names the make target that measured it. Tests run two slices o
 | Hart 0 hit rate and latency with 4 ways while seven harts stream | not measured | no test yet |
 | Consumer reads needing no memory read in the ping-pong stash workload | not measured | the stash engine is not built |
 
-The figures in the first three rows are per slice (slice 0, then slice 1). The last `make test` run passed 113 tests and listed 16 known failures. `make mutants` killed 13 of the 15 mutants of the units in CI and waived the other two. Synthesis and layout run at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [tools/syn.rst](tools/syn.rst)). These figures were measured on the RTL of a few hours before this landing, before the last changes to the trackers, the data array and eviction, and were not run again:
+The figures in the first three rows are per slice (slice 0, then slice 1). The last `make test` run passed 113 tests and listed 16 known failures. `make mutants` killed 13 of the 15 mutants of the units in CI and waived the other two. Synthesis and layout run at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). These figures were measured on the RTL of a few hours before this landing, before the last changes to the trackers, the data array and eviction, and were not run again:
 
 | Run | Figure | Measured by |
 | --- | --- | --- |
@@ -113,7 +113,7 @@ Failing tests and missed targets:
 
 Tests not yet written:
 
-* The six counterexamples of the model checks, `test_mc_grant_reserve_all`, `test_mc_stale_directory_row`, `test_mc_release_before_chain`, `test_mc_release_before_set_wait`, `test_mc_entry_double_claim` and `test_mc_entry_freed_before_wait` (see [doc/model_check.rst](doc/model_check.rst)). The design has a fix for each, and the unit tests of the tag pipeline and the trackers cover the release races.
+* The six counterexamples of the model checks, `test_mc_grant_reserve_all`, `test_mc_stale_directory_row`, `test_mc_release_before_chain`, `test_mc_release_before_set_wait`, `test_mc_entry_double_claim` and `test_mc_entry_freed_before_wait` (see [Model checks](doc/model_check.rst)). The design has a fix for each, and the unit tests of the tag pipeline and the trackers cover the release races.
 * `test_mask_update_owed`, `test_dir_double_error`, `test_dirty_victim_double_error` and `test_stream_quota` of the design review table.
 
 Weaknesses found and not yet mended:
