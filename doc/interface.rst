@@ -1593,7 +1593,7 @@ Rules settled by the model checks
 =================================
 
 The Murphi models of the protocol and of the tag pipeline (see Model checks,
-document, Decisions) had to settle the rules below. Each of them holds at the ports.
+Decisions) had to settle the rules below. Each of them holds at the ports.
 
 * The slice writes a line's directory entry with its planned final state when
   it decides a request, before its snoops are answered. A hart that is being
