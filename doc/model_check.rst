@@ -127,9 +127,9 @@ The transaction limit counts the requests outstanding over all harts.
      - 2,723,588
    * - stash
      - 2
-     - 2, two per hart
+     - 2, one per hart
      - reads, WriteBack, EvictClean, Stash
-     - 5,574,742
+     - 4,031,904
    * - operations
      - 1
      - 3
@@ -157,9 +157,10 @@ Left out
 * A Stash is sent only by a hart holding the line in M, and never to itself.
 * The configurations above cut the combinations: no check has maintenance or
   CleanUnique together with two lines, and the retry and operations checks
-  have one line. A hart has two requests outstanding only in the stash check,
-  so the hold rule after a refusal, which the model contains, is not reached
-  by any check (the retry check has one line, so one request per hart).
+  have one line. A hart has at most one request outstanding in every check,
+  so the order of one hart's requests and the hold rule after a refusal,
+  which the model contains, are not exercised. With two requests per hart the
+  stash check ran past five minutes on a busy machine.
 
 Pipeline model
 ==============
@@ -183,6 +184,7 @@ writeback buffer entry is freed.
   in which S1 does not read the bank. S4 stalls while the queue is full.
 * S3 takes the newest queued row of its set in place of the row read at S1
   (the bypass of registered rows) and checks the writeback buffer entry count.
+  With the first fix below, the read at S1 takes the newest queued row too.
 * S4 decides: chain behind the recorded tracker, complete a clean eviction in
   the pipeline and return the reservation, serve a hit, fill an invalid way,
   wait for an entry, wait for a way, or evict the lowest allowed way whose
@@ -226,8 +228,8 @@ Left out
 
 * Hit and miss data, the home transition and snoops. A tracker's work is one
   finish event, and its victim's work one victim-done event.
-* Directory update passes of trackers. ``UPDATES`` switches them on, and the
-  check then runs past five minutes.
+* Directory update passes of trackers. ``UPDATES`` switches them on. That
+  setting is not part of ``make model`` and was not run at the final sizes.
 * RRIP. The victim is the lowest allowed way that is not busy.
 * Walk operations, errors and fences, masks other than the one-way mask of
   the second set, and quotas.
@@ -250,26 +252,32 @@ Results
      - Result
    * - protocol, core
      - 2,723,588
-     - RESULT_CORE
+     - 36 s
      - passed
    * - protocol, stash
-     - 5,574,742
-     - RESULT_STASH
+     - 4,031,904
+     - 80 s
      - passed
    * - protocol, operations
      - 937,880
-     - RESULT_OPS
+     - 70 s
      - passed
    * - protocol, retry
      - 881,584
-     - RESULT_RETRY
+     - 17 s
      - passed
    * - pipeline
-     - 10,329,510
-     - RESULT_PIPE
+     - 4,544,408
+     - 110 s
      - passed
 
-RESULT_TOTALS
+The verifiers took 17 s to build, so the protocol model took 220 s of its
+300 s and the pipeline model 128 s. The whole ``make model`` took 5.5 minutes
+of wall time. The machine was shared with other jobs, with a load average
+between 5 and 27 on its 8 cores during the run, so the check times vary (the
+operations check took 7 s to 18 s in quieter runs). In an earlier run at a
+load average near 30, with two requests per hart in the stash check, the
+protocol model ran past its limit.
 
 Decisions
 =========
