@@ -142,7 +142,7 @@ module apl_trk_chk #(
       for (int t = 0; t < NUM_TRK; t++) begin
         arrival[t] <= 0;
       end
-    end else if (start_new && (start_mode != STM_DONE) && !req_valid[start_trk]) begin
+    end else if (start_new && !req_valid[start_trk]) begin
       arrival[start_trk] <= arrivals;
       arrivals <= arrivals + 1;
     end

@@ -112,6 +112,7 @@ module apl_trk_cam #(
   wire [STM_W-1:0] cm_start_mode;
   wire cm_start_active;
   wire cm_start_wait;
+  wire cm_start_done;
   wire cm_start_first;
   wire cm_start_vic;
   wire [NUM_TRK-1:0] cm_start_oh;
@@ -217,8 +218,9 @@ module apl_trk_cam #(
   assign cm_start_active = tp_start_valid_i && (cm_start_mode == STM_ACTIVE);
   assign cm_start_wait = tp_start_valid_i && ((cm_start_mode == STM_WAIT_LINE) ||
       (cm_start_mode == STM_WAIT_SET) || (cm_start_mode == STM_WAIT_WBB));
+  assign cm_start_done = tp_start_valid_i && (cm_start_mode == STM_DONE);
   assign cm_start_first = !cm_req_valid_q[cm_start_trk];
-  assign cm_start_oh = cm_one_hot(cm_start_active || cm_start_wait, cm_start_trk);
+  assign cm_start_oh = cm_one_hot(cm_start_active || cm_start_wait || cm_start_done, cm_start_trk);
   assign cm_start_vic = tp_start_i[STF_VIC_VALID_LSB] &&
       (tp_start_i[STF_VIC_STATE_LSB+:HST_W] != HST_I);
 
@@ -248,7 +250,8 @@ module apl_trk_cam #(
             cm_tail_q[trk] <= 1'b0;
           end else if (cm_start_oh[trk]) begin
             cm_req_valid_q[trk] <= 1'b1;
-            cm_way_valid_q[trk] <= cm_start_active &&
+            // A request completed at S4 still holds its line and way until its Comp is out
+            cm_way_valid_q[trk] <= (cm_start_active || cm_start_done) &&
                 (tp_start_i[STF_HIT_LSB] || tp_start_i[STF_ALLOC_LSB]);
             if (cm_start_first) begin
               cm_tail_q[trk] <= 1'b1;

@@ -276,3 +276,68 @@ async def test_clean_flows(dut):
     await env.run(8000)
     await env.drain()
     report(env, "clean_keep", "clean_keep_dirty", "clean_none", "clean_evicting", "cancels", "dirupds")
+
+
+def holder_of(env, hart, line):
+    for tracker in env.model.trk:
+        if tracker.state != "free" and tracker.op is not None and tracker.op["hart"] == hart and \
+                tracker.line == line:
+            return tracker
+    return None
+
+
+@cocotb.test()
+async def test_done_holds_way(dut):
+    """A replayed request completed at S4 keeps its way busy until its Comp is out"""
+    env = await start(dut, 10, generate=False)
+    env.p_fence = 0.0
+    env.p_fill_err = 0.0
+    env.p_look = 0.0
+    owner, writer, reader = HARTS[1], HARTS[2], HARTS[3]
+    fillers = HARTS[4:]
+    set_index = 6
+    line = env.amap.line_of(0, set_index, 400)
+    other = env.amap.line_of(0, set_index, 401)
+    for hart in (owner, writer, reader):
+        env.hart_mask[hart] = 0x0001
+
+    # Fill the line into way 0 and hold the owner's tracker on its CompAck
+    env.log.info("owner reads line %#x into way 0", line)
+    env.hold_acks.add(owner)
+    env.request(owner, RS, line)
+    await env.run_until(lambda: env.only_ack_left(owner, line), 2000, "the owner waiting only for its CompAck")
+
+    # Queue a stale WriteBack on the line behind the owner
+    env.log.info("stale WriteBack queues behind the owner")
+    env.request(writer, WB, line)
+    await env.run_until(lambda: holder_of(env, writer, line) is not None and
+                        holder_of(env, writer, line).state == "waiting", 500, "the WriteBack waiting on its line")
+
+    # Stall RSP out and fill its queue with Comps of misses in other sets
+    env.log.info("RSP out stalled behind %d Comps", len(fillers))
+    env.ready["rspo"] = 0.0
+    done = env.model.stats.get("DONE", 0)
+    for index, hart in enumerate(fillers):
+        env.request(hart, EC, env.amap.line_of(0, (set_index + 1 + index) % env.sets, 500 + index))
+    await env.run_until(lambda: env.model.stats.get("DONE", 0) >= done + len(fillers), 500, "the filler Comps")
+
+    # Release the owner, so the WriteBack replays and completes at S4 with its Comp held up
+    env.hold_acks.discard(owner)
+    env.release_acks(owner)
+    await env.run_until(lambda: holder_of(env, writer, line) is not None and
+                        holder_of(env, writer, line).state == "done", 500, "the WriteBack completed at S4")
+    stale = holder_of(env, writer, line)
+    env.log.info("WriteBack completed at S4 on tracker %d, way %s", stale.ident, stale.way)
+    assert stale.way == 0, f"the WriteBack names way {stale.way}, expected way 0"
+
+    # A miss in the set with the same one-way mask must wait while the WriteBack holds the way
+    waits = env.model.stats.get("WAIT_SET", 0)
+    env.request(reader, RS, other)
+    await env.run_until(lambda: env.model.stats.get("WAIT_SET", 0) > waits, 200, "the miss waiting for its set")
+    assert stale.state == "done", "the WriteBack was released before the miss looked up its set"
+    env.log.info("the miss waits for its set while tracker %d holds way 0", stale.ident)
+
+    # Let RSP out go, then the miss takes way 0 once the WriteBack is released
+    env.ready["rspo"] = 0.8
+    await env.drain()
+    report(env, "DONE", "WAIT_LINE", "WAIT_SET", "replays")

@@ -643,7 +643,7 @@ class TrackerModel:
         set_index = self.amap.set_of(line)
         busy = 0
         for tracker in self.trk:
-            if tracker.ident != ident and tracker.state == "active" and tracker.way is not None and \
+            if tracker.ident != ident and tracker.state in ("active", "done") and tracker.way is not None and \
                     self.amap.set_of(tracker.line) == set_index:
                 busy |= 1 << tracker.way
         return dict(hit=hit, tail=tail, on_victim=on_victim, busy=busy, set=set_index, cycle=self.cycle,
@@ -672,14 +672,6 @@ class TrackerModel:
         tracker.start = rec
         line = rec["line"]
         self.add(MODE_NAMES[mode])
-        if mode == P.STM_DONE:
-            tracker.state = "done"
-            tracker.comp = dict(op=P.RSPO_COMP, hart=rec["hart"], txn=rec["txn"], grant=rec["grant"],
-                                err=rec["err"])
-            tracker.flow = None
-            tracker.wait = None
-            tracker.done_at = cycle
-            return
         tracker.line = line
         chain = self.chain.setdefault(line, [])
         if first:
@@ -688,13 +680,27 @@ class TrackerModel:
             check(ident in chain, f"replayed tracker {ident} is not on its line")
         lookup = tracker.lookup
         check(lookup is not None and lookup["line"] == line, f"start of tracker {ident} without its lookup")
-        if mode == P.STM_ACTIVE:
-            check(chain[0] == ident, f"tracker {ident} active behind {chain[0]} on line {line:#x}")
-            check(self.vic_hold.get(line) is None, f"tracker {ident} active on a line held as a victim")
-            tracker.state = "active"
+        if mode in (P.STM_ACTIVE, P.STM_DONE):
+            check(chain[0] == ident, f"tracker {ident} holds line {line:#x} behind {chain[0]}")
+            check(self.vic_hold.get(line) is None, f"tracker {ident} holds a line held as a victim")
+            # A request completed at S4 holds its line and way until its release, like an active one
             tracker.way = rec["way"] if (rec["hit"] or rec["alloc"]) else None
+        if mode == P.STM_DONE:
+            tracker.state = "done"
+            tracker.comp = dict(op=P.RSPO_COMP, hart=rec["hart"], txn=rec["txn"], grant=rec["grant"],
+                                err=rec["err"])
+            tracker.flow = None
+            tracker.wait = None
+            tracker.done_at = cycle
+            return
+        if mode == P.STM_ACTIVE:
+            tracker.state = "active"
             if rec["vic_valid"] and rec["vic_state"] != I:
                 check(rec["vic_line"] not in self.vic_hold, "victim line held twice")
+                for other in self.trk:
+                    check(not (other.state in ("active", "done") and other.line == rec["vic_line"]),
+                          f"tracker {ident} takes line {rec['vic_line']:#x} as its victim while tracker "
+                          f"{other.ident} holds it")
                 self.vic_hold[rec["vic_line"]] = ident
                 tracker.vic_line = rec["vic_line"]
             tracker.flow = Flow(ident, rec, cycle)

@@ -109,7 +109,6 @@ Failing tests and missed targets:
 * `test_perf.test_stream`: AXI R busy 81.1% and 81.5% against a target of at least 90%. In this test a read takes about 99 cycles from the REQ port to its last data beat and holds its tracker until the CompAck, so the 48 trackers of a slice carry fewer lines per cycle than the target needs.
 * `test_perf.test_stream_dirty`: AXI R busy 70.9% and 71.3% against a target of at least 80%.
 * `test_perf.test_hit_throughput`: data path busy 89.2% in slice 0 and 91.1% in slice 1 against a target of at least 90%. An earlier run of the same test, before the tracker learned to drop a deposit expectation, measured 90.7% and 91.5%.
-* `test_random` case `mixed_a` of the reduced build: the tracker checker saw two active trackers hold one line once, in slice 1 at 16,328 ns. The cause is not found yet, so one-writer ownership of a line is not yet shown under random traffic.
 
 Tests not yet written:
 
