@@ -207,6 +207,10 @@ module apl_trk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) trk_rel_valid |-> !trk_startable[trk_rel_id])
   else $error("release of a tracker that has not started");
 
+  a_release_line :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_rel_valid |-> req_valid[trk_rel_id])
+  else $error("release of a tracker that holds no line");
+
   // Reservation
   a_take_free :
   assert property (@(posedge clk) disable iff (!rst_n)

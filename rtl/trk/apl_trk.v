@@ -62,9 +62,16 @@ module apl_trk #(
   `include "apl_msg.vh"
   `include "apl_job.vh"
 
+  localparam integer SLICE_W = $clog2(NUM_SLICES);
+  localparam integer SET_W = $clog2(SETS);
+
   // Requesters per first-level arbiter
   localparam integer ISSUE_GROUP = 8;
-  localparam integer REL_W = 1;
+
+  // A release carries its tracker's partition and set, so no 48-way selection follows it
+  localparam integer REL_SET_LSB = 0;
+  localparam integer REL_PART_LSB = REL_SET_LSB + SET_W;
+  localparam integer REL_W = REL_PART_LSB + PART_W;
 
   input wire clk;
   input wire rst_n;
@@ -139,8 +146,11 @@ module apl_trk #(
   // Tracker releases and victim line releases
   wire trk_rel_valid;
   wire [TRK_W-1:0] trk_rel_id;
+  wire [REL_W-1:0] trk_rel_data;
+  wire [NUM_TRK*REL_W-1:0] trk_rel_fields;
   wire trk_vrel_valid;
   wire [TRK_W-1:0] trk_vrel_id;
+  wire trk_vrel_next_valid;
 
   // Registered eviction events
   reg trk_edone_valid_q;
@@ -151,6 +161,7 @@ module apl_trk #(
   wire trk_cg_ready;
   wire [HART_W-1:0] trk_cg_hart;
   wire [NUM_TRK*LINE_W-1:0] trk_line;
+  wire [NUM_TRK*PART_W-1:0] trk_part;
   wire [NUM_TRK-1:0] trk_wake_line;
   wire [NUM_TRK-1:0] trk_wake_set;
   wire [NUM_TRK-1:0] trk_wake_wbb;
@@ -204,7 +215,6 @@ module apl_trk #(
 
   // Issue outputs that only some ports use
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [REL_W-1:0] trk_rel_data;
   wire [NUM_TRK-1:0] trk_rel_sent;
   wire [NUM_TRK-1:0] trk_op_sent;
   wire [NUM_TRK-1:0] trk_rspo_sent;
@@ -248,6 +258,8 @@ module apl_trk #(
       .ig_refuse_part_i (ig_refuse_part_i),
       .trk_rel_valid_i  (trk_rel_valid),
       .trk_rel_id_i     (trk_rel_id),
+      .trk_rel_part_i   (trk_rel_data[REL_PART_LSB+:PART_W]),
+      .trk_part_o       (trk_part),
       .trk_taken_o      (trk_taken),
       .trk_cg_valid_o   (trk_cg_valid),
       .trk_cg_ready_i   (trk_cg_ready),
@@ -259,26 +271,29 @@ module apl_trk #(
       .NUM_SLICES(NUM_SLICES),
       .SETS      (SETS)
   ) u_cam (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .tp_cam_valid_s1_i (tp_cam_valid_s1_i),
-      .tp_cam_line_s1_i  (tp_cam_line_s1_i),
-      .tp_cam_trk_s1_i   (tp_cam_trk_s1_i),
-      .tp_cam_replay_s1_i(tp_cam_replay_s1_i),
-      .trk_cam_hit_s2_o  (trk_cam_hit_s2_o),
-      .trk_cam_tail_s2_o (trk_cam_tail_s2_o),
-      .trk_cam_busy_s2_o (trk_cam_busy_s2_o),
-      .tp_start_valid_i  (tp_start_valid_i),
-      .tp_start_i        (tp_start_i),
-      .trk_rel_valid_i   (trk_rel_valid),
-      .trk_rel_id_i      (trk_rel_id),
-      .trk_vrel_valid_i  (trk_vrel_valid),
-      .trk_vrel_id_i     (trk_vrel_id),
-      .mem_wbb_freed_i   (mem_wbb_freed_i),
-      .trk_line_o        (trk_line),
-      .trk_wake_line_o   (trk_wake_line),
-      .trk_wake_set_o    (trk_wake_set),
-      .trk_wake_wbb_o    (trk_wake_wbb)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .tp_cam_valid_s1_i    (tp_cam_valid_s1_i),
+      .tp_cam_line_s1_i     (tp_cam_line_s1_i),
+      .tp_cam_trk_s1_i      (tp_cam_trk_s1_i),
+      .tp_cam_replay_s1_i   (tp_cam_replay_s1_i),
+      .trk_cam_hit_s2_o     (trk_cam_hit_s2_o),
+      .trk_cam_tail_s2_o    (trk_cam_tail_s2_o),
+      .trk_cam_busy_s2_o    (trk_cam_busy_s2_o),
+      .tp_start_valid_i     (tp_start_valid_i),
+      .tp_start_i           (tp_start_i),
+      .trk_rel_valid_i      (trk_rel_valid),
+      .trk_rel_id_i         (trk_rel_id),
+      .trk_rel_set_i        (trk_rel_data[REL_SET_LSB+:SET_W]),
+      .trk_vrel_next_valid_i(trk_vrel_next_valid),
+      .trk_vrel_next_id_i   (ev_edone_i[EDF_TRK_LSB+:TRK_W]),
+      .trk_vrel_valid_i     (trk_vrel_valid),
+      .trk_vrel_id_i        (trk_vrel_id),
+      .mem_wbb_freed_i      (mem_wbb_freed_i),
+      .trk_line_o           (trk_line),
+      .trk_wake_line_o      (trk_wake_line),
+      .trk_wake_set_o       (trk_wake_set),
+      .trk_wake_wbb_o       (trk_wake_wbb)
   );
 
   // Register eviction events, whose victim release feeds the CAM set compares
@@ -294,6 +309,7 @@ module apl_trk #(
     end
   end
 
+  assign trk_vrel_next_valid = ev_edone_valid_i && (ev_edone_i[EDF_KIND_LSB+:EDK_W] == EDK_DONE);
   assign trk_vrel_valid = trk_edone_valid_q && (trk_edone_q[EDF_KIND_LSB+:EDK_W] == EDK_DONE);
   assign trk_vrel_id = trk_edone_q[EDF_TRK_LSB+:TRK_W];
 
@@ -452,6 +468,14 @@ module apl_trk #(
       .trk_index_o(trk_mjob_index)
   );
 
+  // Load each release with its tracker's partition and set
+  generate
+    for (entry = 0; entry < NUM_TRK; entry = entry + 1) begin : g_rel_fields
+      assign trk_rel_fields[entry*REL_W+REL_SET_LSB+:SET_W] = trk_line[entry*LINE_W+SLICE_W+:SET_W];
+      assign trk_rel_fields[entry*REL_W+REL_PART_LSB+:PART_W] = trk_part[entry*PART_W+:PART_W];
+    end
+  endgenerate
+
   // Releases, one per cycle, always taken
   apl_trk_issue #(
       .NUM_REQ   (NUM_TRK),
@@ -461,7 +485,7 @@ module apl_trk #(
       .clk        (clk),
       .rst_n      (rst_n),
       .trk_req_i  (trk_rel_req),
-      .trk_data_i ({NUM_TRK * REL_W{1'b0}}),
+      .trk_data_i (trk_rel_fields),
       .trk_load_o (trk_rel_load),
       .trk_sent_o (trk_rel_sent),
       .trk_valid_o(trk_rel_valid),

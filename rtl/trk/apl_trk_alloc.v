@@ -20,6 +20,8 @@ module apl_trk_alloc #(
     ig_refuse_part_i,
     trk_rel_valid_i,
     trk_rel_id_i,
+    trk_rel_part_i,
+    trk_part_o,
     trk_taken_o,
     trk_cg_valid_o,
     trk_cg_ready_i,
@@ -65,9 +67,11 @@ module apl_trk_alloc #(
   input wire [HART_W-1:0] ig_refuse_hart_i;
   input wire [PART_W-1:0] ig_refuse_part_i;
 
-  // Tracker returned, and tracker taken
+  // Tracker returned with its partition, partition of every tracker, and tracker taken
   input wire trk_rel_valid_i;
   input wire [TRK_W-1:0] trk_rel_id_i;
+  input wire [PART_W-1:0] trk_rel_part_i;
+  output wire [NUM_TRK*PART_W-1:0] trk_part_o;
   output wire [NUM_TRK-1:0] trk_taken_o;
 
   // Credit grants to send
@@ -181,6 +185,8 @@ module apl_trk_alloc #(
     end
   endgenerate
 
+  assign trk_part_o = al_trk_part_q;
+
   // Count free trackers against grant reservations
   assign al_take_new = ig_take_i && !ig_take_granted_i;
   assign al_take_granted = ig_take_i && ig_take_granted_i;
@@ -221,8 +227,7 @@ module apl_trk_alloc #(
       assign quota = cfg_quota_i[part*TRK_W+:TRK_W];
       assign count_up = ig_take_i && (ig_take_part_i == PART_ID);
       assign count_cg = al_cg_fire && (al_cg_part == PART_ID);
-      assign count_down = trk_rel_valid_i &&
-          (al_trk_part_q[trk_rel_id_i*PART_W+:PART_W] == PART_ID);
+      assign count_down = trk_rel_valid_i && (trk_rel_part_i == PART_ID);
       assign count_moved = al_take_granted && (al_granted_part == PART_ID);
       assign count_plus = {{(TRK_W - 1) {1'b0}}, count_up} + {{(TRK_W - 1) {1'b0}}, count_cg};
       assign count_minus = {{(TRK_W - 1) {1'b0}}, count_down} + {{(TRK_W - 1) {1'b0}}, count_moved};

@@ -17,6 +17,9 @@ module apl_trk_cam #(
     tp_start_i,
     trk_rel_valid_i,
     trk_rel_id_i,
+    trk_rel_set_i,
+    trk_vrel_next_valid_i,
+    trk_vrel_next_id_i,
     trk_vrel_valid_i,
     trk_vrel_id_i,
     mem_wbb_freed_i,
@@ -51,6 +54,9 @@ module apl_trk_cam #(
   input wire [START_W-1:0] tp_start_i;
   input wire trk_rel_valid_i;
   input wire [TRK_W-1:0] trk_rel_id_i;
+  input wire [SET_W-1:0] trk_rel_set_i;
+  input wire trk_vrel_next_valid_i;
+  input wire [TRK_W-1:0] trk_vrel_next_id_i;
   input wire trk_vrel_valid_i;
   input wire [TRK_W-1:0] trk_vrel_id_i;
   input wire mem_wbb_freed_i;
@@ -83,6 +89,10 @@ module apl_trk_cam #(
   reg [TRK_W-1:0] cm_trk_s2_q;
   reg cm_tail_vic_s2_q;
   reg [SET_W-1:0] cm_set_s2_q;
+
+  // Set of the victim release in this cycle, selected a cycle ahead
+  reg cm_vrel_set_valid_q;
+  reg [SET_W-1:0] cm_vrel_set_q;
 
   // Release events of the previous cycle
   reg cm_rel_d_q;
@@ -120,6 +130,9 @@ module apl_trk_cam #(
   wire [NUM_TRK-1:0] cm_rel_oh;
   wire [NUM_TRK-1:0] cm_vrel_oh;
   wire [NUM_TRK-1:0] cm_look_oh;
+  wire [NUM_TRK-1:0] cm_vrel_next_oh;
+  reg cm_vrel_next_set_valid;
+  reg [SET_W-1:0] cm_vrel_next_set;
 
   wire cm_rel_set_valid;
   wire [SET_W-1:0] cm_rel_set;
@@ -280,11 +293,38 @@ module apl_trk_cam #(
 
   assign trk_line_o = cm_req_line_q;
 
-  // Sets of this cycle's releases, for set waiters
-  assign cm_rel_set_valid = trk_rel_valid_i && cm_req_valid_q[trk_rel_id_i];
-  assign cm_rel_set = set_of(cm_req_line_q[trk_rel_id_i*LINE_W+:LINE_W]);
-  assign cm_vrel_set_valid = trk_vrel_valid_i && cm_vic_valid_q[trk_vrel_id_i];
-  assign cm_vrel_set = set_of(cm_vic_line_q[trk_vrel_id_i*LINE_W+:LINE_W]);
+  // Select the victim set one cycle before its release is broadcast. The released entry cannot
+  // change in between, because its tracker waits for this event before it can finish.
+  assign cm_vrel_next_oh = cm_one_hot(trk_vrel_next_valid_i, trk_vrel_next_id_i);
+
+  integer vic_trk;
+  always @* begin
+    cm_vrel_next_set_valid = 1'b0;
+    cm_vrel_next_set = {SET_W{1'b0}};
+    for (vic_trk = 0; vic_trk < NUM_TRK; vic_trk = vic_trk + 1) begin
+      cm_vrel_next_set_valid = cm_vrel_next_set_valid ||
+          (cm_vrel_next_oh[vic_trk] && cm_vic_valid_q[vic_trk]);
+      cm_vrel_next_set = cm_vrel_next_set |
+          ({SET_W{cm_vrel_next_oh[vic_trk]}} & set_of(cm_vic_line_q[vic_trk*LINE_W+:LINE_W]));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cm_vrel_set_valid_q <= 1'b0;
+      cm_vrel_set_q <= {SET_W{1'b0}};
+    end else begin
+      cm_vrel_set_valid_q <= cm_vrel_next_set_valid;
+      cm_vrel_set_q <= cm_vrel_next_set;
+    end
+  end
+
+  // Sets of this cycle's releases, for set waiters. A releasing tracker always holds its line,
+  // and its set comes registered with the release.
+  assign cm_rel_set_valid = trk_rel_valid_i;
+  assign cm_rel_set = trk_rel_set_i;
+  assign cm_vrel_set_valid = cm_vrel_set_valid_q;
+  assign cm_vrel_set = cm_vrel_set_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
