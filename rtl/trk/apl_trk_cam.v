@@ -125,6 +125,8 @@ module apl_trk_cam #(
   wire cm_start_done;
   wire cm_start_first;
   wire cm_start_vic;
+  wire cm_start_holder_vic;
+  wire [NUM_TRK-1:0] cm_start_sel;
   wire [NUM_TRK-1:0] cm_start_oh;
   wire [NUM_TRK-1:0] cm_untail_oh;
   wire [NUM_TRK-1:0] cm_rel_oh;
@@ -232,15 +234,16 @@ module apl_trk_cam #(
   assign cm_start_wait = tp_start_valid_i && ((cm_start_mode == STM_WAIT_LINE) ||
       (cm_start_mode == STM_WAIT_SET) || (cm_start_mode == STM_WAIT_WBB));
   assign cm_start_done = tp_start_valid_i && (cm_start_mode == STM_DONE);
-  assign cm_start_first = !cm_req_valid_q[cm_start_trk];
+  assign cm_start_sel = cm_one_hot(1'b1, cm_start_trk);
+  assign cm_start_first = ~|(cm_req_valid_q & cm_start_sel);
+  assign cm_start_holder_vic = |(cm_holder_vic_q & cm_start_sel);
   assign cm_start_oh = cm_one_hot(cm_start_active || cm_start_wait || cm_start_done, cm_start_trk);
   assign cm_start_vic = tp_start_i[STF_VIC_VALID_LSB] &&
       (tp_start_i[STF_VIC_STATE_LSB+:HST_W] != HST_I);
 
   // A new request queued behind a request takes over the tail
   assign cm_untail_oh = cm_one_hot(
-      tp_start_valid_i && (cm_start_mode == STM_WAIT_LINE) && cm_start_first &&
-          !cm_holder_vic_q[cm_start_trk],
+      tp_start_valid_i && (cm_start_mode == STM_WAIT_LINE) && cm_start_first && !cm_start_holder_vic,
       tp_start_i[STF_HOLDER_LSB+:TRK_W]
   );
 

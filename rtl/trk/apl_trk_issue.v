@@ -56,9 +56,15 @@ module apl_trk_issue #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [NUM_GROUPS-1:0] is_cand_take;
   wire [NUM_GROUPS-1:0] is_top_grant;
-  wire [GROUP_W-1:0] is_top_index;
   wire is_top_any;
   wire is_out_load;
+  reg [INDEX_W-1:0] is_top_cand_index;
+  reg [WIDTH-1:0] is_top_cand_data;
+
+  // Only the one-hot grant of the group arbiter is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [GROUP_W-1:0] is_top_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar group;
 
@@ -139,13 +145,26 @@ module apl_trk_issue #(
   assign is_out_load  = is_top_any && (!is_out_valid_q || trk_ready_i);
   assign is_cand_take = is_out_load ? is_top_grant : {NUM_GROUPS{1'b0}};
 
+  // Select the granted candidate with an AND-OR on the one-hot grant
+  integer cand;
+  always @* begin
+    is_top_cand_index = {INDEX_W{1'b0}};
+    is_top_cand_data  = {WIDTH{1'b0}};
+    for (cand = 0; cand < NUM_GROUPS; cand = cand + 1) begin
+      is_top_cand_index = is_top_cand_index |
+          ({INDEX_W{is_top_grant[cand]}} & is_cand_index_q[cand*INDEX_W+:INDEX_W]);
+      is_top_cand_data = is_top_cand_data |
+          ({WIDTH{is_top_grant[cand]}} & is_cand_data_q[cand*WIDTH+:WIDTH]);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       is_out_valid_q <= 1'b0;
       is_out_index_q <= {INDEX_W{1'b0}};
     end else if (is_out_load) begin
       is_out_valid_q <= 1'b1;
-      is_out_index_q <= is_cand_index_q[is_top_index*INDEX_W+:INDEX_W];
+      is_out_index_q <= is_top_cand_index;
     end else if (trk_ready_i) begin
       is_out_valid_q <= 1'b0;
     end
@@ -153,7 +172,7 @@ module apl_trk_issue #(
 
   always @(posedge clk) begin
     if (is_out_load) begin
-      is_out_data_q <= is_cand_data_q[is_top_index*WIDTH+:WIDTH];
+      is_out_data_q <= is_top_cand_data;
     end
   end
 
