@@ -54,15 +54,20 @@ lint-waivers:
 	if [ -n "$$bare" ]; then echo "$$bare"; echo "lint: these waivers give no reason" >&2; exit 1; fi
 
 $(LINT_BUILDS): lint-%: lint-waivers
-	@echo "lint: Verilator, $* build, RAM macros"
-	$(VERILATOR_LINT) --top-module $(TOP) $(addprefix -G,$(PARAMS_$*)) $(addprefix +define+,$(SYNTH_DEFINES))
+	@echo "lint: Verilator, $* build with checkers, RAM macros"
+	$(VERILATOR_LINT) $(CHECKERS) --top-module $(TOP) $(addprefix -G,$(PARAMS_$*)) \
+		$(addprefix +define+,$(SYNTH_DEFINES))
 	@echo "lint: slang, $* build with checkers, RAM macros"
 	$(SLANG_LINT) $(addprefix +define+,$(SYNTH_DEFINES))
 	@echo "lint: slang, $* build with checkers, behavioral RAMs"
 	$(SLANG_LINT)
 
+# Verilator keeps one synchronous use of each reset net and drops the net's
+# SYNCASYNCNET warning when that use is waived, so the waiver for the
+# checkers could hide a synchronous use of rst_n in the design. This run
+# reads no checkers, so it still finds one.
 lint-slice: lint-waivers
-	@echo "lint: Verilator, one slice, behavioral RAMs"
+	@echo "lint: Verilator, one slice without checkers, behavioral RAMs"
 	$(VERILATOR_LINT) --top-module $(SLICE)
 
 test:

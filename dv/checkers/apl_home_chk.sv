@@ -196,7 +196,7 @@ module apl_home_chk (
   a_snp_due :
   assert property (@(posedge clk) disable iff (!rst_n)
       snp_take |-> int'(snp_trk) < NUM_TRK && job_out[snp_trk] &&
-      job_rec[snp_trk][SJF_HARTS_LSB+snp_hart] && !sent[snp_trk][snp_hart])
+      job_rec[snp_trk][SJF_HARTS_LSB+int'(snp_hart)] && !sent[snp_trk][snp_hart])
   else $error("snoop to hart %0d for tracker %0d is not due", snp_hart, snp_trk);
   a_snp_fields :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -108,7 +108,7 @@ module apl_regs_chk (
     for (part = 0; part < NUM_PARTS; part = part + 1) begin : g_quota
       a_quota_range :
       assert property (@(posedge clk) disable iff (!rst_n)
-          cfg_quota_o[part*TRK_W+:TRK_W] >= 1 && cfg_quota_o[part*TRK_W+:TRK_W] <= NUM_TRK)
+          cfg_quota_o[part*TRK_W+:TRK_W] >= 1 && int'(cfg_quota_o[part*TRK_W+:TRK_W]) <= NUM_TRK)
       else $error("quota of partition %0d out of range", part);
     end
   endgenerate

@@ -72,8 +72,11 @@ module apl_tagpipe_chk #(
   input logic tp_valid_s2_q;
   input logic tp_valid_s3_q;
   input logic tp_valid_s4_q;
+  // Only the sets of S2 and S3 are checked
+  /* verilator lint_off UNUSEDSIGNAL */
   input logic [OP_W-1:0] tp_op_s2_q;
   input logic [OP_W-1:0] tp_op_s3_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   input logic [OP_W-1:0] tp_op_s4_q;
   input logic [NUM_WAYS-1:0] tp_cam_busy_s3_q;
   input logic tp_hold_s1;
@@ -160,7 +163,7 @@ module apl_tagpipe_chk #(
   a_victim_in_mask :
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_start_valid_o && mode == STM_ACTIVE && tp_start_o[STF_ALLOC_LSB] |->
-      tp_op_s4_q[OPF_MASK_LSB+way]);
+      tp_op_s4_q[OPF_MASK_LSB+int'(way)]);
   a_victim_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_start_valid_o && mode == STM_ACTIVE && tp_start_o[STF_ALLOC_LSB] |-> !busy_s4[way]);

@@ -7,14 +7,12 @@ module apl_trk_chk #(
 ) (
     clk,
     rst_n,
-    cfg_quota_i,
     trk_free_o,
     trk_free_any_o,
     trk_free_id_o,
     trk_part_full_o,
     ig_take_i,
     ig_take_granted_i,
-    ig_take_part_i,
     ig_take_hart_i,
     ig_refuse_i,
     tp_cam_valid_s1_i,
@@ -71,14 +69,15 @@ module apl_trk_chk #(
 
   input logic clk;
   input logic rst_n;
-  input logic [NUM_PARTS*TRK_W-1:0] cfg_quota_i;
   input logic trk_free_o;
   input logic trk_free_any_o;
   input logic [TRK_W-1:0] trk_free_id_o;
+  // Partition flags are checked only without quotas
+  /* verilator lint_off UNUSEDSIGNAL */
   input logic [NUM_PARTS-1:0] trk_part_full_o;
+  /* verilator lint_on UNUSEDSIGNAL */
   input logic ig_take_i;
   input logic ig_take_granted_i;
-  input logic [PART_W-1:0] ig_take_part_i;
   input logic [HART_W-1:0] ig_take_hart_i;
   input logic ig_refuse_i;
   input logic tp_cam_valid_s1_i;
@@ -87,7 +86,10 @@ module apl_trk_chk #(
   input logic tp_cam_replay_s1_i;
   input logic trk_cam_hit_s2_o;
   input logic tp_start_valid_i;
+  // Only the tracker, mode, holder and line of a start are checked
+  /* verilator lint_off UNUSEDSIGNAL */
   input logic [START_W-1:0] tp_start_i;
+  /* verilator lint_on UNUSEDSIGNAL */
   input logic trk_op_valid_o;
   input logic tp_trk_op_ready_i;
   input logic [OP_W-1:0] trk_op_o;
@@ -164,7 +166,7 @@ module apl_trk_chk #(
           end
         end
       end
-      if (tp_cam_valid_s1_i && tp_cam_replay_s1_i && i != tp_cam_trk_s1_i && req_valid[i] &&
+      if (tp_cam_valid_s1_i && tp_cam_replay_s1_i && TRK_W'(i) != tp_cam_trk_s1_i && req_valid[i] &&
           req_line[i*LINE_W+:LINE_W] == tp_cam_line_s1_i && arrival[i] < arrival[tp_cam_trk_s1_i]) begin
         replay_behind = 1'b1;
       end

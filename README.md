@@ -119,7 +119,7 @@ Weaknesses found and not yet mended:
 
 * The reference model gives a write error to the next clean of a line, where the specification flags only a clean that waited for the failed write. Random traffic with write errors could report a false mismatch.
 * Two surviving mutants are waived by argument, not proved equivalent (`dv/mutants/waivers.tsv`). The rows drawn for `apl_data`, `apl_ingress`, `apl_maint` and `apl_regs` are in the table but not yet run in CI.
-* Verilator lint does not read the checkers, because `disable iff` on the asynchronous reset gives SYNCASYNCNET warnings there. slang lints them.
+* Verilator reports SYNCASYNCNET once per reset net, at one synchronous use, and drops the report when that use is waived. The waivers for the checkers' `disable iff` and for the reset synchronizer can therefore hide a synchronous use of a reset in the design from the two full-build runs of `make lint`. The slice run reads no checkers and covers every unit, but not the logic of `apl_llc` itself.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
 * Synthesis warns that reads by a 6-bit index into 48-entry arrays of the trackers can pass the end, and the release broadcast to the 48 trackers fails timing with ideal clocks and fan-out wires (-309 ps), although it meets the layout estimate. `make pnr` does not yet run the equivalence check, the gate-level test or the reset-from-unknown check, and `make synth-units` fails on `apl_stash`, which does not exist yet.
 * CI took about five minutes on this 8-core machine, and longer on a 2-core one, mostly for the top-level random and performance tests.
