@@ -121,5 +121,5 @@ Weaknesses found and not yet mended:
 * Two surviving mutants are waived by argument, not proved equivalent (`dv/mutants/waivers.tsv`). The rows drawn for `apl_data`, `apl_ingress`, `apl_maint` and `apl_regs` are in the table but not yet run in CI.
 * Verilator reports SYNCASYNCNET once per reset net, at one synchronous use, and drops the report when that use is waived. The waivers for the checkers' `disable iff` and for the reset synchronizer can therefore hide a synchronous use of a reset in the design from the two full-build runs of `make lint`. The slice run reads no checkers and covers every unit, but not the logic of `apl_llc` itself.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
-* Synthesis warns that reads by a 6-bit index into 48-entry arrays of the trackers can pass the end, and the release broadcast to the 48 trackers fails timing with ideal clocks and fan-out wires (-309 ps), although it meets the layout estimate. `make pnr` does not yet run the equivalence check, the gate-level test or the reset-from-unknown check, and `make synth-units` fails on `apl_stash`, which does not exist yet.
+* The release broadcast to the 48 trackers failed timing in the full design with ideal clocks and fan-out wires (-309 ps). A release now carries its tracker's set and partition from registers. In the netlist of `make synth-unit UNIT=apl_trk`, the worst path from the release registers has 736 ps of ideal slack at 256 KiB (311 ps before) and 764 ps at the default size (283 ps before), and the unit's worst ideal slack is +94.7 ps and +75.0 ps. `make synth` has not been run again, so the full-design figure is not confirmed. `make pnr` does not yet run the equivalence check, the gate-level test or the reset-from-unknown check, and `make synth-units` fails on `apl_stash`, which does not exist yet.
 * CI took about five minutes on this 8-core machine, and longer on a 2-core one, mostly for the top-level random and performance tests.
