@@ -8,6 +8,7 @@ module apl_home_xfn (
     xf_sharers_i,
     xf_look_hit_i,
     xf_fence_miss_i,
+    xf_in_mask_i,
     xf_nstate_o,
     xf_nsharers_o,
     xf_update_o,
@@ -25,6 +26,8 @@ module apl_home_xfn (
     xf_flush_wait_o,
     xf_err_o,
     xf_deposit_o,
+    xf_stash_o,
+    xf_relocate_o,
     xf_complete_o
 );
 
@@ -41,6 +44,7 @@ module apl_home_xfn (
   input wire [NUM_HARTS-1:0] xf_sharers_i;
   input wire xf_look_hit_i;
   input wire xf_fence_miss_i;
+  input wire xf_in_mask_i;
 
   // Row outcome
   output reg [HST_W-1:0] xf_nstate_o;
@@ -62,6 +66,8 @@ module apl_home_xfn (
   output reg xf_flush_wait_o;
   output reg xf_err_o;
   output reg xf_deposit_o;
+  output reg xf_stash_o;
+  output reg xf_relocate_o;
   output wire xf_complete_o;
 
   wire [NUM_HARTS-1:0] xf_requester;
@@ -113,6 +119,8 @@ module apl_home_xfn (
     xf_flush_wait_o = 1'b0;
     xf_err_o = 1'b0;
     xf_deposit_o = 1'b0;
+    xf_stash_o = 1'b0;
+    xf_relocate_o = 1'b0;
 
     if (xf_fence_miss_i) begin
       // A miss in a fenced set may be the damaged line, so it is refused
@@ -251,8 +259,26 @@ module apl_home_xfn (
       xf_snp_valid_o = !xf_no_sharers && !xf_in_i;
       xf_snp_op_o = SNP_MAKE_INVALID;
       xf_snp_harts_o = xf_in_i ? {NUM_HARTS{1'b0}} : xf_sharers_i;
+    end else if (xf_op_i == REQ_STASH) begin
+      xf_stash_o = 1'b1;
+      xf_pull_o = 1'b1;
+      xf_nstate_o = HST_M;
+      xf_nsharers_o = {NUM_HARTS{1'b0}};
+      xf_snp_valid_o = !xf_in_i && !xf_no_sharers;
+      xf_snp_op_o = SNP_MAKE_INVALID;
+      xf_snp_harts_o = xf_in_i ? {NUM_HARTS{1'b0}} : xf_sharers_i;
+      if (xf_in_i) begin
+        xf_alloc_o = 1'b1;
+      end else if (!xf_in_mask_i) begin
+        // A hit outside the target's ways moves into a new way of its mask
+        xf_alloc_o = 1'b1;
+        xf_relocate_o = 1'b1;
+      end else begin
+        xf_update_o  = 1'b1;
+        xf_promote_o = 1'b1;
+      end
     end else begin
-      // Stash and undefined opcodes are refused until the stash flow exists
+      // Undefined opcodes are refused
       xf_err_o = 1'b1;
     end
   end

@@ -442,6 +442,8 @@ module apl_tagpipe #(
       .SLICE_ID  (SLICE_ID),
       .ECC_EN    (ECC_EN)
   ) u_decide (
+      .clk                  (clk),
+      .rst_n                (rst_n),
       .tp_valid_s4_i        (tp_valid_s4_q),
       .tp_op_s4_i           (tp_op_s4_q),
       .tp_cam_hit_s4_i      (tp_cam_hit_s4_q),

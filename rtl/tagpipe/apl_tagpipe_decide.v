@@ -6,6 +6,8 @@ module apl_tagpipe_decide #(
     parameter integer SLICE_ID   = 0,
     parameter integer ECC_EN     = 1
 ) (
+    clk,
+    rst_n,
     tp_valid_s4_i,
     tp_op_s4_i,
     tp_cam_hit_s4_i,
@@ -76,6 +78,9 @@ module apl_tagpipe_decide #(
   localparam integer TAG_LSB = SET_LSB + SET_W;
   localparam integer UPPER_W = LINE_W - SLICE_W;
   localparam integer SLICE_BITS = SLICE_ID;
+
+  input wire clk;
+  input wire rst_n;
 
   // Operation in S4 and its lookups
   input wire tp_valid_s4_i;
@@ -183,7 +188,10 @@ module apl_tagpipe_decide #(
   wire tp_xf_flush_wait;
   wire tp_xf_err;
   wire tp_xf_deposit;
+  wire tp_xf_stash;
+  wire tp_xf_relocate;
   wire tp_xf_complete;
+  wire tp_in_mask;
 
   wire tp_vic_dirty;
   wire tp_need_wbb;
@@ -193,6 +201,15 @@ module apl_tagpipe_decide #(
   wire tp_vic_valid;
   wire tp_claim;
   wire tp_hit_write;
+  wire tp_relocate;
+  wire tp_repart;
+  wire [PART_W-1:0] tp_apart;
+  wire [RRPV_W-1:0] tp_insert_rrpv;
+  wire tp_drop_now;
+  wire [PART_W-1:0] tp_drop_now_part;
+  wire tp_drop_extra;
+  reg tp_late_valid_q;
+  reg [PART_W-1:0] tp_late_part_q;
   wire [LINE_W-1:0] tp_vic_line;
   wire [UPPER_W-1:0] tp_vic_upper;
   reg [SLICE_W-1:0] tp_vic_fold;
@@ -227,6 +244,7 @@ module apl_tagpipe_decide #(
   // A miss in a set with a fenced way may be the damaged line
   assign tp_fenced_set = (|tp_fenced_s4_i) || ((|tp_double_s4_i) && tp_fence_room_i);
   assign tp_fence_miss = !tp_hit_s4_i && tp_fenced_set;
+  assign tp_in_mask = |(tp_hit_oh_s4_i & tp_op_s4_i[OPF_MASK_LSB+:MASK_W]);
 
   apl_home_xfn u_xfn (
       .xf_op_i        (tp_req_op),
@@ -236,6 +254,7 @@ module apl_tagpipe_decide #(
       .xf_sharers_i   (tp_hit_sharers_s4_i),
       .xf_look_hit_i  (tp_look_hit_s4_i),
       .xf_fence_miss_i(tp_fence_miss),
+      .xf_in_mask_i   (tp_in_mask),
       .xf_nstate_o    (tp_xf_nstate),
       .xf_nsharers_o  (tp_xf_nsharers),
       .xf_update_o    (tp_xf_update),
@@ -253,6 +272,8 @@ module apl_tagpipe_decide #(
       .xf_flush_wait_o(tp_xf_flush_wait),
       .xf_err_o       (tp_xf_err),
       .xf_deposit_o   (tp_xf_deposit),
+      .xf_stash_o     (tp_xf_stash),
+      .xf_relocate_o  (tp_xf_relocate),
       .xf_complete_o  (tp_xf_complete)
   );
 
@@ -283,6 +304,12 @@ module apl_tagpipe_decide #(
   assign tp_vic_valid = tp_commit_alloc && !tp_vic_invalid_s4_i;
   assign tp_claim = tp_final && tp_need_wbb;
   assign tp_hit_write = tp_final && tp_hit_s4_i && (tp_xf_update || tp_xf_promote);
+  assign tp_relocate = tp_commit_alloc && tp_xf_relocate;
+
+  // A stashed line takes the target's partition and the lowest RRPV
+  assign tp_apart = tp_op_s4_i[OPF_APART_LSB+:PART_W];
+  assign tp_repart = tp_hit_write && tp_xf_stash && (tp_hit_apart_s4_i != tp_apart);
+  assign tp_insert_rrpv = tp_xf_stash ? {RRPV_W{1'b0}} : RRPV_INSERT[RRPV_W-1:0];
 
   // Rebuild the victim line from its tag, the set and the slice
   assign tp_vic_upper = {tp_vic_tag_s4_i, tp_set};
@@ -316,12 +343,19 @@ module apl_tagpipe_decide #(
         if (tp_hit_write && tp_hit_oh_s4_i[way] && tp_xf_promote) begin
           new_entry[WYF_RRPV_LSB+:RRPV_W] = {RRPV_W{1'b0}};
         end
+        if (tp_hit_write && tp_hit_oh_s4_i[way] && tp_xf_stash) begin
+          new_entry[WYF_APART_LSB+:PART_W] = tp_apart;
+        end
         if (tp_commit_alloc && tp_vic_oh_s4_i[way]) begin
           new_entry[WYF_STATE_LSB+:HST_W] = tp_xf_nstate;
           new_entry[WYF_TAG_LSB+:TAG_W] = tp_tag;
           new_entry[WYF_SHARERS_LSB+:NUM_HARTS] = tp_xf_nsharers;
-          new_entry[WYF_RRPV_LSB+:RRPV_W] = RRPV_INSERT[RRPV_W-1:0];
-          new_entry[WYF_APART_LSB+:PART_W] = tp_op_s4_i[OPF_APART_LSB+:PART_W];
+          new_entry[WYF_RRPV_LSB+:RRPV_W] = tp_insert_rrpv;
+          new_entry[WYF_APART_LSB+:PART_W] = tp_apart;
+        end
+        if (tp_relocate && tp_hit_oh_s4_i[way]) begin
+          new_entry[WYF_STATE_LSB+:HST_W] = HST_I;
+          new_entry[WYF_SHARERS_LSB+:NUM_HARTS] = {NUM_HARTS{1'b0}};
         end
         if (tp_is_upd && tp_upd_oh[way]) begin
           new_entry[WYF_STATE_LSB+:HST_W] = tp_upd_state;
@@ -367,10 +401,10 @@ module apl_tagpipe_decide #(
   always @* begin
     if (tp_is_upd) begin
       tp_start_way = tp_upd_way;
-    end else if (tp_hit_s4_i) begin
-      tp_start_way = tp_hit_way_s4_i;
     end else if (tp_xf_alloc) begin
       tp_start_way = tp_vic_way_s4_i;
+    end else if (tp_hit_s4_i) begin
+      tp_start_way = tp_hit_way_s4_i;
     end else begin
       tp_start_way = {WAY_W{1'b0}};
     end
@@ -431,14 +465,35 @@ module apl_tagpipe_decide #(
   assign tp_evt_valid_o = tp_final && tp_read;
   assign tp_evt_hit_o = tp_hit_s4_i;
   assign tp_evt_part_o = tp_op_s4_i[OPF_PART_LSB+:PART_W];
-  assign tp_evt_fill_o = tp_commit_alloc;
-  assign tp_evt_fill_part_o = tp_op_s4_i[OPF_APART_LSB+:PART_W];
-  assign tp_evt_drop_o = tp_vic_valid ||
+  assign tp_evt_fill_o = tp_commit_alloc || tp_repart;
+  assign tp_evt_fill_part_o = tp_apart;
+
+  // A stash hit that changes the partition drops the old one, and a relocation drops its old way
+  assign tp_drop_now = tp_vic_valid ||
       (tp_hit_write && tp_xf_update && (tp_xf_nstate == HST_I)) ||
       (tp_valid_s4_i && tp_is_upd && (tp_upd_state == HST_I) &&
-      (tp_upd_old_state != HST_I));
-  assign tp_evt_drop_part_o = tp_vic_valid ? tp_vic_apart_s4_i :
+      (tp_upd_old_state != HST_I)) || tp_repart || (tp_relocate && !tp_vic_valid);
+  assign tp_drop_now_part = tp_vic_valid ? tp_vic_apart_s4_i :
       (tp_is_upd ? tp_upd_old_apart : tp_hit_apart_s4_i);
+
+  // A relocation that also evicts drops two lines in one row write. Hold the old way's drop
+  // and send it in the next cycle that drops nothing, because the counters take one a cycle.
+  assign tp_drop_extra = tp_relocate && tp_vic_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_late_valid_q <= 1'b0;
+      tp_late_part_q  <= {PART_W{1'b0}};
+    end else if (tp_drop_extra) begin
+      tp_late_valid_q <= 1'b1;
+      tp_late_part_q  <= tp_hit_apart_s4_i;
+    end else if (!tp_drop_now) begin
+      tp_late_valid_q <= 1'b0;
+    end
+  end
+
+  assign tp_evt_drop_o = tp_drop_now || tp_late_valid_q;
+  assign tp_evt_drop_part_o = tp_drop_now ? tp_drop_now_part : tp_late_part_q;
 
   // Directory error report
   assign tp_ecc_valid_o = tp_valid_s4_i && tp_checked && tp_err_s4_i;

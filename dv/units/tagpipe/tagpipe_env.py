@@ -146,6 +146,7 @@ class TagpipeEnv:
         self.cycle = 0
         self.max_cycles = 20000
         self.stall_limit = 400
+        self.late_drop = None
         self.last_progress = 0
 
         # Traffic knobs, changed by the tests
@@ -398,6 +399,11 @@ class TagpipeEnv:
         if not sample["tp_start_valid_o"]:
             for name in ("tp_wbb_claim_o", "tp_evt_valid_o", "tp_evt_fill_o"):
                 assert not sample[name], f"{name} without a start"
+            # A held drop goes out in the first cycle without a drop of its own
+            assert sample["tp_evt_drop_o"] == int(self.late_drop is not None), "held drop event"
+            if self.late_drop is not None:
+                assert sample["tp_evt_drop_part_o"] == self.late_drop, "held drop partition"
+                self.late_drop = None
             if not sample["tp_init_ack_o"]:
                 assert not sample["tp_ecc_valid_o"], "directory error report without an operation"
             return
@@ -439,9 +445,16 @@ class TagpipeEnv:
         assert sample["tp_evt_fill_o"] == int(outcome.fill is not None), f"{where}: fill event"
         if outcome.fill is not None:
             assert sample["tp_evt_fill_part_o"] == outcome.fill, f"{where}: fill partition"
-        assert sample["tp_evt_drop_o"] == int(outcome.drop is not None), f"{where}: drop event"
-        if outcome.drop is not None:
-            assert sample["tp_evt_drop_part_o"] == outcome.drop, f"{where}: drop partition"
+        drop = outcome.drop
+        if drop is None and self.late_drop is not None:
+            drop, self.late_drop = self.late_drop, None
+        assert sample["tp_evt_drop_o"] == int(drop is not None), f"{where}: drop event"
+        if drop is not None:
+            assert sample["tp_evt_drop_part_o"] == drop, f"{where}: drop partition"
+        if outcome.late_drop is not None:
+            assert self.late_drop is None, f"{where}: a second held drop while one waits"
+            self.late_drop = outcome.late_drop
+            self.stats.add("held drops")
         if outcome.ecc is None:
             assert not sample["tp_ecc_valid_o"], f"{where}: unexpected directory error report"
         else:
@@ -715,6 +728,10 @@ class TagpipeEnv:
             op = {"kind": P.OPK_NEW, "op": opcode, "hart": hart, "txn": self.rng.getrandbits(P.TXN_W),
                   "line": line, "granted": self.rng.getrandbits(1), "target": self.rng.choice(HARTS),
                   "part": part, "apart": part, "mask": self.hart_mask[hart], "trk": ident}
+            if opcode == STASH:
+                # A stash allocates with the target's mask and partition
+                op["mask"] = self.hart_mask[op["target"]]
+                op["apart"] = self.hart_part[op["target"]]
             self.trackers[ident] = Tracker(ident, op)
             self.outstanding.add((hart, line))
             if self.rng.random() < self.p_look_extra:

@@ -47,6 +47,8 @@ class Plan:
     flush_wait: int = 0
     err: int = 0
     deposit: int = 0
+    stash: bool = False
+    relocate: bool = False
 
     @property
     def complete(self):
@@ -127,7 +129,23 @@ def plan_eviction(plan, state, sharers, me):
         plan.nstate = state
 
 
-def plan(op, hart, hit, state, sharers, look_hit, fence_miss):
+def plan_stash(plan, hit, in_mask, sharers):
+    # Stash section: DataPull, SnpMakeInvalid to every holder, line written M{}
+    plan.stash = True
+    plan.pull = 1
+    plan.nstate, plan.nsharers = M, 0
+    if not hit:
+        plan.alloc = True
+    elif not in_mask:
+        # A hit outside the target's mask moves to a way chosen as for a miss
+        snoop(plan, P.SNP_MAKE_INVALID, sharers)
+        plan.alloc = plan.relocate = True
+    else:
+        snoop(plan, P.SNP_MAKE_INVALID, sharers)
+        plan.update = plan.promote = True
+
+
+def plan(op, hart, hit, state, sharers, look_hit, fence_miss, in_mask=False):
     """Plan of one request, from the plan table of the unit contract and the
     tables of the specification's Home states section"""
     me = 1 << hart
@@ -190,8 +208,10 @@ def plan(op, hart, hit, state, sharers, look_hit, fence_miss):
                         result.wb = result.flush_wait = 1
                 else:
                     snoop(result, P.SNP_MAKE_INVALID, sharers)
+    elif op == STASH:
+        plan_stash(result, hit, in_mask, sharers)
     else:
-        # Stash is refused until its flow exists, and so is any other opcode
+        # Any other opcode is refused
         result.err = 1
     return result
 
@@ -221,6 +241,8 @@ class Outcome:
     fill: int | None = None
     drop: int | None = None
     ecc: tuple | None = None
+    # A relocation that also evicts drops a second line, reported in a later cycle
+    late_drop: int | None = None
 
 
 class DirectoryModel:
@@ -300,7 +322,8 @@ class DirectoryModel:
         entry = row[hit_way] if hit else Entry()
         fenced_set = bool(fenced) or (bool(double_ways) and room)
         fence_miss = not hit and fenced_set
-        p = plan(op["op"], op["hart"], hit, entry.state, entry.sharers, look_hit, fence_miss)
+        in_mask = hit and bool(op["mask"] >> hit_way & 1)
+        p = plan(op["op"], op["hart"], hit, entry.state, entry.sharers, look_hit, fence_miss, in_mask)
 
         # Way choice for a miss that allocates
         victim = None
@@ -351,27 +374,38 @@ class DirectoryModel:
             out.start["snp_op"] = p.snp_op
             out.compare += ("snp_op",)
         if hit or p.alloc:
-            out.start["way"] = hit_way if hit else victim
+            out.start["way"] = victim if p.alloc else hit_way
             out.compare += ("way",)
         if claim:
             out.claim_line = vic_line if p.alloc else op["line"]
         if op["op"] in READS:
             out.evt = (int(hit), op["part"])
 
-        if hit:
+        if hit and not p.relocate:
             if p.update:
                 row[hit_way].state, row[hit_way].sharers = p.nstate, p.nsharers
                 if p.nstate == I:
                     out.drop = entry.apart
             if p.promote:
                 row[hit_way].rrpv = 0
+            # A stashed line takes the target's partition
+            if p.stash and entry.apart != op["apart"]:
+                out.fill, out.drop = op["apart"], entry.apart
+                row[hit_way].apart = op["apart"]
         if p.alloc:
             for way, value in aged.items():
                 row[way].rrpv = value
             if vic_valid:
                 out.drop = vic.apart
-            row[victim] = Entry(p.nstate, tag, p.nsharers, P.RRPV_INSERT, op["apart"])
+            rrpv = 0 if p.stash else P.RRPV_INSERT
+            row[victim] = Entry(p.nstate, tag, p.nsharers, rrpv, op["apart"])
             out.fill = op["apart"]
+            if p.relocate:
+                row[hit_way].state, row[hit_way].sharers = I, 0
+                if out.drop is None:
+                    out.drop = entry.apart
+                else:
+                    out.late_drop = entry.apart
         self._apply_damage(row, set_index, double_ways, fenced, room)
         return out
 
