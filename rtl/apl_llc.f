@@ -42,6 +42,7 @@ rtl/mem/apl_mem_wbb.v
 rtl/mem/apl_mem_wdp.v
 rtl/mem/apl_mem.v
 rtl/evict/apl_evict.v
+rtl/stash/apl_stash.v
 rtl/maint/apl_maint.v
 rtl/regs/apl_regs.v
 rtl/top/apl_slice.v

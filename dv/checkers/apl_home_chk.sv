@@ -9,6 +9,12 @@ module apl_home_chk (
     ev_snp_valid_i,
     hm_ev_snp_ready_o,
     ev_snp_i,
+    st_snp_valid_i,
+    hm_st_snp_ready_o,
+    st_snp_i,
+    st_xdone_valid_i,
+    hm_xdone_ready_o,
+    st_xdone_i,
     hm_snp_valid_o,
     ig_snp_ready_i,
     hm_snp_flit_o,
@@ -39,6 +45,12 @@ module apl_home_chk (
   input logic ev_snp_valid_i;
   input logic hm_ev_snp_ready_o;
   input logic [SJOB_W-1:0] ev_snp_i;
+  input logic st_snp_valid_i;
+  input logic hm_st_snp_ready_o;
+  input logic [SJOB_W-1:0] st_snp_i;
+  input logic st_xdone_valid_i;
+  input logic hm_xdone_ready_o;
+  input logic [XDONE_W-1:0] st_xdone_i;
   input logic hm_snp_valid_o;
   input logic ig_snp_ready_i;
   input logic [SNP_FLIT_W-1:0] hm_snp_flit_o;
@@ -66,6 +78,11 @@ module apl_home_chk (
   logic [TRK_W-1:0] drsp_trk;
   logic [HART_W-1:0] drsp_hart;
   logic [TRK_W-1:0] done_trk;
+  logic st_take;
+  logic [TRK_W-1:0] st_job_trk;
+  logic snp_offer;
+  logic xdone_take;
+  logic done_offer;
 
   assign trk_take = trk_snp_valid_i && hm_trk_snp_ready_o;
   assign ev_take = ev_snp_valid_i && hm_ev_snp_ready_o;
@@ -80,6 +97,31 @@ module apl_home_chk (
   assign drsp_trk = dt_drsp_i[DRF_TRK_LSB+:TRK_W];
   assign drsp_hart = dt_drsp_i[DRF_HART_LSB+:HART_W];
   assign done_trk = hm_sdone_o[SDF_TRK_LSB+:TRK_W];
+  assign st_take = st_snp_valid_i && hm_st_snp_ready_o;
+  assign st_job_trk = st_snp_i[SJF_TRK_LSB+:TRK_W];
+  assign snp_offer = snp_take && hm_snp_flit_o[SNPF_OP_LSB+:SNP_OP_W] == SNP_STASH_OFFER;
+  assign xdone_take = st_xdone_valid_i && hm_xdone_ready_o;
+  assign done_offer = hm_sdone_o[SDF_SRC_LSB+:SJS_W] == SJS_STASH;
+
+  // Offers queued and not yet sent, which take no collection row
+  logic offer_out[NUM_TRK];
+  logic [SJOB_W-1:0] offer_rec[NUM_TRK];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int trk = 0; trk < NUM_TRK; trk++) begin
+        offer_out[trk] <= 1'b0;
+      end
+    end else begin
+      if (snp_offer && int'(snp_trk) < NUM_TRK) begin
+        offer_out[snp_trk] <= 1'b0;
+      end
+      if (st_take && int'(st_job_trk) < NUM_TRK) begin
+        offer_out[st_job_trk] <= 1'b1;
+        offer_rec[st_job_trk] <= st_snp_i;
+      end
+    end
+  end
 
   // Own record of every job: what was sent and what was answered
   logic job_out[NUM_TRK];
@@ -112,7 +154,7 @@ module apl_home_chk (
         job_out[trk] <= 1'b0;
       end
     end else begin
-      if (hm_sdone_valid_o && int'(done_trk) < NUM_TRK) begin
+      if (hm_sdone_valid_o && !done_offer && int'(done_trk) < NUM_TRK) begin
         job_out[done_trk] <= 1'b0;
       end
       if (trk_take) begin
@@ -137,7 +179,7 @@ module apl_home_chk (
         any_data[ev_job_trk] <= 1'b0;
         any_dirty[ev_job_trk] <= 1'b0;
       end
-      if (snp_take && int'(snp_trk) < NUM_TRK) begin
+      if (snp_take && !snp_offer && int'(snp_trk) < NUM_TRK) begin
         sent[snp_trk][snp_hart] <= 1'b1;
       end
       if (rsp_take && rsp_due) begin
@@ -168,6 +210,18 @@ module apl_home_chk (
       ev_snp_i
   ))
   else $error("eviction snoop job dropped or changed before ready");
+  a_st_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_snp_valid_i && !hm_st_snp_ready_o |=> st_snp_valid_i && $stable(
+      st_snp_i
+  ))
+  else $error("stash offer job dropped or changed before ready");
+  a_xdone_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_xdone_valid_i && !hm_xdone_ready_o |=> st_xdone_valid_i && $stable(
+      st_xdone_i
+  ))
+  else $error("stash offer completion dropped or changed before ready");
   a_snp_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       hm_snp_valid_o && !ig_snp_ready_i |=> hm_snp_valid_o && $stable(
@@ -195,17 +249,43 @@ module apl_home_chk (
   // Each snoop goes to a target of the job, once, and carries the job's fields
   a_snp_due :
   assert property (@(posedge clk) disable iff (!rst_n)
-      snp_take |-> int'(snp_trk) < NUM_TRK && job_out[snp_trk] &&
+      snp_take && !snp_offer |-> int'(snp_trk) < NUM_TRK && job_out[snp_trk] &&
       job_rec[snp_trk][SJF_HARTS_LSB+snp_hart] && !sent[snp_trk][snp_hart])
   else $error("snoop to hart %0d for tracker %0d is not due", snp_hart, snp_trk);
   a_snp_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-      snp_take |->
+      snp_take && !snp_offer |->
       hm_snp_flit_o[SNPF_OP_LSB+:SNP_OP_W] == job_rec[snp_trk][SJF_OP_LSB+:SNP_OP_W] &&
       hm_snp_flit_o[SNPF_LINE_LSB+:LINE_W] == job_rec[snp_trk][SJF_LINE_LSB+:LINE_W] &&
       hm_snp_flit_o[SNPF_FWD_HART_LSB+:HART_W] == job_rec[snp_trk][SJF_FWD_HART_LSB+:HART_W] &&
       hm_snp_flit_o[SNPF_FWD_TXN_LSB+:TXN_W] == job_rec[snp_trk][SJF_FWD_TXN_LSB+:TXN_W])
   else $error("snoop for tracker %0d does not carry its job's fields", snp_trk);
+
+  // An offer goes once, to its one target, with its line
+  a_offer_one_target :
+  assert property (@(posedge clk) disable iff (!rst_n) st_take |-> $onehot(
+      st_snp_i[SJF_HARTS_LSB+:NUM_HARTS]
+  ) && st_snp_i[SJF_OP_LSB+:SNP_OP_W] == SNP_STASH_OFFER && !offer_out[st_job_trk])
+  else $error("stash offer job for tracker %0d is malformed or repeated", st_job_trk);
+  a_offer_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_offer |-> int'(snp_trk) < NUM_TRK && offer_out[snp_trk] &&
+      offer_rec[snp_trk][SJF_HARTS_LSB+snp_hart] &&
+      hm_snp_flit_o[SNPF_LINE_LSB+:LINE_W] == offer_rec[snp_trk][SJF_LINE_LSB+:LINE_W])
+  else $error("stash offer to hart %0d for tracker %0d is not due", snp_hart, snp_trk);
+
+  // Offer completions pass through in order, one cycle late
+  a_xdone_passed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      xdone_take |=> hm_sdone_valid_o && hm_sdone_o == $past(
+      st_xdone_i
+  ))
+  else $error("stash offer completion lost on its way to the trackers");
+  a_xdone_only :
+  assert property (@(posedge clk) disable iff (!rst_n) hm_sdone_valid_o && done_offer |-> $past(
+      xdone_take
+  ))
+  else $error("stash offer completion of tracker %0d without a source", done_trk);
 
   // Every answer belongs to a snoop sent and not yet answered
   a_rsp_due :
@@ -242,13 +322,13 @@ module apl_home_chk (
   // Completion once every target has answered, with the job's source and summary
   a_done_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hm_sdone_valid_o |-> int'(done_trk) < NUM_TRK && job_out[done_trk] &&
+      hm_sdone_valid_o && !done_offer |-> int'(done_trk) < NUM_TRK && job_out[done_trk] &&
       sent[done_trk] == job_rec[done_trk][SJF_HARTS_LSB+:NUM_HARTS] &&
       answered[done_trk] == job_rec[done_trk][SJF_HARTS_LSB+:NUM_HARTS])
   else $error("snoop completion of tracker %0d before every target answered", done_trk);
   a_done_summary :
   assert property (@(posedge clk) disable iff (!rst_n)
-      hm_sdone_valid_o |-> hm_sdone_o[SDF_SRC_LSB+:SJS_W] == job_src[done_trk] &&
+      hm_sdone_valid_o && !done_offer |-> hm_sdone_o[SDF_SRC_LSB+:SJS_W] == job_src[done_trk] &&
       hm_sdone_o[SDF_IMASK_LSB+:NUM_HARTS] == imask[done_trk] &&
       hm_sdone_o[SDF_FWD_LSB] == any_fwd[done_trk] && hm_sdone_o[SDF_DATA_LSB] == any_data[done_trk] &&
       hm_sdone_o[SDF_DIRTY_LSB] == any_dirty[done_trk])

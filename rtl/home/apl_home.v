@@ -9,6 +9,12 @@ module apl_home (
     ev_snp_valid_i,
     hm_ev_snp_ready_o,
     ev_snp_i,
+    st_snp_valid_i,
+    hm_st_snp_ready_o,
+    st_snp_i,
+    st_xdone_valid_i,
+    hm_xdone_ready_o,
+    st_xdone_i,
     hm_snp_valid_o,
     ig_snp_ready_i,
     hm_snp_flit_o,
@@ -29,10 +35,11 @@ module apl_home (
   `include "apl_job.vh"
 
   // Job sources, in arbiter order
-  localparam integer SOURCES = 2;
-  localparam integer SOURCE_W = 1;
+  localparam integer SOURCES = 3;
+  localparam integer SOURCE_W = 2;
   localparam integer SOURCE_TRK = 0;
   localparam integer SOURCE_EVICT = 1;
+  localparam integer SOURCE_STASH = 2;
   localparam integer QUEUE_DEPTH = 2;
 
   input wire clk;
@@ -45,6 +52,14 @@ module apl_home (
   input wire ev_snp_valid_i;
   output wire hm_ev_snp_ready_o;
   input wire [SJOB_W-1:0] ev_snp_i;
+
+  // Stash offers, which get no snoop answer, and their completions
+  input wire st_snp_valid_i;
+  output wire hm_st_snp_ready_o;
+  input wire [SJOB_W-1:0] st_snp_i;
+  input wire st_xdone_valid_i;
+  output wire hm_xdone_ready_o;
+  input wire [XDONE_W-1:0] st_xdone_i;
 
   // SNP channel
   output wire hm_snp_valid_o;
@@ -77,6 +92,7 @@ module apl_home (
   wire [SJOB_W-1:0] hm_new_job;
   wire [NUM_HARTS-1:0] hm_new_harts;
   wire [SJS_W-1:0] hm_new_src;
+  wire hm_new_offer;
 
   // Fan-out of the current job
   reg hm_fo_valid_q;
@@ -86,6 +102,7 @@ module apl_home (
   reg [HART_W-1:0] hm_fo_fwd_hart_q;
   reg [TXN_W-1:0] hm_fo_fwd_txn_q;
   reg [NUM_HARTS-1:0] hm_fo_left_q;
+  reg hm_fo_offer_q;
   wire [HART_W-1:0] hm_fo_hart;
   wire [NUM_HARTS-1:0] hm_fo_pick;
   wire [NUM_HARTS-1:0] hm_fo_left_next;
@@ -99,12 +116,14 @@ module apl_home (
   reg hm_snp_valid_q;
   reg [SNP_FLIT_W-1:0] hm_snp_flit_q;
   reg hm_snp_final_q;
+  reg hm_snp_offer_q;
   wire hm_snp_sent;
 
   // The fan-out always has a target left, and the queues need no count
   /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(QUEUE_DEPTH+1)-1:0] hm_trk_count;
   wire [$clog2(QUEUE_DEPTH+1)-1:0] hm_ev_count;
+  wire [$clog2(QUEUE_DEPTH+1)-1:0] hm_st_count;
   wire hm_fo_hart_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -139,6 +158,21 @@ module apl_home (
       .count_o    (hm_ev_count)
   );
 
+  apl_fifo #(
+      .WIDTH(SJOB_W),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_st_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (st_snp_valid_i),
+      .in_ready_o (hm_st_snp_ready_o),
+      .in_data_i  (st_snp_i),
+      .out_valid_o(hm_head_valid[SOURCE_STASH]),
+      .out_ready_i(hm_head_pop[SOURCE_STASH]),
+      .out_data_o (hm_head[SOURCE_STASH*SJOB_W+:SJOB_W]),
+      .count_o    (hm_st_count)
+  );
+
   // Take the sources in turn
   apl_rr_arb #(
       .NUM_REQ(SOURCES)
@@ -157,7 +191,9 @@ module apl_home (
   assign hm_head_pop = hm_load ? hm_src_grant : {SOURCES{1'b0}};
   assign hm_new_job = hm_head[hm_src_index*SJOB_W+:SJOB_W];
   assign hm_new_harts = hm_new_job[SJF_HARTS_LSB+:NUM_HARTS];
-  assign hm_new_src = (hm_src_index == SOURCE_EVICT[SOURCE_W-1:0]) ? SJS_EVICT : SJS_TRK;
+  assign hm_new_offer = (hm_src_index == SOURCE_STASH[SOURCE_W-1:0]);
+  assign hm_new_src = (hm_src_index == SOURCE_EVICT[SOURCE_W-1:0]) ? SJS_EVICT :
+      (hm_new_offer ? SJS_STASH : SJS_TRK);
 
   // Pick the lowest target left
   apl_prio_enc #(
@@ -195,6 +231,7 @@ module apl_home (
       hm_fo_line_q <= hm_new_job[SJF_LINE_LSB+:LINE_W];
       hm_fo_fwd_hart_q <= hm_new_job[SJF_FWD_HART_LSB+:HART_W];
       hm_fo_fwd_txn_q <= hm_new_job[SJF_FWD_TXN_LSB+:TXN_W];
+      hm_fo_offer_q <= hm_new_offer;
     end
   end
 
@@ -221,6 +258,7 @@ module apl_home (
     if (hm_issue) begin
       hm_snp_flit_q  <= hm_flit_next;
       hm_snp_final_q <= hm_fo_final;
+      hm_snp_offer_q <= hm_fo_offer_q;
     end
   end
 
@@ -228,15 +266,15 @@ module apl_home (
   assign hm_snp_flit_o = hm_snp_flit_q;
   assign hm_snp_sent = hm_snp_valid_q && ig_snp_ready_i;
 
-  // Collect the answers
+  // Collect the answers. An offer is answered to apl_stash, so it takes no collection row.
   apl_home_col u_col (
       .clk             (clk),
       .rst_n           (rst_n),
-      .hm_start_i      (hm_load),
+      .hm_start_i      (hm_load && !hm_new_offer),
       .hm_start_trk_i  (hm_new_job[SJF_TRK_LSB+:TRK_W]),
       .hm_start_src_i  (hm_new_src),
       .hm_start_empty_i(~|hm_new_harts),
-      .hm_sent_i       (hm_snp_sent),
+      .hm_sent_i       (hm_snp_sent && !hm_snp_offer_q),
       .hm_sent_trk_i   (hm_snp_flit_q[SNPF_TRK_LSB+:TRK_W]),
       .hm_sent_hart_i  (hm_snp_flit_q[SNPF_HART_LSB+:HART_W]),
       .hm_sent_final_i (hm_snp_final_q),
@@ -244,6 +282,9 @@ module apl_home (
       .ig_rsp_i        (ig_rsp_i),
       .dt_drsp_valid_i (dt_drsp_valid_i),
       .dt_drsp_i       (dt_drsp_i),
+      .hm_xdone_valid_i(st_xdone_valid_i),
+      .hm_xdone_ready_o(hm_xdone_ready_o),
+      .hm_xdone_i      (st_xdone_i),
       .hm_sdone_valid_o(hm_sdone_valid_o),
       .hm_sdone_o      (hm_sdone_o),
       .hm_err_valid_o  (hm_err_valid_o),

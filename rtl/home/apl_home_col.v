@@ -15,6 +15,9 @@ module apl_home_col (
     ig_rsp_i,
     dt_drsp_valid_i,
     dt_drsp_i,
+    hm_xdone_valid_i,
+    hm_xdone_ready_o,
+    hm_xdone_i,
     hm_sdone_valid_o,
     hm_sdone_o,
     hm_err_valid_o,
@@ -47,6 +50,11 @@ module apl_home_col (
   input wire [REVT_W-1:0] ig_rsp_i;
   input wire dt_drsp_valid_i;
   input wire [DRSP_W-1:0] dt_drsp_i;
+
+  // Stash offer completions, passed on in cycles without a snoop completion
+  input wire hm_xdone_valid_i;
+  output wire hm_xdone_ready_o;
+  input wire [XDONE_W-1:0] hm_xdone_i;
 
   output wire hm_sdone_valid_o;
   output wire [SDONE_W-1:0] hm_sdone_o;
@@ -253,16 +261,20 @@ module apl_home_col (
     end
   end
 
+  assign hm_xdone_ready_o = !hm_done_any;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hm_sdone_valid_q <= 1'b0;
     end else begin
-      hm_sdone_valid_q <= hm_done_any;
+      hm_sdone_valid_q <= hm_done_any || hm_xdone_valid_i;
     end
   end
 
   always @(posedge clk) begin
-    if (hm_done_any) begin
+    if (!hm_done_any && hm_xdone_valid_i) begin
+      hm_sdone_q <= hm_xdone_i;
+    end else if (hm_done_any) begin
       hm_sdone_q[SDF_TRK_LSB+:TRK_W] <= hm_done_index;
       hm_sdone_q[SDF_SRC_LSB+:SJS_W] <= hm_sel_src;
       hm_sdone_q[SDF_IMASK_LSB+:NUM_HARTS] <= hm_sel_imask;

@@ -205,4 +205,15 @@ localparam [EDK_W-1:0] EDK_DONE = 1'd1;
 localparam integer EDF_KIND_LSB = 0;
 localparam integer EDF_TRK_LSB = EDF_KIND_LSB + EDK_W;
 localparam integer EDONE_W = EDF_TRK_LSB + TRK_W;
+
+// Stash offer completion, sent to the trackers on the snoop completion stream
+// with source SJS_STASH. Its tracker and source fields sit where a snoop
+// completion has them, and the rest of the word is zero.
+localparam integer XDF_TRK_LSB = SDF_TRK_LSB;
+localparam integer XDF_SRC_LSB = SDF_SRC_LSB;
+localparam integer XDF_ACCEPT_LSB = SDF_SRC_LSB + SJS_W;
+localparam integer XDONE_W = SDONE_W;
+
+// A stash offer job uses the snoop job format, with op SNP_STASH_OFFER and
+// the target alone in the hart vector. It gets no snoop completion.
 /* verilator lint_on UNUSEDPARAM */

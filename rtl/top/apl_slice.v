@@ -214,6 +214,16 @@ module apl_slice #(
   wire hm_sdone_valid;
   wire [SDONE_W-1:0] hm_sdone;
 
+  // Stash offers and their completions, whose readies go unread without the stash engine
+  wire st_snp_valid;
+  wire [SJOB_W-1:0] st_snp;
+  wire st_xdone_valid;
+  wire [XDONE_W-1:0] st_xdone;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire hm_st_snp_ready;
+  wire hm_xdone_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Data jobs
   wire trk_djob_valid;
   wire dt_trk_djob_ready;
@@ -410,6 +420,12 @@ module apl_slice #(
       .ev_snp_valid_i    (ev_snp_valid),
       .hm_ev_snp_ready_o (hm_ev_snp_ready),
       .ev_snp_i          (ev_snp),
+      .st_snp_valid_i    (st_snp_valid),
+      .hm_st_snp_ready_o (hm_st_snp_ready),
+      .st_snp_i          (st_snp),
+      .st_xdone_valid_i  (st_xdone_valid),
+      .hm_xdone_ready_o  (hm_xdone_ready),
+      .st_xdone_i        (st_xdone),
       .hm_snp_valid_o    (hm_snp_valid),
       .ig_snp_ready_i    (ig_snp_ready),
       .hm_snp_flit_o     (hm_snp_flit),
@@ -582,6 +598,33 @@ module apl_slice #(
       .m_axi_rvalid          (m_axi_rvalid),
       .m_axi_rready          (m_axi_rready)
   );
+
+  // Stash offers
+  generate
+    if (STASH_EN != 0) begin : g_stash
+      apl_stash u_stash (
+          .clk              (clk),
+          .rst_n            (rst_n),
+          .tp_start_valid_i (tp_start_valid),
+          .tp_start_i       (tp_start),
+          .rspo_valid_i     (rspo_valid_o),
+          .rspo_flit_i      (rspo_flit_o),
+          .ig_rsp_valid_i   (ig_rsp_valid),
+          .ig_rsp_i         (ig_rsp),
+          .st_snp_valid_o   (st_snp_valid),
+          .hm_st_snp_ready_i(hm_st_snp_ready),
+          .st_snp_o         (st_snp),
+          .st_xdone_valid_o (st_xdone_valid),
+          .hm_xdone_ready_i (hm_xdone_ready),
+          .st_xdone_o       (st_xdone)
+      );
+    end else begin : g_no_stash
+      assign st_snp_valid = 1'b0;
+      assign st_snp = {SJOB_W{1'b0}};
+      assign st_xdone_valid = 1'b0;
+      assign st_xdone = {XDONE_W{1'b0}};
+    end
+  endgenerate
 
   // Victim eviction
   apl_evict u_evict (

@@ -304,7 +304,7 @@ module apl_trk #(
       ig_rsp_i[REF_TRK_LSB+:TRK_W]
   );
   assign trk_sdone_oh = trk_one_hot(
-      hm_sdone_valid_i && (hm_sdone_i[SDF_SRC_LSB+:SJS_W] == SJS_TRK),
+      hm_sdone_valid_i && (hm_sdone_i[SDF_SRC_LSB+:SJS_W] != SJS_EVICT),
       hm_sdone_i[SDF_TRK_LSB+:TRK_W]
   );
   assign trk_ddone_oh = trk_one_hot(dt_ddone_valid_i, dt_ddone_i[DDF_TRK_LSB+:TRK_W]);

@@ -123,6 +123,8 @@ module apl_trk_flow #(
   reg fl_deposit_q;
   reg fl_wb_q;
   reg fl_vic_dirty_q;
+  reg fl_stash_q;
+  reg [HART_W-1:0] fl_target_q;
 
   // Steps needed
   reg fl_need_exp_array_q;
@@ -166,6 +168,8 @@ module apl_trk_flow #(
   reg fl_ack_done_q;
   reg fl_safe_q;
   reg fl_vic_done_q;
+  reg fl_offer_done_q;
+  reg fl_offer_accept_q;
 
 
   wire fl_snoop_ok;
@@ -175,6 +179,9 @@ module apl_trk_flow #(
   wire fl_sdone_fwd;
   wire fl_sdone_data;
   wire [NUM_HARTS-1:0] fl_sdone_imask;
+  wire fl_snp_event;
+  wire fl_offer_event;
+  wire fl_offer_accept;
   wire fl_fwd_snoop;
   wire fl_no_copy;
   reg [HST_W-1:0] fl_out_state;
@@ -211,6 +218,10 @@ module apl_trk_flow #(
   assign fl_sdone_fwd = hm_sdone_i[SDF_FWD_LSB];
   assign fl_sdone_data = hm_sdone_i[SDF_DATA_LSB];
   assign fl_sdone_imask = hm_sdone_i[SDF_IMASK_LSB+:NUM_HARTS];
+  assign fl_snp_event = trk_sdone_i && (hm_sdone_i[SDF_SRC_LSB+:SJS_W] == SJS_TRK);
+  assign fl_offer_event = trk_sdone_i && (hm_sdone_i[XDF_SRC_LSB+:SJS_W] == SJS_STASH) &&
+      fl_stash_q;
+  assign fl_offer_accept = fl_offer_event && hm_sdone_i[XDF_ACCEPT_LSB];
 
 
   // Work out the row when snoop answers differ from the plan. A forward that found no copy
@@ -247,6 +258,8 @@ module apl_trk_flow #(
       fl_deposit_q <= 1'b0;
       fl_wb_q <= 1'b0;
       fl_vic_dirty_q <= 1'b0;
+      fl_stash_q <= 1'b0;
+      fl_target_q <= {HART_W{1'b0}};
     end else if (trk_plan_i) begin
       fl_way_q <= tp_start_i[STF_WAY_LSB+:WAY_W];
       fl_nstate_q <= tp_start_i[STF_NSTATE_LSB+:HST_W];
@@ -261,8 +274,10 @@ module apl_trk_flow #(
       fl_vic_dirty_q <= tp_start_i[STF_VIC_VALID_LSB] &&
           ((tp_start_i[STF_VIC_STATE_LSB+:HST_W] == HST_M) ||
            (tp_start_i[STF_VIC_STATE_LSB+:HST_W] == HST_O));
+      fl_stash_q <= (tp_start_i[STF_OP_LSB+:REQ_OP_W] == REQ_STASH) && !tp_start_i[STF_ERR_LSB];
+      fl_target_q <= tp_start_i[STF_TARGET_LSB+:HART_W];
     end else if (trk_active_i) begin
-      if (trk_sdone_i && fl_need_snp_q) begin
+      if (fl_snp_event && fl_need_snp_q) begin
         fl_nstate_q   <= fl_out_state;
         fl_nsharers_q <= fl_out_sharers;
         if (fl_no_copy) begin
@@ -274,6 +289,12 @@ module apl_trk_flow #(
       end
       if (trk_mdone_i && fl_flush_load_q && mem_mdone_i[MDF_ERR_LSB]) begin
         fl_err_q <= 1'b1;
+      end
+      // An accepted offer sends the line to the target in S and leaves it O{T}
+      if (fl_offer_accept) begin
+        fl_nstate_q <= HST_O;
+        fl_nsharers_q <= {{(NUM_HARTS - 1) {1'b0}}, 1'b1} << fl_target_q;
+        fl_grant_q <= GRANT_S;
       end
     end
   end
@@ -313,7 +334,7 @@ module apl_trk_flow #(
       fl_need_ack_q <= tp_start_i[STF_ACK_LSB];
       fl_need_vic_q <= tp_start_i[STF_VIC_VALID_LSB];
     end else if (trk_active_i) begin
-      if (trk_sdone_i && fl_need_snp_q) begin
+      if (fl_snp_event && fl_need_snp_q) begin
         if (fl_no_copy) begin
           fl_need_rd_hart_q <= 1'b1;
         end
@@ -327,6 +348,11 @@ module apl_trk_flow #(
       end
       if (trk_ddone_i && (fl_ddone_kind == DJK_EXP_FILL) && fl_ddone_err &&
           (fl_nstate_q != HST_I)) begin
+        fl_need_dirupd_q <= 1'b1;
+      end
+      if (fl_offer_accept) begin
+        fl_need_rd_hart_q <= 1'b1;
+        fl_need_ack_q <= 1'b1;
         fl_need_dirupd_q <= 1'b1;
       end
     end
@@ -368,6 +394,8 @@ module apl_trk_flow #(
       fl_ack_done_q <= 1'b0;
       fl_safe_q <= 1'b0;
       fl_vic_done_q <= 1'b0;
+      fl_offer_done_q <= 1'b0;
+      fl_offer_accept_q <= 1'b0;
     end else if (trk_plan_i) begin
       fl_exp_array_load_q <= 1'b0;
       fl_exp_array_sent_q <= 1'b0;
@@ -395,6 +423,8 @@ module apl_trk_flow #(
       fl_ack_done_q <= 1'b0;
       fl_safe_q <= 1'b0;
       fl_vic_done_q <= 1'b0;
+      fl_offer_done_q <= 1'b0;
+      fl_offer_accept_q <= 1'b0;
     end else if (trk_active_i) begin
       // Jobs loaded into the issue ports
       if (fl_dj_load_exp_array) begin
@@ -446,7 +476,7 @@ module apl_trk_flow #(
       end
 
       // Completions, taken by their kind and only for a step this tracker took
-      if (trk_sdone_i && fl_need_snp_q) begin
+      if (fl_snp_event && fl_need_snp_q) begin
         fl_snp_done_q <= 1'b1;
         fl_snp_data_q <= fl_sdone_data;
       end
@@ -476,6 +506,10 @@ module apl_trk_flow #(
       end
       if (trk_edone_i && (trk_edone_kind_i == EDK_DONE)) begin
         fl_vic_done_q <= 1'b1;
+      end
+      if (fl_offer_event) begin
+        fl_offer_done_q   <= 1'b1;
+        fl_offer_accept_q <= fl_offer_accept;
       end
     end
   end
@@ -520,8 +554,8 @@ module apl_trk_flow #(
     trk_djob_o[DJF_TRK_LSB+:TRK_W] = SELF;
     trk_djob_o[DJF_LINE_LSB+:LINE_W] = trk_line_i;
     trk_djob_o[DJF_WAY_LSB+:WAY_W] = fl_way_q;
-    trk_djob_o[DJF_HART_LSB+:HART_W] = trk_hart_i;
-    trk_djob_o[DJF_TXN_LSB+:TXN_W] = trk_txn_i;
+    trk_djob_o[DJF_HART_LSB+:HART_W] = fl_offer_accept_q ? fl_target_q : trk_hart_i;
+    trk_djob_o[DJF_TXN_LSB+:TXN_W] = fl_offer_accept_q ? {TXN_W{1'b0}} : trk_txn_i;
     trk_djob_o[DJF_GRANT_LSB+:GRANT_W] = fl_grant_q;
     trk_djob_o[DJF_WBB_LSB+:WBB_W] = fl_wbb_q;
     case (fl_dsel)
@@ -548,9 +582,10 @@ module apl_trk_flow #(
     endcase
   end
 
-  // Snoop job once the expected data is registered
+  // Snoop job once the expected data is registered. The victim's back-invalidation uses the
+  // tracker's collection row too, so a relocating stash snoops after it.
   assign fl_want_snp = fl_need_snp_q && !fl_snp_load_q &&
-      (!fl_need_exp_array_q || fl_exp_array_sent_q);
+      (!fl_need_exp_array_q || fl_exp_array_sent_q) && (!fl_need_vic_q || fl_vic_done_q);
   assign trk_snp_req_o = trk_active_i && fl_want_snp;
 
   always @* begin
@@ -563,8 +598,10 @@ module apl_trk_flow #(
     trk_snp_o[SJF_FWD_TXN_LSB+:TXN_W] = trk_txn_i;
   end
 
-  // DataPull once the write data is registered, Comp once everything it covers is over
-  assign fl_want_pull = fl_need_pull_q && !fl_pull_load_q && fl_exp_array_sent_q;
+  // DataPull once the write data is registered and a dirty victim has left its way, Comp once
+  // everything it covers is over
+  assign fl_want_pull = fl_need_pull_q && !fl_pull_load_q && fl_exp_array_sent_q &&
+      (!fl_vic_dirty_q || fl_safe_q);
   assign fl_want_comp = fl_need_comp_q && !fl_comp_load_q && fl_snoop_ok &&
       (!fl_need_drop || fl_drop_sent_q) &&
       (!fl_need_pull_q || (fl_pull_load_q && fl_landed_q)) &&
@@ -632,7 +669,7 @@ module apl_trk_flow #(
       (!fl_need_comp_q || fl_comp_load_q) && (!fl_need_rd_wbb_q || fl_rd_wbb_done_q) &&
       (!fl_need_cancel_q || fl_cancel_load_q) && (!fl_need_flush_q || fl_flush_done_q) &&
       (!fl_need_dirupd_q || fl_dirupd_done_q) && (!fl_need_ack_q || fl_ack_done_q) &&
-      (!fl_need_vic_q || fl_vic_done_q);
+      (!fl_need_vic_q || fl_vic_done_q) && (!fl_stash_q || fl_offer_done_q);
 
 
   assign trk_finished_o = fl_finished;

@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/stash/apl_stash.v
