@@ -173,10 +173,8 @@ written" does not exist yet.
      - Medium
      - A stash hit outside the target's mask moves the line into a way of the
        target's mask through the normal victim choice, and the old way is
-       invalidated in the same row write. The stash engine is not built yet,
-       so this rule is in the specification only.
-     - ``test_stash_target_ways`` (``dv/tests/test_evictions.py``), which
-       fails until the stash engine is built
+       invalidated in the same row write.
+     - ``test_stash_target_ways`` (``dv/tests/test_evictions.py``)
    * - 18
      - A reset in mid-traffic let the mesh spend credits it still held, so
        requests sent during reset were lost, or the slice later issued more

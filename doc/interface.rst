@@ -1246,27 +1246,64 @@ and CleanInvalid on a line with no dirty copy write nothing.
 Stash
 -----
 
-A Stash from P names a line and a target hart T (T may be P). It is served
-as follows:
+A Stash from a producer P names a line and a target hart T (T may be P). The
+slice takes T's way mask and partition when it decodes the Stash, and the
+Stash counts against P's partition quota. It is served in two parts, the
+write and the offer, by one transaction that holds the line from decode until
+the offer has ended.
+
+The write:
 
 #. The slice sends DataPull to P and SnpMakeInvalid to every listed hart,
-   P and T included when they are listed, in any order.
+   P and T included when they are listed, in any order. Every holder answers
+   SnpResp (I), and dirty data of the old copies is discarded.
 #. P sends the line as WriteData. The line is written into the slice in state
-   M{}. On a miss it is allocated within T's way mask. On a hit in a way
-   within T's mask it is written in place. On a hit in a way outside T's
-   mask, a way within T's mask is chosen as for a miss, the line is written
-   there and its old way becomes invalid. Its allocating partition becomes
-   T's partition.
-#. Once every snoop answer has arrived and the line is written, P receives
-   Comp.
-#. The slice then sends StashOffer to T. On StashAccept it sends CompData S
-   to T, waits for T's CompAck, and the line becomes O{T}. On StashDecline the
-   line stays M{}.
+   M{} with RRPV 0, and its allocating partition becomes T's partition.
+#. Once the line is written and every snoop answer has arrived, P receives
+   Comp. Memory is not written.
 
-The mask and partition of T are taken when the Stash is decoded. The Stash
-counts against P's partition quota. Dirty data of the old copies is
-discarded, and memory is not written. With ``STASH_EN`` = 0 a Stash is
-answered with an error Comp, with no DataPull, and changes nothing.
+Where the line is written depends on the state found at decode:
+
+.. list-table:: Placement of a stashed line
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Line found
+     - Placement
+   * - Not in the slice (I)
+     - A way of T's mask is chosen as for a miss (see `Way masks and way
+       choice`_), and its old line is evicted (see `Evictions by the slice`_)
+   * - In a way within T's mask
+     - Written in place
+   * - In a way outside T's mask
+     - A way of T's mask is chosen as for a miss and its old line is
+       evicted. The line is written there, and its old way becomes invalid in
+       the same directory write
+
+The offer starts after P's Comp has left the slice:
+
+#. The slice sends StashOffer to T, with the ``trk`` of the Stash.
+#. On StashAccept it sends CompData S to T and waits for T's CompAck. The
+   line becomes O{T}.
+#. On StashDecline the line stays M{}.
+
+Each Stash sends exactly one StashOffer. The transaction ends after the
+CompAck of an accepted offer or with the StashDecline. Until then, a later
+request for the line and a slice eviction of it wait behind the Stash (see
+`Ordering and conflicts`_). A hart with its own transaction on the line
+outstanding declines, and a hart that stashes to itself may therefore decline
+its own offer.
+
+For the per-partition occupancy counters, a stashed line counts for T's
+partition from the directory write on. A relocation counts as a drop of the
+old way's line and a fill of the new way. A hit in place whose stored
+partition differs from T's counts as a drop for the old partition and a fill
+for T's. When one directory write both relocates a line and evicts a valid
+line, the second drop reaches the counters a few cycles later, in the first
+cycle in which no other line is dropped.
+
+With ``STASH_EN`` = 0 a Stash is answered with an error Comp, with no DataPull,
+and changes nothing.
 
 Evictions by the slice
 ----------------------
@@ -1578,6 +1615,11 @@ set, tracker or buffer.
        AXI read is issued after the write response of the newest write of the
        line. Both are allowed, and in both the data is the newest data of the
        line, never that of an older eviction or of another line.
+   * - A Stash of a line whose earlier eviction is still in the writeback
+       buffer or waiting for its write response
+     - The Stash reads no memory, so it does not wait. The line is written
+       M{} in the slice, and when it is evicted again its write reaches memory
+       after the older write, as for any line.
    * - A clean, flush or invalidate of a line whose write is outstanding
      - Comp after that write's response.
    * - Messages to one hart on different channels

@@ -46,13 +46,14 @@ The features below are in the RTL, and `make test` exercises each of them except
 * A five-stage tag pipeline that accepts one operation per cycle, with a whole-row read-modify-write, a write queue, a bypass of registered rows and a same-set hold, and masked SRRIP victim choice.
 * 48 trackers per slice with per-line serialization in arrival order, set and writeback-entry waits with race-free wakeups, reservation at decode, per-partition quotas set over APB, RetryAck and CreditGrant with at most 47 grant reservations.
 * Way partitioning: a 16-bit way mask per hart, updated by MaskUpdate in order behind the hart's earlier requests, with fills allocating only within the mask captured at decode.
+* Line stash: a Stash pulls the producer's line, invalidates every private copy, writes the line dirty into the target's ways (moving it there when it hits outside them) and offers it to the target, which may accept or decline.
 * Eight data banks behind one 32-byte read path and two 32-byte write paths, with SECDED on every 64-bit word. No test in the repository injects a data error yet, because error injection is not yet in the registers.
 * An AXI4 master per slice with ARID per tracker and AWID per writeback entry, out-of-order reads, a 16-entry writeback buffer that forwards to later reads of the line, and a 32-entry pending-write table.
 * SECDED on directory ways with a fence table for ways with double-bit errors.
 * One APB4 register block with identification, configuration, the hart-to-partition map and the tracker quotas.
 * Build options `STASH_EN`, `ECC_EN` and `QUOTA_EN` (default 1). CI lints and tests the default build and the build with all three at 0.
 
-The stash engine, the poisoned-line table, the partition flush walk, the counters, the error log with its interrupt, and error injection over APB are not built yet (see the known issues).
+The poisoned-line table, the partition flush walk, the counters, the error log with its interrupt, and error injection over APB are not built yet (see the known issues).
 
 ## Using it
 
@@ -81,7 +82,7 @@ Each figure below names the make target that measured it. Tests run two slices o
 | AXI R busy with streaming misses, at least 90% | 81.1% and 81.5% (missed) | `make test` (`test_perf.test_stream`) |
 | AXI R busy with half the victims dirty, at least 80% | 70.9% and 71.3% (missed) | `make test` (`test_perf.test_stream_dirty`) |
 | Hart 0 hit rate and latency with 4 ways while seven harts stream | not measured | no test yet |
-| Consumer reads needing no memory read in the ping-pong stash workload | not measured | the stash engine is not built |
+| Consumer reads needing no memory read in the ping-pong stash workload | not measured | no test measures it yet |
 
 The figures in the first three rows are per slice (slice 0, then slice 1). The last `make test` run passed 113 tests and listed 16 known failures. `make mutants` killed 13 of the 15 mutants of the units in CI and waived the other two. Synthesis and layout run at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). These figures were measured on the RTL of a few hours before this landing, before the last changes to the trackers, the data array and eviction, and were not run again:
 
@@ -98,7 +99,6 @@ The list below holds every failing test, missed target, feature not yet built an
 
 Features not built yet:
 
-* The stash engine. A Stash is answered with an error Comp in every build, also with `STASH_EN` at 1, so the stash tests fail (`test_stash_rows`, `test_stash_target_ways`, `test_stash_exclusive_race`, the stash half of `test_s4_held_line`), and so do `test_reset_link` and the seven `test_random` cases of the default build, whose traffic includes Stash. The reduced build runs the same reset and random tests without Stash.
 * The poisoned-line table for a double-bit error on a dirty victim (design review finding 7). The data array marks the writeback buffer entry poisoned, but a later read of the line from memory is not flagged.
 * The partition flush walk, the address walks of `apl_maint`, the per-partition hit, miss and occupancy counters, the error log, the interrupt (`irq_o` is held low), error injection and fence clearing over APB. The directory and data SECDED work inside the slice, but their error reports reach no register yet.
 * The coverage and formal targets of the sign-off plan, which wait for every unit to run at the top level.
