@@ -24,7 +24,7 @@ RUNNER = Path("dv") / "run_tests.py"
 MAX_WAIVERS = 2
 
 # Units whose own tests pass, so their rows run in CI
-CI_UNITS = ("apl_mem", "apl_tagpipe", "apl_trk", "apl_home", "apl_evict")
+CI_UNITS = ("apl_mem", "apl_tagpipe", "apl_trk", "apl_home", "apl_evict", "apl_stash")
 
 # The runner builds from the tree it sits in, so each mutant gets a whole copy
 TREE = ("rtl", "dv", "tools")
