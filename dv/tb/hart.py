@@ -556,6 +556,8 @@ class HartAgent:
         if not accept:
             self._send_rsp(flits.STASH_DECLINE, line, msg.trk)
             return
+        # Make room as for a fill, so that accepted offers never overfill the cache
+        self._make_room()
         txn = HartTxn(flits.STASH, line, msg.slice)
         txn.trk = msg.trk
         self.busy[line] = txn
