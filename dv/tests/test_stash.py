@@ -1,0 +1,640 @@
+# Stash races, way choice and memory writes
+
+import os
+import sys
+
+import cocotb
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+
+from tb import flits  # noqa: E402
+from tb.flits import DATI, REQ, RSPI, RSPO, SNP  # noqa: E402
+from tb.hart import E, I, M, S  # noqa: E402
+from tb.memory import MemoryConfig  # noqa: E402
+from tb.model_stash import PortLog  # noqa: E402
+from tb.scenario import States, arrived, covered, directed_config, set_masks, start  # noqa: E402
+
+ANSWERS = (flits.STASH_ACCEPT, flits.STASH_DECLINE)
+
+
+def need(env, key, what, at_least=1):
+    if covered(env, *key) < at_least:
+        raise AssertionError(f"{what} did not happen (model row {key}, seen {covered(env, *key)} times)")
+
+
+def check(condition, text):
+    if not condition:
+        raise AssertionError(text)
+
+
+def park(env, name, kind, ops=None, src=None, dst=None, line=None):
+    """Hold every message of one channel that matches the given opcodes, ends and line"""
+    def match(channel, msg, source, destination):
+        return (channel == kind and (ops is None or msg.op in ops) and (src is None or source == src)
+                and (dst is None or destination == dst) and (line is None or msg.line == line))
+    return env.mesh.hold(match, name)
+
+
+async def begin(dut, name, seed, config=None):
+    env = await start(dut, name, config or directed_config(seed))
+    return env, States(env), env.agents(), PortLog(env)
+
+
+async def disabled(env, states, harts):
+    """Without the stash engine a Stash gets an error Comp and changes nothing"""
+    line = env.line(1, 3, 33)
+    await states.make(line, "E{B}dirty", harts)
+    txn = await env.done(harts[3].op_stash(line, harts[4].hart))
+    check(txn.err == 1, "a Stash with the stash engine left out was answered without error")
+    await states.expect(line, "E", {harts[0].hart})
+    check(harts[0].state(line) == M, "the owner lost its copy to a Stash that the slice refused")
+    await env.finish()
+
+
+async def held(env, txn, cycles, what):
+    await env.sched.cycles(cycles)
+    check(not txn.done.is_set(), what)
+
+
+@cocotb.test()
+async def test_stash_exclusive_read_wait(dut):
+    """A Stash of a line held M and another hart's ReadUnique of it, in both orders, accepted and declined"""
+    env, states, harts, log = await begin(dut, "stash_exclusive_read_wait", 71)
+    if not env.stash_en:
+        await disabled(env, states, harts)
+        return
+    producer, reader, target = harts[3], harts[4], harts[5]
+    cases = [(first, accept, target) for first in ("read", "stash") for accept in (1.0, 0.0)]
+    cases.append(("stash", 1.0, reader))
+    for index, (first, accept, chosen) in enumerate(cases):
+        line = env.line(index % 2, 40 + index, 400 + index)
+        await states.make(line, "E{B}dirty", harts)
+        chosen.config.stash_accept = accept
+        env.log.info(f"{first} first, target hart {chosen.hart}, accept {accept}: line {line:#x}")
+        since = env.sched.now()
+        declined = covered(env, "StashOffer", "declined")
+
+        if first == "read":
+            # The reader's CompAck holds the line while the Stash arrives
+            ack = park(env, "CompAck of the reader", RSPI, (flits.COMP_ACK,), src=reader.hart)
+            read = reader.op_read_unique(line, store=True)
+            await ack.wait_parked(1)
+            stash = producer.op_stash(line, chosen.hart)
+            await arrived(env, producer.hart, flits.STASH, line)
+            await held(env, stash, 200, "the Stash completed while the ReadUnique held its line")
+            ack.release()
+        else:
+            # The target's answer holds the stash while the ReadUnique arrives
+            answer = park(env, "stash answer", RSPI, ANSWERS, src=chosen.hart)
+            stash = producer.op_stash(line, chosen.hart)
+            await arrived(env, producer.hart, flits.STASH, line)
+            read = reader.op_read_unique(line, store=True)
+            await arrived(env, reader.hart, flits.RD_UNIQUE, line)
+            await answer.wait_parked(1)
+            await held(env, read, 200, "the ReadUnique completed while the stash waited for its offer")
+            answer.release()
+        await env.done([read, stash])
+        await env.drain()
+
+        # Check the final holders and that memory was never written
+        check(log.write_count(line, since) == 0, f"memory was written for line {line:#x}")
+        if first == "read":
+            check(reader.state(line) == I, "the Stash left the reader its copy")
+            if accept:
+                await states.expect(line, "O", {chosen.hart})
+                check(chosen.state(line) == S, "the target did not take the accepted line in S")
+            else:
+                await states.expect(line, "M", set())
+        else:
+            await states.expect(line, "E", {reader.hart})
+            check(reader.state(line) == M, "the ReadUnique after the stash did not leave the reader in M")
+        if chosen is reader:
+            check(covered(env, "StashOffer", "declined") > declined,
+                  "the target accepted an offer while its own ReadUnique was outstanding")
+    need(env, ("ReadUnique", "O{X}"), "a ReadUnique after an accepted offer")
+    need(env, ("ReadUnique", "M"), "a ReadUnique after a declined offer")
+    need(env, ("Stash", "E{B}"), "a Stash of the line that the reader got forwarded")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_stash_after_own_eviction(dut):
+    """A producer stashes a line right after its own WriteBack or EvictClean of it"""
+    config = directed_config(72)
+    config.hart.delay = (0, 0)
+    env, states, harts, log = await begin(dut, "stash_after_own_eviction", 72, config)
+    if not env.stash_en:
+        await disabled(env, states, harts)
+        return
+    producer, target = harts[0], harts[5]
+    cases = (("E{B}dirty", flits.WRITE_BACK), ("E{B}", flits.EVICT_CLEAN), ("S{X}", flits.EVICT_CLEAN))
+    for index, (state, op) in enumerate(cases * 2):
+        line = env.line(index % 2, 50 + index, 500 + index)
+        await states.make(line, state, harts)
+        target.config.stash_accept = 1.0 if index < len(cases) else 0.0
+        since = env.sched.now()
+        evict = producer.op_evict(line)
+        check(evict is not None and evict.op == op, f"the producer did not send {flits.OP_NAMES[REQ][op]}")
+
+        # Send the Stash in the cycle in which the eviction's Comp arrives
+        await env.wait_for(lambda: evict.done.is_set())
+        stash = producer.op_stash(line, target.hart)
+        await env.done(stash)
+        await env.drain()
+        check(log.write_count(line, since) == 0, f"memory was written for line {line:#x}")
+        if index < len(cases):
+            await states.expect(line, "O", {target.hart})
+        else:
+            await states.expect(line, "M", set())
+        await env.done(harts[6].op_load(line))
+    need(env, ("WriteBack", "E{R}", "pull"), "the producer's WriteBack with DataPull")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_stash_two_producers(dut):
+    """Two producers stash one line, to two targets, to one target, and to each other"""
+    env, states, harts, log = await begin(dut, "stash_two_producers", 73)
+    if not env.stash_en:
+        await disabled(env, states, harts)
+        return
+    first, second = harts[3], harts[4]
+    cases = ((harts[5], harts[6]), (harts[5], harts[5]), (second, harts[6]))
+    for index, (first_target, second_target) in enumerate(cases):
+        line = env.line(index % 2, 60 + index, 600 + index)
+        await states.make(line, "E{B}dirty", harts)
+        since = env.sched.now()
+        env.log.info(f"stashes to harts {first_target.hart} and {second_target.hart}: line {line:#x}")
+
+        # The first stash waits for its offer answer while the second arrives
+        answer = park(env, "first stash answer", RSPI, ANSWERS, src=first_target.hart)
+        one = first.op_stash(line, first_target.hart)
+        await arrived(env, first.hart, flits.STASH, line)
+        two = second.op_stash(line, second_target.hart)
+        await arrived(env, second.hart, flits.STASH, line)
+        await answer.wait_parked(1)
+        await held(env, two, 200, "the second Stash completed while the first waited for its offer")
+        answer.release()
+        await env.done([one, two])
+        await env.drain()
+
+        check(two.finished > one.finished, "the second Stash completed before the first")
+        check(log.write_count(line, since) == 0, f"memory was written for line {line:#x}")
+        await states.expect(line, "O", {second_target.hart})
+        if first_target is second:
+            check(first_target.state(line) == I or first_target is second_target,
+                  "a producer with its own Stash outstanding accepted another stash of the line")
+        await env.done(harts[7].op_load(line))
+    need(env, ("StashOffer", "declined"), "the offer to a producer whose own Stash waits")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_stash_mask_update_in_flight(dut):
+    """The target's mask taken at the Stash's decode decides its way, whatever MaskUpdate follows"""
+    env, states, harts, log = await begin(dut, "stash_mask_update_in_flight", 74)
+    if not env.stash_en:
+        await disabled(env, states, harts)
+        return
+    reader, producer, target, checker = harts[1], harts[3], harts[4], harts[6]
+    await set_masks(env, [reader, target, checker], 0x0001)
+    target.config.stash_accept = 0.0
+    for index, order in enumerate(("stash first", "mask first")):
+        y = env.line(index, 70, 700)
+        x = env.line(index, 70, 701)
+        w = env.line(index, 70, 702)
+        env.preload([y, x, w])
+        env.log.info(f"{order}: Y {y:#x} in way 0, stash of X {x:#x}")
+        since = env.sched.now()
+
+        # Y fills way 0 and its read holds it until the CompAck is let go
+        ack = park(env, "CompAck of the reader", RSPI, (flits.COMP_ACK,), src=reader.hart)
+        await env.done(reader.op_load(y))
+        await ack.wait_parked(1)
+        if order == "stash first":
+            stash = producer.op_stash(x, target.hart)
+            await arrived(env, producer.hart, flits.STASH, x)
+            await held(env, stash, 150, "the Stash completed while the only way of its mask was busy")
+            await env.done(target.op_mask(0x0002))
+            ack.release()
+            await env.done(stash)
+        else:
+            await env.done(target.op_mask(0x0002))
+            stash = producer.op_stash(x, target.hart)
+            await env.done(stash)
+            ack.release()
+        await env.drain()
+
+        # The mask of 0x0001 evicts Y for X, the mask of 0x0002 puts X in way 1
+        evicted = reader.state(y) == I
+        if order == "stash first":
+            check(evicted, "the Stash did not use the target's mask taken at its decode (Y was not evicted)")
+        else:
+            check(not evicted and log.snoop_count(reader.hart, y, since=since) == 0,
+                  "the Stash decoded after the MaskUpdate evicted Y from way 0")
+
+        # A one-way fill of way 0 shows which line sits there
+        fill_since = env.sched.now()
+        await env.done(checker.op_load(w))
+        await env.drain()
+        writes = log.write_count(x, fill_since)
+        check(writes == (1 if order == "stash first" else 0),
+              f"a fill of way 0 wrote X {writes} times after the {order} case")
+        await env.done(target.op_mask(0x0001))
+    await env.finish()
+
+
+@cocotb.test()
+async def test_stash_ways_busy(dut):
+    """A stash whose target ways are all held by fills waits for a release and stays in the mask"""
+    config = directed_config(75)
+    config.memory = MemoryConfig(rd_lat=400, wr_lat=72, backpressure="reorder")
+    env, states, harts, log = await begin(dut, "stash_ways_busy", 75, config)
+    if not env.stash_en:
+        await disabled(env, states, harts)
+        return
+    fillers, producer, target = harts[1:3], harts[3], harts[4]
+    await set_masks(env, fillers + [target], 0x0003)
+    for index in range(2):
+        lines = [env.line(index, 80, 800 + k) for k in range(3)]
+        env.preload(lines)
+        since = env.sched.now()
+
+        # Two fills take ways 0 and 1 for 400 cycles of memory latency
+        reads = []
+        for filler, line in zip(fillers, lines):
+            reads.append(filler.op_load(line))
+            await arrived(env, filler.hart, flits.RD_SHARED, line)
+            await env.sched.cycles(10)
+        stash = producer.op_stash(lines[2], target.hart)
+        await arrived(env, producer.hart, flits.STASH, lines[2])
+        await held(env, stash, 150, "the Stash completed while both ways of the target's mask were filling")
+        check(not any(read.done.is_set() for read in reads), "a fill finished too early for this test")
+        await env.done(reads + [stash])
+        await env.drain()
+
+        # Exactly one of the two fills lost its way to the stash
+        check(stash.finished > min(read.finished for read in reads),
+              "the Stash completed before any fill of its ways")
+        lost = [filler.hart for filler, line in zip(fillers, lines[:2]) if filler.state(line) == I]
+        env.log.info(f"stash took the way of hart {lost}")
+        check(len(lost) == 1, f"the Stash evicted {len(lost)} of the two lines in the target's ways, expected 1")
+        check(log.read_count(lines[2], since) == 0, "the Stash read memory")
+        await env.done(harts[6].op_load(lines[2]))
+    await env.finish()
+
+
+@cocotb.test()
+async def test_stash_dirty_victim(dut):
+    """A stash miss evicts a dirty line from the target's only way, which is written to memory"""
+    env, states, harts, log = await begin(dut, "stash_dirty_victim", 76)
+    if not env.stash_en:
+        await disabled(env, states, harts)
+        return
+    await set_masks(env, harts, 0x0001)
+    producer, target, reader = harts[3], harts[4], harts[6]
+    for index, (state, row) in enumerate((("M{}", "M"), ("E{B}dirty", "E{B}"), ("O{X}", "O{X}"))):
+        victim = env.line(index % 2, 90 + index, 900 + index)
+        line = env.line(index % 2, 90 + index, 950 + index)
+        env.preload([victim, line])
+        await states.make(victim, state, harts)
+        since = env.sched.now()
+        before = covered(env, "eviction", row)
+        await env.done(producer.op_stash(line, target.hart))
+        await env.drain()
+        check(covered(env, "eviction", row) > before, f"the Stash did not evict the {state} line")
+        check(log.write_count(victim, since) == 1, f"the {state} victim was not written to memory once")
+        check(log.write_count(line, since) == 0, "the stashed line was written to memory")
+        await env.done(reader.op_load(victim))
+        await env.done(reader.op_load(line))
+    await env.finish()
+
+
+@cocotb.test()
+async def test_stash_to_self(dut):
+    """A producer stashes to itself, with the offer ahead of its Comp and behind it"""
+    env, states, harts, log = await begin(dut, "stash_to_self", 77)
+    if not env.stash_en:
+        await disabled(env, states, harts)
+        return
+    producer = harts[0]
+    producer.config.stash_accept = 1.0
+    index = 0
+    for state in ("I", "E{B}dirty", "S{X}"):
+        for order in ("offer first", "Comp first"):
+            line = env.line(index % 2, 100 + index, 1000 + index)
+            index += 1
+            await states.make(line, state, harts)
+            env.log.info(f"{state}, {order}: line {line:#x}")
+            if order == "offer first":
+                # With its own Stash still open the producer must decline
+                comp = park(env, "Comp to the producer", RSPO, (flits.COMP,), dst=producer.hart)
+                stash = producer.op_stash(line, producer.hart)
+                declined = covered(env, "StashOffer", "declined")
+                await env.wait_for(lambda: covered(env, "StashOffer", "declined") > declined)
+                comp.release()
+                await env.done(stash)
+                await env.drain()
+                await states.expect(line, "M", set())
+                check(producer.state(line) == I, "the producer kept a copy after declining")
+            else:
+                offer = park(env, "offer to the producer", SNP, (flits.SNP_STASH_OFFER,), dst=producer.hart)
+                stash = producer.op_stash(line, producer.hart)
+                await env.done(stash)
+                await offer.wait_parked(1)
+                offer.release()
+                await env.drain()
+                await states.expect(line, "O", {producer.hart})
+                check(producer.state(line) == S, "the producer did not take its own stashed line in S")
+            await env.done(harts[6].op_load(line))
+    await env.finish()
+
+
+@cocotb.test()
+async def test_stash_hit_in_mask(dut):
+    """A stash hit in a way of the target's mask is written in place"""
+    env, states, harts, log = await begin(dut, "stash_hit_in_mask", 78)
+    if not env.stash_en:
+        await disabled(env, states, harts)
+        return
+    way0, target, way1, other0, producer = harts[0], harts[1], harts[2], harts[5], harts[3]
+    await set_masks(env, [way0, other0], 0x0001)
+    await set_masks(env, [target], 0x0003)
+    await set_masks(env, [way1], 0x0002)
+    target.config.stash_accept = 0.0
+    for index in range(2):
+        x, z, w = (env.line(index, 110, 1100 + k) for k in range(3))
+        env.preload([x, z, w])
+        await env.done(way0.op_load(x))
+        since = env.sched.now()
+        await env.done(producer.op_stash(x, target.hart))
+        await env.drain()
+
+        # Way 1 is still free, and way 0 still holds X
+        await env.done(way1.op_load(z))
+        await env.drain()
+        check(log.write_count(x, since) == 0, "a fill of the free way 1 evicted the stashed line")
+        await env.done(other0.op_load(w))
+        await env.drain()
+        check(log.write_count(x, since) == 1, "a fill of way 0 did not evict the stashed line")
+        await env.done(harts[6].op_load(x))
+    await env.finish()
+
+
+@cocotb.test()
+async def test_stash_hit_relocation(dut):
+    """A stash hit outside the target's mask moves the line into the mask and frees its old way"""
+    env, states, harts, log = await begin(dut, "stash_hit_relocation", 79)
+    if not env.stash_en:
+        await disabled(env, states, harts)
+        return
+    way0, target, way1, other0, producer = harts[0], harts[1], harts[2], harts[5], harts[3]
+    await set_masks(env, [way0, other0], 0x0001)
+    await set_masks(env, [target, way1], 0x0002)
+    target.config.stash_accept = 0.0
+    for index, occupied in enumerate((False, True, False, True)):
+        slice_index = index % 2
+        x, z, w, v = (env.line(slice_index, 120 + index, 1200 + k) for k in range(4))
+        env.preload([x, z, w, v])
+        if occupied:
+            # A dirty line waits in way 1 for the relocation to evict it
+            await env.done(way1.op_store(v))
+            await env.done(way1.op_evict(v))
+        await env.done(way0.op_load(x))
+        since = env.sched.now()
+        await env.done(producer.op_stash(x, target.hart))
+        await env.drain()
+        check(log.write_count(v, since) == (1 if occupied else 0),
+              "the relocation did not evict the dirty line of way 1" if occupied else "a line was written")
+
+        # Way 0 was left free, and X now sits in way 1
+        await env.done(other0.op_load(w))
+        await env.drain()
+        check(log.write_count(x, since) == 0, "the stashed line stayed in way 0, outside the target's mask")
+        await env.done(way1.op_load(z))
+        await env.drain()
+        check(log.write_count(x, since) == 1, "a fill of way 1 did not evict the relocated line")
+        await env.done(harts[6].op_load(x))
+    await env.finish()
+
+
+@cocotb.test()
+async def test_stash_pending_write(dut):
+    """A stash of a line whose dirty eviction is in the writeback buffer and waits for its response"""
+    config = directed_config(80)
+    config.memory = MemoryConfig(rd_lat=72, wr_lat=400, backpressure="reorder")
+    env, states, harts, log = await begin(dut, "stash_pending_write", 80, config)
+    if not env.stash_en:
+        await disabled(env, states, harts)
+        return
+    owner, filler, producer, target, reader, way1 = harts[0], harts[5], harts[3], harts[4], harts[6], harts[7]
+    await set_masks(env, [owner, filler], 0x0001)
+    await set_masks(env, [target, way1], 0x0002)
+    for index, accept in enumerate((1.0, 0.0, 1.0, 0.0)):
+        target.config.stash_accept = accept
+        x, y, z = (env.line(index % 2, 130 + index, 1300 + k) for k in range(3))
+        env.preload([x, y, z])
+
+        # X is evicted dirty and its write waits 400 cycles for a response
+        await env.done(owner.op_store(x))
+        await env.done(owner.op_evict(x))
+        since = env.sched.now()
+        await env.done(filler.op_load(y))
+        await env.wait_for(lambda: log.write_count(x, since) == 1)
+        await env.done(producer.op_stash(x, target.hart))
+        check(log.read_count(x, since) == 0, "the Stash read memory")
+
+        # The stashed data is read back, evicted again behind the first write, and read again
+        if index >= 2:
+            await env.done(reader.op_load(x))
+        await env.done(way1.op_load(z))
+        await env.wait_for(lambda: log.write_count(x, since) == 2, limit=3000)
+        await env.done(reader.op_load(x))
+        await env.drain()
+    await env.finish()
+
+
+@cocotb.test()
+async def test_stash_quota(dut):
+    """A Stash counts against the producer's partition, not the target's"""
+    env, states, harts, log = await begin(dut, "stash_quota", 81)
+    if not env.stash_en:
+        await disabled(env, states, harts)
+        return
+    producer, target, holder = harts[3], harts[4], harts[5]
+    await env.apb.set_partition(producer.hart, 1)
+    await env.apb.set_partition(target.hart, 2)
+    await env.apb.set_quota(1, 1)
+    await env.apb.set_quota(2, 1)
+    for index, busy in enumerate((target, producer)):
+        held_line = env.line(0, 140 + index, 1400)
+        line = env.line(0, 140 + index, 1401)
+        env.preload([held_line, line])
+        refused = covered(env, "RetryAck", "Stash")
+
+        # A read whose CompAck waits holds the only tracker of one partition
+        ack = park(env, "held CompAck", RSPI, (flits.COMP_ACK,), src=busy.hart)
+        await env.done(busy.op_load(held_line))
+        await ack.wait_parked(1)
+        stash = producer.op_stash(line, target.hart)
+        if busy is target:
+            await env.done(stash)
+            ack.release()
+            check(covered(env, "RetryAck", "Stash") == refused or not env.quota_en,
+                  "the Stash was refused for the target's partition")
+        else:
+            await held(env, stash, 200, "the Stash completed while its partition was at its quota")
+            if env.quota_en:
+                need(env, ("RetryAck", "Stash"), "the refusal of the Stash", refused + 1)
+            ack.release()
+            await env.done(stash)
+        await env.drain()
+    await env.finish()
+
+
+@cocotb.test()
+async def test_mc_stash_answer_and_data(dut):
+    """The producer's snoop answer and its WriteData cross, each arriving last"""
+    env, states, harts, log = await begin(dut, "mc_stash_answer_and_data", 82)
+    if not env.stash_en:
+        await disabled(env, states, harts)
+        return
+    producer, target = harts[0], harts[4]
+    for index, last in enumerate(("answer", "data", "answer", "data")):
+        line = env.line(index % 2, 150 + index, 1500 + index)
+        await states.make(line, "E{B}dirty", harts)
+        if last == "answer":
+            gate = park(env, "producer's snoop answer", RSPI, (flits.SNP_RESP,), src=producer.hart)
+        else:
+            gate = park(env, "producer's WriteData", DATI, (flits.WRITE_DATA,), src=producer.hart)
+        stash = producer.op_stash(line, target.hart)
+        await gate.wait_parked(1)
+        await held(env, stash, 150, f"the stash got its Comp before the producer's {last} arrived")
+        gate.release()
+        await env.done(stash)
+        await env.drain()
+        await states.expect(line, "O", {target.hart})
+    await env.finish()
+
+
+@cocotb.test()
+async def test_mc_stash_offer_to_busy_target(dut):
+    """The target's own request waits behind the stash, so the target declines and is served after it"""
+    env, states, harts, log = await begin(dut, "mc_stash_offer_to_busy_target", 83)
+    if not env.stash_en:
+        await disabled(env, states, harts)
+        return
+    producer, target = harts[3], harts[4]
+    target.config.stash_accept = 1.0
+    requests = ((flits.RD_SHARED, target.op_load, "O", S), (flits.RD_UNIQUE, target.op_read_unique, "E", E))
+    for index, (op, request, home, private) in enumerate(requests):
+        line = env.line(index % 2, 160 + index, 1600 + index)
+        await states.make(line, "E{B}dirty", harts)
+        offer = park(env, "offer to the target", SNP, (flits.SNP_STASH_OFFER,), dst=target.hart)
+        stash = producer.op_stash(line, target.hart)
+        await offer.wait_parked(1)
+        read = request(line)
+        await arrived(env, target.hart, op, line)
+        declined = covered(env, "StashOffer", "declined")
+        offer.release()
+        await env.done([stash, read])
+        await env.drain()
+        check(covered(env, "StashOffer", "declined") > declined, "the busy target did not decline")
+        check(read.grant == (flits.GRANT_S if op == flits.RD_SHARED else flits.GRANT_M),
+              f"the target's read after the declined stash got grant {read.grant}")
+        await states.expect(line, home, {target.hart})
+        check(target.state(line) in (private, M), "the target's read left it without its copy")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_mc_stash_writeback_cross(dut):
+    """The owner's WriteBack crosses the stash's SnpMakeInvalid in both orders, and memory is not written"""
+    env, states, harts, log = await begin(dut, "mc_stash_writeback_cross", 84)
+    if not env.stash_en:
+        await disabled(env, states, harts)
+        return
+    owner, producer, target = harts[0], harts[3], harts[4]
+    for index, first in enumerate(("stash", "writeback", "stash", "writeback")):
+        line = env.line(index % 2, 170 + index, 1700 + index)
+        await states.make(line, "E{B}dirty", harts)
+        since = env.sched.now()
+        if first == "stash":
+            gate = park(env, "owner's WriteBack", REQ, (flits.WRITE_BACK,), src=owner.hart)
+            writeback = owner.op_evict(line)
+            await gate.wait_parked(1)
+            await env.done(producer.op_stash(line, target.hart))
+            gate.release()
+            await env.done(writeback)
+            need(env, ("WriteBack", "O{X}", "stale"), "the WriteBack judged stale after the stash")
+        else:
+            await env.done(owner.op_evict(line))
+            await env.done(producer.op_stash(line, target.hart))
+        await env.drain()
+        check(log.write_count(line, since) == 0, f"memory was written for line {line:#x}")
+        await states.expect(line, "O", {target.hart})
+    await env.finish()
+
+
+@cocotb.test()
+async def test_mc_stash_evict_clean_cross(dut):
+    """The target's EvictClean of the line meets the stash in both orders"""
+    env, states, harts, log = await begin(dut, "mc_stash_evict_clean_cross", 85)
+    if not env.stash_en:
+        await disabled(env, states, harts)
+        return
+    target, producer = harts[0], harts[3]
+    target.config.stash_accept = 1.0
+    for index, first in enumerate(("stash", "evict", "stash", "evict")):
+        line = env.line(index % 2, 180 + index, 1800 + index)
+        await states.make(line, "S{X}", harts)
+        if first == "stash":
+            gate = park(env, "target's EvictClean", REQ, (flits.EVICT_CLEAN,), src=target.hart)
+            evict = target.op_evict(line)
+            await gate.wait_parked(1)
+            await env.done(producer.op_stash(line, target.hart))
+            await env.sched.cycles(100)
+            gate.release()
+            await env.done(evict)
+            await env.drain()
+            # The target declined with its EvictClean open, so nothing lists it
+            await states.expect(line, "M", set())
+        else:
+            await env.done(target.op_evict(line))
+            await env.done(producer.op_stash(line, target.hart))
+            await env.drain()
+            await states.expect(line, "O", {target.hart})
+            check(target.state(line) == S, "the target did not take the stashed line after its EvictClean")
+    need(env, ("EvictClean", "M", "stale"), "the EvictClean judged stale after the stash")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_mc_stash_victim_request(dut):
+    """A request for the stash's victim waits for its back-invalidation, then misses"""
+    env, states, harts, log = await begin(dut, "mc_stash_victim_request", 86)
+    if not env.stash_en:
+        await disabled(env, states, harts)
+        return
+    await set_masks(env, harts, 0x0001)
+    owner, producer, target, reader = harts[0], harts[3], harts[4], harts[6]
+    for index in range(2):
+        victim = env.line(index, 190, 1900)
+        line = env.line(index, 190, 1901)
+        env.preload([victim, line])
+        await states.make(victim, "E{B}dirty", harts)
+        since = env.sched.now()
+
+        # The owner's answer to the back-invalidation is held while the reader asks for the victim
+        answer = park(env, "owner's dirty answer", DATI, (flits.SNP_RESP_DATA,), src=owner.hart)
+        stash = producer.op_stash(line, target.hart)
+        await answer.wait_parked(2)
+        read = reader.op_load(victim)
+        await arrived(env, reader.hart, flits.RD_SHARED, victim)
+        await held(env, read, 150, "the read of the victim completed before its back-invalidation")
+        answer.release()
+        await env.done([stash, read])
+        await env.drain()
+        check(owner.state(victim) == I, "the victim's owner kept its copy")
+        check(log.write_count(victim, since) >= 1, "the dirty victim was not written to memory")
+    await env.finish()
