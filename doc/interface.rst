@@ -1258,7 +1258,8 @@ The write:
    P and T included when they are listed, in any order. Every holder answers
    SnpResp (I), and dirty data of the old copies is discarded.
 #. P sends the line as WriteData. The line is written into the slice in state
-   M{} with RRPV 0, and its allocating partition becomes T's partition.
+   M{} with RRPV 0, and its allocating partition becomes T's partition,
+   whatever its placement and whatever T later answers to the offer.
 #. Once the line is written and every snoop answer has arrived, P receives
    Comp. Memory is not written.
 
@@ -1279,6 +1280,10 @@ Where the line is written depends on the state found at decode:
      - A way of T's mask is chosen as for a miss and its old line is
        evicted. The line is written there, and its old way becomes invalid in
        the same directory write
+
+A Stash that must choose a way waits as a miss does when it has no candidate
+or no free writeback buffer entry, and it sends nothing, not even its DataPull
+or its snoops, until it has its way.
 
 The offer starts after P's Comp has left the slice:
 
