@@ -77,9 +77,10 @@ SUITES = [
 
 # Run every top-level test module on both shipped builds
 # The performance targets are stated for the default build, so test_perf,
-# the longest module, runs on that build alone.
+# the longest module, runs on that build alone. The stash grid workload needs
+# the stash engine, which the reduced build leaves out.
 REDUCED_BUILD = {"STASH_EN": 0, "ECC_EN": 0, "QUOTA_EN": 0}
-DEFAULT_BUILD_ONLY = {"test_perf"}
+DEFAULT_BUILD_ONLY = {"test_perf", "test_stash_grid"}
 SUITES += [
     Suite(
         name=path.stem.removeprefix("test_") + suffix,

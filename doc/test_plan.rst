@@ -1,0 +1,127 @@
+=========
+Test plan
+=========
+
+The top-level tests drive the block through its ports with the Python mesh,
+the MESI agents of the harts and the memory model, and the reference model
+checks every response, snoop and memory write against the Appleby-LLC
+interface specification. You run them with ``make test``, or one suite with
+``dv/run_tests.py SUITE``. A suite named ``NAME`` runs ``dv/tests/test_NAME.py``
+on the default build, and ``NAME_reduced`` runs it on the build without the
+stash engine, ECC and quotas.
+
+Stash
+=====
+
+Directed tests
+--------------
+
+``test_stash.py`` builds each case from the harts' own requests, holds chosen
+messages in the mesh to fix the order of a race, and then checks the holders
+that the model expects and the memory writes that the memory port shows. Where
+a test needs to know the way of a line, it gives the harts one-way or two-way
+masks and lets a later fill show whether it evicts the line. On the reduced
+build each test instead checks that a Stash gets an error Comp and changes
+nothing.
+
+.. list-table:: Stash tests
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Case
+   * - ``test_stash_exclusive_read_wait``
+     - A Stash of a line held M and another hart's ReadUnique of it, with each
+       one arriving first and the offer accepted and declined, and with the
+       reader as the target, which must decline
+   * - ``test_stash_after_own_eviction``
+     - The producer sends its Stash in the cycle in which the Comp of its own
+       WriteBack or EvictClean of the line arrives
+   * - ``test_stash_two_producers``
+     - Two producers stash one line to two targets, to one target, and with
+       the second producer as the first target
+   * - ``test_stash_mask_update_in_flight``
+     - The target's MaskUpdate is applied while the Stash waits for a way, and
+       before the Stash is decoded
+   * - ``test_stash_ways_busy``
+     - Both ways of the target's mask hold fills that wait 400 cycles for
+       memory, so the Stash waits and then evicts exactly one of them
+   * - ``test_stash_dirty_victim``
+     - A stash miss evicts an M{}, a dirty E{B} and an O{X} line
+   * - ``test_stash_to_self``
+     - The producer is the target, with the offer reaching it before and after
+       its Comp
+   * - ``test_stash_hit_in_mask``
+     - A hit in a way of the target's mask stays in its way
+   * - ``test_stash_hit_relocation``
+     - A hit outside the target's mask moves into it, with the target's way
+       free or holding a dirty line, and its old way is left free
+   * - ``test_stash_pending_write``
+     - A Stash of a line whose dirty eviction is still in the writeback
+       buffer and waits 400 cycles for its write response
+   * - ``test_stash_quota``
+     - A Stash is refused when the producer's partition is at its quota and
+       served when only the target's partition is
+
+The protocol model explores the stash races below, and each has a test named
+after it.
+
+.. list-table:: Stash races of the protocol model
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Race
+   * - ``test_mc_stash_answer_and_data``
+     - The producer's SnpMakeInvalid answer and its WriteData are in flight
+       together, and either arrives last
+   * - ``test_mc_stash_offer_to_busy_target``
+     - The target's ReadShared or ReadUnique waits behind the Stash, so the
+       target declines and its read finds M{}
+   * - ``test_mc_stash_writeback_cross``
+     - The owner's WriteBack crosses the SnpMakeInvalid of the Stash, in both
+       orders
+   * - ``test_mc_stash_evict_clean_cross``
+     - The target's EvictClean of the line meets the Stash, in both orders
+   * - ``test_mc_stash_victim_request``
+     - A read of the stash's victim arrives while the victim's dirty owner has
+       not yet answered its back-invalidation
+
+Ping-pong grid
+--------------
+
+``test_stash_grid.py`` measures the stash target. A grid is 14 OFDM symbols of
+2,048 subcarriers (1,200 data and 848 null) of 16-bit I and 16-bit Q, so a
+symbol is 8 KiB or 128 lines and a grid is 1,792 lines. The buffer holds two
+grids at consecutive line addresses from line 0x40_0000, one per half. In
+every grid the producer stores every line of one half and stashes each line to
+the consumer as soon as its store is done, while the consumer reads every line
+of the other half in address order. When both are done and idle, the halves
+swap. The first grid only fills the buffer, and the consumer reads in each of
+the eight grids after it.
+
+.. list-table:: Grid setup
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Item
+     - Setting
+   * - Build
+     - Default, test configuration (2 slices of 256 KiB)
+   * - Producer
+     - Hart 5, partition 1, mask 0x00FF, 32 transactions in flight,
+       private cache of 64 lines
+   * - Consumer
+     - Hart 9, partition 2, mask 0xFF00, 16 transactions in flight, private
+       cache of 256 lines, accepts every offer
+   * - Mesh
+     - 1 to 4 cycles of latency, no stalls
+   * - Memory
+     - 72 cycles on reads and writes, reordered responses
+   * - Grids
+     - 1 to fill, then 8 measured (14,336 consumer reads)
+
+A consumer read needs no memory read when it hits the consumer's private
+cache, or when the slice issues no AXI read of its line between the read's
+issue and its completion. The test prints the share of such reads and fails
+below 98%.
