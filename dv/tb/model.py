@@ -176,7 +176,7 @@ class Txn(Op):
         self.offer_state = None
         self.branch = None
         self.deferred = []
-        self.offer_cycle = None
+        self.comp_cycle = None
         self.read_failed = False
         self.part = None
         self.inputs_at = None
@@ -470,7 +470,8 @@ class HomeModel:
     def _on_req(self, slice_index, msg):
         key = (slice_index, msg.hart, msg.txn)
         old = self.txns.get(key)
-        if old is not None and old.status not in (DONE, REFUSED):
+        # A Stash ends for its producer with the Comp, though its offer goes on
+        if old is not None and old.status not in (DONE, REFUSED) and not (old.op == flits.STASH and old.got_comp):
             self.error(f"hart {msg.hart} reused txn {msg.txn} at slice {slice_index} while it is outstanding", old)
         state = self.slices[slice_index]
         if msg.op == flits.MASK_UPDATE or msg.op not in DEFINED_OPS:
@@ -1265,12 +1266,11 @@ class HomeModel:
                 err = 1
                 rec.write_error = False
         if txn.op == flits.STASH and self.stash_en:
-            if txn.offer_state == "offered" and txn.offer_cycle == self.now():
-                pass
-            elif txn.offer_state != "written":
+            if txn.offer_state != "written":
                 self.error("Comp for Stash sent before the line was written and every snoop answered", txn)
             else:
                 txn.offer_state = "comp"
+                txn.comp_cycle = self.now()
         if msg.err != err:
             self.error(f"Comp error flag {msg.err}, expected {err}", txn)
         self.checked["comp"] += 1
@@ -1396,11 +1396,12 @@ class HomeModel:
         self.check_line(txn.line)
 
     def _stash_offer(self, txn, msg):
-        if txn.offer_state == "written":
-            # Comp and StashOffer may leave in one cycle on their two channels
-            txn.offer_cycle = self.now()
+        if txn.offer_state in ("offered", "accepted", "data", "declined"):
+            self.error("second StashOffer of one stash", txn)
         elif txn.offer_state != "comp":
             self.error(f"StashOffer before the Comp of the stash ({txn.offer_state})", txn)
+        elif txn.comp_cycle == self.now():
+            self.error("StashOffer in the cycle of the stash's Comp, not after it", txn)
         if msg.hart != txn.target:
             self.error(f"StashOffer to hart {msg.hart}, the target is {txn.target}", txn)
         txn.offer_state = "offered"
