@@ -94,11 +94,12 @@ Ping-pong grid
 2,048 subcarriers (1,200 data and 848 null) of 16-bit I and 16-bit Q, so a
 symbol is 8 KiB or 128 lines and a grid is 1,792 lines. The buffer holds two
 grids at consecutive line addresses from line 0x40_0000, one per half. In
-every grid the producer stores every line of one half and stashes each line to
-the consumer as soon as its store is done, while the consumer reads every line
-of the other half in address order. When both are done and idle, the halves
-swap. The first grid only fills the buffer, and the consumer reads in each of
-the eight grids after it.
+every grid the producer writes every line of one half in address order, each
+with one Stash to the consumer, while the consumer reads every line of the
+other half in address order. A Stash carries the whole line, so the producer
+neither reads nor stores the line first. When both harts are done and idle,
+the halves swap. The first grid only fills the buffer, and the consumer reads
+in each of the eight grids after it.
 
 .. list-table:: Grid setup
    :header-rows: 1
@@ -109,11 +110,10 @@ the eight grids after it.
    * - Build
      - Default, test configuration (2 slices of 256 KiB)
    * - Producer
-     - Hart 5, partition 1, mask 0x00FF, 32 transactions in flight,
-       private cache of 64 lines
+     - Hart 5, partition 1, mask 0x00FF, 32 transactions in flight
    * - Consumer
-     - Hart 9, partition 2, mask 0xFF00, 16 transactions in flight, private
-       cache of 256 lines, accepts every offer
+     - Hart 9, partition 2, mask 0xFF00, 32 transactions in flight, private
+       cache of 256 lines with random replacement, accepts every offer
    * - Mesh
      - 1 to 4 cycles of latency, no stalls
    * - Memory
@@ -125,3 +125,18 @@ A consumer read needs no memory read when it hits the consumer's private
 cache, or when the slice issues no AXI read of its line between the read's
 issue and its completion. The test prints the share of such reads and fails
 below 98%.
+
+.. list-table:: Grid result
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Measure
+     - Result
+   * - Consumer reads of grid lines
+     - 14,336, of which none hit the private cache and none caused an AXI
+       read
+   * - Share needing no memory read
+     - 100.00% (target at least 98%)
+   * - Run
+     - 44,000 cycles, about 5,100 cycles a grid, 8 minutes of wall time on a
+       machine shared with other simulations

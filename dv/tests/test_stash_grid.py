@@ -44,7 +44,6 @@ class PingPong:
         self.consumer = consumer
         self.grid = None
         self.to_write = collections.deque()
-        self.to_stash = collections.deque()
         self.to_read = collections.deque()
         self.reads = []
 
@@ -66,16 +65,11 @@ class PingPong:
         return self._consume(agent)
 
     def _produce(self, agent):
-        # Stash each line once its store is done, oldest first
-        if self.to_stash and agent.line_free(self.to_stash[0]):
-            agent.op_stash(self.to_stash.popleft(), self.consumer.hart)
-            return True
-        if self.to_write:
-            line = self.to_write.popleft()
-            agent.op_store(line)
-            self.to_stash.append(line)
-            return True
-        return False
+        # The Stash carries the whole line, so the producer writes a line by stashing it
+        if not self.to_write or not agent.line_free(self.to_write[0]):
+            return False
+        agent.op_stash(self.to_write.popleft(), self.consumer.hart)
+        return True
 
     def _consume(self, agent):
         if not self.to_read or not agent.line_free(self.to_read[0]):
@@ -85,13 +79,13 @@ class PingPong:
         return True
 
     def grid_done(self):
-        return (not self.to_write and not self.to_stash and not self.to_read
+        return (not self.to_write and not self.to_read
                 and self.producer.idle() and self.consumer.idle())
 
 
 def grid_config():
     mesh = MeshConfig(latency=(1, 4), stall_chance=0.0, credit_delay=(0, 2))
-    hart = HartConfig(delay=(0, 2), capacity=256, max_outstanding=16, think=(0, 0), stash_accept=1.0)
+    hart = HartConfig(delay=(0, 2), capacity=16, max_outstanding=8, think=(0, 0))
     memory = MemoryConfig(rd_lat=72, wr_lat=72, backpressure="reorder")
     return EnvConfig(seed=91, mesh=mesh, hart=hart, memory=memory, max_cycles=2_000_000)
 
@@ -107,8 +101,8 @@ async def test_stash_grid(dut):
     harts = env.agents()
     producer, consumer = harts[1], harts[2]
 
-    # Keep more lines of the producer in flight, since each takes a store and a stash
     producer.config = HartConfig(delay=(0, 2), capacity=64, max_outstanding=32, think=(0, 0))
+    consumer.config = HartConfig(delay=(0, 2), capacity=256, max_outstanding=32, think=(0, 0), stash_accept=1.0)
 
     # Give each hart its own partition and half of the ways
     await env.apb.set_partition(producer.hart, PRODUCER_PART)
