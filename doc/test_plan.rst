@@ -46,6 +46,9 @@ nothing.
    * - ``test_stash_ways_busy``
      - Both ways of the target's mask hold fills that wait 400 cycles for
        memory, so the Stash waits and then evicts exactly one of them
+   * - ``test_stash_relocation_ways_busy``
+     - A hit outside the target's mask while both of its ways hold fills
+       waits, then moves into one of them and leaves its old way free
    * - ``test_stash_dirty_victim``
      - A stash miss evicts an M{}, a dirty E{B} and an O{X} line
    * - ``test_stash_to_self``

@@ -285,6 +285,48 @@ async def test_stash_ways_busy(dut):
 
 
 @cocotb.test()
+async def test_stash_relocation_ways_busy(dut):
+    """A stash hit outside the target's mask waits while the target's ways are filling, then moves"""
+    config = directed_config(87)
+    config.memory = MemoryConfig(rd_lat=400, wr_lat=72, backpressure="reorder")
+    env, states, harts, log = await begin(dut, "stash_relocation_ways_busy", 87, config)
+    if not env.stash_en:
+        await disabled(env, states, harts)
+        return
+    fillers, producer, target, outside = harts[1:3], harts[3], harts[4], harts[5]
+    await set_masks(env, fillers + [target], 0x0003)
+    await set_masks(env, [outside], 0x0004)
+    target.config.stash_accept = 0.0
+    for index in range(2):
+        lines = [env.line(index, 85, 850 + k) for k in range(5)]
+        env.preload(lines)
+        x, w = lines[3], lines[4]
+
+        # X sits in way 2, outside the target's mask, and two fills take ways 0 and 1
+        await env.done(outside.op_load(x))
+        since = env.sched.now()
+        reads = []
+        for filler, line in zip(fillers, lines):
+            reads.append(filler.op_load(line))
+            await arrived(env, filler.hart, flits.RD_SHARED, line)
+            await env.sched.cycles(10)
+        stash = producer.op_stash(x, target.hart)
+        await arrived(env, producer.hart, flits.STASH, x)
+        await held(env, stash, 150, "the Stash completed while both ways of the target's mask were filling")
+        await env.done(reads + [stash])
+        await env.drain()
+        lost = [filler.hart for filler, line in zip(fillers, lines[:2]) if filler.state(line) == I]
+        check(len(lost) == 1, f"the relocation evicted {len(lost)} of the two lines in the target's ways")
+
+        # Way 2 was left free, so a fill of it writes nothing
+        await env.done(outside.op_load(w))
+        await env.drain()
+        check(log.write_count(x, since) == 0, "the stashed line stayed in way 2, outside the target's mask")
+        await env.done(harts[6].op_load(x))
+    await env.finish()
+
+
+@cocotb.test()
 async def test_stash_dirty_victim(dut):
     """A stash miss evicts a dirty line from the target's only way, which is written to memory"""
     env, states, harts, log = await begin(dut, "stash_dirty_victim", 76)
