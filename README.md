@@ -109,7 +109,6 @@ Failing tests and missed targets:
 * `test_perf.test_stream`: AXI R busy 81.1% and 81.5% against a target of at least 90%. In this test a read takes about 99 cycles from the REQ port to its last data beat and holds its tracker until the CompAck, so the 48 trackers of a slice carry fewer lines per cycle than the target needs.
 * `test_perf.test_stream_dirty`: AXI R busy 70.9% and 71.3% against a target of at least 80%.
 * `test_perf.test_hit_throughput`: data path busy 89.2% in slice 0 and 91.1% in slice 1 against a target of at least 90%. An earlier run of the same test, before the tracker learned to drop a deposit expectation, measured 90.7% and 91.5%.
-* `test_random` case `mixed_a` of the reduced build: the tracker checker saw two active trackers hold one line once, in slice 1 at 16,328 ns. The cause is not found yet, so one-writer ownership of a line is not yet shown under random traffic.
 
 Tests not yet written:
 
@@ -122,5 +121,5 @@ Weaknesses found and not yet mended:
 * Two surviving mutants are waived by argument, not proved equivalent (`dv/mutants/waivers.tsv`). The rows drawn for `apl_data`, `apl_ingress`, `apl_maint` and `apl_regs` are in the table but not yet run in CI.
 * Verilator lint does not read the checkers, because `disable iff` on the asynchronous reset gives SYNCASYNCNET warnings there. slang lints them.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
-* Synthesis warns that reads by a 6-bit index into 48-entry arrays of the trackers can pass the end, and the release broadcast to the 48 trackers fails timing with ideal clocks and fan-out wires (-309 ps), although it meets the layout estimate. `make pnr` does not yet run the equivalence check, the gate-level test or the reset-from-unknown check, and `make synth-units` fails on `apl_stash`, which does not exist yet.
+* Synthesis warns that reads by a 6-bit index into 48-entry arrays of the trackers can pass the end, and the release broadcast to the 48 trackers fails timing with ideal clocks and fan-out wires (-309 ps), although it meets the layout estimate. `make pnr` does not yet run the equivalence check, the gate-level test or the reset-from-unknown check. `make synth-units` has not been run since `apl_stash` was added, although `make synth-unit UNIT=apl_stash` passes (12,846 cells, timing met at 480 MHz by the layout estimate).
 * CI took about five minutes on this 8-core machine, and longer on a 2-core one, mostly for the top-level random and performance tests.
