@@ -2,17 +2,19 @@
 
 import collections
 
+from . import flits
 from .params import P
 
 
 class PortLog:
-    """Cycles of every AXI read and write of each line, and of every snoop to each hart"""
+    """Cycles of the AXI reads and writes of each line, the snoops to each hart and its DataPulls"""
 
     def __init__(self, env):
         self.env = env
         self.reads = collections.defaultdict(list)
         self.writes = collections.defaultdict(list)
         self.snoops = collections.defaultdict(list)
+        self.pulls = collections.defaultdict(list)
         model = env.model
         on_ar = model.on_axi_ar
         on_aw = model.on_axi_aw
@@ -27,8 +29,10 @@ class PortLog:
             on_aw(slice_index, awid, addr, *rest)
 
         def out_hook(slice_index, msg):
-            if msg.ch == "snp":
+            if msg.ch == flits.SNP:
                 self.snoops[(msg.hart, msg.line)].append((model.now(), msg.op))
+            elif msg.ch == flits.RSPO and msg.op == flits.DATA_PULL:
+                self.pulls[msg.hart].append(model.now())
             on_slice_out(slice_index, msg)
 
         model.on_axi_ar = ar_hook
@@ -47,3 +51,6 @@ class PortLog:
     def snoop_count(self, hart, line, op=None, since=0):
         return sum(1 for cycle, kind in self.snoops.get((hart, line), ())
                    if cycle >= since and (op is None or kind == op))
+
+    def pull_count(self, hart, since=0):
+        return sum(1 for cycle in self.pulls.get(hart, ()) if cycle >= since)
