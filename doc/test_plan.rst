@@ -143,3 +143,7 @@ below 98%.
    * - Run
      - 44,000 cycles, about 5,100 cycles a grid, 8 minutes of wall time on a
        machine shared with other simulations
+
+A line is read a grid after it was stashed, and by then the consumer's
+256-line private cache has replaced it, so every read is served by the slice
+from the consumer's ways.

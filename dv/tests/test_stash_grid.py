@@ -17,7 +17,7 @@ from tb.mesh import MeshConfig  # noqa: E402
 from tb.model_stash import PortLog  # noqa: E402
 from tb.scenario import start  # noqa: E402
 
-# One antenna, normal cyclic prefix: 14 symbols of 2,048 subcarriers, 16-bit I and Q
+# One antenna: 14 symbols of 2,048 subcarriers, 16-bit I and Q
 SYMBOLS = 14
 SUBCARRIERS = 2048
 DATA_SUBCARRIERS = 1200
