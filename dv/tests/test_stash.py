@@ -212,9 +212,11 @@ async def test_stash_mask_update_in_flight(dut):
         await env.done(reader.op_load(y))
         await ack.wait_parked(1)
         if order == "stash first":
+            stash_since = env.sched.now()
             stash = producer.op_stash(x, target.hart)
             await arrived(env, producer.hart, flits.STASH, x)
             await held(env, stash, 150, "the Stash completed while the only way of its mask was busy")
+            check(log.pull_count(producer.hart, stash_since) == 0, "the Stash sent DataPull before it had a way")
             await env.done(target.op_mask(0x0002))
             ack.release()
             await env.done(stash)
@@ -266,10 +268,12 @@ async def test_stash_ways_busy(dut):
             reads.append(filler.op_load(line))
             await arrived(env, filler.hart, flits.RD_SHARED, line)
             await env.sched.cycles(10)
+        stash_since = env.sched.now()
         stash = producer.op_stash(lines[2], target.hart)
         await arrived(env, producer.hart, flits.STASH, lines[2])
         await held(env, stash, 150, "the Stash completed while both ways of the target's mask were filling")
         check(not any(read.done.is_set() for read in reads), "a fill finished too early for this test")
+        check(log.pull_count(producer.hart, stash_since) == 0, "the Stash sent DataPull before it had a way")
         await env.done(reads + [stash])
         await env.drain()
 
@@ -281,6 +285,51 @@ async def test_stash_ways_busy(dut):
         check(len(lost) == 1, f"the Stash evicted {len(lost)} of the two lines in the target's ways, expected 1")
         check(log.read_count(lines[2], since) == 0, "the Stash read memory")
         await env.done(harts[6].op_load(lines[2]))
+    await env.finish()
+
+
+@cocotb.test()
+async def test_stash_relocation_ways_busy(dut):
+    """A stash hit outside the target's mask waits while the target's ways are filling, then moves"""
+    config = directed_config(87)
+    config.memory = MemoryConfig(rd_lat=400, wr_lat=72, backpressure="reorder")
+    env, states, harts, log = await begin(dut, "stash_relocation_ways_busy", 87, config)
+    if not env.stash_en:
+        await disabled(env, states, harts)
+        return
+    fillers, producer, target, outside = harts[1:3], harts[3], harts[4], harts[5]
+    await set_masks(env, fillers + [target], 0x0003)
+    await set_masks(env, [outside], 0x0004)
+    target.config.stash_accept = 0.0
+    for index in range(2):
+        lines = [env.line(index, 85, 850 + k) for k in range(5)]
+        env.preload(lines)
+        x, w = lines[3], lines[4]
+
+        # X sits in way 2, outside the target's mask, and two fills take ways 0 and 1
+        await env.done(outside.op_load(x))
+        since = env.sched.now()
+        reads = []
+        for filler, line in zip(fillers, lines):
+            reads.append(filler.op_load(line))
+            await arrived(env, filler.hart, flits.RD_SHARED, line)
+            await env.sched.cycles(10)
+        stash_since = env.sched.now()
+        stash = producer.op_stash(x, target.hart)
+        await arrived(env, producer.hart, flits.STASH, x)
+        await held(env, stash, 150, "the Stash completed while both ways of the target's mask were filling")
+        quiet = log.pull_count(producer.hart, stash_since) + log.snoop_count(outside.hart, x, since=stash_since)
+        check(quiet == 0, "the Stash sent DataPull or snoops before it had a way")
+        await env.done(reads + [stash])
+        await env.drain()
+        lost = [filler.hart for filler, line in zip(fillers, lines[:2]) if filler.state(line) == I]
+        check(len(lost) == 1, f"the relocation evicted {len(lost)} of the two lines in the target's ways")
+
+        # Way 2 was left free, so a fill of it writes nothing
+        await env.done(outside.op_load(w))
+        await env.drain()
+        check(log.write_count(x, since) == 0, "the stashed line stayed in way 2, outside the target's mask")
+        await env.done(harts[6].op_load(x))
     await env.finish()
 
 
