@@ -327,8 +327,8 @@ and bits ``[s*W +: W]`` of a port of width ``NUM_SLICES*W``.
    * - ``irq_o``
      - out
      - 1
-     - Interrupt, a level. Its registers are to come, and until they are
-       defined it stays low
+     - Interrupt, a level, high while an enabled slice has an error logged
+       (see `Error log and interrupt`_)
 
 The AXI port has no lock, cache, protection, QoS, region or user signals. The
 testbench ties the memory model's inputs for them to their AXI4 defaults.
@@ -369,9 +369,57 @@ ports besides them.
      - Tracker quota of each partition, bits ``[6*p +: 6]`` for partition
        ``p``, 1 to 48
 
-The ports that carry counter events, error reports, error injection, fence
-clearing and partition flush controls between a slice and the registers are to
-come with those registers.
+The partition flush walk of a slice is started and watched through the ports
+below, which ``apl_llc`` drives from ``FLUSH_CTRL_s`` and reads into
+``FLUSH_STATUS_s``.
+
+.. list-table:: Partition flush ports of apl_slice
+   :header-rows: 1
+   :widths: 24 8 14 54
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``flush_start_i``
+     - in
+     - 1
+     - One-cycle pulse that starts a walk. Must be low while
+       ``flush_busy_o`` is high
+   * - ``flush_flush_i``
+     - in
+     - 1
+     - 1 = flush (write back and invalidate), 0 = clean (write back and
+       keep)
+   * - ``flush_by_part_i``
+     - in
+     - 1
+     - 1 = lines whose stored partition is ``flush_part_i``, in any way.
+       0 = every valid line in the ways of ``flush_ways_i``
+   * - ``flush_part_i``
+     - in
+     - 3
+     - Partition of a walk by partition
+   * - ``flush_ways_i``
+     - in
+     - 16
+     - Ways of a walk by way
+   * - ``flush_busy_o``
+     - out
+     - 1
+     - A walk is in progress
+   * - ``flush_done_o``
+     - out
+     - 1
+     - One-cycle pulse when the walk ends
+
+The fields must stay stable from the start pulse to the done pulse.
+
+The other ports between a slice and ``apl_regs`` carry counter events, error
+reports, error injection, and the contents and clearing of the fence and
+poisoned-line tables. Their formats are internal to ``apl_llc``, and a slice
+testbench ties their inputs (``inj_*``, ``fence_clear_*`` and
+``poison_clear_*``) to zero.
 
 Address fold
 ============
@@ -1655,58 +1703,190 @@ is set on both beats, except after an AXI read error, when it is set from the
 first beat with the error on (beat 0 may have gone out clean when only beat 1
 failed). A requester treats a line with the flag on either beat as failed.
 
+Every slice keeps an error log (see `Error log and interrupt`_). The kind
+column gives the ``KIND`` value that an event leaves in the log. Kinds 1 to 7
+exist only with ``ECC_EN`` = 1.
+
 .. list-table:: Errors
    :header-rows: 1
-   :widths: 30 54 16
+   :widths: 26 58 16
 
    * - Event
      - Response and action
-     - Status
+     - Log kind
    * - Undefined REQ opcode (10 to 15)
      - Comp with err at decode, no tracker, nothing changes
-     - defined
+     - not logged
    * - MaskUpdate with a zero mask
      - Comp with err, the mask is unchanged
-     - defined
+     - not logged
    * - Stash with ``STASH_EN`` = 0
      - Comp with err, no DataPull, nothing changes
-     - defined
+     - not logged
    * - AXI read error on a fill
      - CompData with err (as above), the line is not installed and its way
-       is left invalid, logged
-     - defined, log to come
+       is left invalid. Logged with the line address
+     - 8, ``AXI_READ``
    * - AXI write error
-     - Logged with the address. A CleanShared, CleanInvalid or MakeInvalid
-       that waited for that write gets Comp with err
-     - defined, log to come
-   * - Single-bit error in a data word or a directory way
-     - Corrected, the corrected value used and written back, logged as
-       correctable
-     - to come
+     - Logged with the line address. A CleanShared, CleanInvalid or
+       MakeInvalid that waited for that write gets Comp with err
+     - 9, ``AXI_WRITE``
+   * - Single-bit error in a data word
+     - Corrected. The corrected data is used and written back to the array.
+       Logged with set, way and syndrome
+     - 1, ``DATA_CE``
    * - Double-bit error in data on a read
-     - CompData with err, no change for the requester, logged
-     - to come
+     - CompData with err on both beats, no change for the requester or the
+       line. Logged with set, way and syndrome
+     - 2, ``DATA_UE``
+   * - Single-bit error in a directory way
+     - Corrected. The corrected way is used and written back. Logged with
+       set, way and syndrome
+     - 3, ``DIR_CE``
    * - Double-bit error in a directory way
-     - Logged as uncontained with set and way. The way is fenced in a
-       per-slice table of 4 entries, so it is never matched or chosen as a
-       victim. A request that hits a good way is served. A request that misses
-       every good way of a fenced set gets an error response. Software clears
-       a fence. When the table is full the way is written invalid and the log
-       says so
-     - to come
-   * - Double-bit error on a dirty victim
-     - Written to memory as read, its line enters a per-slice poisoned-line
-       table of 8 entries, and its writeback buffer entry is marked poisoned.
-       A read of a poisoned line, from memory or from the writeback buffer,
-       gets CompData with err. A Stash or MakeInvalid of the line, or a
-       register write, clears the entry. When the table is full the log says
-       so
-     - to come
+     - The way is written invalid and entered in the slice's fence table of
+       4 entries, so it is never matched or chosen as a victim until software
+       clears the entry. A request that hits another way of the set is
+       served. A request that misses every way of a set with a fenced way
+       gets its final response with err (CompData for a read, Comp
+       otherwise, with no DataPull) and changes nothing, because its line may
+       be the damaged one. This holds from the request that finds the error.
+       Logged with set, way and syndrome
+     - 4, ``DIR_UE``
+   * - Double-bit error in a directory way while the fence table is full
+     - The way is written invalid and is not fenced, so it can be allocated
+       again. Logged with set, way and syndrome
+     - 5, ``DIR_UE_UNFENCED``
+   * - Double-bit error in a line read out of the data array for a memory
+       write (a dirty victim, or the slice copy of a CleanShared or
+       CleanInvalid)
+     - The line is written to memory as read, because AXI4 carries no poison.
+       Its address enters the slice's poisoned-line table of 8 entries, and
+       its writeback buffer entry is marked poisoned. Logged once per line,
+       with the line address
+     - 6, ``POISON``
+   * - The same while the poisoned-line table is full
+     - Written to memory as read and its writeback buffer entry is marked
+       poisoned, but the line does not enter the table. Logged with the line
+       address
+     - 7, ``POISON_FULL``
+   * - A read of a poisoned line
+     - A ReadShared, ReadUnique or CleanUnique that fills the line from
+       memory or from its poisoned writeback buffer entry gets CompData with
+       err on both beats, and the line is not installed. Not logged again
+     - not logged
+   * - A snoop answer, CompAck or stash answer that no tracker expects
+     - Dropped. Logged with the hart and the tracker named in the message
+     - 10, ``PROTOCOL``
 
-The error log keeps the first error of each slice in full, counts the others
-and drives ``irq_o``. Error injection flips one or two chosen bits of the
-next directory or data write, so tests reach every row of this table through
-the ports. The registers of both are to come.
+A line leaves the poisoned-line table when the slice decides a Stash or a
+MakeInvalid of it, or when software clears its entry (``POISON_CLEAR``). A
+read decoded after the Comp of that Stash or MakeInvalid, or after the
+register write, is served normally.
+
+A fenced way stays fenced until software clears its entry (``FENCE_CLEAR``).
+The entry is cleared in the cycle after the write completes, and requests
+decided from then on may match or allocate the way. Note that a line that was
+held in a fenced way is lost: harts that hold copies of it are not snooped,
+so you must treat ``DIR_UE`` and ``DIR_UE_UNFENCED`` as uncontained errors.
+
+Error injection
+---------------
+
+Error injection lets you reach every ECC row of the table through the ports.
+You write the bit positions to ``INJ_BITS`` and then write ``INJ_CTRL`` with
+``ARM`` set. The slice named by ``SLICE`` then flips the chosen bits in the
+next write of the chosen structure, after which the injection is disarmed.
+
+* Directory (``TARGET`` = 0). The next directory row that the slice writes
+  into its RAM, whatever its set, gets the flips in the entry of way
+  ``WAY``. ``BIT0`` and ``BIT1`` are bit positions within the stored way
+  entry (see the table below). With ``TWO`` = 0 only ``BIT0`` is flipped. A
+  position at or above the entry width flips nothing. Note that a row is
+  written to the RAM a few cycles after the request that changes it, and
+  that a read of a set whose row is still waiting to be written does not see
+  the flips.
+* Data (``TARGET`` = 1). The next 32-byte beat that the slice writes into
+  its data array for a fill or for inbound data (WriteData, or snoop data
+  kept by the slice) gets the flips. Positions 0 to 255 are the data bits of
+  the beat (bit ``i`` is bit ``i`` of the data field of its flit), and
+  position 256 + 8w + k is check bit ``k`` of 64-bit word ``w`` (data bits
+  64w to 64w + 63). A position at or above 288 flips nothing. Two flips give
+  a double-bit error only when both are in one word, and otherwise give two
+  single-bit errors.
+
+The error shows when the damaged way or word is next read: a directory way
+by the next request or update of its set, and a data word by the next read
+of its beat (a hit, a victim read-out or a clean). The requester whose fill
+wrote the damaged beat receives the clean data from memory.
+
+.. list-table:: Stored directory way entry
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Field
+     - Test build (2 slices, 256 sets)
+     - Default build (8 slices, 2,048 sets)
+   * - State (0 = I, 1 = S, 2 = E, 3 = O, 4 = M)
+     - [2:0]
+     - [2:0]
+   * - Tag
+     - [35:3]
+     - [30:3]
+   * - Sharer vector
+     - [67:36]
+     - [62:31]
+   * - RRPV
+     - [69:68]
+     - [64:63]
+   * - Stored partition
+     - [72:70]
+     - [67:65]
+   * - Check bits
+     - [80:73]
+     - [75:68]
+
+The check bits and the syndrome use one Hsiao code for both structures.
+Number the 8-bit values of weight 3 in ascending order, then those of weight
+5, then weight 7. Data bit ``i`` of a protected word (a directory way entry
+without its check bits, or a 64-bit data word) has the ``i``-th of these
+values as its column, and check bit ``k`` has the column ``1 << k``. Check
+bit ``k`` is the parity of the data bits whose column has bit ``k`` set. The
+syndrome of a read is the XOR of the columns of every flipped bit, so a
+single flip gives that bit's column and two flips give a non-zero even-weight
+value.
+
+If you arm a structure of a slice again before its earlier injection has
+written, the outcome of both is not specified. With ``ECC_EN`` = 0 the
+injection registers read as zero, a write to them completes without error
+and changes nothing, and the ECC log kinds never occur.
+
+Error log and interrupt
+-----------------------
+
+Each slice has its own log. The first error reported while the log is empty
+is kept in full: ``ERR_STATUS`` gets ``VALID`` and the kind, and the other
+registers of the log get the fields that the table names for that kind.
+Fields that the kind does not use read as zero. Every later error of that
+slice only increments ``ERR_COUNT``, which saturates at 0xFFFF. When two
+errors of one slice are reported in one cycle, the one with the lower kind
+number is kept and the other is counted. The order of errors that happen
+within a few cycles of each other is not specified.
+
+A damaged word or way is reported every time it is read before it is written
+again, so one correctable error can be reported more than once (a data word
+read twice before its correction is written back, for example). Every other
+row of the table is reported exactly once per event.
+
+To clear the log, write ``ERR_CLEAR`` with bit 0 set. ``VALID``, the kind,
+every field and ``ERR_COUNT`` go to zero in the cycle after the write
+completes. An error reported in that cycle becomes the new first error.
+
+The interrupt ``irq_o`` is high while any slice ``s`` has ``VALID`` set in
+its log and bit ``s`` of ``IRQ_ENABLE`` set. ``IRQ_STATUS`` shows the
+``VALID`` bit of every slice's log whether or not it is enabled. ``irq_o``
+follows a change of the log or of ``IRQ_ENABLE`` within 2 cycles, so it
+falls no later than 2 cycles after the write to ``ERR_CLEAR`` completes.
 
 Registers
 =========
@@ -1720,8 +1900,7 @@ Access rules:
   access to an unmapped address.
 * A read or write of an unmapped address completes with ``PSLVERR`` high and
   ``PRDATA`` zero, and changes nothing. Every address not listed in the
-  register table is unmapped, including the reserved ranges below until their
-  registers are defined.
+  register table is unmapped.
 * A write to a read-only register completes with ``PSLVERR`` high and
   changes nothing, whatever ``PSTRB`` is.
 * On a writable register ``PSTRB`` works byte by byte: a byte whose strobe is
@@ -1742,45 +1921,43 @@ cycles may see the old or the new value.
 
 .. list-table:: Address ranges
    :header-rows: 1
-   :widths: 22 58 20
+   :widths: 30 70
 
    * - Range
      - Contents
-     - Status
    * - 0x0000 to 0x00FF
      - Identification and configuration
-     - defined
    * - 0x0100 to 0x01FF
      - Hart-to-partition map
-     - defined (0x0100 to 0x010C)
    * - 0x0200 to 0x02FF
      - Tracker quota per partition
-     - defined (0x0200 to 0x021C)
    * - 0x0300 to 0x03FF
      - Interrupt enable and status
-     - to come
    * - 0x0400 to 0x07FF
      - Error log, 0x80 bytes per slice at 0x0400 + 0x80 x s
-     - to come
    * - 0x0800 to 0x08FF
      - Error injection
-     - to come
    * - 0x0900 to 0x09FF
-     - Fence clear, 0x20 bytes per slice at 0x0900 + 0x20 x s
-     - to come
+     - Fence table, 0x20 bytes per slice at 0x0900 + 0x20 x s
    * - 0x0A00 to 0x0AFF
      - Partition flush controls, 0x20 bytes per slice at 0x0A00 + 0x20 x s
-     - to come
+   * - 0x0B00 to 0x0EFF
+     - Poisoned-line table, 0x80 bytes per slice at 0x0B00 + 0x80 x s
    * - 0x1000 to 0x1FFF
      - Hit, miss and occupancy counters, 0x200 bytes per slice at
-       0x1000 + 0x200 x s, 0x40 bytes per partition within a slice
-     - to come
+       0x1000 + 0x200 x s, 0x40 bytes per partition at
+       0x1000 + 0x200 x s + 0x40 x p
    * - Every other address
      - Unmapped
-     - ``PSLVERR``
 
 Per-slice ranges have room for 8 slices. The ranges of slices at or above
-``NUM_SLICES`` are unmapped.
+``NUM_SLICES`` are unmapped, and so is every address in a range that the
+register table does not list.
+
+In the register table, ``s`` is a slice, ``p`` a partition and ``e`` a table
+entry. Access RO is read-only. RW is read and write. W is write-only: it
+reads as zero, and the action of a write is taken from the merged word, so a
+write with ``PSTRB`` all zero does nothing.
 
 .. list-table:: Registers
    :header-rows: 1
@@ -1828,6 +2005,132 @@ Per-slice ranges have room for 8 slices. The ranges of slices at or above
      - 0x00000030
      - [5:0] trackers that partition p may hold in each slice, 1 to 48,
        [31:6] reserved
+   * - 0x0300
+     - ``IRQ_STATUS``
+     - RO
+     - 0x00000000
+     - [s] ``VALID`` of the error log of slice s, for s below
+       ``NUM_SLICES``
+   * - 0x0304
+     - ``IRQ_ENABLE``
+     - RW
+     - 0x00000000
+     - [s] slice s may drive ``irq_o``, for s below ``NUM_SLICES``. Bits
+       at or above ``NUM_SLICES`` are reserved
+   * - 0x0400 + 0x80s
+     - ``ERR_STATUS_s``
+     - RO
+     - 0x00000000
+     - [0] ``VALID``, a first error is logged. [7:4] ``KIND`` (see
+       `Errors`_)
+   * - 0x0404 + 0x80s
+     - ``ERR_COUNT_s``
+     - RO
+     - 0x00000000
+     - [15:0] errors reported after the first, saturating at 0xFFFF
+   * - 0x0408 + 0x80s
+     - ``ERR_LOC_s``
+     - RO
+     - 0x00000000
+     - [15:0] ``SET``, [19:16] ``WAY`` (kinds 1 to 5). [24:20] ``HART``,
+       [30:25] ``TRK`` (kind 10)
+   * - 0x040C + 0x80s
+     - ``ERR_ADDR_LO_s``
+     - RO
+     - 0x00000000
+     - [31:0] bits 31 to 0 of the line's byte address, bits [5:0] zero
+       (kinds 6 to 9)
+   * - 0x0410 + 0x80s
+     - ``ERR_ADDR_HI_s``
+     - RO
+     - 0x00000000
+     - [15:0] bits 47 to 32 of the line's byte address (kinds 6 to 9)
+   * - 0x0414 + 0x80s
+     - ``ERR_SYNDROME_s``
+     - RO
+     - 0x00000000
+     - [7:0] syndrome of the damaged way or word (kinds 1 to 5). For data,
+       the word is the lowest-numbered damaged 64-bit word of the beat
+   * - 0x0418 + 0x80s
+     - ``ERR_CLEAR_s``
+     - W
+     - 0x00000000
+     - [0] ``CLEAR``, write 1 to empty the log and zero its count
+   * - 0x0800
+     - ``INJ_CTRL``
+     - RW
+     - 0x00000000
+     - [2:0] ``SLICE``, [4] ``TARGET`` (0 = directory, 1 = data), [5]
+       ``TWO`` (flip ``BIT1`` as well), [11:8] ``WAY`` (directory only),
+       [16] ``ARM``, write 1 to arm, reads as zero
+   * - 0x0804
+     - ``INJ_BITS``
+     - RW
+     - 0x00000000
+     - [8:0] ``BIT0``, [24:16] ``BIT1``
+   * - 0x0900 + 0x20s
+     - ``FENCE_VALID_s``
+     - RO
+     - 0x00000000
+     - [3:0] entry e of the fence table is in use
+   * - 0x0904 + 0x20s
+     - ``FENCE_CLEAR_s``
+     - W
+     - 0x00000000
+     - [1:0] ``INDEX``, [31] ``CLEAR``, write 1 to free entry ``INDEX``
+   * - 0x0910 + 0x20s + 4e, e = 0 to 3
+     - ``FENCE_ENTRY_s_e``
+     - RO
+     - 0x00000000
+     - [15:0] ``SET``, [19:16] ``WAY``, [31] ``VALID``. An entry not in use
+       reads as zero
+   * - 0x0A00 + 0x20s
+     - ``FLUSH_CTRL_s``
+     - RW
+     - 0x00000000
+     - [15:0] ``WAYS``, [18:16] ``PART``, [20] ``BY_PART``, [21] ``FLUSH``
+       (1 = flush, 0 = clean), [31] ``START``, write 1 to start, reads as
+       zero
+   * - 0x0A04 + 0x20s
+     - ``FLUSH_STATUS_s``
+     - RO
+     - 0x00000000
+     - [0] ``BUSY``, [1] ``DONE``
+   * - 0x0B00 + 0x80s
+     - ``POISON_VALID_s``
+     - RO
+     - 0x00000000
+     - [7:0] entry e of the poisoned-line table is in use
+   * - 0x0B04 + 0x80s
+     - ``POISON_CLEAR_s``
+     - W
+     - 0x00000000
+     - [2:0] ``INDEX``, [31] ``CLEAR``, write 1 to free entry ``INDEX``
+   * - 0x0B40 + 0x80s + 8e, e = 0 to 7
+     - ``POISON_ADDR_LO_s_e``
+     - RO
+     - 0x00000000
+     - [31:0] bits 31 to 0 of the line's byte address, bits [5:0] zero
+   * - 0x0B44 + 0x80s + 8e, e = 0 to 7
+     - ``POISON_ADDR_HI_s_e``
+     - RO
+     - 0x00000000
+     - [15:0] bits 47 to 32 of the line's byte address
+   * - 0x1000 + 0x200s + 0x40p
+     - ``HIT_s_p``
+     - RW
+     - 0x00000000
+     - [31:0] reads of partition p that hit in slice s, wrapping
+   * - 0x1004 + 0x200s + 0x40p
+     - ``MISS_s_p``
+     - RW
+     - 0x00000000
+     - [31:0] reads of partition p that missed in slice s, wrapping
+   * - 0x1008 + 0x200s + 0x40p
+     - ``OCC_s_p``
+     - RO
+     - 0x00000000
+     - [31:0] resident lines of slice s whose stored partition is p
 
 .. list-table:: Build values of the configuration registers
    :header-rows: 1
@@ -1865,6 +2168,81 @@ away, and the partition's requests are refused until its count falls below
 the new quota. Raising a quota lets the slice send credit grants to the
 partition's waiting harts. With ``QUOTA_EN`` = 0 the quota registers behave
 in the same way but have no effect.
+
+Interrupt and error log
+-----------------------
+
+The log and ``irq_o`` work as `Error log and interrupt`_ describes.
+``IRQ_STATUS`` is a view of the logs, so you clear a bit of it by clearing
+that slice's log.
+
+Fence table
+-----------
+
+``FENCE_ENTRY_s_e`` shows the set and way of each fenced way. A write to
+``FENCE_CLEAR_s`` with ``CLEAR`` set frees entry ``INDEX``, whether or not
+it is in use. With ``ECC_EN`` = 0 there is no fence table, the fence
+registers read as zero, and a write to ``FENCE_CLEAR_s`` completes without
+error and changes nothing.
+
+Poisoned-line table
+-------------------
+
+``POISON_ADDR_LO_s_e`` and ``POISON_ADDR_HI_s_e`` hold the byte address of
+the line in entry e, and read as zero while the entry is not in use. A write
+to ``POISON_CLEAR_s`` with ``CLEAR`` set frees entry ``INDEX``. A line
+enters the lowest free entry. With ``ECC_EN`` = 0 the table never gains an
+entry.
+
+Partition flush
+---------------
+
+``FLUSH_CTRL_s`` sets up and starts the partition flush walk of slice s.
+With ``BY_PART`` = 1 the walk takes every line of slice s whose stored
+partition is ``PART``, in any way. With ``BY_PART`` = 0 it takes every valid
+line in the ways whose bits are set in ``WAYS``. A clean (``FLUSH`` = 0)
+writes dirty lines back and keeps them, and a flush (``FLUSH`` = 1) writes
+them back and invalidates them. The walk itself is specified with the other
+maintenance operations.
+
+A write with ``START`` set stores the merged fields and starts the walk.
+``BUSY`` is set from the cycle after that write completes until the walk
+ends, when ``BUSY`` falls and ``DONE`` is set. ``DONE`` stays set until the
+next start. While ``BUSY`` is set every write to ``FLUSH_CTRL_s`` is refused
+with ``PSLVERR`` and changes nothing, so the fields stay as they were at the
+start. A write without ``START`` only stores the fields.
+
+Counters
+--------
+
+``HIT_s_p`` and ``MISS_s_p`` count the ReadShared, ReadUnique and
+CleanUnique requests of partition p (the requester's partition at decode)
+that slice s serves. A request is counted once, when the slice decides it:
+as a hit when its line is resident in the slice then, and as a miss
+otherwise. A miss answered with err because its set holds a fenced way is a
+miss. A request that waits behind another transaction on its line is
+counted when it is decided after the wait. Both counters are 32 bits and
+wrap. A write replaces the value, so you clear a counter by writing zero. An
+event in the cycle of the write is lost.
+
+``OCC_s_p`` is the number of ways of slice s that hold a line (state other
+than I) whose stored partition is p. A line's stored partition is the
+partition of the request that allocated it (the target's partition for a
+Stash) and does not change while the line stays in its way. The count
+changes on every fill, eviction, invalidation, stash allocation and
+relocation, and partition flush. It is taken when the slice writes the
+line's directory entry, so a fill counts from its decision, and a fill that
+fails with an AXI read error is taken off again when its way is written
+invalid. A way lost to a double-bit directory error is taken off the count
+of the partition in its entry as read, when the state in its entry as read
+is not I. Flips of the state or partition field can therefore make the count
+wrong, so inject into other fields when you need exact counts. The counter
+stops at 0 and never wraps.
+
+Every counter shows an event no later than 8 cycles after the slice decides
+it. When no transaction is in progress at slice s and 16 cycles have passed,
+the sum of ``OCC_s_p`` over p equals the number of lines resident in slice
+s.
 
 Measured targets
 ================
