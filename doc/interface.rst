@@ -1762,13 +1762,17 @@ exist only with ``ECC_EN`` = 1.
        CleanInvalid)
      - The line is written to memory as read, because AXI4 carries no poison.
        Its address enters the slice's poisoned-line table of 8 entries, and
-       its writeback buffer entry is marked poisoned. Logged once per line,
-       with the line address
+       its writeback buffer entry is marked poisoned. The Comp of a
+       CleanShared or CleanInvalid that wrote it carries err only after an AXI
+       write error. A CleanShared keeps the damaged copy in the slice, so later
+       hits on the line get CompData with err (``DATA_UE``). Logged once per
+       line, with the line address
      - 6, ``POISON``
    * - The same while the poisoned-line table is full
      - Written to memory as read and its writeback buffer entry is marked
-       poisoned, but the line does not enter the table. Logged with the line
-       address
+       poisoned, but the line does not enter the table. A later read filled
+       from that buffer entry gets CompData with err, and a read from memory
+       is served normally. Logged with the line address
      - 7, ``POISON_FULL``
    * - A read of a poisoned line
      - A ReadShared, ReadUnique or CleanUnique that fills the line from
@@ -1780,9 +1784,13 @@ exist only with ``ECC_EN`` = 1.
      - 10, ``PROTOCOL``
 
 A line leaves the poisoned-line table when the slice decides a Stash or a
-MakeInvalid of it, or when software clears its entry (``POISON_CLEAR``). A
-read decoded after the Comp of that Stash or MakeInvalid, or after the
-register write, is served normally.
+MakeInvalid of it, or when software clears its entry (``POISON_CLEAR``). The
+poisoned mark of a writeback buffer entry that still holds the line is
+cleared at the same time. A read decoded after the Comp of that Stash or
+MakeInvalid, or after the register write, is therefore served normally,
+whether it is filled from memory or from the buffer. A Stash or MakeInvalid
+of a line that did not enter the table (``POISON_FULL``) clears the mark of
+its buffer entry in the same way.
 
 A fenced way stays fenced until software clears its entry (``FENCE_CLEAR``).
 The entry is cleared in the cycle after the write completes, and requests
@@ -1873,10 +1881,13 @@ errors of one slice are reported in one cycle, the one with the lower kind
 number is kept and the other is counted. The order of errors that happen
 within a few cycles of each other is not specified.
 
-A damaged word or way is reported every time it is read before it is written
-again, so one correctable error can be reported more than once (a data word
-read twice before its correction is written back, for example). Every other
-row of the table is reported exactly once per event.
+A damaged data word is reported on every read of its beat until the beat is
+written again, so one correctable error can be reported more than once (a
+word read twice before its correction is written back, for example), and an
+uncorrectable one is reported on every read. A damaged directory way is
+reported by every request or update that reads its row before the corrected
+or invalidated row is written, which is normally exactly one. Every other
+row of the table is reported once per event.
 
 To clear the log, write ``ERR_CLEAR`` with bit 0 set. ``VALID``, the kind,
 every field and ``ERR_COUNT`` go to zero in the cycle after the write
