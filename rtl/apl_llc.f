@@ -40,9 +40,13 @@ rtl/mem/apl_mem_pwt.v
 rtl/mem/apl_mem_rd.v
 rtl/mem/apl_mem_wbb.v
 rtl/mem/apl_mem_wdp.v
+rtl/mem/apl_mem_poison.v
 rtl/mem/apl_mem.v
 rtl/evict/apl_evict.v
 rtl/maint/apl_maint.v
+rtl/regs/apl_regs_log.v
+rtl/regs/apl_regs_cnt.v
+rtl/regs/apl_regs_report.v
 rtl/regs/apl_regs.v
 rtl/top/apl_slice.v
 rtl/top/apl_llc.v

@@ -54,7 +54,17 @@ module apl_mem_chk (
     waiter_free,
     mem_en_q,
     mem_cancel_req,
-    mem_cancel_req_wbb
+    mem_cancel_req_wbb,
+    tp_pz_kill_i,
+    tp_pz_kill_line_i,
+    rg_pz_clear_i,
+    rg_pz_clear_index_i,
+    mem_pz_valid_o,
+    mem_pz_line_o,
+    mem_pz_evt_valid_o,
+    mem_pz_evt_full_o,
+    pz_ins,
+    pz_full
 );
 
   `include "apl_cfg.vh"
@@ -119,6 +129,16 @@ module apl_mem_chk (
   input wire mem_en_q;
   input wire mem_cancel_req;
   input wire [WBB_W-1:0] mem_cancel_req_wbb;
+  input wire tp_pz_kill_i;
+  input wire [LINE_W-1:0] tp_pz_kill_line_i;
+  input wire rg_pz_clear_i;
+  input wire [$clog2(NUM_POISON)-1:0] rg_pz_clear_index_i;
+  input wire [NUM_POISON-1:0] mem_pz_valid_o;
+  input wire [NUM_POISON*LINE_W-1:0] mem_pz_line_o;
+  input wire mem_pz_evt_valid_o;
+  input wire mem_pz_evt_full_o;
+  input wire pz_ins;
+  input wire pz_full;
 
   wire [WBB_W-1:0] write_wbb = dt_wbb_i[WBF_WBB_LSB+:WBB_W];
   wire [MJK_W-1:0] trk_kind = trk_mjob_i[MJF_KIND_LSB+:MJK_W];
@@ -339,5 +359,62 @@ module apl_mem_chk (
       else $error("second write of line %h issued before the first one's response", issue_line);
     end
   endgenerate
+
+  // Poisoned-line table: one entry per line, entries grow by one at most, and stay put until a
+  // removal names them
+  generate
+    for (genvar first = 0; first < NUM_POISON; first++) begin : g_pz_first
+      for (genvar second = first + 1; second < NUM_POISON; second++) begin : g_pz_second
+        a_pz_one_entry :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(mem_pz_valid_o[first] && mem_pz_valid_o[second] &&
+              mem_pz_line_o[first*LINE_W+:LINE_W] == mem_pz_line_o[second*LINE_W+:LINE_W]))
+        else $error("poisoned line %h held in two entries", mem_pz_line_o[first*LINE_W+:LINE_W]);
+      end
+    end
+  endgenerate
+
+  a_pz_grow_by_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      mem_pz_valid_o
+  ) <= $past(
+      $countones(mem_pz_valid_o)
+  ) + 1)
+  else $error("poisoned-line table gained two entries in one cycle");
+
+  a_pz_grow_on_insert :
+  assert property (@(posedge clk) disable iff (!rst_n) !pz_ins |=> $countones(
+      mem_pz_valid_o
+  ) <= $past(
+      $countones(mem_pz_valid_o)
+  ))
+  else $error("poisoned-line entry made without a poisoned buffer write");
+
+  generate
+    for (genvar entry = 0; entry < NUM_POISON; entry++) begin : g_pz_hold
+      a_pz_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          mem_pz_valid_o[entry] && !(rg_pz_clear_i && rg_pz_clear_index_i == entry) &&
+          !(tp_pz_kill_i && tp_pz_kill_line_i == mem_pz_line_o[entry*LINE_W+:LINE_W]) |=>
+          mem_pz_valid_o[entry] && $stable(
+          mem_pz_line_o[entry*LINE_W+:LINE_W]
+      ))
+      else $error("poisoned-line entry %0d changed without a removal", entry);
+    end
+  endgenerate
+
+  a_pz_full_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) pz_full |-> &mem_pz_valid_o)
+  else $error("poisoned-line table reported full with a free entry");
+
+  a_pz_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pz_ins |=> mem_pz_evt_valid_o && mem_pz_evt_full_o == $past(
+      pz_full
+  ))
+  else $error("poisoned buffer write not reported");
+
+  c_pz_full :
+  cover property (@(posedge clk) disable iff (!rst_n) pz_ins && pz_full);
 
 endmodule

@@ -1,6 +1,8 @@
 // APB register block checker
 
-module apl_regs_chk (
+module apl_regs_chk #(
+    parameter integer NUM_SLICES = 8
+) (
     clk,
     rst_n,
     s_apb_psel,
@@ -13,10 +15,29 @@ module apl_regs_chk (
     s_apb_pready,
     s_apb_pslverr,
     cfg_hart_part_o,
-    cfg_quota_o
+    cfg_quota_o,
+    rp_err_valid_i,
+    rg_inj_dir_o,
+    rg_inj_data_o,
+    rg_fence_clear_o,
+    rg_pz_clear_o,
+    rg_flush_start_o,
+    mt_flush_busy_i,
+    mt_flush_done_i,
+    irq_o,
+    log_valid,
+    log_rec,
+    log_count,
+    log_clear,
+    irq_enable,
+    flush_busy,
+    flush_ctrl
 );
 
   `include "apl_cfg.vh"
+  `include "apl_regs.vh"
+
+  localparam integer COUNT_W = 16;
 
   localparam integer APB_STRB_W = APB_DATA_W / 8;
 
@@ -33,6 +54,22 @@ module apl_regs_chk (
   input wire s_apb_pslverr;
   input wire [NUM_HARTS*PART_W-1:0] cfg_hart_part_o;
   input wire [NUM_PARTS*TRK_W-1:0] cfg_quota_o;
+  input wire [NUM_SLICES-1:0] rp_err_valid_i;
+  input wire [NUM_SLICES-1:0] rg_inj_dir_o;
+  input wire [NUM_SLICES-1:0] rg_inj_data_o;
+  input wire [NUM_SLICES-1:0] rg_fence_clear_o;
+  input wire [NUM_SLICES-1:0] rg_pz_clear_o;
+  input wire [NUM_SLICES-1:0] rg_flush_start_o;
+  input wire [NUM_SLICES-1:0] mt_flush_busy_i;
+  input wire [NUM_SLICES-1:0] mt_flush_done_i;
+  input wire irq_o;
+  input wire [NUM_SLICES-1:0] log_valid;
+  input wire [NUM_SLICES*ERR_REC_W-1:0] log_rec;
+  input wire [NUM_SLICES*COUNT_W-1:0] log_count;
+  input wire [NUM_SLICES-1:0] log_clear;
+  input wire [NUM_SLICES-1:0] irq_enable;
+  input wire [NUM_SLICES-1:0] flush_busy;
+  input wire [NUM_SLICES*APB_DATA_W-1:0] flush_ctrl;
 
   wire apb_setup = s_apb_psel && !s_apb_penable;
   wire apb_access = s_apb_psel && s_apb_penable;
@@ -120,5 +157,70 @@ module apl_regs_chk (
   cover property (@(posedge clk) disable iff (!rst_n) apb_done && s_apb_pslverr);
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) apb_done ##1 apb_setup);
+
+  // The interrupt follows the enabled logs one cycle later
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> irq_o == $past(
+      |(log_valid & irq_enable)
+  ))
+  else $error("irq_o does not follow the enabled error logs");
+
+  // One request at a time to the slices
+  a_inj_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({rg_inj_dir_o, rg_inj_data_o}))
+  else $error("injection requested of two structures or slices at once");
+  a_fence_clear_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rg_fence_clear_o))
+  else $error("fence clears sent to two slices at once");
+  a_pz_clear_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rg_pz_clear_o))
+  else $error("poisoned-line clears sent to two slices at once");
+
+  generate
+    for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_slice
+      // The first error stays until software clears it, and the count only grows meanwhile
+      a_log_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          log_valid[slice] && !log_clear[slice] |=>
+          log_valid[slice] && $stable(
+          log_rec[slice*ERR_REC_W+:ERR_REC_W]
+      ))
+      else $error("error log of slice %0d changed without a clear", slice);
+      a_log_count_grows :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !log_clear[slice] |=> log_count[slice*COUNT_W+:COUNT_W] >= $past(
+          log_count[slice*COUNT_W+:COUNT_W]
+      ))
+      else $error("error count of slice %0d fell without a clear", slice);
+      a_log_takes_report :
+      assert property (@(posedge clk) disable iff (!rst_n) rp_err_valid_i[slice] |=> log_valid[slice])
+      else $error("error report of slice %0d not logged", slice);
+      a_log_empty_after_clear :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          log_clear[slice] && !rp_err_valid_i[slice] |=> !log_valid[slice] &&
+          log_count[slice*COUNT_W+:COUNT_W] == '0)
+      else $error("error log of slice %0d not emptied by a clear", slice);
+
+      // A walk starts only when idle, and its fields hold until it ends
+      a_flush_start_idle :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          rg_flush_start_o[slice] |-> !mt_flush_busy_i[slice] && flush_busy[slice])
+      else $error("partition flush of slice %0d started while busy", slice);
+      a_flush_fields_hold :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          flush_busy[slice] && !mt_flush_done_i[slice] |=> $stable(
+          flush_ctrl[slice*APB_DATA_W+:APB_DATA_W]
+      ))
+      else $error("partition flush fields of slice %0d changed during the walk", slice);
+
+      c_log_count :
+      cover property (@(posedge clk) disable iff (!rst_n) log_valid[slice] && rp_err_valid_i[slice]);
+    end
+  endgenerate
+
+  c_irq :
+  cover property (@(posedge clk) disable iff (!rst_n) irq_o);
 
 endmodule

@@ -9,7 +9,8 @@ module apl_secded_dec #(
     output wire [  WIDTH-1:0] data_o,
     output wire [CHECK_W-1:0] check_o,
     output wire               single_o,
-    output wire               double_o
+    output wire               double_o,
+    output wire [CHECK_W-1:0] syndrome_o
 );
 
   // Same column order as apl_secded_enc
@@ -69,9 +70,10 @@ module apl_secded_dec #(
   endgenerate
 
   // Flip the one bad bit, flag anything else as uncorrectable
-  assign data_o   = data_i ^ dec_data_flip;
-  assign check_o  = check_i ^ dec_check_flip;
+  assign data_o = data_i ^ dec_data_flip;
+  assign check_o = check_i ^ dec_check_flip;
   assign single_o = (|dec_data_flip) || (|dec_check_flip);
   assign double_o = (dec_syndrome != {CHECK_W{1'b0}}) && !single_o;
+  assign syndrome_o = dec_syndrome;
 
 endmodule

@@ -33,6 +33,7 @@ module apl_data #(
     dt_ecc_double_o,
     dt_ecc_set_o,
     dt_ecc_way_o,
+    dt_ecc_syndrome_o,
     rg_inject_valid_i,
     dt_inject_ready_o,
     rg_inject_pos0_i,
@@ -148,6 +149,7 @@ module apl_data #(
   output wire dt_ecc_double_o;
   output wire [SET_W-1:0] dt_ecc_set_o;
   output wire [WAY_W-1:0] dt_ecc_way_o;
+  output wire [ECC_CHECK_W-1:0] dt_ecc_syndrome_o;
 
   input wire rg_inject_valid_i;
   output wire dt_inject_ready_o;
@@ -772,6 +774,7 @@ module apl_data #(
       .dt_ecc_double_o    (dt_ecc_double_o),
       .dt_ecc_set_o       (dt_ecc_set_o),
       .dt_ecc_way_o       (dt_ecc_way_o),
+      .dt_ecc_syndrome_o  (dt_ecc_syndrome_o),
       .rg_inject_valid_i  (rg_inject_valid_i),
       .dt_inject_ready_o  (dt_inject_ready_o),
       .rg_inject_pos0_i   (rg_inject_pos0_i),

@@ -34,6 +34,7 @@ module apl_data_ecc #(
     dt_ecc_double_o,
     dt_ecc_set_o,
     dt_ecc_way_o,
+    dt_ecc_syndrome_o,
     rg_inject_valid_i,
     dt_inject_ready_o,
     rg_inject_pos0_i,
@@ -80,6 +81,7 @@ module apl_data_ecc #(
   output wire dt_ecc_double_o;
   output wire [SET_W-1:0] dt_ecc_set_o;
   output wire [WAY_W-1:0] dt_ecc_way_o;
+  output wire [ECC_CHECK_W-1:0] dt_ecc_syndrome_o;
   input wire rg_inject_valid_i;
   output wire dt_inject_ready_o;
   input wire [INJ_POS_W-1:0] rg_inject_pos0_i;
@@ -92,32 +94,36 @@ module apl_data_ecc #(
   generate
     if (ECC_EN != 0) begin : g_ecc
 
-      wire [ ECC_WORDS-1:0] dt_word_single;
-      wire [ ECC_WORDS-1:0] dt_word_double;
-      wire [    DATA_W-1:0] dt_fixed_data;
-      wire [CHECK_BITS-1:0] dt_fixed_check;
-      wire                  dt_single;
-      wire                  dt_double;
-      wire                  dt_s1_hit;
-      wire                  dt_s2_hit;
-      wire                  dt_scrub_hit;
-      wire                  dt_scrub_load;
-      wire [     ROW_W-1:0] dt_inject_mask;
-      wire                  dt_inject_in;
-      wire                  dt_inject_fill;
-      reg                   dt_kill_s2_q;
-      reg                   dt_scrub_valid_q;
-      reg  [    BANK_W-1:0] dt_scrub_bank_q;
-      reg  [ROW_ADDR_W-1:0] dt_scrub_row_q;
-      reg  [     ROW_W-1:0] dt_scrub_data_q;
-      reg                   dt_inject_valid_q;
-      reg  [ INJ_POS_W-1:0] dt_inject_pos0_q;
-      reg  [ INJ_POS_W-1:0] dt_inject_pos1_q;
-      reg                   dt_inject_two_q;
-      reg                   dt_ecc_valid_q;
-      reg                   dt_ecc_double_q;
-      reg  [     SET_W-1:0] dt_ecc_set_q;
-      reg  [     WAY_W-1:0] dt_ecc_way_q;
+      wire    [            ECC_WORDS-1:0] dt_word_single;
+      wire    [            ECC_WORDS-1:0] dt_word_double;
+      wire    [               DATA_W-1:0] dt_fixed_data;
+      wire    [           CHECK_BITS-1:0] dt_fixed_check;
+      wire                                dt_single;
+      wire                                dt_double;
+      wire                                dt_s1_hit;
+      wire                                dt_s2_hit;
+      wire                                dt_scrub_hit;
+      wire                                dt_scrub_load;
+      wire    [                ROW_W-1:0] dt_inject_mask;
+      wire                                dt_inject_in;
+      wire                                dt_inject_fill;
+      reg                                 dt_kill_s2_q;
+      reg                                 dt_scrub_valid_q;
+      reg     [               BANK_W-1:0] dt_scrub_bank_q;
+      reg     [           ROW_ADDR_W-1:0] dt_scrub_row_q;
+      reg     [                ROW_W-1:0] dt_scrub_data_q;
+      reg                                 dt_inject_valid_q;
+      reg     [            INJ_POS_W-1:0] dt_inject_pos0_q;
+      reg     [            INJ_POS_W-1:0] dt_inject_pos1_q;
+      reg                                 dt_inject_two_q;
+      reg                                 dt_ecc_valid_q;
+      reg                                 dt_ecc_double_q;
+      reg     [                SET_W-1:0] dt_ecc_set_q;
+      reg     [                WAY_W-1:0] dt_ecc_way_q;
+      reg     [          ECC_CHECK_W-1:0] dt_ecc_syndrome_q;
+      wire    [ECC_WORDS*ECC_CHECK_W-1:0] dt_word_syndrome;
+      reg     [          ECC_CHECK_W-1:0] dt_first_syndrome;
+      integer                             dt_scan;
 
       // Decode each word of the registered beat
       for (word = 0; word < ECC_WORDS; word = word + 1) begin : g_word
@@ -125,13 +131,24 @@ module apl_data_ecc #(
             .WIDTH  (ECC_WORD_W),
             .CHECK_W(ECC_CHECK_W)
         ) u_dec (
-            .data_i  (dt_rd_row_data_s2_i[word*ECC_WORD_W+:ECC_WORD_W]),
-            .check_i (dt_rd_row_data_s2_i[DATA_W+word*ECC_CHECK_W+:ECC_CHECK_W]),
-            .data_o  (dt_fixed_data[word*ECC_WORD_W+:ECC_WORD_W]),
-            .check_o (dt_fixed_check[word*ECC_CHECK_W+:ECC_CHECK_W]),
+            .data_i(dt_rd_row_data_s2_i[word*ECC_WORD_W+:ECC_WORD_W]),
+            .check_i(dt_rd_row_data_s2_i[DATA_W+word*ECC_CHECK_W+:ECC_CHECK_W]),
+            .data_o(dt_fixed_data[word*ECC_WORD_W+:ECC_WORD_W]),
+            .check_o(dt_fixed_check[word*ECC_CHECK_W+:ECC_CHECK_W]),
             .single_o(dt_word_single[word]),
-            .double_o(dt_word_double[word])
+            .double_o(dt_word_double[word]),
+            .syndrome_o(dt_word_syndrome[word*ECC_CHECK_W+:ECC_CHECK_W])
         );
+      end
+
+      // Keep the syndrome of the lowest damaged word
+      always @* begin
+        dt_first_syndrome = {ECC_CHECK_W{1'b0}};
+        for (dt_scan = ECC_WORDS - 1; dt_scan >= 0; dt_scan = dt_scan - 1) begin
+          if (dt_word_syndrome[dt_scan*ECC_CHECK_W+:ECC_CHECK_W] != {ECC_CHECK_W{1'b0}}) begin
+            dt_first_syndrome = dt_word_syndrome[dt_scan*ECC_CHECK_W+:ECC_CHECK_W];
+          end
+        end
       end
 
       assign dt_double = |dt_word_double;
@@ -196,6 +213,7 @@ module apl_data_ecc #(
           dt_ecc_double_q <= dt_double;
           dt_ecc_set_q <= dt_rd_set_s2_i;
           dt_ecc_way_q <= dt_rd_way_s2_i;
+          dt_ecc_syndrome_q <= dt_first_syndrome;
         end
       end
 
@@ -203,6 +221,7 @@ module apl_data_ecc #(
       assign dt_ecc_double_o = dt_ecc_double_q;
       assign dt_ecc_set_o = dt_ecc_set_q;
       assign dt_ecc_way_o = dt_ecc_way_q;
+      assign dt_ecc_syndrome_o = dt_ecc_syndrome_q;
 
       // Take one injection request and flip its bits in the next array write,
       // the inbound path first when both write in one cycle
@@ -279,6 +298,7 @@ module apl_data_ecc #(
       assign dt_ecc_double_o = 1'b0;
       assign dt_ecc_set_o = {SET_W{1'b0}};
       assign dt_ecc_way_o = {WAY_W{1'b0}};
+      assign dt_ecc_syndrome_o = {ECC_CHECK_W{1'b0}};
       assign dt_inject_ready_o = 1'b1;
 
     end

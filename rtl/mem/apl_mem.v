@@ -1,6 +1,8 @@
 // Slice memory port
 
-module apl_mem (
+module apl_mem #(
+    parameter integer ECC_EN = 1
+) (
     clk,
     rst_n,
     trk_mjob_valid_i,
@@ -28,6 +30,15 @@ module apl_mem (
     mem_err_valid_o,
     mem_err_write_o,
     mem_err_addr_o,
+    mem_pz_evt_valid_o,
+    mem_pz_evt_full_o,
+    mem_pz_evt_line_o,
+    tp_pz_kill_i,
+    tp_pz_kill_line_i,
+    rg_pz_clear_i,
+    rg_pz_clear_index_i,
+    mem_pz_valid_o,
+    mem_pz_line_o,
     m_axi_awid,
     m_axi_awaddr,
     m_axi_awlen,
@@ -66,6 +77,8 @@ module apl_mem (
 
   localparam integer PWT_W = $clog2(NUM_PWT);
   localparam integer WRITTEN_W = NUM_WBB * BEATS_PER_LINE;
+  localparam integer POISON_W = $clog2(NUM_POISON);
+  localparam integer RID_SPACE = 1 << AXI_RID_W;
 
   // Cancel sources
   localparam integer CANCEL_SRCS = 2;
@@ -109,6 +122,17 @@ module apl_mem (
   output wire mem_err_valid_o;
   output wire mem_err_write_o;
   output wire [ADDR_W-1:0] mem_err_addr_o;
+
+  // Poisoned lines
+  output wire mem_pz_evt_valid_o;
+  output wire mem_pz_evt_full_o;
+  output wire [LINE_W-1:0] mem_pz_evt_line_o;
+  input wire tp_pz_kill_i;
+  input wire [LINE_W-1:0] tp_pz_kill_line_i;
+  input wire rg_pz_clear_i;
+  input wire [POISON_W-1:0] rg_pz_clear_index_i;
+  output wire [NUM_POISON-1:0] mem_pz_valid_o;
+  output wire [NUM_POISON*LINE_W-1:0] mem_pz_line_o;
 
   // AXI4 master
   output wire [AXI_WID_W-1:0] m_axi_awid;
@@ -208,6 +232,22 @@ module apl_mem (
   wire mem_berr_take;
   wire mem_err_pick_write;
   wire mem_err_pick_read;
+
+  // Poisoned-line table and reads of its lines
+  reg mem_pz_evt_valid_q;
+  reg mem_pz_evt_full_q;
+  reg [LINE_W-1:0] mem_pz_evt_line_q;
+  reg [RID_SPACE-1:0] mem_rd_poison_q;
+  wire [LINE_W-1:0] mem_wr_line;
+  wire mem_wr_new_poison;
+  wire mem_pz_ins;
+  wire mem_pz_full;
+  wire [LINE_W-1:0] mem_pz_clear_line;
+  wire mem_pz_look_hit;
+  wire mem_rd_job_take;
+  wire mem_ar_take;
+  wire [FILL_W-1:0] mem_rd_fill;
+  wire mem_fill_poison;
 
   // Eviction job fields that a cancel does not use, and the arbiter index that the
   // grant vector repeats
@@ -320,6 +360,10 @@ module apl_mem (
       .mem_wr_poison_i     (dt_wbb_i[WBF_POISON_LSB]),
       .mem_written_o       (mem_written),
       .mem_poison_o        (mem_poison),
+      .mem_wr_line_o       (mem_wr_line),
+      .mem_wr_new_poison_o (mem_wr_new_poison),
+      .mem_unpoison_i      ({rg_pz_clear_i && mem_pz_valid_o[rg_pz_clear_index_i], tp_pz_kill_i}),
+      .mem_unpoison_line_i ({mem_pz_clear_line, tp_pz_kill_line_i}),
       .mem_wdone_i         (mem_wdone),
       .mem_wdone_wbb_i     (mem_wdone_wbb),
       .mem_pin_i           (mem_pin_valid && mem_pin_ready),
@@ -395,7 +439,7 @@ module apl_mem (
       .mem_fbeat_i         (mem_fbeat),
       .mem_fill_valid_o    (mem_fill_valid_o),
       .dt_fill_ready_i     (dt_fill_ready_i),
-      .mem_fill_o          (mem_fill_o),
+      .mem_fill_o          (mem_rd_fill),
       .mem_rerr_valid_o    (mem_rerr_valid),
       .mem_rerr_line_o     (mem_rerr_line),
       .mem_rerr_ready_i    (!mem_rerr_hold_q),
@@ -413,6 +457,71 @@ module apl_mem (
       .m_axi_rvalid        (m_axi_rvalid),
       .m_axi_rready        (m_axi_rready)
   );
+
+  // Enter a line when its buffer entry is first poisoned
+  assign mem_pz_ins = (ECC_EN != 0) && mem_wr && mem_wr_new_poison;
+
+  apl_mem_poison u_poison (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .mem_pz_ins_i        (mem_pz_ins),
+      .mem_pz_ins_line_i   (mem_wr_line),
+      .mem_pz_full_o       (mem_pz_full),
+      .mem_pz_kill_i       (tp_pz_kill_i && mem_en_q),
+      .mem_pz_kill_line_i  (tp_pz_kill_line_i),
+      .mem_pz_clear_i      (rg_pz_clear_i && mem_en_q),
+      .mem_pz_clear_index_i(rg_pz_clear_index_i),
+      .mem_pz_clear_line_o (mem_pz_clear_line),
+      .mem_pz_look_line_i  (m_axi_araddr[ADDR_W-1:LINE_OFFSET_W]),
+      .mem_pz_look_hit_o   (mem_pz_look_hit),
+      .mem_pz_valid_o      (mem_pz_valid_o),
+      .mem_pz_line_o       (mem_pz_line_o)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_pz_evt_valid_q <= 1'b0;
+      mem_pz_evt_full_q  <= 1'b0;
+      mem_pz_evt_line_q  <= {LINE_W{1'b0}};
+    end else begin
+      mem_pz_evt_valid_q <= mem_pz_ins;
+      if (mem_pz_ins) begin
+        mem_pz_evt_full_q <= mem_pz_full;
+        mem_pz_evt_line_q <= mem_wr_line;
+      end
+    end
+  end
+
+  assign mem_pz_evt_valid_o = mem_pz_evt_valid_q;
+  assign mem_pz_evt_full_o = mem_pz_evt_full_q;
+  assign mem_pz_evt_line_o = mem_pz_evt_line_q;
+
+  // Mark a read from memory of a poisoned line as it issues, and clear the mark when the
+  // tracker's next read job arrives. A read filled from the buffer never issues, so its
+  // beats carry only the buffer entry's own poison.
+  assign mem_rd_job_take = trk_mjob_valid_i && mem_trk_mjob_ready_o &&
+      (trk_mjob_i[MJF_KIND_LSB+:MJK_W] == MJK_READ);
+  assign mem_ar_take = m_axi_arvalid && m_axi_arready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_rd_poison_q <= {RID_SPACE{1'b0}};
+    end else begin
+      if (mem_rd_job_take) begin
+        mem_rd_poison_q[trk_mjob_i[MJF_TRK_LSB+:TRK_W]] <= 1'b0;
+      end
+      if (mem_ar_take) begin
+        mem_rd_poison_q[m_axi_arid] <= mem_pz_look_hit;
+      end
+    end
+  end
+
+  assign mem_fill_poison = mem_rd_poison_q[mem_rd_fill[FLF_TRK_LSB+:TRK_W]];
+  assign mem_fill_o = {
+    mem_rd_fill[FILL_W-1:FLF_ERR_LSB+1],
+    mem_rd_fill[FLF_ERR_LSB] || mem_fill_poison,
+    mem_rd_fill[FLF_ERR_LSB-1:0]
+  };
 
   // Register the lookup compares, then qualify them with the state at S2
   always @(posedge clk or negedge rst_n) begin

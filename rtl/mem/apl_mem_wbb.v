@@ -29,6 +29,10 @@ module apl_mem_wbb (
     mem_wr_poison_i,
     mem_written_o,
     mem_poison_o,
+    mem_wr_line_o,
+    mem_wr_new_poison_o,
+    mem_unpoison_i,
+    mem_unpoison_line_i,
     mem_wdone_i,
     mem_wdone_wbb_i,
     mem_pin_i,
@@ -60,6 +64,7 @@ module apl_mem_wbb (
   localparam [WBB_COUNT_W-1:0] WBB_TWO = 2;
   localparam [WBB_COUNT_W-1:0] WBB_THREE = 3;
   localparam integer WRITTEN_W = NUM_WBB * BEATS_PER_LINE;
+  localparam integer UNPOISON_SRCS = 2;
 
   input wire clk;
   input wire rst_n;
@@ -97,6 +102,10 @@ module apl_mem_wbb (
   input wire mem_wr_poison_i;
   output wire [WRITTEN_W-1:0] mem_written_o;
   output wire [NUM_WBB-1:0] mem_poison_o;
+  output wire [LINE_W-1:0] mem_wr_line_o;
+  output wire mem_wr_new_poison_o;
+  input wire [UNPOISON_SRCS-1:0] mem_unpoison_i;
+  input wire [UNPOISON_SRCS*LINE_W-1:0] mem_unpoison_line_i;
   input wire mem_wdone_i;
   input wire [WBB_W-1:0] mem_wdone_wbb_i;
   input wire mem_pin_i;
@@ -241,13 +250,16 @@ module apl_mem_wbb (
   // Per-entry state
   generate
     for (entry = 0; entry < NUM_WBB; entry = entry + 1) begin : g_entry
-      wire [ LINE_W-1:0] entry_line;
-      wire [ LINE_W-1:0] entry_line_next;
+      wire [LINE_W-1:0] entry_line;
+      wire [LINE_W-1:0] entry_line_next;
       wire [NUM_PWT-1:0] entry_dep;
+      wire entry_unpoison;
 
       assign entry_line = mem_line_q[entry*LINE_W+:LINE_W];
       assign entry_line_next = mem_claim_oh[entry] ? tp_wbb_claim_line_i : entry_line;
       assign entry_dep = mem_waw_dep_q[entry*NUM_PWT+:NUM_PWT];
+      assign entry_unpoison = (mem_unpoison_i[0] && (entry_line == mem_unpoison_line_i[0+:LINE_W])) ||
+          (mem_unpoison_i[1] && (entry_line == mem_unpoison_line_i[LINE_W+:LINE_W]));
 
       // Compare against the lines of the next cycle, so results registered now stay exact
       assign mem_look_eq_o[entry] = (entry_line_next == mem_look_line_i);
@@ -281,6 +293,8 @@ module apl_mem_wbb (
             mem_written_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE] <=
                 mem_written_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE] | mem_wr_beat_oh;
             mem_poison_q[entry] <= mem_poison_q[entry] || mem_wr_poison_i;
+          end else if (entry_unpoison) begin
+            mem_poison_q[entry] <= 1'b0;
           end
 
           if (mem_claim_oh[entry]) begin
@@ -470,5 +484,9 @@ module apl_mem_wbb (
 
   assign mem_written_o = mem_written_q;
   assign mem_poison_o = mem_poison_q;
+
+  // Line of the entry written, and whether this write poisons it first
+  assign mem_wr_line_o = mem_line_q[mem_wr_wbb_i*LINE_W+:LINE_W];
+  assign mem_wr_new_poison_o = mem_wr_i && mem_wr_poison_i && !mem_poison_q[mem_wr_wbb_i];
 
 endmodule

@@ -42,11 +42,14 @@ module apl_tagpipe #(
     tp_evt_fill_part_o,
     tp_evt_drop_o,
     tp_evt_drop_part_o,
+    tp_evt_lost_o,
+    tp_evt_lost_part_o,
     tp_ecc_valid_o,
     tp_ecc_double_o,
     tp_ecc_set_o,
     tp_ecc_way_o,
     tp_ecc_unfenced_o,
+    tp_ecc_syndrome_o,
     tp_fence_valid_o,
     tp_fence_set_o,
     tp_fence_way_o,
@@ -125,6 +128,8 @@ module apl_tagpipe #(
   output wire [PART_W-1:0] tp_evt_fill_part_o;
   output wire tp_evt_drop_o;
   output wire [PART_W-1:0] tp_evt_drop_part_o;
+  output wire tp_evt_lost_o;
+  output wire [PART_W-1:0] tp_evt_lost_part_o;
 
   // Directory errors, fences and injection
   output wire tp_ecc_valid_o;
@@ -132,6 +137,7 @@ module apl_tagpipe #(
   output wire [SET_W-1:0] tp_ecc_set_o;
   output wire [WAY_W-1:0] tp_ecc_way_o;
   output wire tp_ecc_unfenced_o;
+  output wire [ECC_CHECK_W-1:0] tp_ecc_syndrome_o;
   output wire [NUM_FENCE-1:0] tp_fence_valid_o;
   output wire [NUM_FENCE*SET_W-1:0] tp_fence_set_o;
   output wire [NUM_FENCE*WAY_W-1:0] tp_fence_way_o;
@@ -212,6 +218,12 @@ module apl_tagpipe #(
   wire tp_err_s4;
   wire tp_err_double_s4;
   wire [WAY_W-1:0] tp_err_way_s4;
+  wire [ECC_CHECK_W-1:0] tp_err_syndrome_s4;
+  wire [NUM_WAYS*ECC_CHECK_W-1:0] tp_syndrome_s3;
+  wire [OPK_W-1:0] tp_kind_s4;
+  wire [HST_W-1:0] tp_err_state_s4;
+  wire [PART_W-1:0] tp_err_apart_s4;
+  wire tp_lost_by_update;
 
   wire tp_push;
   wire [SET_W-1:0] tp_push_set;
@@ -353,12 +365,13 @@ module apl_tagpipe #(
       .SETS      (SETS),
       .ECC_EN    (ECC_EN)
   ) u_ecc (
-      .clk           (clk),
-      .tp_check_s2_i (tp_check_s2),
-      .tp_row_s2_i   (tp_row_raw_s2),
-      .tp_row_s3_o   (tp_row_s3),
-      .tp_single_s3_o(tp_single_s3),
-      .tp_double_s3_o(tp_double_s3)
+      .clk             (clk),
+      .tp_check_s2_i   (tp_check_s2),
+      .tp_row_s2_i     (tp_row_raw_s2),
+      .tp_row_s3_o     (tp_row_s3),
+      .tp_single_s3_o  (tp_single_s3),
+      .tp_double_s3_o  (tp_double_s3),
+      .tp_syndrome_s3_o(tp_syndrome_s3)
   );
 
   // Fence table
@@ -400,39 +413,41 @@ module apl_tagpipe #(
       .SETS      (SETS),
       .ECC_EN    (ECC_EN)
   ) u_hit (
-      .clk                (clk),
-      .tp_tag_s3_i        (tp_op_s3_q[SET_LSB+SET_W+:TAG_W]),
-      .tp_mask_s3_i       (tp_op_s3_q[OPF_MASK_LSB+:MASK_W]),
-      .tp_row_s3_i        (tp_row_s3),
-      .tp_single_s3_i     (tp_single_s3),
-      .tp_double_s3_i     (tp_double_s3),
-      .tp_byp_hit_i       (tp_byp_hit),
-      .tp_byp_row_i       (tp_byp_row),
-      .tp_fenced_s3_i     (tp_fenced_s3),
-      .tp_busy_s3_i       (tp_cam_busy_s3_q),
-      .tp_row_s4_o        (tp_row_s4),
-      .tp_hit_s4_o        (tp_hit_s4),
-      .tp_hit_way_s4_o    (tp_hit_way_s4),
-      .tp_hit_oh_s4_o     (tp_hit_oh_s4),
-      .tp_hit_state_s4_o  (tp_hit_state_s4),
-      .tp_hit_sharers_s4_o(tp_hit_sharers_s4),
-      .tp_hit_apart_s4_o  (tp_hit_apart_s4),
-      .tp_vic_found_s4_o  (tp_vic_found_s4),
-      .tp_vic_way_s4_o    (tp_vic_way_s4),
-      .tp_vic_oh_s4_o     (tp_vic_oh_s4),
-      .tp_vic_invalid_s4_o(tp_vic_invalid_s4),
-      .tp_vic_state_s4_o  (tp_vic_state_s4),
-      .tp_vic_tag_s4_o    (tp_vic_tag_s4),
-      .tp_vic_sharers_s4_o(tp_vic_sharers_s4),
-      .tp_vic_apart_s4_o  (tp_vic_apart_s4),
-      .tp_age_s4_o        (tp_age_s4),
-      .tp_cand_s4_o       (tp_cand_s4),
-      .tp_fenced_s4_o     (tp_fenced_s4),
-      .tp_double_s4_o     (tp_double_s4),
-      .tp_fix_s4_o        (tp_fix_s4),
-      .tp_err_s4_o        (tp_err_s4),
-      .tp_err_double_s4_o (tp_err_double_s4),
-      .tp_err_way_s4_o    (tp_err_way_s4)
+      .clk                 (clk),
+      .tp_tag_s3_i         (tp_op_s3_q[SET_LSB+SET_W+:TAG_W]),
+      .tp_mask_s3_i        (tp_op_s3_q[OPF_MASK_LSB+:MASK_W]),
+      .tp_row_s3_i         (tp_row_s3),
+      .tp_single_s3_i      (tp_single_s3),
+      .tp_double_s3_i      (tp_double_s3),
+      .tp_syndrome_s3_i    (tp_syndrome_s3),
+      .tp_byp_hit_i        (tp_byp_hit),
+      .tp_byp_row_i        (tp_byp_row),
+      .tp_fenced_s3_i      (tp_fenced_s3),
+      .tp_busy_s3_i        (tp_cam_busy_s3_q),
+      .tp_row_s4_o         (tp_row_s4),
+      .tp_hit_s4_o         (tp_hit_s4),
+      .tp_hit_way_s4_o     (tp_hit_way_s4),
+      .tp_hit_oh_s4_o      (tp_hit_oh_s4),
+      .tp_hit_state_s4_o   (tp_hit_state_s4),
+      .tp_hit_sharers_s4_o (tp_hit_sharers_s4),
+      .tp_hit_apart_s4_o   (tp_hit_apart_s4),
+      .tp_vic_found_s4_o   (tp_vic_found_s4),
+      .tp_vic_way_s4_o     (tp_vic_way_s4),
+      .tp_vic_oh_s4_o      (tp_vic_oh_s4),
+      .tp_vic_invalid_s4_o (tp_vic_invalid_s4),
+      .tp_vic_state_s4_o   (tp_vic_state_s4),
+      .tp_vic_tag_s4_o     (tp_vic_tag_s4),
+      .tp_vic_sharers_s4_o (tp_vic_sharers_s4),
+      .tp_vic_apart_s4_o   (tp_vic_apart_s4),
+      .tp_age_s4_o         (tp_age_s4),
+      .tp_cand_s4_o        (tp_cand_s4),
+      .tp_fenced_s4_o      (tp_fenced_s4),
+      .tp_double_s4_o      (tp_double_s4),
+      .tp_fix_s4_o         (tp_fix_s4),
+      .tp_err_s4_o         (tp_err_s4),
+      .tp_err_double_s4_o  (tp_err_double_s4),
+      .tp_err_way_s4_o     (tp_err_way_s4),
+      .tp_err_syndrome_s4_o(tp_err_syndrome_s4)
   );
 
   // S4 decision
@@ -496,5 +511,19 @@ module apl_tagpipe #(
       .tp_ecc_way_o         (tp_ecc_way_o),
       .tp_ecc_unfenced_o    (tp_ecc_unfenced_o)
   );
+
+  // A damaged way is written invalid, so its line leaves the count of the partition read from
+  // it. An update that writes the way invalid already reports that drop.
+  assign tp_kind_s4 = tp_op_s4_q[OPF_KIND_LSB+:OPK_W];
+  assign tp_err_state_s4 = tp_row_s4[tp_err_way_s4*WAY_DATA_W+WYF_STATE_LSB+:HST_W];
+  assign tp_err_apart_s4 = tp_row_s4[tp_err_way_s4*WAY_DATA_W+WYF_APART_LSB+:PART_W];
+  assign tp_lost_by_update = (tp_kind_s4 == OPK_DIRUPD) &&
+      (tp_op_s4_q[OPF_WAY_LSB+:WAY_W] == tp_err_way_s4) &&
+      (tp_op_s4_q[OPF_DSTATE_LSB+:HST_W] == HST_I);
+  assign tp_evt_lost_o = tp_valid_s4_q && tp_err_double_s4 &&
+      ((tp_kind_s4 == OPK_NEW) || (tp_kind_s4 == OPK_REPLAY) || (tp_kind_s4 == OPK_DIRUPD)) &&
+      (tp_err_state_s4 != HST_I) && !tp_lost_by_update;
+  assign tp_evt_lost_part_o = tp_err_apart_s4;
+  assign tp_ecc_syndrome_o = tp_err_syndrome_s4;
 
 endmodule

@@ -10,7 +10,8 @@ module apl_tagpipe_ecc #(
     tp_row_s2_i,
     tp_row_s3_o,
     tp_single_s3_o,
-    tp_double_s3_o
+    tp_double_s3_o,
+    tp_syndrome_s3_o
 );
 
   `include "apl_cfg.vh"
@@ -33,10 +34,12 @@ module apl_tagpipe_ecc #(
   output reg [ROW_DATA_W-1:0] tp_row_s3_o;
   output reg [NUM_WAYS-1:0] tp_single_s3_o;
   output reg [NUM_WAYS-1:0] tp_double_s3_o;
+  output reg [NUM_WAYS*ECC_CHECK_W-1:0] tp_syndrome_s3_o;
 
   wire [ROW_DATA_W-1:0] tp_fixed;
-  wire [  NUM_WAYS-1:0] tp_single;
-  wire [  NUM_WAYS-1:0] tp_double;
+  wire [NUM_WAYS-1:0] tp_single;
+  wire [NUM_WAYS-1:0] tp_double;
+  wire [NUM_WAYS*ECC_CHECK_W-1:0] tp_syndrome;
 
   genvar way;
 
@@ -59,12 +62,13 @@ module apl_tagpipe_ecc #(
             .WIDTH  (WAY_DATA_W),
             .CHECK_W(WAY_CHECK_W)
         ) u_dec (
-            .data_i  (way_data),
-            .check_i (way_check),
-            .data_o  (tp_fixed[way*WAY_DATA_W+:WAY_DATA_W]),
-            .check_o (way_check_fixed_unused),
+            .data_i(way_data),
+            .check_i(way_check),
+            .data_o(tp_fixed[way*WAY_DATA_W+:WAY_DATA_W]),
+            .check_o(way_check_fixed_unused),
             .single_o(way_single),
-            .double_o(way_double)
+            .double_o(way_double),
+            .syndrome_o(tp_syndrome[way*ECC_CHECK_W+:ECC_CHECK_W])
         );
 
         assign tp_single[way] = tp_check_s2_i && way_single;
@@ -73,6 +77,7 @@ module apl_tagpipe_ecc #(
         assign tp_fixed[way*WAY_DATA_W+:WAY_DATA_W] = way_data;
         assign tp_single[way] = 1'b0;
         assign tp_double[way] = 1'b0;
+        assign tp_syndrome[way*ECC_CHECK_W+:ECC_CHECK_W] = {ECC_CHECK_W{1'b0}};
       end
     end
 
@@ -88,6 +93,7 @@ module apl_tagpipe_ecc #(
     tp_row_s3_o <= tp_fixed;
     tp_single_s3_o <= tp_single;
     tp_double_s3_o <= tp_double;
+    tp_syndrome_s3_o <= tp_syndrome;
   end
 
 endmodule

@@ -11,6 +11,7 @@ module apl_tagpipe_hit #(
     tp_row_s3_i,
     tp_single_s3_i,
     tp_double_s3_i,
+    tp_syndrome_s3_i,
     tp_byp_hit_i,
     tp_byp_row_i,
     tp_fenced_s3_i,
@@ -37,7 +38,8 @@ module apl_tagpipe_hit #(
     tp_fix_s4_o,
     tp_err_s4_o,
     tp_err_double_s4_o,
-    tp_err_way_s4_o
+    tp_err_way_s4_o,
+    tp_err_syndrome_s4_o
 );
 
   `include "apl_cfg.vh"
@@ -59,6 +61,7 @@ module apl_tagpipe_hit #(
   input wire [ROW_DATA_W-1:0] tp_row_s3_i;
   input wire [NUM_WAYS-1:0] tp_single_s3_i;
   input wire [NUM_WAYS-1:0] tp_double_s3_i;
+  input wire [NUM_WAYS*ECC_CHECK_W-1:0] tp_syndrome_s3_i;
 
   // Newer row from the write queue
   input wire tp_byp_hit_i;
@@ -98,6 +101,7 @@ module apl_tagpipe_hit #(
   output reg tp_err_s4_o;
   output reg tp_err_double_s4_o;
   output reg [WAY_W-1:0] tp_err_way_s4_o;
+  output reg [ECC_CHECK_W-1:0] tp_err_syndrome_s4_o;
 
   wire [ROW_DATA_W-1:0] tp_row;
   wire [NUM_WAYS-1:0] tp_single;
@@ -119,6 +123,7 @@ module apl_tagpipe_hit #(
   wire [WAY_W-1:0] tp_double_way;
   wire tp_single_found;
   wire [WAY_W-1:0] tp_single_way;
+  wire [WAY_W-1:0] tp_err_pick;
 
   genvar way;
   integer index;
@@ -196,6 +201,8 @@ module apl_tagpipe_hit #(
       .index_o(tp_single_way)
   );
 
+  assign tp_err_pick = tp_double_found ? tp_double_way : tp_single_way;
+
   // Register for S4
   always @(posedge clk) begin
     tp_row_s4_o <= tp_row;
@@ -221,6 +228,7 @@ module apl_tagpipe_hit #(
     tp_err_s4_o <= tp_double_found || tp_single_found;
     tp_err_double_s4_o <= tp_double_found;
     tp_err_way_s4_o <= tp_double_found ? tp_double_way : tp_single_way;
+    tp_err_syndrome_s4_o <= tp_syndrome_s3_i[tp_err_pick*ECC_CHECK_W+:ECC_CHECK_W];
   end
 
 endmodule

@@ -74,6 +74,9 @@ module apl_llc #(
   `include "apl_state.vh"
   `include "apl_msg.vh"
   `include "apl_job.vh"
+  `include "apl_regs.vh"
+
+  localparam integer SET_W = $clog2(SETS);
 
   localparam integer APB_STRB_W = APB_DATA_W / 8;
   localparam integer APB_PROT_W = 3;
@@ -150,6 +153,30 @@ module apl_llc #(
   wire [NUM_HARTS*PART_W-1:0] cfg_hart_part;
   wire [NUM_PARTS*TRK_W-1:0] cfg_quota;
 
+  // Slice reports and register controls
+  wire [NUM_SLICES-1:0] rp_err_valid;
+  wire [NUM_SLICES*ERR_REC_W-1:0] rp_err;
+  wire [NUM_SLICES*CNT_EVT_W-1:0] rp_cnt_evt;
+  wire [NUM_SLICES-1:0] rg_inj_dir;
+  wire [NUM_SLICES-1:0] rg_inj_data;
+  wire [INJ_REQ_W-1:0] rg_inj_req;
+  wire [NUM_SLICES*NUM_FENCE-1:0] tp_fence_valid;
+  wire [NUM_SLICES*NUM_FENCE*SET_W-1:0] tp_fence_set;
+  wire [NUM_SLICES*NUM_FENCE*WAY_W-1:0] tp_fence_way;
+  wire [NUM_SLICES-1:0] rg_fence_clear;
+  wire [FENCE_IDX_W-1:0] rg_fence_clear_index;
+  wire [NUM_SLICES*NUM_POISON-1:0] mem_pz_valid;
+  wire [NUM_SLICES*NUM_POISON*LINE_W-1:0] mem_pz_line;
+  wire [NUM_SLICES-1:0] rg_pz_clear;
+  wire [POISON_IDX_W-1:0] rg_pz_clear_index;
+  wire [NUM_SLICES-1:0] rg_flush_start;
+  wire [NUM_SLICES-1:0] rg_flush_flush;
+  wire [NUM_SLICES-1:0] rg_flush_by_part;
+  wire [NUM_SLICES*PART_W-1:0] rg_flush_part;
+  wire [NUM_SLICES*NUM_WAYS-1:0] rg_flush_ways;
+  wire [NUM_SLICES-1:0] mt_flush_busy;
+  wire [NUM_SLICES-1:0] mt_flush_done;
+
   // Synchronize the reset release
   apl_rst_sync u_rst_sync (
       .clk(clk),
@@ -179,6 +206,28 @@ module apl_llc #(
       .s_apb_pslverr(s_apb_pslverr),
       .cfg_hart_part_o(cfg_hart_part),
       .cfg_quota_o(cfg_quota),
+      .rp_err_valid_i(rp_err_valid),
+      .rp_err_i(rp_err),
+      .rp_cnt_evt_i(rp_cnt_evt),
+      .rg_inj_dir_o(rg_inj_dir),
+      .rg_inj_data_o(rg_inj_data),
+      .rg_inj_req_o(rg_inj_req),
+      .tp_fence_valid_i(tp_fence_valid),
+      .tp_fence_set_i(tp_fence_set),
+      .tp_fence_way_i(tp_fence_way),
+      .rg_fence_clear_o(rg_fence_clear),
+      .rg_fence_clear_index_o(rg_fence_clear_index),
+      .mem_pz_valid_i(mem_pz_valid),
+      .mem_pz_line_i(mem_pz_line),
+      .rg_pz_clear_o(rg_pz_clear),
+      .rg_pz_clear_index_o(rg_pz_clear_index),
+      .rg_flush_start_o(rg_flush_start),
+      .rg_flush_flush_o(rg_flush_flush),
+      .rg_flush_by_part_o(rg_flush_by_part),
+      .rg_flush_part_o(rg_flush_part),
+      .rg_flush_ways_o(rg_flush_ways),
+      .mt_flush_busy_i(mt_flush_busy),
+      .mt_flush_done_i(mt_flush_done),
       .irq_o(irq_o)
   );
 
@@ -245,7 +294,29 @@ module apl_llc #(
           .m_axi_rvalid(m_axi_rvalid[slice]),
           .m_axi_rready(m_axi_rready[slice]),
           .cfg_hart_part_i(cfg_hart_part),
-          .cfg_quota_i(cfg_quota)
+          .cfg_quota_i(cfg_quota),
+          .flush_start_i(rg_flush_start[slice]),
+          .flush_flush_i(rg_flush_flush[slice]),
+          .flush_by_part_i(rg_flush_by_part[slice]),
+          .flush_part_i(rg_flush_part[slice*PART_W+:PART_W]),
+          .flush_ways_i(rg_flush_ways[slice*NUM_WAYS+:NUM_WAYS]),
+          .flush_busy_o(mt_flush_busy[slice]),
+          .flush_done_o(mt_flush_done[slice]),
+          .err_valid_o(rp_err_valid[slice]),
+          .err_o(rp_err[slice*ERR_REC_W+:ERR_REC_W]),
+          .cnt_evt_o(rp_cnt_evt[slice*CNT_EVT_W+:CNT_EVT_W]),
+          .inj_dir_i(rg_inj_dir[slice]),
+          .inj_data_i(rg_inj_data[slice]),
+          .inj_req_i(rg_inj_req),
+          .fence_clear_i(rg_fence_clear[slice]),
+          .fence_clear_index_i(rg_fence_clear_index),
+          .fence_valid_o(tp_fence_valid[slice*NUM_FENCE+:NUM_FENCE]),
+          .fence_set_o(tp_fence_set[slice*NUM_FENCE*SET_W+:NUM_FENCE*SET_W]),
+          .fence_way_o(tp_fence_way[slice*NUM_FENCE*WAY_W+:NUM_FENCE*WAY_W]),
+          .poison_clear_i(rg_pz_clear[slice]),
+          .poison_clear_index_i(rg_pz_clear_index),
+          .poison_valid_o(mem_pz_valid[slice*NUM_POISON+:NUM_POISON]),
+          .poison_line_o(mem_pz_line[slice*NUM_POISON*LINE_W+:NUM_POISON*LINE_W])
       );
     end
   endgenerate

@@ -31,6 +31,28 @@ module apl_slice #(
     link_up_o,
     cfg_hart_part_i,
     cfg_quota_i,
+    flush_start_i,
+    flush_flush_i,
+    flush_by_part_i,
+    flush_part_i,
+    flush_ways_i,
+    flush_busy_o,
+    flush_done_o,
+    err_valid_o,
+    err_o,
+    cnt_evt_o,
+    inj_dir_i,
+    inj_data_i,
+    inj_req_i,
+    fence_clear_i,
+    fence_clear_index_i,
+    fence_valid_o,
+    fence_set_o,
+    fence_way_o,
+    poison_clear_i,
+    poison_clear_index_i,
+    poison_valid_o,
+    poison_line_o,
     m_axi_awid,
     m_axi_awaddr,
     m_axi_awlen,
@@ -66,6 +88,7 @@ module apl_slice #(
   `include "apl_state.vh"
   `include "apl_msg.vh"
   `include "apl_job.vh"
+  `include "apl_regs.vh"
 
   localparam integer SLICE_W = $clog2(NUM_SLICES);
   localparam integer SET_W = $clog2(SETS);
@@ -73,7 +96,6 @@ module apl_slice #(
 
   `include "apl_dir.vh"
 
-  localparam integer FENCE_W = $clog2(NUM_FENCE);
   localparam integer INJ_POS_W = $clog2(DATA_W + DATA_ECC_W);
 
   input wire clk;
@@ -103,6 +125,36 @@ module apl_slice #(
   // Configuration
   input wire [NUM_HARTS*PART_W-1:0] cfg_hart_part_i;
   input wire [NUM_PARTS*TRK_W-1:0] cfg_quota_i;
+
+  // Partition flush walk
+  input wire flush_start_i;
+  input wire flush_flush_i;
+  input wire flush_by_part_i;
+  input wire [PART_W-1:0] flush_part_i;
+  input wire [NUM_WAYS-1:0] flush_ways_i;
+  output wire flush_busy_o;
+  output wire flush_done_o;
+
+  // Reports to the register block
+  output wire err_valid_o;
+  output wire [ERR_REC_W-1:0] err_o;
+  output wire [CNT_EVT_W-1:0] cnt_evt_o;
+
+  // Error injection
+  input wire inj_dir_i;
+  input wire inj_data_i;
+  input wire [INJ_REQ_W-1:0] inj_req_i;
+
+  // Fence and poisoned-line tables
+  input wire fence_clear_i;
+  input wire [FENCE_IDX_W-1:0] fence_clear_index_i;
+  output wire [NUM_FENCE-1:0] fence_valid_o;
+  output wire [NUM_FENCE*SET_W-1:0] fence_set_o;
+  output wire [NUM_FENCE*WAY_W-1:0] fence_way_o;
+  input wire poison_clear_i;
+  input wire [POISON_IDX_W-1:0] poison_clear_index_i;
+  output wire [NUM_POISON-1:0] poison_valid_o;
+  output wire [NUM_POISON*LINE_W-1:0] poison_line_o;
 
   // AXI4 master
   output wire [AXI_WID_W-1:0] m_axi_awid;
@@ -245,8 +297,7 @@ module apl_slice #(
   wire ev_edone_valid;
   wire [EDONE_W-1:0] ev_edone;
 
-  // Events and error reports for the register block, which does not take them yet
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Events and error reports
   wire tp_evt_valid;
   wire tp_evt_hit;
   wire [PART_W-1:0] tp_evt_part;
@@ -254,33 +305,65 @@ module apl_slice #(
   wire [PART_W-1:0] tp_evt_fill_part;
   wire tp_evt_drop;
   wire [PART_W-1:0] tp_evt_drop_part;
+  wire tp_evt_lost;
+  wire [PART_W-1:0] tp_evt_lost_part;
   wire tp_ecc_valid;
   wire tp_ecc_double;
   wire [SET_W-1:0] tp_ecc_set;
   wire [WAY_W-1:0] tp_ecc_way;
   wire tp_ecc_unfenced;
-  wire [NUM_FENCE-1:0] tp_fence_valid;
-  wire [NUM_FENCE*SET_W-1:0] tp_fence_set;
-  wire [NUM_FENCE*WAY_W-1:0] tp_fence_way;
-  wire dt_busy;
+  wire [ECC_CHECK_W-1:0] tp_ecc_syndrome;
   wire dt_ecc_valid;
   wire dt_ecc_double;
   wire [SET_W-1:0] dt_ecc_set;
   wire [WAY_W-1:0] dt_ecc_way;
-  wire dt_inject_ready;
+  wire [ECC_CHECK_W-1:0] dt_ecc_syndrome;
   wire hm_err_valid;
   wire [TRK_W-1:0] hm_err_trk;
   wire [HART_W-1:0] hm_err_hart;
   wire mem_err_valid;
   wire mem_err_write;
+  // The byte offset of a reported line address is always zero
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [ADDR_W-1:0] mem_err_addr;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire mem_pz_evt_valid;
+  wire mem_pz_evt_full;
+  wire [LINE_W-1:0] mem_pz_evt_line;
 
-  // Fence clearing and error injection stay idle until the register block drives them
-  localparam [FENCE_W-1:0] FENCE_INDEX_NONE = {FENCE_W{1'b0}};
-  localparam [WAY_W-1:0] INJECT_WAY_NONE = {WAY_W{1'b0}};
-  localparam [INJ_BIT_W-1:0] INJECT_BIT_NONE = {INJ_BIT_W{1'b0}};
-  localparam [INJ_POS_W-1:0] INJECT_POS_NONE = {INJ_POS_W{1'b0}};
+  // The data array is never busy to the registers, and an injection request that finds the
+  // data side still armed is dropped, which the specification leaves open
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire dt_busy;
+  wire dt_inject_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Injection fields for each structure
+  wire [INJ_SEL_W-1:0] rg_inj_bit0;
+  wire [INJ_SEL_W-1:0] rg_inj_bit1;
+  wire [INJ_BIT_W-1:0] tp_inject_bit_a;
+  wire [INJ_BIT_W-1:0] tp_inject_bit_b;
+
+  // Poisoned lines dropped by a Stash or MakeInvalid
+  wire [STM_W-1:0] tp_start_mode;
+  wire [REQ_OP_W-1:0] tp_start_op;
+  wire tp_pz_kill;
+
+  // Directory positions past the way entry flip nothing, so a large one maps to the top index
+  localparam [INJ_SEL_W-1:0] INJ_DIR_LIMIT = (1 << INJ_BIT_W) - 1;
+
+  assign rg_inj_bit0 = inj_req_i[IJF_BIT0_LSB+:INJ_SEL_W];
+  assign rg_inj_bit1 = inj_req_i[IJF_TWO_LSB] ? inj_req_i[IJF_BIT1_LSB+:INJ_SEL_W] : rg_inj_bit0;
+  assign tp_inject_bit_a = (rg_inj_bit0 > INJ_DIR_LIMIT) ? INJ_DIR_LIMIT[INJ_BIT_W-1:0] :
+      rg_inj_bit0[INJ_BIT_W-1:0];
+  assign tp_inject_bit_b = (rg_inj_bit1 > INJ_DIR_LIMIT) ? INJ_DIR_LIMIT[INJ_BIT_W-1:0] :
+      rg_inj_bit1[INJ_BIT_W-1:0];
+
+  assign tp_start_mode = tp_start[STF_MODE_LSB+:STM_W];
+  assign tp_start_op = tp_start[STF_OP_LSB+:REQ_OP_W];
+  assign tp_pz_kill = tp_start_valid && !tp_start[STF_ERR_LSB] &&
+      ((tp_start_mode == STM_ACTIVE) || (tp_start_mode == STM_DONE)) &&
+      ((tp_start_op == REQ_MAKE_INVALID) || ((STASH_EN != 0) && (tp_start_op == REQ_STASH)));
 
   // Mesh endpoint
   apl_ingress #(
@@ -384,20 +467,23 @@ module apl_slice #(
       .tp_evt_fill_part_o    (tp_evt_fill_part),
       .tp_evt_drop_o         (tp_evt_drop),
       .tp_evt_drop_part_o    (tp_evt_drop_part),
+      .tp_evt_lost_o         (tp_evt_lost),
+      .tp_evt_lost_part_o    (tp_evt_lost_part),
       .tp_ecc_valid_o        (tp_ecc_valid),
       .tp_ecc_double_o       (tp_ecc_double),
       .tp_ecc_set_o          (tp_ecc_set),
       .tp_ecc_way_o          (tp_ecc_way),
       .tp_ecc_unfenced_o     (tp_ecc_unfenced),
-      .tp_fence_valid_o      (tp_fence_valid),
-      .tp_fence_set_o        (tp_fence_set),
-      .tp_fence_way_o        (tp_fence_way),
-      .tp_fence_clear_i      (1'b0),
-      .tp_fence_clear_index_i(FENCE_INDEX_NONE),
-      .tp_inject_i           (1'b0),
-      .tp_inject_way_i       (INJECT_WAY_NONE),
-      .tp_inject_bit_a_i     (INJECT_BIT_NONE),
-      .tp_inject_bit_b_i     (INJECT_BIT_NONE)
+      .tp_ecc_syndrome_o     (tp_ecc_syndrome),
+      .tp_fence_valid_o      (fence_valid_o),
+      .tp_fence_set_o        (fence_set_o),
+      .tp_fence_way_o        (fence_way_o),
+      .tp_fence_clear_i      (fence_clear_i),
+      .tp_fence_clear_index_i(fence_clear_index_i),
+      .tp_inject_i           (inj_dir_i),
+      .tp_inject_way_i       (inj_req_i[IJF_WAY_LSB+:WAY_W]),
+      .tp_inject_bit_a_i     (tp_inject_bit_a),
+      .tp_inject_bit_b_i     (tp_inject_bit_b)
   );
 
   // Home snoop fan-out and response collection
@@ -516,15 +602,18 @@ module apl_slice #(
       .dt_ecc_double_o    (dt_ecc_double),
       .dt_ecc_set_o       (dt_ecc_set),
       .dt_ecc_way_o       (dt_ecc_way),
-      .rg_inject_valid_i  (1'b0),
+      .dt_ecc_syndrome_o  (dt_ecc_syndrome),
+      .rg_inject_valid_i  (inj_data_i),
       .dt_inject_ready_o  (dt_inject_ready),
-      .rg_inject_pos0_i   (INJECT_POS_NONE),
-      .rg_inject_pos1_i   (INJECT_POS_NONE),
-      .rg_inject_two_i    (1'b0)
+      .rg_inject_pos0_i   (inj_req_i[IJF_BIT0_LSB+:INJ_POS_W]),
+      .rg_inject_pos1_i   (inj_req_i[IJF_BIT1_LSB+:INJ_POS_W]),
+      .rg_inject_two_i    (inj_req_i[IJF_TWO_LSB])
   );
 
   // Memory port
-  apl_mem u_mem (
+  apl_mem #(
+      .ECC_EN(ECC_EN)
+  ) u_mem (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .trk_mjob_valid_i      (trk_mjob_valid),
@@ -552,6 +641,15 @@ module apl_slice #(
       .mem_err_valid_o       (mem_err_valid),
       .mem_err_write_o       (mem_err_write),
       .mem_err_addr_o        (mem_err_addr),
+      .mem_pz_evt_valid_o    (mem_pz_evt_valid),
+      .mem_pz_evt_full_o     (mem_pz_evt_full),
+      .mem_pz_evt_line_o     (mem_pz_evt_line),
+      .tp_pz_kill_i          (tp_pz_kill),
+      .tp_pz_kill_line_i     (tp_start[STF_LINE_LSB+:LINE_W]),
+      .rg_pz_clear_i         (poison_clear_i),
+      .rg_pz_clear_index_i   (poison_clear_index_i),
+      .mem_pz_valid_o        (poison_valid_o),
+      .mem_pz_line_o         (poison_line_o),
       .m_axi_awid            (m_axi_awid),
       .m_axi_awaddr          (m_axi_awaddr),
       .m_axi_awlen           (m_axi_awlen),
@@ -619,5 +717,57 @@ module apl_slice #(
       .tp_init_ack_i   (tp_init_ack),
       .mt_init_done_o  (mt_init_done)
   );
+
+  // Error and counter reports
+  apl_regs_report #(
+      .SETS(SETS)
+  ) u_report (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .tp_ecc_valid_i    (tp_ecc_valid),
+      .tp_ecc_double_i   (tp_ecc_double),
+      .tp_ecc_set_i      (tp_ecc_set),
+      .tp_ecc_way_i      (tp_ecc_way),
+      .tp_ecc_unfenced_i (tp_ecc_unfenced),
+      .tp_ecc_syndrome_i (tp_ecc_syndrome),
+      .dt_ecc_valid_i    (dt_ecc_valid),
+      .dt_ecc_double_i   (dt_ecc_double),
+      .dt_ecc_set_i      (dt_ecc_set),
+      .dt_ecc_way_i      (dt_ecc_way),
+      .dt_ecc_syndrome_i (dt_ecc_syndrome),
+      .dt_wbb_valid_i    (dt_wbb_valid),
+      .dt_wbb_poison_i   (dt_wbb[WBF_POISON_LSB]),
+      .mem_pz_evt_valid_i(mem_pz_evt_valid),
+      .mem_pz_evt_full_i (mem_pz_evt_full),
+      .mem_pz_evt_line_i (mem_pz_evt_line),
+      .mem_err_valid_i   (mem_err_valid),
+      .mem_err_write_i   (mem_err_write),
+      .mem_err_line_i    (mem_err_addr[ADDR_W-1:LINE_OFFSET_W]),
+      .hm_err_valid_i    (hm_err_valid),
+      .hm_err_trk_i      (hm_err_trk),
+      .hm_err_hart_i     (hm_err_hart),
+      .tp_evt_valid_i    (tp_evt_valid),
+      .tp_evt_hit_i      (tp_evt_hit),
+      .tp_evt_part_i     (tp_evt_part),
+      .tp_evt_fill_i     (tp_evt_fill),
+      .tp_evt_fill_part_i(tp_evt_fill_part),
+      .tp_evt_drop_i     (tp_evt_drop),
+      .tp_evt_drop_part_i(tp_evt_drop_part),
+      .tp_evt_lost_i     (tp_evt_lost),
+      .tp_evt_lost_part_i(tp_evt_lost_part),
+      .rp_err_valid_o    (err_valid_o),
+      .rp_err_o          (err_o),
+      .rp_cnt_evt_o      (cnt_evt_o)
+  );
+
+  // The partition flush walk is not connected to the maintenance unit yet, so a start is
+  // never answered
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire flush_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign flush_unused = ^{flush_start_i, flush_flush_i, flush_by_part_i, flush_part_i, flush_ways_i};
+  assign flush_busy_o = 1'b0;
+  assign flush_done_o = 1'b0;
 
 endmodule

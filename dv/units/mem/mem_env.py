@@ -9,7 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import Event, First, ReadOnly, RisingEdge
 from cocotbext.axi.memory import Memory
 
-from mem_model import AXI_RESP_DECERR, AXI_RESP_OKAY, AXI_RESP_SLVERR, BEATS, LINE_SHIFT, MemModel
+from mem_model import AXI_RESP_DECERR, AXI_RESP_OKAY, AXI_RESP_SLVERR, BEATS, LINE_SHIFT, NUM_POISON, MemModel
 from tb import params
 
 P = params.Params(params.load(files=params.INCLUDE_FILES + ("apl_job.vh",)))
@@ -166,7 +166,7 @@ class AxiMemoryShim:
                     for beat in which:
                         responses[beat] = kind
                 self.ar_order.append(s["arid"])
-                model.ar_accept(s["arid"], responses)
+                model.ar_accept(cycle, s["arid"], responses)
                 self.reads.append(
                     {
                         "id": s["arid"],
@@ -286,6 +286,11 @@ class MemEnv:
         "err_valid": "mem_err_valid_o",
         "err_write": "mem_err_write_o",
         "err_addr": "mem_err_addr_o",
+        "pz_evt_valid": "mem_pz_evt_valid_o",
+        "pz_evt_full": "mem_pz_evt_full_o",
+        "pz_evt_line": "mem_pz_evt_line_o",
+        "pz_valid": "mem_pz_valid_o",
+        "pz_line": "mem_pz_line_o",
         "awid": "m_axi_awid",
         "awaddr": "m_axi_awaddr",
         "awvalid": "m_axi_awvalid",
@@ -302,8 +307,9 @@ class MemEnv:
     # Outputs that must be known after reset, and the payloads that must be
     # known while each valid is high
     CONTROLS = ("trk_ready", "ev_ready", "awvalid", "wvalid", "arvalid", "fill_valid", "bready", "rready",
-                "mdone_valid", "err_valid", "free", "free2", "freed")
+                "mdone_valid", "err_valid", "free", "free2", "freed", "pz_evt_valid", "pz_valid")
     PAYLOADS = {
+        "pz_evt_valid": ("pz_evt_full", "pz_evt_line"),
         "mdone_valid": ("mdone",),
         "fill_valid": ("fill",),
         "err_valid": ("err_write", "err_addr"),
@@ -336,6 +342,10 @@ class MemEnv:
         "m_axi_rresp",
         "m_axi_rlast",
         "m_axi_rvalid",
+        "tp_pz_kill_i",
+        "tp_pz_kill_line_i",
+        "rg_pz_clear_i",
+        "rg_pz_clear_index_i",
     )
 
     def __init__(self, dut, seed, knobs=None, name="mem"):
@@ -376,6 +386,7 @@ class MemEnv:
         self.look_now = None
         self.look_pending = None
         self.waiters = {}
+        self.pz_q = []
 
     # Start and reset
 
@@ -609,6 +620,14 @@ class MemEnv:
         if s["err_valid"]:
             model.mem_err(cycle, s["err_write"], s["err_addr"])
 
+        # Poisoned-line removals, then the table and its reports
+        if drive["tp_pz_kill_i"]:
+            model.poison_kill(cycle, drive["tp_pz_kill_line_i"])
+        if drive["rg_pz_clear_i"]:
+            model.poison_clear(cycle, drive["rg_pz_clear_index_i"])
+        lines = [field(s["pz_line"] or 0, index * P.LINE_W, P.LINE_W) for index in range(NUM_POISON)]
+        model.poison_check(cycle, s["pz_evt_valid"], s["pz_evt_full"], s["pz_evt_line"], s["pz_valid"], lines)
+
         if s["freed"]:
             self.freed_count += 1
             model.freed(cycle)
@@ -665,6 +684,18 @@ class MemEnv:
             drive["tp_wbb_look_line_s1_i"] = self.look_now["line"]
 
         drive["dt_fill_ready_i"] = int(rng.random() < knobs.fill_ready)
+
+        # Poisoned-line removals, one pulse per cycle
+        drive["tp_pz_kill_i"] = 0
+        drive["rg_pz_clear_i"] = 0
+        if self.pz_q:
+            kind, value = self.pz_q.pop(0)
+            if kind == "kill":
+                drive["tp_pz_kill_i"] = 1
+                drive["tp_pz_kill_line_i"] = value
+            else:
+                drive["rg_pz_clear_i"] = 1
+                drive["rg_pz_clear_index_i"] = value
 
     # Waiting for events
 
@@ -778,6 +809,18 @@ class MemEnv:
         request = {"line": line}
         self.look_q.append(request)
         return await self._wait_for(("look", id(request)))
+
+    async def kill_poison(self, line):
+        """Drop a line from the poisoned-line table as a Stash or MakeInvalid does"""
+        self.pz_q.append(("kill", line))
+        await self.until(lambda: not self.pz_q, 50, "the poisoned-line removal to be driven")
+        await self.cycles(3)
+
+    async def clear_poison(self, index):
+        """Free one entry of the poisoned-line table as a register write does"""
+        self.pz_q.append(("clear", index))
+        await self.until(lambda: not self.pz_q, 50, "the poisoned-line clear to be driven")
+        await self.cycles(3)
 
     def random_line(self):
         return [self.rng.getrandbits(P.DATA_W) for _ in range(BEATS)]

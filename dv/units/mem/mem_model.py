@@ -4,6 +4,7 @@ from collections import defaultdict
 
 NUM_WBB = 16
 NUM_PWT = 32
+NUM_POISON = 8
 BEATS = 2
 LINE_SHIFT = 6
 
@@ -85,6 +86,7 @@ class ReadJob:
         self.path = None
         self.ar_cycle = None
         self.ar_resp = None
+        self.poisoned = False
         self.beats = 0
 
 
@@ -149,6 +151,9 @@ class MemModel:
         self.last_cancel_port = None
         self.seq = 0
         self.reset_cycle = cycle
+        # Poisoned-line table: per entry the line and the cycles in which it is valid
+        self.poison_slots = [None] * NUM_POISON
+        self.poison_events = []
 
     def fail(self, cycle, text):
         message = f"cycle {cycle}: {text}"
@@ -219,6 +224,8 @@ class MemModel:
         if write is None or write.cancelled:
             self.fail(cycle, f"testbench wrote entry {entry}, which holds no claim")
             return
+        if poison and not write.poison:
+            self.poison_insert(cycle, write.line)
         write.data[beat] = data
         write.data_cycle[beat] = cycle
         write.poison = write.poison or poison
@@ -318,10 +325,85 @@ class MemModel:
         self.stats["axi_reads"] += 1
         return job
 
-    def ar_accept(self, trk, responses):
+    def ar_accept(self, cycle, trk, responses):
         job = self.reads.get(trk)
         if job is not None:
             job.ar_resp = list(responses)
+            job.poisoned = self.poison_valid(cycle, job.line)
+            if job.poisoned:
+                self.stats["poisoned_reads"] += 1
+
+    # Poisoned-line table
+
+    def _slot_valid(self, slot, cycle):
+        return slot is not None and slot["from"] <= cycle and (slot["until"] is None or cycle < slot["until"])
+
+    def poison_table(self, cycle):
+        """Valid bit and line of every entry as the port shows them in a cycle"""
+        return [(slot["line"] if self._slot_valid(slot, cycle) else None) for slot in self.poison_slots]
+
+    def poison_valid(self, cycle, line):
+        return line in self.poison_table(cycle)
+
+    def poison_insert(self, cycle, line):
+        # The table takes the line in the cycle after the buffer write, into the lowest
+        # entry that is free in the write's own cycle, and reports the entry a cycle later
+        table = self.poison_table(cycle)
+        full = False
+        if line not in table:
+            free = [index for index, value in enumerate(table) if value is None]
+            if free:
+                self.poison_slots[free[0]] = {"line": line, "from": cycle + 1, "until": None}
+                self.stats["poison_entries"] += 1
+            else:
+                full = True
+                self.stats["poison_full"] += 1
+        self.poison_events.append({"cycle": cycle + 1, "full": full, "line": line})
+
+    def _poison_drop(self, cycle, index):
+        slot = self.poison_slots[index]
+        if self._slot_valid(slot, cycle):
+            slot["until"] = cycle + 1
+            self._unpoison(cycle, slot["line"])
+
+    def _unpoison(self, cycle, line):
+        # Buffer entries holding the line lose their poison, except one written this cycle
+        for write in self.entries.values():
+            if write.line == line and write.data_cycle[0] != cycle and write.data_cycle[1] != cycle:
+                write.poison = False
+
+    def poison_kill(self, cycle, line):
+        self.stats["poison_kills"] += 1
+        for index, slot in enumerate(self.poison_slots):
+            if self._slot_valid(slot, cycle) and slot["line"] == line:
+                self._poison_drop(cycle, index)
+                return
+        self._unpoison(cycle, line)
+
+    def poison_clear(self, cycle, index):
+        self.stats["poison_clears"] += 1
+        self._poison_drop(cycle, index)
+
+    def poison_check(self, cycle, evt_valid, evt_full, evt_line, valid, lines):
+        due = [event for event in self.poison_events if event["cycle"] == cycle]
+        self.poison_events = [event for event in self.poison_events if event["cycle"] > cycle]
+        if len(due) > 1:
+            self.fail(cycle, "two poisoned-line reports due in one cycle")
+        if due and not evt_valid:
+            self.fail(cycle, f"no poisoned-line report for line {due[0]['line']:#x}")
+        elif evt_valid and not due:
+            self.fail(cycle, f"poisoned-line report of line {evt_line:#x} not expected")
+        elif due:
+            if bool(evt_full) != due[0]["full"] or evt_line != due[0]["line"]:
+                self.fail(cycle, f"poisoned-line report full {evt_full} line {evt_line:#x}, expected full "
+                                 f"{int(due[0]['full'])} line {due[0]['line']:#x}")
+            self.stats["poison_reports"] += 1
+        for index, line in enumerate(self.poison_table(cycle)):
+            shown = (valid >> index) & 1
+            if shown != (line is not None):
+                self.fail(cycle, f"poisoned-line entry {index} valid {shown}, expected {int(line is not None)}")
+            elif line is not None and lines[index] != line:
+                self.fail(cycle, f"poisoned-line entry {index} holds {lines[index]:#x}, expected {line:#x}")
 
     def r_last(self, cycle, trk, responses):
         job = self.reads.get(trk)
@@ -348,7 +430,7 @@ class MemModel:
             expect_err = job.forward.poison if job.forward is not None else False
         else:
             responses = job.ar_resp or [AXI_RESP_OKAY] * BEATS
-            expect_err = is_error(responses[beat])
+            expect_err = is_error(responses[beat]) or job.poisoned
         if bool(err) != bool(expect_err):
             self.fail(cycle, f"fill beat {beat} of tracker {trk} err {err}, expected {int(expect_err)}")
         if not expect_err and data != job.expect[beat]:

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, SimTimeoutError, with_timeout
 
 from mem_env import CLOCK_NS, P, Knobs, MemEnv, Traffic, pack_mjob
-from mem_model import AXI_RESP_DECERR, AXI_RESP_OKAY, AXI_RESP_SLVERR, NUM_PWT, NUM_WBB
+from mem_model import AXI_RESP_DECERR, AXI_RESP_OKAY, AXI_RESP_SLVERR, NUM_POISON, NUM_PWT, NUM_WBB
 
 # Fixed seeds of the random streams
 RANDOM_SEEDS = (11, 29, 47)
@@ -156,6 +156,49 @@ async def test_forward_held(dut):
         await env.settle()
 
     await env.run(body(), 6000)
+
+
+@cocotb.test()
+async def test_poison_table(dut):
+    """Poisoned lines enter the table, fail later reads, fill it, and leave it by line or by index"""
+    env = await start_env(dut, 19, Knobs(b_latency=(10, 30)))
+
+    async def body():
+        lines = env.new_lines(NUM_POISON + 3)
+        stats = env.model.stats
+
+        # A poisoned line fails a forwarded read, and a read from memory once its entry is reused
+        write = await env.write_line(lines[0], poison=(True, True))
+        job = await env.read(lines[0])
+        assert job.path == "fwd", "the first read of a poisoned line must come from the buffer"
+        await reuse_entry(env, write)
+        job = await env.read(lines[0])
+        assert job.path == "ar" and job.poisoned, "a read from memory of a poisoned line must fail"
+
+        # Fill the table, then overflow it
+        for line in lines[1 : NUM_POISON + 1]:
+            await env.write_line(line, poison=(False, True))
+        await env.settle()
+        assert stats["poison_entries"] == NUM_POISON, f"{stats['poison_entries']} entries made"
+        assert stats["poison_full"] == 1, "the ninth poisoned line was not reported as a full table"
+
+        # A Stash or MakeInvalid removes its line, and the read from memory then succeeds
+        await env.kill_poison(lines[0])
+        job = await env.read(lines[0])
+        assert job.path == "ar" and not job.poisoned
+        assert not env.model.poison_valid(env.cycle, lines[0])
+
+        # Software frees an entry by index, and a poisoned line can take it again
+        await env.clear_poison(3)
+        assert env.model.poison_table(env.cycle)[3] is None
+        await env.write_line(lines[NUM_POISON + 1], poison=(True, False))
+        await env.settle()
+        assert env.model.poison_table(env.cycle)[0] == lines[NUM_POISON + 1]
+        assert stats["poison_reports"] == NUM_POISON + 2, f"{stats['poison_reports']} reports seen"
+        env.log.info("poisoned reads %d, entries %d, full %d, kills %d, clears %d", stats["poisoned_reads"],
+                     stats["poison_entries"], stats["poison_full"], stats["poison_kills"], stats["poison_clears"])
+
+    await env.run(body(), 20000)
 
 
 @cocotb.test()

@@ -1,0 +1,120 @@
+// Poisoned-line table
+
+module apl_mem_poison (
+    clk,
+    rst_n,
+    mem_pz_ins_i,
+    mem_pz_ins_line_i,
+    mem_pz_full_o,
+    mem_pz_kill_i,
+    mem_pz_kill_line_i,
+    mem_pz_clear_i,
+    mem_pz_clear_index_i,
+    mem_pz_clear_line_o,
+    mem_pz_look_line_i,
+    mem_pz_look_hit_o,
+    mem_pz_valid_o,
+    mem_pz_line_o
+);
+
+  `include "apl_cfg.vh"
+
+  localparam integer POISON_W = $clog2(NUM_POISON);
+
+  input wire clk;
+  input wire rst_n;
+
+  // Entry of a newly poisoned line, refused when no entry is free
+  input wire mem_pz_ins_i;
+  input wire [LINE_W-1:0] mem_pz_ins_line_i;
+  output wire mem_pz_full_o;
+
+  // Removal by line, for a Stash or MakeInvalid
+  input wire mem_pz_kill_i;
+  input wire [LINE_W-1:0] mem_pz_kill_line_i;
+
+  // Removal by index, for software
+  input wire mem_pz_clear_i;
+  input wire [POISON_W-1:0] mem_pz_clear_index_i;
+  output wire [LINE_W-1:0] mem_pz_clear_line_o;
+
+  // Lookup for reads from memory
+  input wire [LINE_W-1:0] mem_pz_look_line_i;
+  output wire mem_pz_look_hit_o;
+
+  // Table contents
+  output wire [NUM_POISON-1:0] mem_pz_valid_o;
+  output wire [NUM_POISON*LINE_W-1:0] mem_pz_line_o;
+
+  reg [NUM_POISON-1:0] mem_pz_valid_q;
+  reg [NUM_POISON*LINE_W-1:0] mem_pz_line_q;
+
+  wire [NUM_POISON-1:0] mem_pz_ins_eq;
+  wire [NUM_POISON-1:0] mem_pz_kill_eq;
+  wire [NUM_POISON-1:0] mem_pz_look_eq;
+  wire [NUM_POISON-1:0] mem_pz_clear_oh;
+  wire [NUM_POISON-1:0] mem_pz_ins_oh;
+  wire mem_pz_free_found;
+  wire [POISON_W-1:0] mem_pz_free_index;
+  wire mem_pz_present;
+
+  genvar entry;
+  integer index;
+
+  // Compare every entry with the three lines
+  generate
+    for (entry = 0; entry < NUM_POISON; entry = entry + 1) begin : g_eq
+      wire [LINE_W-1:0] entry_line;
+
+      assign entry_line = mem_pz_line_q[entry*LINE_W+:LINE_W];
+      assign mem_pz_ins_eq[entry] = mem_pz_valid_q[entry] && (entry_line == mem_pz_ins_line_i);
+      assign mem_pz_kill_eq[entry] = mem_pz_valid_q[entry] && (entry_line == mem_pz_kill_line_i);
+      assign mem_pz_look_eq[entry] = mem_pz_valid_q[entry] && (entry_line == mem_pz_look_line_i);
+    end
+  endgenerate
+
+  assign mem_pz_look_hit_o   = |mem_pz_look_eq;
+  assign mem_pz_clear_line_o = mem_pz_line_q[mem_pz_clear_index_i*LINE_W+:LINE_W];
+
+  // Insert into the lowest free entry unless the line is already there
+  apl_prio_enc #(
+      .WIDTH(NUM_POISON)
+  ) u_free_enc (
+      .in_i   (~mem_pz_valid_q),
+      .valid_o(mem_pz_free_found),
+      .index_o(mem_pz_free_index)
+  );
+
+  assign mem_pz_present = |mem_pz_ins_eq;
+  assign mem_pz_full_o = mem_pz_ins_i && !mem_pz_present && !mem_pz_free_found;
+  assign mem_pz_ins_oh = {{(NUM_POISON - 1) {1'b0}}, mem_pz_ins_i && !mem_pz_present && mem_pz_free_found} <<
+      mem_pz_free_index;
+  assign mem_pz_clear_oh = {{(NUM_POISON - 1) {1'b0}}, mem_pz_clear_i} << mem_pz_clear_index_i;
+
+  // Removals apply to the old entries, so an insert in the same cycle stays
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_pz_valid_q <= {NUM_POISON{1'b0}};
+    end else begin
+      mem_pz_valid_q <= (mem_pz_valid_q & ~mem_pz_clear_oh &
+          ~(mem_pz_kill_i ? mem_pz_kill_eq : {NUM_POISON{1'b0}})) | mem_pz_ins_oh;
+    end
+  end
+
+  // Store the line of a new entry
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_pz_line_q <= {(NUM_POISON * LINE_W) {1'b0}};
+    end else begin
+      for (index = 0; index < NUM_POISON; index = index + 1) begin
+        if (mem_pz_ins_oh[index]) begin
+          mem_pz_line_q[index*LINE_W+:LINE_W] <= mem_pz_ins_line_i;
+        end
+      end
+    end
+  end
+
+  assign mem_pz_valid_o = mem_pz_valid_q;
+  assign mem_pz_line_o  = mem_pz_line_q;
+
+endmodule
