@@ -2,7 +2,7 @@
 
 import collections
 
-from . import flits
+from . import flits, model_regs
 from .flits import DATI, DATO, REQ, RSPI, RSPO, SNP
 from .hart import E, I, M, S, unique_value
 
@@ -178,6 +178,7 @@ class Txn(Op):
         self.deferred = []
         self.offer_cycle = None
         self.read_failed = False
+        self.alone_at_decode = False
         self.part = None
         self.inputs_at = None
         self.refused_unchecked = False
@@ -221,7 +222,7 @@ class Txn(Op):
 
 class LineRec:
     __slots__ = ("line", "slice", "state", "sharers", "ops", "pending", "pending_snoop",
-                 "pending_grant", "writes", "open_writes", "last_write", "mem", "write_error",
+                 "pending_grant", "writes", "open_writes", "last_write", "mem", "failed_writes",
                  "unmatched_writes", "reads", "log")
 
     def __init__(self, line, slice_index):
@@ -237,7 +238,7 @@ class LineRec:
         self.open_writes = 0
         self.last_write = None
         self.mem = None
-        self.write_error = False
+        self.failed_writes = []
         self.unmatched_writes = []
         self.reads = 0
         self.log = collections.deque(maxlen=16)
@@ -255,7 +256,7 @@ class LineRec:
 
 
 class AxiWrite:
-    __slots__ = ("line", "awid", "beats", "cycle", "done", "value", "seen")
+    __slots__ = ("line", "awid", "beats", "cycle", "done", "value", "seen", "owner", "error", "done_at")
 
     def __init__(self, line, awid, cycle):
         self.line = line
@@ -265,6 +266,9 @@ class AxiWrite:
         self.done = False
         self.value = None
         self.seen = None
+        self.owner = None
+        self.error = False
+        self.done_at = None
 
 
 class SliceState:
@@ -505,6 +509,8 @@ class HomeModel:
         txn = state.decode_queue.popleft()
         txn.decode = self.now() - 1
         txn.part = self.hart_part[txn.hart]
+        if txn.op in CLEANS:
+            txn.alone_at_decode = model_regs.alone_on_line(txn)
         state.decoded.append(txn)
         if txn.granted and txn.op != flits.MASK_UPDATE:
             grant = next((g for g in state.grants if g["hart"] == txn.hart and g["resend"] is None), None)
@@ -1261,9 +1267,7 @@ class HomeModel:
                 self.error(f"Comp for {txn.name} sent before every snoop was answered", txn)
             if rec.open_writes or any(entry[2] is None or not entry[2].done for entry in rec.writes):
                 self.error(f"Comp for {txn.name} sent while a write of the line has no response", txn)
-            if rec.write_error:
-                err = 1
-                rec.write_error = False
+            err = model_regs.clean_write_error(self, txn, msg.err)
         if txn.op == flits.STASH and self.stash_en:
             if txn.offer_state == "offered" and txn.offer_cycle == self.now():
                 pass
@@ -1736,12 +1740,14 @@ class HomeModel:
             self.error(f"B response for a write whose data has not been sent (BID {bid})")
             return
         write.done = True
+        write.done_at = self.now()
         state.axi_lines[write.line] -= 1
         rec = self._rec(write.line)
         rec.open_writes -= 1
         rec.mem = write.value
         if resp != 0:
-            rec.write_error = True
+            write.error = True
+            rec.failed_writes.append(write)
             self.cover("axi", "write error")
         for entry in list(rec.writes):
             if entry[2] is write:
@@ -1765,6 +1771,7 @@ class HomeModel:
                 continue
             write = rec.unmatched_writes.pop(0)
             entry[2] = write
+            write.owner = entry[1]
             if write.value != entry[0] and self.latest.get(rec.line) is not UNKNOWN:
                 self.error(f"memory write of line {rec.line:#x} (AWID {write.awid}, cycle {write.cycle}) carries "
                            f"{write.value & 0xFFFF_FFFF:08x}.., expected {entry[0] & 0xFFFF_FFFF:08x}..", entry[1])
