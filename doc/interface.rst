@@ -369,9 +369,9 @@ ports besides them.
      - Tracker quota of each partition, bits ``[6*p +: 6]`` for partition
        ``p``, 1 to 48
 
-The ports that carry counter events, error reports, error injection, fence
-clearing and partition flush controls between a slice and the registers are to
-come with those registers.
+The ports that carry counter events, error reports, error injection and fence
+clearing between a slice and the registers are to come with those registers.
+The partition flush ports are listed in `Partition flush`_.
 
 Address fold
 ============
@@ -1629,9 +1629,10 @@ the writeback buffer entry.
 
 The slice reads memory only for a miss of ReadShared, ReadUnique or
 CleanUnique whose line it cannot take from the writeback buffer. It writes
-memory only when it evicts a dirty line, for a CleanShared or CleanInvalid
-of a line with dirty data, and (to come) for a partition flush. A WriteBack, a Stash or a forwarded read never
-writes memory by itself.
+memory only when it evicts a dirty line, and for a CleanShared or
+CleanInvalid of a line with dirty data, whether a hart sent it or a partition
+flush issued it. A WriteBack, a Stash or a forwarded read never writes memory
+by itself.
 
 The slice has at most one AXI transaction per line outstanding, read or
 write. A read counts from its AR handshake to its last R beat, and a write
@@ -1644,6 +1645,153 @@ responses in any order between IDs. It must keep AXI4 order within one ID.
 The slice may drive W beats before their AW handshake and keeps W beats in AW
 order, as AXI4 requires. Any RRESP or BRESP other than OKAY is an error (see
 `Errors`_).
+
+Partition flush
+===============
+
+Software can clean or flush, in one slice, every line of one partition or
+every line in chosen ways. The slice walks its directory set by set, from set
+0 upward, and serves each line that it selects as a CleanShared (clean) or a
+CleanInvalid (flush) that it issues itself. The walk runs alongside requests
+and needs no quiet period. At ``apl_llc`` the walk of slice ``s`` is started
+and watched through the partition flush registers of that slice (see
+`Registers`_). At ``apl_slice`` it has the following ports.
+
+.. list-table:: Partition flush ports of apl_slice
+   :header-rows: 1
+   :widths: 24 8 14 54
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``flush_start_i``
+     - in
+     - 1
+     - Starts a walk, a one-cycle pulse
+   * - ``flush_flush_i``
+     - in
+     - 1
+     - 1 for a flush (write back and invalidate), 0 for a clean (write back
+       and keep the line valid and clean)
+   * - ``flush_by_part_i``
+     - in
+     - 1
+     - 1 to select by partition, 0 to select by way
+   * - ``flush_part_i``
+     - in
+     - 3
+     - Partition selected when ``flush_by_part_i`` is 1
+   * - ``flush_ways_i``
+     - in
+     - 16
+     - Ways selected when ``flush_by_part_i`` is 0, bit ``w`` for way ``w``
+   * - ``flush_busy_o``
+     - out
+     - 1
+     - High while a walk runs
+   * - ``flush_done_o``
+     - out
+     - 1
+     - One-cycle pulse when a walk ends
+
+The four field inputs are sampled with ``flush_start_i`` and must stay stable
+until ``flush_done_o``. ``flush_busy_o`` rises in the cycle after the start
+pulse and falls in the cycle in which ``flush_done_o`` pulses. There is
+exactly one ``flush_done_o`` pulse for every start that was accepted.
+
+Selected lines
+--------------
+
+When the walk visits a set, it selects every way of the set that holds a line
+(any state but I) and that meets the walk's condition:
+
+* with ``flush_by_part_i`` = 1, the line's allocating partition is
+  ``flush_part_i``, whatever its way. The allocating partition is the one
+  stored with the line when it was filled or stashed (see `Way masks and way
+  choice`_), the partition that the occupancy counters count it under.
+* with ``flush_by_part_i`` = 0, the line is in a way whose bit is set in
+  ``flush_ways_i``, whatever its partition.
+
+A way whose directory entry has an uncorrectable error is never selected, and
+the visit itself neither logs nor writes back a directory error. Lines that
+are not selected are neither snooped nor written by the walk.
+
+Each selected line is served exactly as a CleanShared (clean) or a
+CleanInvalid (flush) of that line from a hart would be, with the snoops,
+memory writes and new state given in the table of `Maintenance by address`_,
+including the wait for an earlier write of the line. No Comp or other
+response is sent for it. So a clean writes every dirty line of the selection
+to memory, sends SnpClean to every E owner and leaves the lines valid and
+clean with their holders. A flush also sends SnpInvalid to every listed hart
+and leaves the lines invalid. Every line that a flush invalidates counts as a
+line leaving its allocating partition for the occupancy counters. The walk's
+operations are not reads and count no hit or miss. The RRPV of a cleaned line
+is unchanged.
+
+The order in which the selected lines are served is free, and the operations
+of up to 8 lines can be in flight at once, so their snoops and memory writes
+can interleave.
+
+Completion
+----------
+
+``flush_done_o`` pulses once every selected line has been served: its snoops
+are answered and every memory write that its operation made or waited for has
+received its write response. A line that was selected and that no hart
+requested between the start and ``flush_done_o`` is therefore clean in memory
+when ``flush_done_o`` pulses, and after a flush it is not resident in the
+slice and no hart holds it. A line that the slice evicts during the walk before
+its set is visited is written back by its eviction, and that write may still
+be waiting for its response when ``flush_done_o`` pulses.
+
+An AXI write error on a write of the walk is logged as for any write (see
+`Errors`_), and the walk goes on and ends normally.
+
+A walk started while the directory is still being initialized after reset
+begins when the initialization ends, and it selects nothing. With no other
+traffic, a walk that selects no line ends within 8 x ``SETS`` + 64 cycles of
+its start. The no-hang rule of `Ordering and conflicts`_ applies to the walk
+as to any transaction.
+
+Requests during a walk
+----------------------
+
+A request for any line, selected or not, is served normally while the walk
+runs. The walk's operation on a selected line is ordered with requests for
+that line by the per-line serialization, as a request decoded when the walk
+issues it, so a request for the line is served either wholly before or wholly
+after the walk's operation. A line that is filled or refilled in a set after
+the walk has visited that set can stay valid after a flush, and a line that is
+written after its clean can be dirty when the walk ends. Both are correct.
+
+Each of the walk's operations holds one of the slice's trackers, and its
+tracker counts against the line's allocating partition. A walk operation is
+never refused and never gets a RetryAck. Like an EvictClean it may raise its
+partition's count above the quota, and while it holds the tracker that
+partition's requests are refused earlier. The walk takes only a tracker that
+is free and not reserved for a credit grant, and it waits for a writeback
+buffer entry as a request does.
+
+The walk and requests share the tag pipeline and the trackers, and neither can
+starve the other. In the tag pipeline the walk gives way to other operations
+at most 15 times in a row. For trackers the walk leaves the last free tracker
+to the request at the head of the REQ buffer unless the walk has waited 16
+cycles for one, and it holds at most 8 trackers.
+
+Second start and reset
+----------------------
+
+The slice ignores ``flush_start_i`` while ``flush_busy_o`` is high. The
+register block refuses a start while the slice's walk is busy, so a second
+start never reaches the slice.
+
+A reset during a walk ends it. ``flush_busy_o`` is low from the reset on, and
+no ``flush_done_o`` follows for the walk that was running. Nothing that the
+walk did is undone: memory writes that received their response before the
+reset hold the data written. As for every reset, lines held in the slice are
+discarded and a write that was under way leaves its line unknown in memory
+(see `Reset and link-up`_).
 
 Errors
 ======
