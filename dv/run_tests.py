@@ -354,6 +354,20 @@ def read_results(suite, path):
     return tests
 
 
+def read_skip_reasons(result):
+    # The results file gives no reason for a skip, so take it from the log
+    skipped = {test.name: test for test in result.tests if test.status == "skipped"}
+    if not skipped:
+        return
+    for line in result.log.read_text(errors="replace").splitlines():
+        match = re.search(r"skipping (\S+?)(?::\s*(.*))?$", line)
+        if match and match.group(1) in skipped:
+            skipped[match.group(1)].message = (match.group(2) or "").strip()
+    for test in skipped.values():
+        if not test.message:
+            result.problems.append(f"{test.name} was skipped without a reason")
+
+
 def charge_errors(result, errors_file):
     # Each simulator error fails the test whose simulated time holds it
     charged = 0
@@ -432,6 +446,7 @@ def run_suite(suite, args, env, config):
     if not result.tests:
         result.problems.append("results file lists no test")
 
+    read_skip_reasons(result)
     errors_file = run_dir / "sim_errors.tsv"
     charged = charge_errors(result, errors_file) if errors_file.is_file() else 0
     if status not in (0, None) and charged == 0 and not result.problems:
@@ -503,6 +518,7 @@ def main():
                     known_passed.append(test)
             elif test.status == "skipped":
                 skipped += 1
+                say(f"[{run.suite.name}] SKIP {test.name}: {test.message}")
             elif reason is not None:
                 test.known_reason = reason
                 known_failed.append(test)
