@@ -2,20 +2,70 @@
 
 import logging
 
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
-ID = 0x0000
-VERSION = 0x0004
-CONFIG0 = 0x0008
-CONFIG1 = 0x000C
-OPTIONS = 0x0010
-HART_PART = 0x0100
-QUOTA = 0x0200
+from .reg_header import load
 
-ID_VALUE = 0x41504C4C
-VERSION_VALUE = 0x00010000
-QUOTA_RESET = 0x30
+H = load()
+
+ID = H["APL_ID"]
+VERSION = H["APL_VERSION"]
+CONFIG0 = H["APL_CONFIG0"]
+CONFIG1 = H["APL_CONFIG1"]
+OPTIONS = H["APL_OPTIONS"]
+HART_PART = H["APL_HART_PART"]
+QUOTA = H["APL_QUOTA"]
+IRQ_STATUS = H["APL_IRQ_STATUS"]
+IRQ_ENABLE = H["APL_IRQ_ENABLE"]
+INJ_CTRL = H["APL_INJ_CTRL"]
+INJ_BITS = H["APL_INJ_BITS"]
+
+ID_VALUE = H["APL_ID_VALUE"]
+VERSION_VALUE = H["APL_VERSION_VALUE"]
+QUOTA_RESET = H["APL_QUOTA_RESET"]
+
+
+def err_reg(slice_index, offset):
+    return H["APL_ERR_BASE"] + H["APL_ERR_STRIDE"] * slice_index + offset
+
+
+def fence_reg(slice_index, offset):
+    return H["APL_FENCE_BASE"] + H["APL_FENCE_STRIDE"] * slice_index + offset
+
+
+def fence_entry(slice_index, entry):
+    return fence_reg(slice_index, H["APL_FENCE_ENTRY"] + H["APL_FENCE_ENTRY_STRIDE"] * entry)
+
+
+def flush_reg(slice_index, offset):
+    return H["APL_FLUSH_BASE"] + H["APL_FLUSH_STRIDE"] * slice_index + offset
+
+
+def poison_reg(slice_index, offset):
+    return H["APL_POISON_BASE"] + H["APL_POISON_STRIDE"] * slice_index + offset
+
+
+def poison_addr(slice_index, entry, high=False):
+    offset = H["APL_POISON_ADDR_HI"] if high else H["APL_POISON_ADDR_LO"]
+    return poison_reg(slice_index, offset + H["APL_POISON_ADDR_STRIDE"] * entry)
+
+
+def counter_reg(slice_index, part, offset):
+    return H["APL_CNT_BASE"] + H["APL_CNT_SLICE_STRIDE"] * slice_index + H["APL_CNT_PART_STRIDE"] * part + offset
+
+
+def field(value, name):
+    """Field NAME of a register value, by the header's shift and mask"""
+    return (value >> H.get(f"APL_{name}_SHIFT", 0)) & H[f"APL_{name}_MASK"]
+
+
+def place(name, value):
+    """A field value shifted into its register position"""
+    mask = H[f"APL_{name}_MASK"]
+    if value & ~mask:
+        raise ValueError(f"{value:#x} does not fit field {name}")
+    return value << H.get(f"APL_{name}_SHIFT", 0)
 
 
 class ApbDriver:
@@ -90,6 +140,49 @@ class ApbDriver:
         bus.pwdata.value = 0
         bus.pstrb.value = 0
         bus.pprot.value = 0
+
+    async def transfer(self, addr, write=False, data=0, strb=0xF, limit=1000):
+        """One APB transfer driven here, returning (PRDATA, PSLVERR) whatever they are"""
+        while self.busy:
+            await RisingEdge(self.sched.clk)
+        self.busy += 1
+        bus = self.master.bus
+        try:
+            await self.sched.align()
+            bus.psel.value = 1
+            bus.penable.value = 0
+            bus.pwrite.value = int(write)
+            bus.paddr.value = addr
+            bus.pwdata.value = data & 0xFFFF_FFFF
+            bus.pstrb.value = strb if write else 0
+            bus.pprot.value = 0
+            await RisingEdge(self.sched.clk)
+            bus.penable.value = 1
+            for _ in range(limit):
+                await RisingEdge(self.sched.clk)
+                await ReadOnly()
+                if int(bus.pready.value) == 1:
+                    break
+            else:
+                raise AssertionError(f"APB access to {addr:#06x} got no PREADY within {limit} cycles")
+            rdata = int(bus.prdata.value)
+            slverr = int(bus.pslverr.value)
+            await RisingEdge(self.sched.clk)
+            bus.psel.value = 0
+            bus.penable.value = 0
+            bus.pwrite.value = 0
+            bus.pstrb.value = 0
+        finally:
+            self.busy -= 1
+        if write and not slverr and self.on_write is not None:
+            old = self.shadow.get(addr, 0)
+            merged = 0
+            for lane in range(4):
+                source = data if strb >> lane & 1 else old
+                merged |= source & (0xFF << (8 * lane))
+            self.shadow[addr] = merged
+            self.on_write(addr, merged)
+        return rdata, slverr
 
     # Register helpers
     async def set_partition(self, hart, part):
