@@ -2,7 +2,7 @@
 
 import collections
 
-from . import flits, model_regs
+from . import flits
 from .flits import DATI, DATO, REQ, RSPI, RSPO, SNP
 from .hart import E, I, M, S, unique_value
 
@@ -178,6 +178,8 @@ class Txn(Op):
         self.deferred = []
         self.offer_cycle = None
         self.read_failed = False
+        self.err_mode = None
+        self.target_part = None
         self.alone_at_decode = False
         self.part = None
         self.inputs_at = None
@@ -340,6 +342,8 @@ class HomeModel:
         self.hart_part = [0] * P.NUM_HARTS
         self.quota_log = [[(-1, 48)] for _ in range(P.NUM_PARTS)]
         self.stores = 0
+        from .model_regs import RegModel
+        self.regs = RegModel(self)
         self.checked = collections.Counter()
         self.completed = 0
 
@@ -432,7 +436,7 @@ class HomeModel:
 
     def check_line(self, line):
         holders = self.copies.get(line)
-        if not holders:
+        if not holders or line in self.regs.lost:
             return
         self.checked["invariant"] += 1
         writers = [h for h, st in holders.items() if st in (E, M)]
@@ -496,6 +500,7 @@ class HomeModel:
                 state.granted_owed[msg.hart] -= 1
         if rec.line is not None:
             rec.ops.append(txn)
+            self.regs.last_request[rec.line] = msg.cycle
 
     def on_req_credit(self, slice_index):
         """A REQ credit after the link-up credits marks a decode"""
@@ -509,8 +514,7 @@ class HomeModel:
         txn = state.decode_queue.popleft()
         txn.decode = self.now() - 1
         txn.part = self.hart_part[txn.hart]
-        if txn.op in CLEANS:
-            txn.alone_at_decode = model_regs.alone_on_line(txn)
+        self.regs.on_decode(txn)
         state.decoded.append(txn)
         if txn.granted and txn.op != flits.MASK_UPDATE:
             grant = next((g for g in state.grants if g["hart"] == txn.hart and g["resend"] is None), None)
@@ -657,6 +661,10 @@ class HomeModel:
             self._bind(evict, msg.trk)
             self._add_snoop(evict, snoop)
             return
+        walk_op = self.regs.walk_snoop(slice_index, rec, msg)
+        if walk_op is not None:
+            self._add_snoop(walk_op, snoop)
+            return
         rec.pending.setdefault(msg.trk, []).append(snoop)
         self.pending_by_trk[(slice_index, msg.trk)].add(rec)
 
@@ -738,6 +746,8 @@ class HomeModel:
 
     def _on_answer(self, slice_index, msg, answer):
         snoop = self.snoop_index.pop((slice_index, msg.trk, msg.hart), None)
+        if snoop is None and self.regs.stray(slice_index, msg):
+            return
         if snoop is None:
             self.error(f"snoop answer {answer} from hart {msg.hart} naming tracker {msg.trk} matches no "
                        f"snoop of slice {slice_index}")
@@ -1212,7 +1222,16 @@ class HomeModel:
                 self.error(f"CompData beat {msg.beat} without the error flag after an AXI read error", txn)
             txn.read_failed = True
         elif msg.err:
-            self.error("CompData with the error flag where no error was expected", txn)
+            mode = self.regs.read_error(txn, msg)
+            if mode is None:
+                self.error("CompData with the error flag where no error was expected", txn)
+            else:
+                if len(txn.data_beats) == 2 and not txn.read_failed:
+                    self.error("CompData error flag on the second beat only", txn)
+                txn.read_failed = True
+                txn.err_mode = mode
+        elif txn.err_mode is not None:
+            self.error("CompData error flag on the first beat only", txn)
         if len(txn.data_beats) < 2:
             return
         beat0, beat1 = txn.data_beats[0], txn.data_beats[1]
@@ -1221,7 +1240,10 @@ class HomeModel:
         if txn.read_failed:
             # The line is not installed and the requester is not listed
             self.read_errors.pop((txn.slice, msg.trk), None)
-            txn.rec.state, txn.rec.sharers = I, set()
+            if txn.err_mode == "restore":
+                txn.rec.state, txn.rec.sharers = txn.start_state[0], set(txn.start_state[1])
+            else:
+                txn.rec.state, txn.rec.sharers = I, set()
             self.cover("CompData", "read error")
         else:
             self.check_value(txn.line, flits.join_beats(beat0.data, beat1.data), "CompData", txn)
@@ -1267,7 +1289,7 @@ class HomeModel:
                 self.error(f"Comp for {txn.name} sent before every snoop was answered", txn)
             if rec.open_writes or any(entry[2] is None or not entry[2].done for entry in rec.writes):
                 self.error(f"Comp for {txn.name} sent while a write of the line has no response", txn)
-            err = model_regs.clean_write_error(self, txn, msg.err)
+            err = self.regs.clean_write_error(txn, msg.err)
         if txn.op == flits.STASH and self.stash_en:
             if txn.offer_state == "offered" and txn.offer_cycle == self.now():
                 pass
@@ -1275,6 +1297,7 @@ class HomeModel:
                 self.error("Comp for Stash sent before the line was written and every snoop answered", txn)
             else:
                 txn.offer_state = "comp"
+        err = self.regs.comp_error(txn, err, msg.err)
         if msg.err != err:
             self.error(f"Comp error flag {msg.err}, expected {err}", txn)
         self.checked["comp"] += 1
@@ -1306,7 +1329,8 @@ class HomeModel:
     def _on_ack(self, slice_index, msg):
         op = self.trk_ops.get((slice_index, msg.trk))
         if not isinstance(op, Txn) or op.status == DONE:
-            self.error(f"CompAck {msg} names no transaction waiting for it")
+            if not self.regs.stray(slice_index, msg):
+                self.error(f"CompAck {msg} names no transaction waiting for it")
             return
         if op.op == flits.STASH:
             if op.offer_state != "data" or msg.hart != op.target or op.acked:
@@ -1569,6 +1593,7 @@ class HomeModel:
             txn.note("done")
             self.completed += 1
             self._remove_done(txn.rec)
+            self.regs.on_done(txn)
             self.check_line(txn.line)
 
     # Slice evictions
@@ -1686,6 +1711,8 @@ class HomeModel:
         state.read_beats[rid] = beat + 1
         if resp != 0:
             # The fill of this tracker fails from this beat on
+            if (slice_index, rid) not in self.read_errors:
+                self.regs.on_read_error(slice_index, line)
             self.read_errors.setdefault((slice_index, rid), (beat, line))
             self.cover("axi", "read error")
         if last:
@@ -1754,6 +1781,7 @@ class HomeModel:
                 rec.writes.remove(entry)
                 if isinstance(entry[1], Eviction) and entry[1].status == HELD:
                     self._evict_settle(entry[1])
+        self.regs.on_write_response(slice_index, write, resp)
 
     def _write_seen(self, write):
         write.seen = self.now()
@@ -1772,6 +1800,7 @@ class HomeModel:
             write = rec.unmatched_writes.pop(0)
             entry[2] = write
             write.owner = entry[1]
+            entry[0] = self.regs.expected_write(rec, entry[0])
             if write.value != entry[0] and self.latest.get(rec.line) is not UNKNOWN:
                 self.error(f"memory write of line {rec.line:#x} (AWID {write.awid}, cycle {write.cycle}) carries "
                            f"{write.value & 0xFFFF_FFFF:08x}.., expected {entry[0] & 0xFFFF_FFFF:08x}..", entry[1])
@@ -1782,6 +1811,8 @@ class HomeModel:
         queued_clean = any(isinstance(op, Txn) and op.status == QUEUED and
                            op.op in (flits.CLEAN_SHARED, flits.CLEAN_INVALID) for op in rec.ops)
         if queued_clean:
+            return
+        if not self._line_busy(rec) and self.regs.walk_write(rec):
             return
         if rec.state in (M, O) and not self._line_busy(rec):
             if rec.pending:

@@ -1,4 +1,12 @@
-# Reference model of the registers, error reports and counters
+# Reference model of the registers, error reports, counters and partition walks
+
+import collections
+import types
+
+from . import flits
+from .hart import E, I, M, S
+from .model import ACTIVE, CLEANS, DONE, HELD, O, PRESUMED_REFUSED, QUEUED, READS, REFUSED, Txn, fmt_state
+from .params import P
 
 # Cycles after its decode by which a clean with nothing ahead on its line has
 # surely been served, so a write outstanding past them is one it waited for
@@ -7,48 +15,344 @@ SERVE_SLACK = 40
 # Cycles between a decode and the lookup that finds the line's pending writes
 DECODE_SLACK = 2
 
+# Error log kinds
+DATA_CE = 1
+DATA_UE = 2
+DIR_CE = 3
+DIR_UE = 4
+DIR_UE_UNFENCED = 5
+POISON = 6
+POISON_FULL = 7
+AXI_READ = 8
+AXI_WRITE = 9
+PROTOCOL = 10
 
-def alone_on_line(txn):
-    """True when nothing ahead of the request holds its line at decode"""
-    for op in txn.rec.ops:
-        if op is txn:
-            return True
-        if op.status in ("done", "refused"):
-            continue
-        if op.status == "held" and op.inputs_done():
-            continue
-        return False
-    return True
+# Hart number of the requests that a partition walk issues
+WALK_HART = -1
 
 
-def clean_write_error(model, txn, seen):
-    """Error flag expected on the Comp of a clean: 1, 0, or the seen value where both are allowed
+def hsiao_columns(count):
+    """Check-bit columns of the first count data bits: weight 3, then 5, then 7, each ascending"""
+    columns = [value for weight in (3, 5, 7) for value in range(256) if bin(value).count("1") == weight]
+    if count > len(columns):
+        raise ValueError(f"the code has only {len(columns)} data columns")
+    return columns[:count]
 
-    A clean reports a failed write only when it waited for it: a write that it
-    issued itself, or a write of the line that was still without its response
-    when the clean was served. A failed write answered before the clean was
-    decoded was not waited for, nor was one owned by a clean ahead of it.
-    """
-    from . import flits
 
-    since = txn.arrival if txn.decode is None else txn.decode - DECODE_SLACK
-    must = False
-    may = False
-    for write in txn.rec.failed_writes:
-        owner = write.owner
-        if owner is txn:
-            must = True
-            continue
-        if write.done_at is None or write.done_at < since:
-            continue
-        if owner is not None and getattr(owner, "op", None) in (flits.CLEAN_SHARED, flits.CLEAN_INVALID):
-            continue
-        may = True
-        if txn.alone_at_decode and txn.decode is not None and write.cycle <= txn.decode and \
-                write.done_at >= txn.decode + SERVE_SLACK:
-            must = True
-    if must:
-        return 1
-    if not may:
-        return 0
-    return seen
+def syndrome(data_width, positions):
+    """Syndrome of flips at bit positions of a word whose check bits follow its data bits"""
+    columns = hsiao_columns(data_width)
+    value = 0
+    for position in positions:
+        value ^= columns[position] if position < data_width else 1 << (position - data_width)
+    return value
+
+
+class Walk:
+    def __init__(self, slice_index, flush, by_part, part, ways, started):
+        self.slice = slice_index
+        self.flush = flush
+        self.by_part = by_part
+        self.part = part
+        self.ways = ways
+        self.started = started
+        self.done_at = None
+        self.ops = []
+
+
+class LogEvent:
+    __slots__ = ("kind", "cycle", "set", "way", "hart", "trk", "addr", "syndrome")
+
+    def __init__(self, kind, cycle, set_index=0, way=0, hart=0, trk=0, addr=0, syndrome_value=0):
+        self.kind = kind
+        self.cycle = cycle
+        self.set = set_index
+        self.way = way
+        self.hart = hart
+        self.trk = trk
+        self.addr = addr
+        self.syndrome = syndrome_value
+
+    def __repr__(self):
+        return f"kind {self.kind} at cycle {self.cycle}"
+
+
+class RegModel:
+    """What the registers must show, kept beside the home model"""
+
+    def __init__(self, model):
+        self.model = model
+        num = model.amap.num_slices
+        self.alloc = {}
+        self.hits = [[0] * P.NUM_PARTS for _ in range(num)]
+        self.misses = [[0] * P.NUM_PARTS for _ in range(num)]
+        self.events = [[] for _ in range(num)]
+        self.fenced = [collections.defaultdict(set) for _ in range(num)]
+        self.lost = set()
+        self.poisoned = set()
+        self.corrupt = {}
+        self.data_ue = set()
+        self.strays = collections.Counter()
+        self.walks = [None] * num
+        self.last_request = {}
+
+    # Decode and completion
+    def on_decode(self, txn):
+        model = self.model
+        if txn.op == flits.STASH:
+            txn.target_part = model.hart_part[txn.target]
+        if txn.op in CLEANS:
+            txn.alone_at_decode = self.alone_on_line(txn)
+
+    def on_done(self, txn):
+        if not isinstance(txn, Txn) or txn.hart == WALK_HART:
+            return
+        slice_index = txn.slice
+        if txn.op in READS and txn.part is not None:
+            branch = txn.branch or ""
+            missed = "miss" in branch
+            if missed:
+                self.misses[slice_index][txn.part] += 1
+            else:
+                self.hits[slice_index][txn.part] += 1
+            if missed and not txn.read_failed:
+                self.alloc[txn.line] = txn.part
+        elif txn.op == flits.STASH and txn.branch == "stash" and txn.value is not None:
+            self.alloc[txn.line] = getattr(txn, "target_part", txn.part)
+            self.poisoned.discard(txn.line)
+        elif txn.op == flits.MAKE_INVALID:
+            self.poisoned.discard(txn.line)
+
+    def occupancy(self):
+        """Resident lines per slice and stored partition, by the model's line states"""
+        counts = [[0] * P.NUM_PARTS for _ in range(len(self.hits))]
+        unknown = []
+        for line, rec in self.model.lines.items():
+            if rec.state == I or line in self.lost:
+                continue
+            part = self.alloc.get(line)
+            if part is None:
+                unknown.append(line)
+                continue
+            counts[rec.slice][part] += 1
+        return counts, unknown
+
+    # Clean error flags after a failed write
+    @staticmethod
+    def alone_on_line(txn):
+        """True when nothing ahead of the request holds its line at decode"""
+        for op in txn.rec.ops:
+            if op is txn:
+                return True
+            if op.status in (DONE, REFUSED):
+                continue
+            if op.status == HELD and op.inputs_done():
+                continue
+            return False
+        return True
+
+    def clean_write_error(self, txn, seen):
+        """Error flag expected on the Comp of a clean: 1, 0, or the seen value where both are allowed
+
+        A clean reports a failed write only when it waited for it: a write that
+        it issued itself, or a write of the line that was still without its
+        response when the clean was served. A failed write answered before the
+        clean was decoded was not waited for, nor was one owned by a clean
+        ahead of it.
+        """
+        since = txn.arrival if txn.decode is None else txn.decode - DECODE_SLACK
+        must = False
+        may = False
+        for write in txn.rec.failed_writes:
+            owner = write.owner
+            if owner is txn:
+                must = True
+                continue
+            if write.done_at is None or write.done_at < since:
+                continue
+            if owner is not None and getattr(owner, "op", None) in (flits.CLEAN_SHARED, flits.CLEAN_INVALID):
+                continue
+            may = True
+            if txn.alone_at_decode and txn.decode is not None and write.cycle <= txn.decode and \
+                    write.done_at >= txn.decode + SERVE_SLACK:
+                must = True
+        if must:
+            return 1
+        if not may:
+            return 0
+        return seen
+
+    # Error reports
+    def note_event(self, slice_index, kind, **fields):
+        self.events[slice_index].append(LogEvent(kind, self.model.now(), **fields))
+
+    def on_read_error(self, slice_index, line):
+        self.note_event(slice_index, AXI_READ, addr=line << P.LINE_OFFSET_W)
+
+    def on_write_response(self, slice_index, write, resp):
+        if resp != 0:
+            self.note_event(slice_index, AXI_WRITE, addr=write.line << P.LINE_OFFSET_W)
+        rec = self.model.lines.get(write.line)
+        if rec is not None:
+            for op in list(rec.ops):
+                if isinstance(op, Txn) and op.hart == WALK_HART:
+                    self.model._try_finish(op)
+
+    def expect_stray(self, slice_index, hart, trk):
+        """Let one answer that names no waiting tracker through, as the test sends it on purpose"""
+        self.strays[(slice_index, hart, trk)] += 1
+
+    def stray(self, slice_index, msg):
+        key = (slice_index, msg.hart, msg.trk)
+        if self.strays[key] <= 0:
+            return False
+        self.strays[key] -= 1
+        self.note_event(slice_index, PROTOCOL, hart=msg.hart, trk=msg.trk)
+        return True
+
+    # Lines and sets damaged by injected errors
+    def fence(self, slice_index, set_index, way, line=None):
+        """A directory way that the test damaged; its line is lost to the home"""
+        self.fenced[slice_index][set_index].add(way)
+        if line is not None:
+            self.lose(line)
+
+    def unfence(self, slice_index, set_index, way):
+        ways = self.fenced[slice_index].get(set_index)
+        if ways is not None:
+            ways.discard(way)
+            if not ways:
+                del self.fenced[slice_index][set_index]
+
+    def lose(self, line):
+        rec = self.model._rec(line)
+        self.lost.add(line)
+        rec.state, rec.sharers = I, set()
+        self.alloc.pop(line, None)
+
+    def in_fenced_set(self, txn):
+        return bool(self.fenced[txn.slice].get(self.model.amap.set_of(txn.line)))
+
+    def read_error(self, txn, msg):
+        """How a CompData error flag that no AXI error explains is taken: 'restore', 'uninstall' or None"""
+        start = txn.start_state[0] if txn.start_state else I
+        if start == I and self.in_fenced_set(txn):
+            return "restore"
+        if txn.line in self.data_ue and start != I:
+            return "restore"
+        if txn.line in self.poisoned and start == I:
+            return "uninstall"
+        return None
+
+    def comp_error(self, txn, expected, seen):
+        """Error flag of a Comp where a fenced set may turn a miss into an error"""
+        if seen and not expected and self.in_fenced_set(txn) and txn.start_state and txn.start_state[0] == I:
+            txn.rec.state, txn.rec.sharers = I, set()
+            return 1
+        return expected
+
+    def poison(self, line, value=None):
+        """The line's slice copy has a double-bit error, so its memory write carries value and reads fail"""
+        self.poisoned.add(line)
+        if value is not None:
+            self.corrupt[line] = value
+
+    def unpoison(self, line):
+        self.poisoned.discard(line)
+
+    def expected_write(self, rec, value):
+        corrupt = self.corrupt.pop(rec.line, None)
+        if corrupt is None:
+            return value
+        # Memory now holds the damaged line, and later reads return it once the poison is cleared
+        self.model.latest[rec.line] = corrupt
+        return corrupt
+
+    # Partition walks
+    def walk_start(self, slice_index, flush, by_part, part, ways=0):
+        self.walks[slice_index] = Walk(slice_index, flush, by_part, part, ways, self.model.now())
+
+    def walk_active(self, slice_index, flush):
+        walk = self.walks[slice_index]
+        return walk is not None and walk.done_at is None and walk.flush == flush
+
+    def selected(self, walk, line):
+        if walk.by_part:
+            return self.alloc.get(line) == walk.part
+        return True
+
+    def walk_snoop(self, slice_index, rec, msg):
+        """Take a SnpClean that no request explains as the clean walk's own operation"""
+        walk = self.walks[slice_index]
+        if msg.op != flits.SNP_CLEAN or not self.walk_active(slice_index, flush=False):
+            return None
+        if not self.selected(walk, rec.line) or rec.state != E:
+            self.model.error(f"SnpClean {msg} for line {rec.line:#x} in {fmt_state(rec.state, rec.sharers)}, "
+                             f"which neither a request nor the clean walk explains")
+            return None
+        op = self._walk_op(rec, walk, flits.CLEAN_SHARED)
+        op.trk = msg.trk
+        return op
+
+    def walk_write(self, rec):
+        """Take a write of a dirty line that no request explains as the clean walk's operation"""
+        walk = self.walks[rec.slice]
+        if not self.walk_active(rec.slice, flush=False) or not self.selected(walk, rec.line):
+            return False
+        if rec.state not in (O, M):
+            return False
+        self._walk_op(rec, walk, flits.CLEAN_SHARED)
+        return True
+
+    def _walk_op(self, rec, walk, op_code):
+        model = self.model
+        msg = types.SimpleNamespace(op=op_code, hart=WALK_HART, txn=0, granted=1, target=0, mask=0,
+                                    cycle=model.now())
+        txn = Txn(model, rec, msg)
+        txn.slice = rec.slice
+        txn.decode = model.now()
+        position = 0
+        for index, op in enumerate(rec.ops):
+            if op.status in (QUEUED, PRESUMED_REFUSED):
+                break
+            position = index + 1
+        rec.ops.insert(position, txn)
+        txn.status = ACTIVE
+        txn.start_state = (rec.state, set(rec.sharers))
+        txn.note(f"partition walk clean in {fmt_state(rec.state, rec.sharers)}")
+        model._plan(txn)
+        txn.expect.pop("comp", None)
+        walk.ops.append(txn)
+        model.cover("partition walk", "clean", model._state_class(rec.state, rec.sharers, WALK_HART))
+        return txn
+
+    def walk_done(self, slice_index):
+        """Settle the walk's snoops, then list the selected lines that it left behind"""
+        model = self.model
+        walk = self.walks[slice_index]
+        walk.done_at = model.now()
+        for rec in list(model.lines.values()):
+            if rec.slice != slice_index:
+                continue
+            for trk in list(rec.pending):
+                snoops = rec.pending[trk]
+                if all(snoop.op == flits.SNP_INVALID and snoop.resp is not None for snoop in snoops):
+                    model._pending_to_eviction(rec, trk, "partition flush walk")
+        for op in walk.ops:
+            model._try_finish(op)
+        left = []
+        for line, rec in model.lines.items():
+            if rec.slice != slice_index or line in self.lost or not self.selected(walk, line):
+                continue
+            if self.last_request.get(line, -1) >= walk.started:
+                continue
+            if walk.flush:
+                if rec.state == S and not rec.sharers:
+                    # A clean line without holders leaves the slice with no message at the ports
+                    rec.state = I
+                    model.cover("partition walk", "silent flush")
+                if rec.state != I:
+                    left.append(f"line {line:#x} is {fmt_state(rec.state, rec.sharers)}")
+            elif rec.state in (E, O, M):
+                left.append(f"line {line:#x} is {fmt_state(rec.state, rec.sharers)}")
+        return left
