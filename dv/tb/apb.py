@@ -158,16 +158,18 @@ class ApbDriver:
             bus.pprot.value = 0
             await RisingEdge(self.sched.clk)
             bus.penable.value = 1
+
+            # Sample the completion before its edge, so that PENABLE drops right after it
             for _ in range(limit):
-                await RisingEdge(self.sched.clk)
                 await ReadOnly()
                 if int(bus.pready.value) == 1:
+                    rdata = int(bus.prdata.value)
+                    slverr = int(bus.pslverr.value)
+                    await RisingEdge(self.sched.clk)
                     break
+                await RisingEdge(self.sched.clk)
             else:
                 raise AssertionError(f"APB access to {addr:#06x} got no PREADY within {limit} cycles")
-            rdata = int(bus.prdata.value)
-            slverr = int(bus.pslverr.value)
-            await RisingEdge(self.sched.clk)
             bus.psel.value = 0
             bus.penable.value = 0
             bus.pwrite.value = 0
