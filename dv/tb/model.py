@@ -1800,7 +1800,7 @@ class HomeModel:
             write = rec.unmatched_writes.pop(0)
             entry[2] = write
             write.owner = entry[1]
-            entry[0] = self.regs.expected_write(rec, entry[0])
+            entry[0] = self.regs.expected_write(rec, entry[0], write.value)
             if write.value != entry[0] and self.latest.get(rec.line) is not UNKNOWN:
                 self.error(f"memory write of line {rec.line:#x} (AWID {write.awid}, cycle {write.cycle}) carries "
                            f"{write.value & 0xFFFF_FFFF:08x}.., expected {entry[0] & 0xFFFF_FFFF:08x}..", entry[1])

@@ -90,6 +90,7 @@ class RegModel:
         self.fenced = [collections.defaultdict(set) for _ in range(num)]
         self.lost = set()
         self.poisoned = set()
+        self.maybe_poisoned = set()
         self.corrupt = {}
         self.data_ue = set()
         self.strays = collections.Counter()
@@ -240,7 +241,7 @@ class RegModel:
             return "restore"
         if txn.line in self.data_ue and start != I:
             return "restore"
-        if txn.line in self.poisoned and start == I:
+        if (txn.line in self.poisoned or txn.line in self.maybe_poisoned) and start == I:
             return "uninstall"
         return None
 
@@ -251,22 +252,26 @@ class RegModel:
             return 1
         return expected
 
-    def poison(self, line, value=None):
-        """The line's slice copy has a double-bit error, so its memory write carries value and reads fail"""
+    def poison(self, line, values=None):
+        """The line's slice copy has a double-bit error, so its memory write carries one of values and reads fail"""
         self.poisoned.add(line)
-        if value is not None:
-            self.corrupt[line] = value
+        if values is not None:
+            self.corrupt[line] = list(values)
 
     def unpoison(self, line):
         self.poisoned.discard(line)
+        self.maybe_poisoned.discard(line)
 
-    def expected_write(self, rec, value):
-        corrupt = self.corrupt.pop(rec.line, None)
-        if corrupt is None:
-            return value
+    def expected_write(self, rec, expected, seen):
+        candidates = self.corrupt.get(rec.line)
+        if candidates is None:
+            return expected
+        del self.corrupt[rec.line]
+        if seen not in candidates:
+            return candidates[0]
         # Memory now holds the damaged line, and later reads return it once the poison is cleared
-        self.model.latest[rec.line] = corrupt
-        return corrupt
+        self.model.latest[rec.line] = seen
+        return seen
 
     # Partition walks
     def walk_start(self, slice_index, flush, by_part, part, ways=0):
