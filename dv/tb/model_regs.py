@@ -49,7 +49,8 @@ def syndrome(data_width, positions):
 
 
 class Walk:
-    def __init__(self, slice_index, flush, by_part, part, ways, started):
+    def __init__(self, slice_index, flush, by_part, part, ways, started, lines=None):
+        self.lines = lines
         self.slice = slice_index
         self.flush = flush
         self.by_part = by_part
@@ -96,6 +97,7 @@ class RegModel:
         self.strays = collections.Counter()
         self.walks = [None] * num
         self.last_request = {}
+        self.write_count = collections.Counter()
 
     # Decode and completion
     def on_decode(self, txn):
@@ -191,6 +193,7 @@ class RegModel:
         self.note_event(slice_index, AXI_READ, addr=line << P.LINE_OFFSET_W)
 
     def on_write_response(self, slice_index, write, resp):
+        self.write_count[write.line] += 1
         if resp != 0:
             self.note_event(slice_index, AXI_WRITE, addr=write.line << P.LINE_OFFSET_W)
         rec = self.model.lines.get(write.line)
@@ -274,8 +277,9 @@ class RegModel:
         return seen
 
     # Partition walks
-    def walk_start(self, slice_index, flush, by_part, part, ways=0):
-        self.walks[slice_index] = Walk(slice_index, flush, by_part, part, ways, self.model.now())
+    def walk_start(self, slice_index, flush, by_part, part, ways=0, lines=None):
+        """A walk that the test starts; lines names those in the chosen ways of a walk by way"""
+        self.walks[slice_index] = Walk(slice_index, flush, by_part, part, ways, self.model.now(), lines)
 
     def walk_active(self, slice_index, flush):
         walk = self.walks[slice_index]
@@ -284,7 +288,7 @@ class RegModel:
     def selected(self, walk, line):
         if walk.by_part:
             return self.alloc.get(line) == walk.part
-        return True
+        return walk.lines is not None and line in walk.lines
 
     def walk_snoop(self, slice_index, rec, msg):
         """Take a SnpClean that no request explains as the clean walk's own operation"""

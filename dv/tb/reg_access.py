@@ -225,8 +225,8 @@ def flush_control(flush, by_part, part=0, ways=0, start=True):
             | apb.place("FLUSH_CTRL_START", int(start)))
 
 
-async def start_walk(env, slice_index, flush, by_part, part=0, ways=0):
-    env.model.regs.walk_start(slice_index, flush, by_part, part, ways)
+async def start_walk(env, slice_index, flush, by_part, part=0, ways=0, lines=None):
+    env.model.regs.walk_start(slice_index, flush, by_part, part, ways, lines)
     env.log.info(f"starting a {'flush' if flush else 'clean'} walk in slice {slice_index}, "
                  + (f"partition {part}" if by_part else f"ways {ways:#06x}"))
     await write(env, apb.flush_reg(slice_index, H["APL_FLUSH_CTRL"]), flush_control(flush, by_part, part, ways))

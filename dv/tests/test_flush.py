@@ -1,0 +1,284 @@
+# Partition flush and clean walks started over APB
+
+import os
+import sys
+
+import cocotb
+from cocotb.triggers import Timer
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+
+from tb import apb  # noqa: E402
+from tb.apb import H  # noqa: E402
+from tb.env import CLOCK_PS  # noqa: E402
+from tb.hart import HartConfig  # noqa: E402
+from tb.mesh import MeshConfig  # noqa: E402
+from tb.reg_access import (check_counters, flush_control, read, start_walk, wait_walk, walk_status,  # noqa: E402
+                           write)
+from tb.scenario import directed_config, set_masks, start  # noqa: E402
+from tb.traffic import RandomTraffic  # noqa: E402
+
+# Partition of each hart position
+PARTITIONS = (1, 1, 2, 2, 0, 0, 0, 0)
+
+# Home states that the population gives its lines, in turn
+KINDS = ("E dirty", "E clean", "O", "M", "S{}", "S")
+
+# Traffic during a walk leaves out the harts' own cleans, whose snoops look like the walk's
+WALK_MIX = {"load": 32, "store": 25, "evict": 14, "read_unique": 6, "upgrade": 6, "make_invalid": 3, "stash": 4}
+
+
+async def set_partitions(env):
+    for agent, part in zip(env.agents(), PARTITIONS):
+        await env.apb.set_partition(agent.hart, part)
+
+
+def pair(env, part):
+    """The two harts of a partition"""
+    return [agent for agent, value in zip(env.agents(), PARTITIONS) if value == part][:2]
+
+
+async def make(env, kind, line, first, second):
+    """Bring one line into a home state through requests of the first hart, which allocates it"""
+    done = env.done
+    if kind == "E dirty":
+        await done(first.op_read_unique(line, store=True))
+    elif kind == "E clean":
+        await done(first.op_read_unique(line))
+    elif kind == "O":
+        await done(first.op_read_unique(line, store=True))
+        await done(second.op_load(line))
+    elif kind == "M":
+        await done(first.op_read_unique(line, store=True))
+        await done(first.op_evict(line))
+    elif kind == "S{}":
+        await done(first.op_load(line))
+        await done(first.op_evict(line))
+    elif kind == "S":
+        await done(first.op_read_unique(line, store=True))
+        await done(second.op_load(line))
+        await done(second.op_clean_shared(line))
+
+
+async def populate(env, lines_by_part):
+    """Lines in every home state, allocated by each partition's first hart, all at once"""
+    tasks = []
+    for part, lines in lines_by_part.items():
+        first, second = pair(env, part)
+        env.preload(lines)
+        for index, line in enumerate(lines):
+            tasks.append(cocotb.start_soon(make(env, KINDS[index % len(KINDS)], line, first, second)))
+    for task in tasks:
+        await task
+    await env.drain()
+
+
+def memory_value(env, line):
+    slice_index = env.amap.slice_of(line)
+    data = env.memories[slice_index].ram.read(line * 64, 64)
+    return int.from_bytes(data, "little")
+
+
+def writes_of(env, line):
+    return env.model.regs.write_count[line]
+
+
+async def expect_flushed(env, lines, reader):
+    """Memory holds every line, no hart holds it, and a later read misses"""
+    for line in lines:
+        if memory_value(env, line) != env.model.value_of(line):
+            raise AssertionError(f"memory does not hold the latest data of flushed line {line:#x}")
+        holders = [agent.hart for agent in env.agents() if agent.state(line) != "I"]
+        if holders:
+            raise AssertionError(f"harts {holders} still hold flushed line {line:#x}")
+    for line in lines:
+        before = env.model.lines[line].reads
+        await env.done(reader.op_load(line))
+        if env.model.lines[line].reads == before:
+            raise AssertionError(f"a read of flushed line {line:#x} hit in the slice")
+
+
+async def expect_kept(env, lines, reader, writes_before):
+    """Lines the walk did not select: no memory write, and a read hits"""
+    for line in lines:
+        if writes_of(env, line) != writes_before[line]:
+            raise AssertionError(f"line {line:#x}, which the walk did not select, was written to memory")
+        before = env.model.lines[line].reads
+        if reader.state(line) == "I":
+            await env.done(reader.op_load(line))
+        if env.model.lines[line].reads != before:
+            raise AssertionError(f"line {line:#x}, which the walk did not select, was read from memory")
+
+
+def check_left(left, what):
+    if left:
+        raise AssertionError(f"{what} left {len(left)} selected line(s) behind:\n  " + "\n  ".join(left[:10]))
+
+
+async def check_walk_status(env, slice_index, busy, done):
+    seen = await walk_status(env, slice_index)
+    if seen != (busy, done):
+        raise AssertionError(f"FLUSH_STATUS_{slice_index} shows BUSY {seen[0]} DONE {seen[1]}, "
+                             f"expected {busy} and {done}")
+
+
+@cocotb.test()
+async def test_flush_partition(dut):
+    """A flush of one partition in one slice writes back and invalidates its lines and no others"""
+    env = await start(dut, "flush_partition", directed_config(101))
+    await set_partitions(env)
+    lines = {part: [env.line(s, 60 + k % 4, 6000 + 100 * part + 10 * s + k) for s in range(2) for k in range(12)]
+             for part in (1, 2, 0)}
+    await populate(env, lines)
+    await check_counters(env)
+    slice_index, part = 0, 1
+    selected = [line for line in lines[part] if env.amap.slice_of(line) == slice_index]
+    others = [line for group in lines.values() for line in group if line not in selected]
+    writes_before = {line: writes_of(env, line) for line in others}
+
+    # Start the walk, and refuse a second start while it runs
+    await check_walk_status(env, slice_index, 0, 0)
+    await start_walk(env, slice_index, flush=True, by_part=True, part=part)
+    control = apb.flush_reg(slice_index, H["APL_FLUSH_CTRL"])
+    await check_walk_status(env, slice_index, 1, 0)
+    await write(env, control, flush_control(True, True, part=2), error=True)
+    value = await read(env, control)
+    if value != flush_control(True, True, part=part, start=False):
+        raise AssertionError(f"FLUSH_CTRL_{slice_index} reads {value:#x} after a refused second start")
+    check_left(await wait_walk(env, slice_index), "the flush walk")
+    await check_walk_status(env, slice_index, 0, 1)
+    await check_counters(env)
+
+    # Read everything back through the ports
+    reader = env.agents()[7]
+    await expect_flushed(env, selected, reader)
+    await expect_kept(env, others, env.agents()[6], writes_before)
+    await check_walk_status(env, slice_index, 0, 1)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_clean_partition(dut):
+    """A clean of one partition writes its dirty lines back and keeps every line valid"""
+    env = await start(dut, "clean_partition", directed_config(102))
+    await set_partitions(env)
+    lines = {part: [env.line(s, 64 + k % 4, 6500 + 100 * part + 10 * s + k) for s in range(2) for k in range(12)]
+             for part in (1, 2)}
+    await populate(env, lines)
+    slice_index, part = 1, 2
+    selected = [line for line in lines[part] if env.amap.slice_of(line) == slice_index]
+    await start_walk(env, slice_index, flush=False, by_part=True, part=part)
+    check_left(await wait_walk(env, slice_index), "the clean walk")
+    await check_counters(env)
+
+    # Memory holds every selected line, and reads still hit
+    for line in selected:
+        if memory_value(env, line) != env.model.value_of(line):
+            raise AssertionError(f"memory does not hold the latest data of cleaned line {line:#x}")
+    reader = env.agents()[7]
+    for line in selected:
+        before = env.model.lines[line].reads
+        if reader.state(line) == "I":
+            await env.done(reader.op_load(line))
+        if env.model.lines[line].reads != before:
+            raise AssertionError(f"cleaned line {line:#x} was read from memory")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_flush_ways(dut):
+    """A flush by ways takes the lines in the chosen ways, whatever their partition"""
+    env = await start(dut, "flush_ways", directed_config(103))
+    await set_partitions(env)
+    harts = env.agents()
+    low, high = harts[0], harts[2]
+    await set_masks(env, [low], 0x0003)
+    await set_masks(env, [high], 0x000C)
+    slice_index = 1
+    chosen = [env.line(slice_index, 70 + k, 7000 + k) for k in range(4)]
+    kept = [env.line(slice_index, 70 + k, 7100 + k) for k in range(4)]
+    env.preload(chosen + kept)
+    for line in chosen:
+        await env.done(low.op_read_unique(line, store=True))
+    for line in kept:
+        await env.done(high.op_read_unique(line, store=True))
+    await env.drain()
+    writes_before = {line: writes_of(env, line) for line in kept}
+    await start_walk(env, slice_index, flush=True, by_part=False, ways=0x0003, lines=set(chosen))
+    check_left(await wait_walk(env, slice_index), "the flush walk by ways")
+    await expect_flushed(env, chosen, harts[7])
+    await expect_kept(env, kept, harts[6], writes_before)
+    await check_counters(env)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_flush_under_traffic(dut):
+    """A flush walk in each slice while every hart runs random traffic"""
+    config = directed_config(104)
+    config.mesh = MeshConfig(latency=(1, 8), stall_chance=0.02, stall_cycles=(1, 10))
+    config.hart = HartConfig(delay=(0, 4), capacity=8, max_outstanding=6, think=(0, 8), stash_accept=0.6)
+    env = await start(dut, "flush_under_traffic", config)
+    await set_partitions(env)
+
+    # Quiet lines that no traffic touches, and a shared pool for the traffic
+    quiet = {part: [env.line(s, 80 + k % 4, 8000 + 100 * part + 10 * s + k) for s in range(2) for k in range(6)]
+             for part in (1, 2)}
+    await populate(env, quiet)
+    pool = [env.line(s, 80 + k % 4, 8500 + k) for s in range(2) for k in range(24)]
+    env.preload(pool)
+    traffic = RandomTraffic(env, pool, 100_000, mix=WALK_MIX)
+    for agent in env.agents():
+        agent.start_traffic(traffic)
+    await env.sched.cycles(400)
+
+    # Flush partition 1 in slice 0 and clean partition 2 in slice 1 at once
+    await start_walk(env, 0, flush=True, by_part=True, part=1)
+    await start_walk(env, 1, flush=False, by_part=True, part=2)
+    await write(env, apb.flush_reg(0, H["APL_FLUSH_CTRL"]), flush_control(False, True, part=0), error=True)
+    check_left(await wait_walk(env, 0, limit=200_000), "the flush walk under traffic")
+    check_left(await wait_walk(env, 1, limit=200_000), "the clean walk under traffic")
+    for agent in env.agents():
+        agent.stop_traffic()
+    await env.drain()
+    await check_counters(env)
+
+    flushed = [line for line in quiet[1] if env.amap.slice_of(line) == 0]
+    await expect_flushed(env, flushed, env.agents()[7])
+    for line in quiet[2]:
+        if env.amap.slice_of(line) == 1 and memory_value(env, line) != env.model.value_of(line):
+            raise AssertionError(f"memory does not hold the latest data of cleaned line {line:#x}")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_flush_reset(dut):
+    """A reset during a walk ends it, and a walk after the reset runs normally"""
+    env = await start(dut, "flush_reset", directed_config(105))
+    await set_partitions(env)
+    lines = {1: [env.line(0, 90 + k % 4, 9000 + k) for k in range(24)]}
+    await populate(env, lines)
+    await start_walk(env, 0, flush=True, by_part=True, part=1)
+    await env.sched.cycles(150)
+    busy, _ = await walk_status(env, 0)
+    if not busy:
+        raise AssertionError("the walk ended within 150 cycles, before the reset could meet it")
+
+    # Reset between clock edges while the walk runs
+    await Timer(CLOCK_PS // 3, "ps")
+    env.log.info("asserting reset during the walk")
+    await env.reset()
+    await env.wait_link_up()
+    await check_walk_status(env, 0, 0, 0)
+    await env.sched.cycles(2 * env.sets)
+    await check_walk_status(env, 0, 0, 0)
+
+    # Fill the partition again and flush it to the end
+    await set_partitions(env)
+    lines = {1: [env.line(0, 90 + k % 4, 9100 + k) for k in range(12)]}
+    await populate(env, lines)
+    await start_walk(env, 0, flush=True, by_part=True, part=1)
+    check_left(await wait_walk(env, 0), "the walk after reset")
+    await expect_flushed(env, lines[1], env.agents()[7])
+    await check_counters(env)
+    await env.finish()
