@@ -19,9 +19,10 @@ from tb.traffic import RandomTraffic  # noqa: E402
 # Partition of each hart position: two harts each in partitions 1, 2, 5 and 0
 PARTITIONS = (1, 1, 2, 2, 5, 5, 0, 0)
 
-# Fewer lines per set than ways, so no line is ever a victim and every eviction shows at the ports
+# Fewer lines per set than ways, so no line is ever a victim and every eviction shows at the ports.
+# Stash allocation has a test of its own.
 MIX = {"load": 30, "store": 20, "evict": 12, "read_unique": 6, "upgrade": 5, "clean_shared": 4,
-       "clean_invalid": 5, "make_invalid": 3, "stash": 6}
+       "clean_invalid": 5, "make_invalid": 3}
 
 
 async def set_partitions(env):
