@@ -42,8 +42,8 @@ async def fill_in_way(env, agent, line, way, store=True):
     return await env.done(agent.op_read_unique(line, store=store))
 
 
-async def fail_read(env, agent, line, what):
-    txn = await env.done(agent.op_load(line) if agent.state(line) == "I" else agent.op_read_unique(line))
+async def fail_read(env, agent, line, what, unique=False):
+    txn = await env.done(agent.op_read_unique(line) if unique or agent.state(line) != "I" else agent.op_load(line))
     if not txn.err:
         raise AssertionError(f"{what}: the read of line {line:#x} got no error flag")
     if agent.state(line) != "I":
@@ -106,7 +106,7 @@ async def test_dir_double_error(dut):
     env.log.info(f"fence table: {entries}")
 
     # Fail a read of the damaged line and of a line that was never there, with no memory read
-    await fail_read(env, prober, damaged, "ReadUnique of the line in the fenced way")
+    await fail_read(env, prober, damaged, "ReadUnique of the line in the fenced way", unique=True)
     await fail_read(env, prober, missing, "ReadShared of a missing line in the fenced set")
     if reads_of(env, damaged) != hits_before or reads_of(env, missing) != 0:
         raise AssertionError("a miss in the fenced set read memory")
