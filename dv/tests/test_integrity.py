@@ -437,9 +437,15 @@ async def test_poison_table_full(dut):
     if valid != 0xFF or entries != expected:
         raise AssertionError(f"poisoned-line table holds {valid:#x} {entries}, expected {expected}")
 
-    # The ninth line reads back as written, the others fail until their entry is freed
+    # The ninth line fails only when filled from its poisoned buffer entry, the others until their entry is freed
+    before = reads_of(env, victims[8])
     txn = await env.done(reader.op_load(victims[8]))
-    env.log.info(f"read of the line that did not enter the full table: error flag {txn.err}")
+    from_memory = reads_of(env, victims[8]) != before
+    env.log.info(f"read of the line that did not enter the full table: error flag {txn.err}, "
+                 f"{'from memory' if from_memory else 'from the writeback buffer'}")
+    if txn.err == from_memory:
+        source = "from memory" if from_memory else "from its poisoned writeback buffer entry"
+        raise AssertionError(f"a read of the line outside the full table {source} got error flag {txn.err}")
     await fail_read(env, reader, victims[2], "read of a poisoned line")
     await clear_poison(env, slice_index, 2)
     regs.unpoison(victims[2])
