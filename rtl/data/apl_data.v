@@ -247,6 +247,7 @@ module apl_data #(
   wire [DATA_W-1:0] dt_rd_data_s2;
   wire dt_rd_double_s2;
   wire dt_rd_job_err_s2;
+  wire dt_rd_fail_s2;
   wire dt_rd_err_s2;
   wire dt_rd_hart_push;
   wire dt_rd_wbb_write;
@@ -749,7 +750,7 @@ module apl_data #(
       .dt_rd_valid_s1_i   (dt_rd_valid_s1_q),
       .dt_rd_bank_s1_i    (dt_rd_bank_s1_q),
       .dt_rd_row_s1_i     (dt_rd_row_s1_q),
-      .dt_rd_valid_s2_i   (dt_rd_valid_s2_q),
+      .dt_rd_valid_s2_i   (dt_rd_valid_s2_q && !dt_rd_fail_s2),
       .dt_rd_bank_s2_i    (dt_rd_bank_s2_q),
       .dt_rd_row_s2_i     (dt_rd_row_s2_q),
       .dt_rd_set_s2_i     (dt_rd_job_s2_q[DJF_LINE_LSB+SLICE_W+:SET_W]),
@@ -784,6 +785,10 @@ module apl_data #(
 
   // A double error on beat 0 also marks beat 1 and the completion
   assign dt_rd_job_err_s2 = dt_rd_job_s2_q[DJF_ERR_LSB];
+
+  // A read for an error response may land on a way that was never written, so its
+  // data is not checked and goes out as zero
+  assign dt_rd_fail_s2 = dt_rd_hart_s2_q && dt_rd_job_err_s2;
   assign dt_rd_err_s2 = dt_rd_job_err_s2 || dt_rd_double_s2 ||
       (dt_rd_last_s2_q && dt_slot_err_q[dt_rd_slot_s2_q]);
 
@@ -791,7 +796,7 @@ module apl_data #(
     if (!rst_n) begin
       dt_slot_err_q <= {READ_SLOTS{1'b0}};
     end else if (dt_rd_valid_s2_q && !dt_rd_last_s2_q) begin
-      dt_slot_err_q[dt_rd_slot_s2_q] <= dt_rd_double_s2;
+      dt_slot_err_q[dt_rd_slot_s2_q] <= dt_rd_double_s2 && !dt_rd_fail_s2;
     end
   end
 
@@ -805,7 +810,7 @@ module apl_data #(
   assign dt_rd_flit_s2[DATOF_BEAT_LSB+:BEAT_W] = dt_rd_last_s2_q;
   assign dt_rd_flit_s2[DATOF_GRANT_LSB+:GRANT_W] = dt_rd_job_s2_q[DJF_GRANT_LSB+:GRANT_W];
   assign dt_rd_flit_s2[DATOF_ERR_LSB] = dt_rd_err_s2;
-  assign dt_rd_flit_s2[DATOF_DATA_LSB+:DATA_W] = dt_rd_data_s2;
+  assign dt_rd_flit_s2[DATOF_DATA_LSB+:DATA_W] = dt_rd_fail_s2 ? {DATA_W{1'b0}} : dt_rd_data_s2;
 
   assign dt_rd_done_s2[DDF_KIND_LSB+:DJK_W] = dt_rd_job_s2_q[DJF_KIND_LSB+:DJK_W];
   assign dt_rd_done_s2[DDF_TRK_LSB+:TRK_W] = dt_rd_job_s2_q[DJF_TRK_LSB+:TRK_W];
