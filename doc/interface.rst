@@ -1811,6 +1811,9 @@ and unlisted, and the requester still sends CompAck. For a CompData the flag
 is set on both beats, except after an AXI read error, when it is set from the
 first beat with the error on (beat 0 may have gone out clean when only beat 1
 failed). A requester treats a line with the flag on either beat as failed.
+The grant of a CompData with err is none (0) when the fence rule below
+refuses the read, and otherwise the grant that the read would have had
+without the error. Its data is not specified.
 
 Every slice keeps an error log (see `Error log and interrupt`_). The kind
 column gives the ``KIND`` value that an event leaves in the log. Kinds 1 to 7
@@ -1888,8 +1891,11 @@ exist only with ``ECC_EN`` = 1.
        memory or from its poisoned writeback buffer entry gets CompData with
        err on both beats, and the line is not installed. Not logged again
      - not logged
-   * - A snoop answer, CompAck or stash answer that no tracker expects
-     - Dropped. Logged with the hart and the tracker named in the message
+   * - A snoop answer (SnpResp or SnpRespData) that no snoop of the slice
+       waits for
+     - Dropped. Logged with the hart and the tracker named in the answer.
+       A CompAck, StashAccept or StashDecline that no tracker waits for is
+       dropped and not logged
      - 10, ``PROTOCOL``
 
 A line leaves the poisoned-line table when the slice decides a Stash or a
@@ -2314,16 +2320,16 @@ to ``POISON_CLEAR_s`` with ``CLEAR`` set frees entry ``INDEX``. A line
 enters the lowest free entry. With ``ECC_EN`` = 0 the table never gains an
 entry.
 
-Partition flush
----------------
+Partition flush controls
+------------------------
 
 ``FLUSH_CTRL_s`` sets up and starts the partition flush walk of slice s.
 With ``BY_PART`` = 1 the walk takes every line of slice s whose stored
 partition is ``PART``, in any way. With ``BY_PART`` = 0 it takes every valid
 line in the ways whose bits are set in ``WAYS``. A clean (``FLUSH`` = 0)
 writes dirty lines back and keeps them, and a flush (``FLUSH`` = 1) writes
-them back and invalidates them. The walk itself is specified with the other
-maintenance operations.
+them back and invalidates them. The walk itself is specified in
+`Partition flush`_.
 
 A write with ``START`` set stores the merged fields and starts the walk.
 ``BUSY`` is set from the cycle after that write completes until the walk
