@@ -24,10 +24,11 @@ RUNNER = Path("dv") / "run_tests.py"
 MAX_WAIVERS = 2
 
 # Units whose own tests pass, so their rows run in CI
-CI_UNITS = ("apl_mem", "apl_tagpipe", "apl_trk", "apl_home", "apl_evict")
+CI_UNITS = ("apl_mem", "apl_tagpipe", "apl_trk", "apl_home", "apl_evict", "apl_regs")
 
-# The runner builds from the tree it sits in, so each mutant gets a whole copy
-TREE = ("rtl", "dv", "tools")
+# The runner builds from the tree it sits in, so each mutant gets a whole copy, with the
+# register header that the testbench reads
+TREE = ("rtl", "dv", "tools", "sw")
 
 # A mutant may run this many times its test's time on the unchanged RTL, plus
 # the margin, before it counts as a wall-clock time-out
