@@ -1807,10 +1807,11 @@ Errors
 
 The error flag (``err``) of a response marks a request that could not be
 served. A read answered with an error leaves its requester without a copy
-and unlisted, and the requester still sends CompAck. For a CompData the flag
-is set on both beats, except after an AXI read error, when it is set from the
-first beat with the error on (beat 0 may have gone out clean when only beat 1
-failed). A requester treats a line with the flag on either beat as failed.
+and, except after a double-bit error in data (see the table), unlisted. The
+requester still sends CompAck. For a CompData the flag
+is set on both beats, except after an AXI read error or a double-bit error
+in the data read from the slice, when it is set from the first beat with the
+error on (beat 0 may have gone out clean when only beat 1 failed). A requester treats a line with the flag on either beat as failed.
 The grant of a CompData with err is none (0) when the fence rule below
 refuses the read, and otherwise the grant that the read would have had
 without the error. Its data is not specified.
@@ -1848,8 +1849,10 @@ exist only with ``ECC_EN`` = 1.
        Logged with set, way and syndrome
      - 1, ``DATA_CE``
    * - Double-bit error in data on a read
-     - CompData with err on both beats, no change for the requester or the
-       line. Logged with set, way and syndrome
+     - CompData with err from the damaged beat on (as above). The directory
+       entry is written as for a read that succeeded, so the requester stays
+       listed although it holds no copy, and it answers later snoops of the
+       line as a hart without a copy. Logged with set, way and syndrome
      - 2, ``DATA_UE``
    * - Single-bit error in a directory way
      - Corrected. The corrected way is used and written back. Logged with

@@ -46,13 +46,14 @@ The features below are in the RTL, and `make test` exercises each of them except
 * A five-stage tag pipeline that accepts one operation per cycle, with a whole-row read-modify-write, a write queue, a bypass of registered rows and a same-set hold, and masked SRRIP victim choice.
 * 48 trackers per slice with per-line serialization in arrival order, set and writeback-entry waits with race-free wakeups, reservation at decode, per-partition quotas set over APB, RetryAck and CreditGrant with at most 47 grant reservations.
 * Way partitioning: a 16-bit way mask per hart, updated by MaskUpdate in order behind the hart's earlier requests, with fills allocating only within the mask captured at decode.
-* Eight data banks behind one 32-byte read path and two 32-byte write paths, with SECDED on every 64-bit word. No test in the repository injects a data error yet, because error injection is not yet in the registers.
+* Eight data banks behind one 32-byte read path and two 32-byte write paths, with SECDED on every 64-bit word.
 * An AXI4 master per slice with ARID per tracker and AWID per writeback entry, out-of-order reads, a 16-entry writeback buffer that forwards to later reads of the line, and a 32-entry pending-write table.
-* SECDED on directory ways with a fence table for ways with double-bit errors.
-* One APB4 register block with identification, configuration, the hart-to-partition map and the tracker quotas.
+* SECDED on directory ways with a fence table for ways with double-bit errors, cleared over APB.
+* A poisoned-line table per slice for double-bit errors in lines written to memory, which fails later reads of the line until a Stash, a MakeInvalid or a register write clears it.
+* One APB4 register block with identification, configuration, the hart-to-partition map, the tracker quotas, a per-slice error log that drives `irq_o`, error injection into the next directory or data write, the fence and poisoned-line tables, partition flush controls, and per-slice, per-partition hit, miss and occupancy counters. Software sees the block through the register header `sw/apl_llc_regs.h`.
 * Build options `STASH_EN`, `ECC_EN` and `QUOTA_EN` (default 1). CI lints and tests the default build and the build with all three at 0.
 
-The stash engine, the poisoned-line table, the partition flush walk, the counters, the error log with its interrupt, and error injection over APB are not built yet (see the known issues).
+The stash engine and the partition flush walk are not built yet (see the known issues).
 
 ## Using it
 
@@ -99,8 +100,8 @@ The list below holds every failing test, missed target, feature not yet built an
 Features not built yet:
 
 * The stash engine. A Stash is answered with an error Comp in every build, also with `STASH_EN` at 1, so the stash tests fail (`test_stash_rows`, `test_stash_target_ways`, `test_stash_exclusive_race`, the stash half of `test_s4_held_line`), and so do `test_reset_link` and the seven `test_random` cases of the default build, whose traffic includes Stash. The reduced build runs the same reset and random tests without Stash.
-* The poisoned-line table for a double-bit error on a dirty victim (design review finding 7). The data array marks the writeback buffer entry poisoned, but a later read of the line from memory is not flagged.
-* The partition flush walk, the address walks of `apl_maint`, the per-partition hit, miss and occupancy counters, the error log, the interrupt (`irq_o` is held low), error injection and fence clearing over APB. The directory and data SECDED work inside the slice, but their error reports reach no register yet.
+* The partition flush walk and the address walks of `apl_maint`. The flush registers are built, but the slice does not pass a start on to the walk yet, so `BUSY` stays set after a start and the five `test_flush` tests fail.
+* Four register tests fail on expectations that the specification has since settled (`test_dir_double_error`, `test_fence_table_full`, `test_error_log`, `test_counters_random`), and `test_dirty_victim_double_error` checks for a write response before it is due. `test_single_bit_random` and `test_counters_stash_relocation` need the stash engine.
 * The coverage and formal targets of the sign-off plan, which wait for every unit to run at the top level.
 * Tests of the hart 0 isolation target and of the ping-pong stash workload.
 
