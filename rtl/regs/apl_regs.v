@@ -291,6 +291,8 @@ module apl_regs #(
   wire [WAY_W-1:0] rg_sel_fence_way;
   wire rg_sel_fence_valid;
   wire rg_sel_pz_valid;
+  wire [NUM_FENCE-1:0] rg_fence_going;
+  wire [NUM_POISON-1:0] rg_pz_going;
   wire [APB_DATA_W-1:0] rg_inj_ctrl_merged;
   wire [APB_DATA_W-1:0] rg_inj_bits_merged;
   wire [APB_DATA_W-1:0] rg_flush_ctrl_merged;
@@ -363,11 +365,18 @@ module apl_regs #(
   assign rg_sel_rec = rg_log_rec[rg_err_slice*ERR_REC_W+:ERR_REC_W];
   assign rg_sel_err_line = rg_sel_rec[ERF_LINE_LSB+:LINE_W];
   assign rg_sel_err_addr = {rg_sel_err_line, {LINE_OFFSET_W{1'b0}}};
-  assign rg_sel_fence_valid = tp_fence_valid_i[rg_fence_index];
+  // A clear reaches a table a cycle after its write completes, so an entry that is being
+  // cleared already reads as free to the transfer that follows
+  assign rg_fence_going = rg_fence_clear_o[rg_fence_slice] ?
+      ({{(NUM_FENCE - 1) {1'b0}}, 1'b1} << rg_fence_clear_index_o) : {NUM_FENCE{1'b0}};
+  assign rg_pz_going = rg_pz_clear_o[rg_poison_slice] ?
+      ({{(NUM_POISON - 1) {1'b0}}, 1'b1} << rg_pz_clear_index_o) : {NUM_POISON{1'b0}};
+
+  assign rg_sel_fence_valid = tp_fence_valid_i[rg_fence_index] && !rg_fence_going[rg_fence_entry];
   assign rg_sel_fence_set = tp_fence_set_i[(rg_fence_index)*SET_W+:SET_W];
   assign rg_sel_fence_way = tp_fence_way_i[(rg_fence_index)*WAY_W+:WAY_W];
   assign rg_sel_flush_ctrl = rg_flush_ctrl_q[rg_flush_slice*APB_DATA_W+:APB_DATA_W];
-  assign rg_sel_pz_valid = mem_pz_valid_i[rg_poison_index];
+  assign rg_sel_pz_valid = mem_pz_valid_i[rg_poison_index] && !rg_pz_going[rg_poison_entry];
   assign rg_sel_pz_line = mem_pz_line_i[(rg_poison_index)*LINE_W+:LINE_W];
   assign rg_sel_pz_addr = rg_sel_pz_valid ? {rg_sel_pz_line, {LINE_OFFSET_W{1'b0}}} : {ADDR_W{1'b0}};
 
@@ -431,7 +440,8 @@ module apl_regs #(
     end else if (rg_in_fence) begin
       rg_read_ok = rg_fence_slice_ok;
       if (rg_fence_word == RG_FENCE_VALID) begin
-        rg_read_data[NUM_FENCE-1:0] = tp_fence_valid_i[rg_fence_slice*NUM_FENCE+:NUM_FENCE];
+        rg_read_data[NUM_FENCE-1:0] = tp_fence_valid_i[rg_fence_slice*NUM_FENCE+:NUM_FENCE] &
+            ~rg_fence_going;
       end else if (rg_fence_word == RG_FENCE_CLEAR) begin
         rg_write_ok = rg_fence_slice_ok;
       end else if (rg_fence_word[2]) begin
@@ -458,7 +468,8 @@ module apl_regs #(
     end else if (rg_in_poison) begin
       rg_read_ok = rg_poison_slice_ok;
       if (rg_poison_word == RG_POISON_VALID) begin
-        rg_read_data[NUM_POISON-1:0] = mem_pz_valid_i[rg_poison_slice*NUM_POISON+:NUM_POISON];
+        rg_read_data[NUM_POISON-1:0] = mem_pz_valid_i[rg_poison_slice*NUM_POISON+:NUM_POISON] &
+            ~rg_pz_going;
       end else if (rg_poison_word == RG_POISON_CLEAR) begin
         rg_write_ok = rg_poison_slice_ok;
       end else if (rg_poison_word[4]) begin
