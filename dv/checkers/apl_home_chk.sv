@@ -207,23 +207,12 @@ module apl_home_chk (
       hm_snp_flit_o[SNPF_FWD_TXN_LSB+:TXN_W] == job_rec[snp_trk][SJF_FWD_TXN_LSB+:TXN_W])
   else $error("snoop for tracker %0d does not carry its job's fields", snp_trk);
 
-  // Every answer belongs to a snoop sent and not yet answered
-  a_rsp_due :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_take |-> rsp_due)
-  else
-    $error(
-        "SnpResp from hart %0d for tracker %0d that was not snooped or already answered",
-        rsp_hart,
-        rsp_trk
-    );
-  a_drsp_due :
-  assert property (@(posedge clk) disable iff (!rst_n) dt_drsp_valid_i |-> drsp_due)
-  else
-    $error(
-        "SnpRespData from hart %0d for tracker %0d that was not snooped or already answered",
-        drsp_hart,
-        drsp_trk
-    );
+  // A stray answer is a protocol error that the home drops and reports, so it is reached
+  // here, not assumed away
+  c_rsp_stray :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_take && !rsp_due);
+  c_drsp_stray :
+  cover property (@(posedge clk) disable iff (!rst_n) dt_drsp_valid_i && !drsp_due);
 
   // Protocol errors are reported, and only those
   a_err_reported :
