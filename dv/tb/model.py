@@ -1205,6 +1205,9 @@ class HomeModel:
         grants, after_snoops = expect
         if after_snoops and not txn.snoops_answered():
             self.error("CompData sent before every snoop was answered", txn)
+        if msg.err and msg.grant == flits.GRANT_NONE and self.regs.read_error(txn, msg) == "fenced":
+            # A read refused for a fenced way carries no grant
+            grants = {flits.GRANT_NONE}
         if msg.grant not in grants:
             evictable = txn.expect.get("evictable")
             if evictable and msg.grant in evictable[0] and len(txn.data_beats) == 1:
@@ -1240,7 +1243,7 @@ class HomeModel:
         if txn.read_failed:
             # The line is not installed and the requester is not listed
             self.read_errors.pop((txn.slice, msg.trk), None)
-            if txn.err_mode == "restore":
+            if txn.err_mode in ("restore", "fenced"):
                 txn.rec.state, txn.rec.sharers = txn.start_state[0], set(txn.start_state[1])
             else:
                 txn.rec.state, txn.rec.sharers = I, set()

@@ -95,6 +95,7 @@ class RegModel:
         self.corrupt = {}
         self.data_ue = set()
         self.strays = collections.Counter()
+        self.stray_logged = {}
         self.walks = [None] * num
         self.last_request = {}
         self.write_count = collections.Counter()
@@ -202,16 +203,18 @@ class RegModel:
                 if isinstance(op, Txn) and op.hart == WALK_HART:
                     self.model._try_finish(op)
 
-    def expect_stray(self, slice_index, hart, trk):
+    def expect_stray(self, slice_index, hart, trk, logged=True):
         """Let one answer that names no waiting tracker through, as the test sends it on purpose"""
         self.strays[(slice_index, hart, trk)] += 1
+        self.stray_logged[(slice_index, hart, trk)] = logged
 
     def stray(self, slice_index, msg):
         key = (slice_index, msg.hart, msg.trk)
         if self.strays[key] <= 0:
             return False
         self.strays[key] -= 1
-        self.note_event(slice_index, PROTOCOL, hart=msg.hart, trk=msg.trk)
+        if self.stray_logged.get(key, True):
+            self.note_event(slice_index, PROTOCOL, hart=msg.hart, trk=msg.trk)
         return True
 
     # Lines and sets damaged by injected errors
@@ -238,10 +241,16 @@ class RegModel:
         return bool(self.fenced[txn.slice].get(self.model.amap.set_of(txn.line)))
 
     def read_error(self, txn, msg):
-        """How a CompData error flag that no AXI error explains is taken: 'restore', 'uninstall' or None"""
+        """How a CompData error flag that no AXI error explains is taken
+
+        'fenced' for a miss refused in a set with a fenced way and 'restore'
+        for a hit on a damaged word leave the line as it was, 'uninstall' for a
+        fill of a poisoned line leaves it out of the slice, and None means the
+        flag is not allowed.
+        """
         start = txn.start_state[0] if txn.start_state else I
         if start == I and self.in_fenced_set(txn):
-            return "restore"
+            return "fenced"
         if txn.line in self.data_ue and start != I:
             return "restore"
         if (txn.line in self.poisoned or txn.line in self.maybe_poisoned) and start == I:

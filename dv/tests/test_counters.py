@@ -72,7 +72,6 @@ async def test_counters_random(dut):
     if agent.state(line) != "I":
         await env.done(agent.op_evict(line))
     await env.done(agent.op_load(line))
-    regs.hits[0][PARTITIONS[0]] = (regs.hits[0][PARTITIONS[0]] + 1) & 0xFFFF_FFFF
     await check_counters(env)
     value = await reg_access.read(env, counter)
     if value != 0:
