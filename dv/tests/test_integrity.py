@@ -281,6 +281,18 @@ async def test_error_log(dut):
     await expect_log(env, slice_index, AXI_WRITE, addr=address(line))
     await clear_log(env, slice_index)
 
+    # Requests refused at decode are not logged
+    txns = await env.done(harts[5].op_mask(0))
+    if not all(txn.err for txn in txns):
+        raise AssertionError("a MaskUpdate with a zero mask was not refused")
+    if not env.stash_en:
+        line = env.line(slice_index, 73, 7300)
+        txn = await env.done(harts[6].op_stash(line, harts[7].hart))
+        if not txn.err:
+            raise AssertionError("a Stash without the stash engine got no error flag")
+    for index in range(2):
+        await expect_empty_log(env, index)
+
     # A CompAck that no tracker waits for is dropped and not logged
     hart, trk = harts[2].hart, 47
     env.model.regs.expect_stray(slice_index, hart, trk, logged=False)
