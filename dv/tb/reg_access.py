@@ -237,7 +237,7 @@ async def walk_status(env, slice_index):
     return apb.field(value, "FLUSH_STATUS_BUSY"), apb.field(value, "FLUSH_STATUS_DONE")
 
 
-async def wait_walk(env, slice_index, limit=60_000):
+async def wait_walk(env, slice_index, limit=20_000):
     """Poll FLUSH_STATUS until DONE, then let the model settle the walk"""
     start = env.sched.now()
     while True:

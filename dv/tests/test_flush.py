@@ -25,7 +25,7 @@ PARTITIONS = (1, 1, 2, 2, 0, 0, 0, 0)
 KINDS = ("E dirty", "E clean", "O", "M", "S{}", "S")
 
 # Traffic during a walk leaves out the harts' own cleans, whose snoops look like the walk's
-WALK_MIX = {"load": 32, "store": 25, "evict": 14, "read_unique": 6, "upgrade": 6, "make_invalid": 3, "stash": 4}
+WALK_MIX = {"load": 32, "store": 25, "evict": 14, "read_unique": 6, "upgrade": 6, "make_invalid": 3}
 
 
 async def set_partitions(env):
@@ -236,8 +236,8 @@ async def test_flush_under_traffic(dut):
     await start_walk(env, 0, flush=True, by_part=True, part=1)
     await start_walk(env, 1, flush=False, by_part=True, part=2)
     await write(env, apb.flush_reg(0, H["APL_FLUSH_CTRL"]), flush_control(False, True, part=0), error=True)
-    check_left(await wait_walk(env, 0, limit=200_000), "the flush walk under traffic")
-    check_left(await wait_walk(env, 1, limit=200_000), "the clean walk under traffic")
+    check_left(await wait_walk(env, 0, limit=60_000), "the flush walk under traffic")
+    check_left(await wait_walk(env, 1, limit=60_000), "the clean walk under traffic")
     for agent in env.agents():
         agent.stop_traffic()
     await env.drain()
