@@ -101,7 +101,7 @@ Features not built yet:
 
 * The stash engine. A Stash is answered with an error Comp in every build, also with `STASH_EN` at 1, so the stash tests fail (`test_stash_rows`, `test_stash_target_ways`, `test_stash_exclusive_race`, the stash half of `test_s4_held_line`), and so do `test_reset_link` and the seven `test_random` cases of the default build, whose traffic includes Stash. The reduced build runs the same reset and random tests without Stash.
 * The partition flush walk and the address walks of `apl_maint`. The flush registers are built, but the slice does not pass a start on to the walk yet, so `BUSY` stays set after a start and the five `test_flush` tests fail.
-* Four register tests fail on expectations that the specification has since settled (`test_dir_double_error`, `test_fence_table_full`, `test_error_log`, `test_counters_random`), and `test_dirty_victim_double_error` checks for a write response before it is due. `test_single_bit_random` and `test_counters_stash_relocation` need the stash engine.
+* `test_counters_stash_relocation` needs the stash engine.
 * The coverage and formal targets of the sign-off plan, which wait for every unit to run at the top level.
 * Tests of the hart 0 isolation target and of the ping-pong stash workload.
 
