@@ -33,6 +33,7 @@ module apl_data #(
     dt_ecc_double_o,
     dt_ecc_set_o,
     dt_ecc_way_o,
+    dt_ecc_syndrome_o,
     rg_inject_valid_i,
     dt_inject_ready_o,
     rg_inject_pos0_i,
@@ -148,6 +149,7 @@ module apl_data #(
   output wire dt_ecc_double_o;
   output wire [SET_W-1:0] dt_ecc_set_o;
   output wire [WAY_W-1:0] dt_ecc_way_o;
+  output wire [ECC_CHECK_W-1:0] dt_ecc_syndrome_o;
 
   input wire rg_inject_valid_i;
   output wire dt_inject_ready_o;
@@ -245,6 +247,7 @@ module apl_data #(
   wire [DATA_W-1:0] dt_rd_data_s2;
   wire dt_rd_double_s2;
   wire dt_rd_job_err_s2;
+  wire dt_rd_fail_s2;
   wire dt_rd_err_s2;
   wire dt_rd_hart_push;
   wire dt_rd_wbb_write;
@@ -747,7 +750,7 @@ module apl_data #(
       .dt_rd_valid_s1_i   (dt_rd_valid_s1_q),
       .dt_rd_bank_s1_i    (dt_rd_bank_s1_q),
       .dt_rd_row_s1_i     (dt_rd_row_s1_q),
-      .dt_rd_valid_s2_i   (dt_rd_valid_s2_q),
+      .dt_rd_valid_s2_i   (dt_rd_valid_s2_q && !dt_rd_fail_s2),
       .dt_rd_bank_s2_i    (dt_rd_bank_s2_q),
       .dt_rd_row_s2_i     (dt_rd_row_s2_q),
       .dt_rd_set_s2_i     (dt_rd_job_s2_q[DJF_LINE_LSB+SLICE_W+:SET_W]),
@@ -772,6 +775,7 @@ module apl_data #(
       .dt_ecc_double_o    (dt_ecc_double_o),
       .dt_ecc_set_o       (dt_ecc_set_o),
       .dt_ecc_way_o       (dt_ecc_way_o),
+      .dt_ecc_syndrome_o  (dt_ecc_syndrome_o),
       .rg_inject_valid_i  (rg_inject_valid_i),
       .dt_inject_ready_o  (dt_inject_ready_o),
       .rg_inject_pos0_i   (rg_inject_pos0_i),
@@ -781,6 +785,10 @@ module apl_data #(
 
   // A double error on beat 0 also marks beat 1 and the completion
   assign dt_rd_job_err_s2 = dt_rd_job_s2_q[DJF_ERR_LSB];
+
+  // A read for an error response may land on a way that was never written, so its
+  // data is not checked and goes out as zero
+  assign dt_rd_fail_s2 = dt_rd_hart_s2_q && dt_rd_job_err_s2;
   assign dt_rd_err_s2 = dt_rd_job_err_s2 || dt_rd_double_s2 ||
       (dt_rd_last_s2_q && dt_slot_err_q[dt_rd_slot_s2_q]);
 
@@ -788,7 +796,7 @@ module apl_data #(
     if (!rst_n) begin
       dt_slot_err_q <= {READ_SLOTS{1'b0}};
     end else if (dt_rd_valid_s2_q && !dt_rd_last_s2_q) begin
-      dt_slot_err_q[dt_rd_slot_s2_q] <= dt_rd_double_s2;
+      dt_slot_err_q[dt_rd_slot_s2_q] <= dt_rd_double_s2 && !dt_rd_fail_s2;
     end
   end
 
@@ -802,7 +810,7 @@ module apl_data #(
   assign dt_rd_flit_s2[DATOF_BEAT_LSB+:BEAT_W] = dt_rd_last_s2_q;
   assign dt_rd_flit_s2[DATOF_GRANT_LSB+:GRANT_W] = dt_rd_job_s2_q[DJF_GRANT_LSB+:GRANT_W];
   assign dt_rd_flit_s2[DATOF_ERR_LSB] = dt_rd_err_s2;
-  assign dt_rd_flit_s2[DATOF_DATA_LSB+:DATA_W] = dt_rd_data_s2;
+  assign dt_rd_flit_s2[DATOF_DATA_LSB+:DATA_W] = dt_rd_fail_s2 ? {DATA_W{1'b0}} : dt_rd_data_s2;
 
   assign dt_rd_done_s2[DDF_KIND_LSB+:DJK_W] = dt_rd_job_s2_q[DJF_KIND_LSB+:DJK_W];
   assign dt_rd_done_s2[DDF_TRK_LSB+:TRK_W] = dt_rd_job_s2_q[DJF_TRK_LSB+:TRK_W];
