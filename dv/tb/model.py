@@ -1229,7 +1229,7 @@ class HomeModel:
             if mode is None:
                 self.error("CompData with the error flag where no error was expected", txn)
             else:
-                if len(txn.data_beats) == 2 and not txn.read_failed:
+                if len(txn.data_beats) == 2 and not txn.read_failed and mode != "listed":
                     self.error("CompData error flag on the second beat only", txn)
                 txn.read_failed = True
                 txn.err_mode = mode
@@ -1243,8 +1243,10 @@ class HomeModel:
         if txn.read_failed:
             # The line is not installed and the requester is not listed
             self.read_errors.pop((txn.slice, msg.trk), None)
-            if txn.err_mode in ("restore", "fenced"):
+            if txn.err_mode == "fenced":
                 txn.rec.state, txn.rec.sharers = txn.start_state[0], set(txn.start_state[1])
+            elif txn.err_mode == "listed":
+                self.cover("CompData", "data error, requester listed")
             else:
                 txn.rec.state, txn.rec.sharers = I, set()
             self.cover("CompData", "read error")

@@ -243,16 +243,17 @@ class RegModel:
     def read_error(self, txn, msg):
         """How a CompData error flag that no AXI error explains is taken
 
-        'fenced' for a miss refused in a set with a fenced way and 'restore'
-        for a hit on a damaged word leave the line as it was, 'uninstall' for a
-        fill of a poisoned line leaves it out of the slice, and None means the
-        flag is not allowed.
+        'fenced' for a miss refused in a set with a fenced way leaves the line
+        as it was, 'listed' for a hit on a damaged word leaves the directory as
+        for a good read (the requester listed without a copy), 'uninstall' for
+        a fill of a poisoned line leaves it out of the slice, and None means
+        the flag is not allowed.
         """
         start = txn.start_state[0] if txn.start_state else I
         if start == I and self.in_fenced_set(txn):
             return "fenced"
         if txn.line in self.data_ue and start != I:
-            return "restore"
+            return "listed"
         if (txn.line in self.poisoned or txn.line in self.maybe_poisoned) and start == I:
             return "uninstall"
         return None
