@@ -37,7 +37,7 @@ class HartConfig:
 class HartTxn:
     __slots__ = ("op", "line", "txn", "slice", "granted", "target", "mask", "value", "store",
                  "done", "grant", "err", "beats", "trk", "refused", "sent", "issued", "finished", "key",
-                 "seq")
+                 "seq", "first_sent")
 
     def __init__(self, op, line, slice_index, target=0, mask=0, value=0, store=False):
         self.op = op
@@ -59,6 +59,7 @@ class HartTxn:
         self.issued = None
         self.finished = None
         self.seq = None
+        self.first_sent = None
         self.key = line if op != flits.MASK_UPDATE else ("mask", slice_index)
 
     @property
@@ -158,6 +159,8 @@ class HartAgent:
             # The CompAck of the line's last read leaves first
             at = max(at, self.ack_at.get(txn.line, 0) + 1)
         self.last_send[txn.slice] = at
+        if txn.first_sent is None:
+            txn.first_sent = at
         txn.sent += 1
         self.sched.at(at, self.mesh.hart_to_slice, self.hart, REQ, msg, txn.slice)
 
