@@ -76,10 +76,10 @@ SUITES = [
 ]
 
 # Run every top-level test module on both shipped builds
-# The performance targets are stated for the default build, so test_perf,
-# the longest module, runs on that build alone.
+# The measured targets are stated for the default build, so their modules,
+# the longest ones, run on that build alone.
 REDUCED_BUILD = {"STASH_EN": 0, "ECC_EN": 0, "QUOTA_EN": 0}
-DEFAULT_BUILD_ONLY = {"test_perf"}
+DEFAULT_BUILD_ONLY = {"test_perf", "test_isolation"}
 SUITES += [
     Suite(
         name=path.stem.removeprefix("test_") + suffix,
