@@ -263,3 +263,65 @@ async def test_stash_target_ways(dut):
         await env.done(target.op_load(x))
     target.config.stash_accept = 1.0
     await env.finish()
+
+
+@cocotb.test()
+async def test_partition_ways_in_flight(dut):
+    """A miss whose four allowed ways all hold fills in flight waits for the first release and stays in its mask"""
+    config = directed_config(39)
+    config.memory = MemoryConfig(rd_lat=600, wr_lat=72, backpressure="reorder")
+    env = await start(dut, "partition_ways_in_flight", config)
+    harts = env.agents()
+    group, others = harts[:5], harts[5:]
+    for agent in group:
+        await env.apb.set_partition(agent.hart, 1)
+    for agent in others:
+        await env.apb.set_partition(agent.hart, 2)
+    await set_masks(env, group, 0x000F)
+    await set_masks(env, others, 0xFFF0)
+    for slice_index in range(2):
+        set_index = 77 + slice_index
+        fills = [env.line(slice_index, set_index, 7700 + k) for k in range(5)]
+        strangers = [env.line(slice_index, set_index, 7800 + k) for k in range(13)]
+        env.preload(fills + strangers)
+
+        # Four fills take ways 0 to 3; all but the first keep their CompAck back
+        ack_gates = [gate_from_hart(env, agent.hart, flits.RSPI, flits.COMP_ACK) for agent in group[1:4]]
+        first = group[0].op_store(fills[0])
+        held = [agent.op_load(line) for agent, line in zip(group[1:4], fills[1:4])]
+        await env.sched.cycles(60)
+
+        # A fifth miss of the partition has no way left and other partitions' ways are free
+        waiting = group[4].op_load(fills[4])
+        await env.done(first)
+        await env.done(waiting, limit=5000)
+        if waiting.finished - first.finished < config.memory.rd_lat:
+            raise AssertionError(f"the fifth miss finished {waiting.finished - first.finished} cycles after the "
+                                 f"first fill, sooner than a memory read takes, so it did not wait for a release")
+        if group[0].state(fills[0]) != "I":
+            raise AssertionError("the fifth miss did not take the way released by the first fill")
+        if not all(txn.done.is_set() for txn in held):
+            raise AssertionError("the held fills did not complete")
+        for gate in ack_gates:
+            gate.release()
+        await env.drain()
+
+        # Twelve misses of the other partition fill ways 4 to 15 and evict nothing
+        before = sum(count for key, count in env.model.coverage.items() if key[0] == "eviction")
+        await env.done([others[k % 3].op_load(line) for k, line in enumerate(strangers[:12])])
+        await env.drain()
+        after = sum(count for key, count in env.model.coverage.items() if key[0] == "eviction")
+        kept = [agent.state(line) for agent, line in zip(group[1:5], fills[1:5])]
+        if after != before or "I" in kept:
+            raise AssertionError(f"the other partition's fills evicted {after - before} lines (partition 1 copies "
+                                 f"{kept}), so a way outside mask 0x000F was taken")
+
+        # One more misses and must evict a line of its own ways
+        await env.done(others[0].op_load(strangers[12]))
+        await env.drain()
+        kept = [agent.state(line) for agent, line in zip(group[1:5], fills[1:5])]
+        lost = [line for k, line in enumerate(strangers[:12]) if others[k % 3].state(line) == "I"]
+        if "I" in kept or len(lost) != 1:
+            raise AssertionError(f"the thirteenth fill of mask 0xFFF0 evicted {len(lost)} of its own lines and left "
+                                 f"partition 1 copies {kept}")
+    await env.finish()
