@@ -21,6 +21,7 @@ LATENCY_TARGET = 1.2
 HART0_MASK = 0x000F
 STREAM_MASK = 0xFFF0
 STREAM_QUOTA = 4
+STREAM_READS = 8
 WORKING_TAG = 0x3000
 STREAM_FIRST_LINE = 1 << 24
 
@@ -118,6 +119,10 @@ async def test_isolation(dut):
 
     # Hart 0 reads its working set with a few reads in flight
     hart0.config = HartConfig(delay=(0, 0), capacity=16, max_outstanding=4, think=(0, 4), stash_accept=1.0)
+    stream_config = HartConfig(delay=(0, 0), capacity=24, max_outstanding=STREAM_READS, think=(0, 0),
+                               stash_accept=1.0)
+    for agent in streamers:
+        agent.config = stream_config
     hart0.start_traffic(HitTraffic(env, lines, 10 ** 9))
     alone = await measured_run(env, latency, lines, "without streams")
 
