@@ -121,7 +121,7 @@ class GrantWatch(Listener):
         msg = self.arrivals[slice_index].popleft()
         if msg.granted and msg.op != flits.MASK_UPDATE:
             grants = self.open_grants[slice_index]
-            for index, (hart, _) in enumerate(grants):
+            for index, (hart, _, _) in enumerate(grants):
                 if hart == msg.hart:
                     del grants[index]
                     break
@@ -167,7 +167,7 @@ class GrantWatch(Listener):
             self.grants[slice_index][hart] += 1
             if self._waiting(slice_index, hart):
                 self.waiting_since[slice_index][hart] = cycle
-        self.open_grants[slice_index].append((hart, part))
+        self.open_grants[slice_index].append((hart, part, cycle))
         self.env.sched.after(1, self._check_open, slice_index, part)
 
     def _check_open(self, slice_index, part):
@@ -177,11 +177,13 @@ class GrantWatch(Listener):
         if len(grants) > P.NUM_TRK - 1:
             self.fail(f"slice {slice_index} has {len(grants)} grants whose resends are not decoded, more than "
                       f"{P.NUM_TRK - 1}")
-        in_part = sum(1 for _, p in grants if p == part)
+        in_part = [(hart, cycle) for hart, p, cycle in grants if p == part]
         quota = self.quota_high(part)
-        if in_part > quota:
-            self.fail(f"slice {slice_index} has {in_part} grants of partition {part} open, above its quota of "
-                      f"{quota}")
+        if len(in_part) > quota:
+            waiting = [(msg.hart, msg.txn, msg.cycle) for msg in self.arrivals[slice_index] if msg.granted]
+            self.fail(f"slice {slice_index} has {len(in_part)} grants of partition {part} open, above its quota of "
+                      f"{quota}: (hart, cycle) of each grant {in_part}; granted resends in the REQ buffer "
+                      f"(hart, txn, arrival) {waiting}")
 
     @staticmethod
     def _cyclic_between(last, hart, granted):
