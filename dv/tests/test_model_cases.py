@@ -49,7 +49,9 @@ async def test_mc_grant_reserve_all(dut):
     with their CompAcks held back. Software raises the quota of partition 1
     to 48 and the trackers are freed one every three cycles, so for each of
     them the slice chooses between a grant, whose resend queues behind the
-    reads, and the read at the head.
+    reads, and the read at the head. How many grants pile up depends on how
+    the slice orders the two, which the ports cannot force, so the test
+    logs the most grants that were open at once.
     """
     env = await start(dut, "mc_grant_reserve_all", exact_config(511, rd_lat=72, wr_lat=72, backpressure="none"))
     grants = GrantWatch(env)
