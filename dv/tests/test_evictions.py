@@ -325,3 +325,32 @@ async def test_partition_ways_in_flight(dut):
             raise AssertionError(f"the thirteenth fill of mask 0xFFF0 evicted {len(lost)} of its own lines and left "
                                  f"partition 1 copies {kept}")
     await env.finish()
+
+
+@cocotb.test()
+async def test_owned_victim_burst(dut):
+    """A burst of one-way misses whose victims are E lines of other harts, far more than the writeback buffer holds"""
+    env = await start(dut, "owned_victim_burst", directed_config(40))
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    for dirty in (False, True):
+        owned = [env.line(k % 2, k // 2, 4100 + int(dirty)) for k in range(256)]
+        newcomers = [env.line(k % 2, k // 2, 4200 + int(dirty)) for k in range(256)]
+        env.preload(owned + newcomers)
+
+        # Every set of both slices holds an E line in way 0, written in the second pass
+        owners = [harts[k % len(harts)] for k in range(len(owned))]
+        if dirty:
+            await env.done([agent.op_store(line) for agent, line in zip(owners, owned)], limit=20_000)
+        else:
+            await env.done([agent.op_load(line) for agent, line in zip(owners, owned)], limit=20_000)
+        await env.drain()
+
+        # Misses from the next hart over evict all of them at once
+        burst = [harts[(k + 1) % len(harts)].op_load(line) for k, line in enumerate(newcomers)]
+        await env.done(burst, limit=20_000)
+        await env.drain()
+        kept = sum(agent.state(line) != "I" for agent, line in zip(owners, owned))
+        if kept:
+            raise AssertionError(f"{kept} owners still hold lines that one-way misses must have evicted")
+    await env.finish()
