@@ -51,7 +51,8 @@ class ReadLatency(Listener):
             return
         if msg.op in (flits.RD_SHARED, flits.RD_UNIQUE):
             self.arrival.setdefault((slice_index, msg.hart, msg.txn), msg.cycle)
-            self.requests[msg.hart] += 1
+            if not msg.granted:
+                self.requests[msg.hart] += 1
 
     def on_slice_out(self, slice_index, msg):
         if msg.ch != DATO or msg.beat != 1 or msg.hart not in self.harts:
