@@ -76,11 +76,11 @@ SUITES = [
 ]
 
 # Run every top-level test module on both shipped builds
-# The performance targets are stated for the default build, so test_perf,
-# the longest module, runs on that build alone. The stash grid workload needs
+# The measured targets are stated for the default build, so their modules,
+# the longest ones, run on that build alone. The stash grid workload needs
 # the stash engine, which the reduced build leaves out.
 REDUCED_BUILD = {"STASH_EN": 0, "ECC_EN": 0, "QUOTA_EN": 0}
-DEFAULT_BUILD_ONLY = {"test_perf", "test_stash_grid"}
+DEFAULT_BUILD_ONLY = {"test_perf", "test_isolation", "test_stash_grid"}
 SUITES += [
     Suite(
         name=path.stem.removeprefix("test_") + suffix,
