@@ -25,6 +25,7 @@ rtl/home/apl_home_col.v
 rtl/home/apl_home.v
 rtl/trk/apl_trk_alloc.v
 rtl/trk/apl_trk_cam.v
+rtl/trk/apl_trk_flow_jobs.v
 rtl/trk/apl_trk_flow.v
 rtl/trk/apl_trk_entry.v
 rtl/trk/apl_trk_issue.v

@@ -47,22 +47,7 @@ module apl_trk_flow #(
   `include "apl_state.vh"
   `include "apl_msg.vh"
   `include "apl_job.vh"
-
-  localparam [TRK_W-1:0] SELF = ENTRY[TRK_W-1:0];
-
-  // Data job choices
-  localparam integer DSEL_W = 3;
-  localparam [DSEL_W-1:0] DSEL_EXP_ARRAY = 3'd0;
-  localparam [DSEL_W-1:0] DSEL_EXP_FILL = 3'd1;
-  localparam [DSEL_W-1:0] DSEL_RD_HART = 3'd2;
-  localparam [DSEL_W-1:0] DSEL_RD_WBB = 3'd3;
-  localparam [DSEL_W-1:0] DSEL_DROP_ARRAY = 3'd4;
-
-  // Memory job choices
-  localparam integer MSEL_W = 2;
-  localparam [MSEL_W-1:0] MSEL_CANCEL = 2'd0;
-  localparam [MSEL_W-1:0] MSEL_READ = 2'd1;
-  localparam [MSEL_W-1:0] MSEL_FLUSH = 2'd2;
+  `include "apl_flow.vh"
 
   input wire clk;
   input wire rst_n;
@@ -94,17 +79,17 @@ module apl_trk_flow #(
   output wire [HST_W-1:0] trk_dstate_o;
   output wire [NUM_HARTS-1:0] trk_dsharers_o;
   output wire trk_rspo_req_o;
-  output reg [RSPO_FLIT_W-1:0] trk_rspo_o;
+  output wire [RSPO_FLIT_W-1:0] trk_rspo_o;
   input wire trk_rspo_load_i;
   output wire trk_snp_req_o;
-  output reg [SJOB_W-1:0] trk_snp_o;
+  output wire [SJOB_W-1:0] trk_snp_o;
   input wire trk_snp_load_i;
   output wire trk_djob_req_o;
-  output reg [DJOB_W-1:0] trk_djob_o;
+  output wire [DJOB_W-1:0] trk_djob_o;
   input wire trk_djob_load_i;
   input wire trk_djob_sent_i;
   output wire trk_mjob_req_o;
-  output reg [MJOB_W-1:0] trk_mjob_o;
+  output wire [MJOB_W-1:0] trk_mjob_o;
   input wire trk_mjob_load_i;
 
   // Every step over, and a directory update outstanding
@@ -123,63 +108,26 @@ module apl_trk_flow #(
   reg fl_deposit_q;
   reg fl_wb_q;
   reg fl_vic_dirty_q;
-  reg fl_stash_q;
   reg [HART_W-1:0] fl_target_q;
 
-  // Steps needed
-  reg fl_need_exp_array_q;
-  reg fl_need_exp_fill_q;
-  reg fl_need_snp_q;
-  reg fl_need_pull_q;
-  reg fl_need_read_q;
-  reg fl_need_rd_hart_q;
-  reg fl_need_comp_q;
-  reg fl_need_rd_wbb_q;
-  reg fl_need_cancel_q;
-  reg fl_need_flush_q;
-  reg fl_need_dirupd_q;
-  reg fl_need_ack_q;
-  reg fl_need_vic_q;
-
-  // Steps taken and completions seen
-  reg fl_exp_array_load_q;
-  reg fl_exp_array_sent_q;
-  reg fl_exp_fill_load_q;
-  reg fl_exp_fill_sent_q;
-  reg fl_drop_load_q;
-  reg fl_drop_sent_q;
-  reg fl_snp_load_q;
-  reg fl_snp_done_q;
-  reg fl_snp_data_q;
-  reg fl_pull_load_q;
-  reg fl_landed_q;
-  reg fl_read_load_q;
-  reg fl_fill_done_q;
-  reg fl_rd_hart_load_q;
-  reg fl_rd_hart_done_q;
-  reg fl_comp_load_q;
-  reg fl_rd_wbb_load_q;
-  reg fl_rd_wbb_done_q;
-  reg fl_cancel_load_q;
-  reg fl_flush_load_q;
-  reg fl_flush_done_q;
-  reg fl_dirupd_load_q;
-  reg fl_dirupd_done_q;
-  reg fl_ack_done_q;
-  reg fl_safe_q;
-  reg fl_vic_done_q;
-  reg fl_offer_done_q;
-  reg fl_offer_accept_q;
-
-
-  wire fl_snoop_ok;
+  // Steps needed, jobs loaded, and transfers and completions seen
+  reg [NEED_W-1:0] fl_need_q;
+  reg [LOAD_W-1:0] fl_load_q;
+  reg [SEEN_W-1:0] fl_seen_q;
+  wire [NEED_W-1:0] fl_need_plan;
+  reg [NEED_W-1:0] fl_need_more;
+  wire [LOAD_W-1:0] fl_load_jobs;
+  wire [LOAD_W-1:0] fl_load_now;
+  reg [SEEN_W-1:0] fl_seen_now;
 
   wire [DJK_W-1:0] fl_ddone_kind;
   wire fl_ddone_err;
+  wire fl_fill_err;
   wire fl_sdone_fwd;
   wire fl_sdone_data;
   wire [NUM_HARTS-1:0] fl_sdone_imask;
   wire fl_snp_event;
+  wire fl_snp_answered;
   wire fl_offer_event;
   wire fl_offer_accept;
   wire fl_fwd_snoop;
@@ -188,39 +136,22 @@ module apl_trk_flow #(
   reg [NUM_HARTS-1:0] fl_out_sharers;
   wire fl_out_changed;
 
-  wire fl_want_exp_array;
-  wire fl_want_exp_fill;
+  wire fl_snoop_ok;
   wire fl_need_drop;
-  wire fl_want_drop;
-  wire fl_want_rd_hart;
-  wire fl_want_rd_wbb;
-  reg [DSEL_W-1:0] fl_dsel;
-  wire fl_want_pull;
-  wire fl_want_comp;
-  wire fl_want_snp;
-  wire fl_want_cancel;
-  wire fl_want_read;
-  wire fl_want_flush;
-  reg [MSEL_W-1:0] fl_msel;
-  wire fl_flush_ok;
-  wire fl_want_dirupd;
   wire fl_finished;
-  wire fl_dj_load_exp_array;
-  wire fl_dj_load_exp_fill;
-  wire fl_dj_load_rd_hart;
-  wire fl_dj_load_rd_wbb;
-  wire fl_dj_load_drop;
 
 
   // Decode completions
   assign fl_ddone_kind = dt_ddone_i[DDF_KIND_LSB+:DJK_W];
   assign fl_ddone_err = dt_ddone_i[DDF_ERR_LSB];
+  assign fl_fill_err = trk_ddone_i && (fl_ddone_kind == DJK_EXP_FILL) && fl_ddone_err;
   assign fl_sdone_fwd = hm_sdone_i[SDF_FWD_LSB];
   assign fl_sdone_data = hm_sdone_i[SDF_DATA_LSB];
   assign fl_sdone_imask = hm_sdone_i[SDF_IMASK_LSB+:NUM_HARTS];
   assign fl_snp_event = trk_sdone_i && (hm_sdone_i[SDF_SRC_LSB+:SJS_W] == SJS_TRK);
+  assign fl_snp_answered = fl_snp_event && fl_need_q[NEED_SNP];
   assign fl_offer_event = trk_sdone_i && (hm_sdone_i[XDF_SRC_LSB+:SJS_W] == SJS_STASH) &&
-      fl_stash_q;
+      fl_need_q[NEED_OFFER];
   assign fl_offer_accept = fl_offer_event && hm_sdone_i[XDF_ACCEPT_LSB];
 
 
@@ -258,7 +189,6 @@ module apl_trk_flow #(
       fl_deposit_q <= 1'b0;
       fl_wb_q <= 1'b0;
       fl_vic_dirty_q <= 1'b0;
-      fl_stash_q <= 1'b0;
       fl_target_q <= {HART_W{1'b0}};
     end else if (trk_plan_i) begin
       fl_way_q <= tp_start_i[STF_WAY_LSB+:WAY_W];
@@ -274,20 +204,19 @@ module apl_trk_flow #(
       fl_vic_dirty_q <= tp_start_i[STF_VIC_VALID_LSB] &&
           ((tp_start_i[STF_VIC_STATE_LSB+:HST_W] == HST_M) ||
            (tp_start_i[STF_VIC_STATE_LSB+:HST_W] == HST_O));
-      fl_stash_q <= (tp_start_i[STF_OP_LSB+:REQ_OP_W] == REQ_STASH) && !tp_start_i[STF_ERR_LSB];
       fl_target_q <= tp_start_i[STF_TARGET_LSB+:HART_W];
     end else if (trk_active_i) begin
-      if (fl_snp_event && fl_need_snp_q) begin
+      if (fl_snp_answered) begin
         fl_nstate_q   <= fl_out_state;
         fl_nsharers_q <= fl_out_sharers;
         if (fl_no_copy) begin
           fl_grant_q <= GRANT_E;
         end
-      end else if (trk_ddone_i && (fl_ddone_kind == DJK_EXP_FILL) && fl_ddone_err) begin
+      end else if (fl_fill_err) begin
         fl_nstate_q   <= HST_I;
         fl_nsharers_q <= {NUM_HARTS{1'b0}};
       end
-      if (trk_mdone_i && fl_flush_load_q && mem_mdone_i[MDF_ERR_LSB]) begin
+      if (trk_mdone_i && fl_load_q[LOAD_FLUSH] && mem_mdone_i[MDF_ERR_LSB]) begin
         fl_err_q <= 1'b1;
       end
       // An accepted offer sends the line to the target in S and leaves it O{T}
@@ -300,379 +229,162 @@ module apl_trk_flow #(
   end
 
 
-  // Steps needed, from the plan and from the snoop and fill outcomes
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fl_need_exp_array_q <= 1'b0;
-      fl_need_exp_fill_q <= 1'b0;
-      fl_need_snp_q <= 1'b0;
-      fl_need_pull_q <= 1'b0;
-      fl_need_read_q <= 1'b0;
-      fl_need_rd_hart_q <= 1'b0;
-      fl_need_comp_q <= 1'b0;
-      fl_need_rd_wbb_q <= 1'b0;
-      fl_need_cancel_q <= 1'b0;
-      fl_need_flush_q <= 1'b0;
-      fl_need_dirupd_q <= 1'b0;
-      fl_need_ack_q <= 1'b0;
-      fl_need_vic_q <= 1'b0;
-    end else if (trk_plan_i) begin
-      fl_need_exp_array_q <= tp_start_i[STF_DEPOSIT_LSB] || tp_start_i[STF_PULL_LSB];
-      fl_need_exp_fill_q <= (tp_start_i[STF_SRC_LSB+:SRC_W] == SRC_MEM);
-      fl_need_snp_q <= tp_start_i[STF_SNP_VALID_LSB];
-      fl_need_pull_q <= tp_start_i[STF_PULL_LSB];
-      fl_need_read_q <= (tp_start_i[STF_SRC_LSB+:SRC_W] == SRC_MEM);
-      fl_need_rd_hart_q <= (tp_start_i[STF_RESP_LSB+:RK_W] == RK_COMP_DATA) &&
-          ((tp_start_i[STF_SRC_LSB+:SRC_W] == SRC_ARRAY) ||
-           (tp_start_i[STF_SRC_LSB+:SRC_W] == SRC_NONE));
-      fl_need_comp_q <= (tp_start_i[STF_RESP_LSB+:RK_W] == RK_COMP);
-      fl_need_rd_wbb_q <= tp_start_i[STF_WB_LSB] && tp_start_i[STF_WBB_VALID_LSB] &&
-          !tp_start_i[STF_DEPOSIT_LSB];
-      fl_need_cancel_q <= 1'b0;
-      fl_need_flush_q <= tp_start_i[STF_WB_LSB] || tp_start_i[STF_FLUSH_WAIT_LSB];
-      fl_need_dirupd_q <= 1'b0;
-      fl_need_ack_q <= tp_start_i[STF_ACK_LSB];
-      fl_need_vic_q <= tp_start_i[STF_VIC_VALID_LSB];
-    end else if (trk_active_i) begin
-      if (fl_snp_event && fl_need_snp_q) begin
-        if (fl_no_copy) begin
-          fl_need_rd_hart_q <= 1'b1;
-        end
-        if (fl_wb_q && fl_deposit_q) begin
-          fl_need_rd_wbb_q <= fl_sdone_data;
-          fl_need_cancel_q <= !fl_sdone_data;
-        end
-        if (fl_out_changed) begin
-          fl_need_dirupd_q <= 1'b1;
-        end
-      end
-      if (trk_ddone_i && (fl_ddone_kind == DJK_EXP_FILL) && fl_ddone_err &&
-          (fl_nstate_q != HST_I)) begin
-        fl_need_dirupd_q <= 1'b1;
-      end
-      if (fl_offer_accept) begin
-        fl_need_rd_hart_q <= 1'b1;
-        fl_need_ack_q <= 1'b1;
-        fl_need_dirupd_q <= 1'b1;
-      end
+  // Steps the plan needs
+  assign fl_need_plan[NEED_EXP_ARRAY] = tp_start_i[STF_DEPOSIT_LSB] || tp_start_i[STF_PULL_LSB];
+  assign fl_need_plan[NEED_EXP_FILL] = (tp_start_i[STF_SRC_LSB+:SRC_W] == SRC_MEM);
+  assign fl_need_plan[NEED_SNP] = tp_start_i[STF_SNP_VALID_LSB];
+  assign fl_need_plan[NEED_PULL] = tp_start_i[STF_PULL_LSB];
+  assign fl_need_plan[NEED_READ] = (tp_start_i[STF_SRC_LSB+:SRC_W] == SRC_MEM);
+  assign fl_need_plan[NEED_RD_HART] = (tp_start_i[STF_RESP_LSB+:RK_W] == RK_COMP_DATA) &&
+      ((tp_start_i[STF_SRC_LSB+:SRC_W] == SRC_ARRAY) ||
+       (tp_start_i[STF_SRC_LSB+:SRC_W] == SRC_NONE));
+  assign fl_need_plan[NEED_COMP] = (tp_start_i[STF_RESP_LSB+:RK_W] == RK_COMP);
+  assign fl_need_plan[NEED_RD_WBB] = tp_start_i[STF_WB_LSB] && tp_start_i[STF_WBB_VALID_LSB] &&
+      !tp_start_i[STF_DEPOSIT_LSB];
+  assign fl_need_plan[NEED_CANCEL] = 1'b0;
+  assign fl_need_plan[NEED_FLUSH] = tp_start_i[STF_WB_LSB] || tp_start_i[STF_FLUSH_WAIT_LSB];
+  assign fl_need_plan[NEED_DIRUPD] = 1'b0;
+  assign fl_need_plan[NEED_ACK] = tp_start_i[STF_ACK_LSB];
+  assign fl_need_plan[NEED_VIC] = tp_start_i[STF_VIC_VALID_LSB];
+  assign fl_need_plan[NEED_OFFER] = (tp_start_i[STF_OP_LSB+:REQ_OP_W] == REQ_STASH) &&
+      !tp_start_i[STF_ERR_LSB];
+
+  // Steps that outcomes add. A deposit decides between reading the entry out and cancelling
+  // it, and an accepted offer sends data, waits for its CompAck and updates the row.
+  always @* begin
+    fl_need_more = {NEED_W{1'b0}};
+    if (fl_snp_answered) begin
+      fl_need_more[NEED_RD_HART] = fl_no_copy;
+      fl_need_more[NEED_RD_WBB]  = fl_wb_q && fl_deposit_q && fl_sdone_data;
+      fl_need_more[NEED_CANCEL]  = fl_wb_q && fl_deposit_q && !fl_sdone_data;
+      fl_need_more[NEED_DIRUPD]  = fl_out_changed;
+    end
+    if (fl_fill_err && (fl_nstate_q != HST_I)) begin
+      fl_need_more[NEED_DIRUPD] = 1'b1;
+    end
+    if (fl_offer_accept) begin
+      fl_need_more[NEED_RD_HART] = 1'b1;
+      fl_need_more[NEED_ACK] = 1'b1;
+      fl_need_more[NEED_DIRUPD] = 1'b1;
     end
   end
 
+  // Transfers and completions, taken by their kind and only for a step this tracker took. An
+  // expectation is the first data job of a flow, so the first transfer after it is its own, and
+  // a drop waits for the expectations while reads wait for it.
+  always @* begin
+    fl_seen_now = {SEEN_W{1'b0}};
+    fl_seen_now[SEEN_EXP_ARRAY] = trk_djob_sent_i && fl_load_q[LOAD_EXP_ARRAY];
+    fl_seen_now[SEEN_EXP_FILL] = trk_djob_sent_i && fl_load_q[LOAD_EXP_FILL];
+    fl_seen_now[SEEN_DROP] = trk_djob_sent_i && fl_load_q[LOAD_DROP];
+    fl_seen_now[SEEN_SNP] = fl_snp_answered;
+    fl_seen_now[SEEN_SNP_DATA] = fl_snp_answered && fl_sdone_data;
+    fl_seen_now[SEEN_LANDED] = trk_ddone_i && (fl_ddone_kind == DJK_EXP_ARRAY) &&
+        fl_need_q[NEED_EXP_ARRAY];
+    fl_seen_now[SEEN_FILL] = trk_ddone_i && (fl_ddone_kind == DJK_EXP_FILL) &&
+        fl_need_q[NEED_EXP_FILL];
+    fl_seen_now[SEEN_RD_HART] = trk_ddone_i && (fl_ddone_kind == DJK_RD_HART) &&
+        fl_load_q[LOAD_RD_HART];
+    fl_seen_now[SEEN_RD_WBB] = trk_ddone_i && (fl_ddone_kind == DJK_RD_WBB) &&
+        fl_load_q[LOAD_RD_WBB];
+    fl_seen_now[SEEN_FLUSH] = trk_mdone_i && fl_load_q[LOAD_FLUSH];
+    fl_seen_now[SEEN_DIRUPD] = trk_updated_i;
+    fl_seen_now[SEEN_ACK] = trk_ack_i;
+    fl_seen_now[SEEN_SAFE] = trk_edone_i && (trk_edone_kind_i == EDK_SAFE);
+    fl_seen_now[SEEN_VIC] = trk_edone_i && (trk_edone_kind_i == EDK_DONE);
+    fl_seen_now[SEEN_OFFER] = fl_offer_event;
+    fl_seen_now[SEEN_ACCEPT] = fl_offer_accept;
+  end
 
-  // Record what was sent and what came back
-  assign fl_dj_load_exp_array = trk_djob_load_i && (fl_dsel == DSEL_EXP_ARRAY);
-  assign fl_dj_load_exp_fill = trk_djob_load_i && (fl_dsel == DSEL_EXP_FILL);
-  assign fl_dj_load_rd_hart = trk_djob_load_i && (fl_dsel == DSEL_RD_HART);
-  assign fl_dj_load_rd_wbb = trk_djob_load_i && (fl_dsel == DSEL_RD_WBB);
-  assign fl_dj_load_drop = trk_djob_load_i && (fl_dsel == DSEL_DROP_ARRAY);
+  assign fl_load_now = fl_load_jobs | ({{(LOAD_W - 1) {1'b0}}, trk_dirupd_load_i} << LOAD_DIRUPD);
 
+  // Clear the step vectors at a start, and collect steps as the flow goes
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fl_exp_array_load_q <= 1'b0;
-      fl_exp_array_sent_q <= 1'b0;
-      fl_exp_fill_load_q <= 1'b0;
-      fl_exp_fill_sent_q <= 1'b0;
-      fl_drop_load_q <= 1'b0;
-      fl_drop_sent_q <= 1'b0;
-      fl_snp_load_q <= 1'b0;
-      fl_snp_done_q <= 1'b0;
-      fl_snp_data_q <= 1'b0;
-      fl_pull_load_q <= 1'b0;
-      fl_landed_q <= 1'b0;
-      fl_read_load_q <= 1'b0;
-      fl_fill_done_q <= 1'b0;
-      fl_rd_hart_load_q <= 1'b0;
-      fl_rd_hart_done_q <= 1'b0;
-      fl_comp_load_q <= 1'b0;
-      fl_rd_wbb_load_q <= 1'b0;
-      fl_rd_wbb_done_q <= 1'b0;
-      fl_cancel_load_q <= 1'b0;
-      fl_flush_load_q <= 1'b0;
-      fl_flush_done_q <= 1'b0;
-      fl_dirupd_load_q <= 1'b0;
-      fl_dirupd_done_q <= 1'b0;
-      fl_ack_done_q <= 1'b0;
-      fl_safe_q <= 1'b0;
-      fl_vic_done_q <= 1'b0;
-      fl_offer_done_q <= 1'b0;
-      fl_offer_accept_q <= 1'b0;
+      fl_need_q <= {NEED_W{1'b0}};
+      fl_load_q <= {LOAD_W{1'b0}};
+      fl_seen_q <= {SEEN_W{1'b0}};
     end else if (trk_plan_i) begin
-      fl_exp_array_load_q <= 1'b0;
-      fl_exp_array_sent_q <= 1'b0;
-      fl_exp_fill_load_q <= 1'b0;
-      fl_exp_fill_sent_q <= 1'b0;
-      fl_drop_load_q <= 1'b0;
-      fl_drop_sent_q <= 1'b0;
-      fl_snp_load_q <= 1'b0;
-      fl_snp_done_q <= 1'b0;
-      fl_snp_data_q <= 1'b0;
-      fl_pull_load_q <= 1'b0;
-      fl_landed_q <= 1'b0;
-      fl_read_load_q <= 1'b0;
-      fl_fill_done_q <= 1'b0;
-      fl_rd_hart_load_q <= 1'b0;
-      fl_rd_hart_done_q <= 1'b0;
-      fl_comp_load_q <= 1'b0;
-      fl_rd_wbb_load_q <= 1'b0;
-      fl_rd_wbb_done_q <= 1'b0;
-      fl_cancel_load_q <= 1'b0;
-      fl_flush_load_q <= 1'b0;
-      fl_flush_done_q <= 1'b0;
-      fl_dirupd_load_q <= 1'b0;
-      fl_dirupd_done_q <= 1'b0;
-      fl_ack_done_q <= 1'b0;
-      fl_safe_q <= 1'b0;
-      fl_vic_done_q <= 1'b0;
-      fl_offer_done_q <= 1'b0;
-      fl_offer_accept_q <= 1'b0;
+      fl_need_q <= fl_need_plan;
+      fl_load_q <= {LOAD_W{1'b0}};
+      fl_seen_q <= {SEEN_W{1'b0}};
     end else if (trk_active_i) begin
-      // Jobs loaded into the issue ports
-      if (fl_dj_load_exp_array) begin
-        fl_exp_array_load_q <= 1'b1;
-      end
-      if (fl_dj_load_exp_fill) begin
-        fl_exp_fill_load_q <= 1'b1;
-      end
-      if (fl_dj_load_rd_hart) begin
-        fl_rd_hart_load_q <= 1'b1;
-      end
-      if (fl_dj_load_rd_wbb) begin
-        fl_rd_wbb_load_q <= 1'b1;
-      end
-      if (fl_dj_load_drop) begin
-        fl_drop_load_q <= 1'b1;
-      end
-      // An expectation is the first data job of a flow, so the first transfer after it is its own
-      if (trk_djob_sent_i && fl_exp_array_load_q) begin
-        fl_exp_array_sent_q <= 1'b1;
-      end
-      if (trk_djob_sent_i && fl_exp_fill_load_q) begin
-        fl_exp_fill_sent_q <= 1'b1;
-      end
-      // A drop waits for the expectations, and reads wait for it, so nothing is ahead of it
-      if (trk_djob_sent_i && fl_drop_load_q) begin
-        fl_drop_sent_q <= 1'b1;
-      end
-      if (trk_snp_load_i) begin
-        fl_snp_load_q <= 1'b1;
-      end
-      if (trk_rspo_load_i && fl_want_pull) begin
-        fl_pull_load_q <= 1'b1;
-      end
-      if (trk_rspo_load_i && !fl_want_pull) begin
-        fl_comp_load_q <= 1'b1;
-      end
-      if (trk_mjob_load_i && (fl_msel == MSEL_CANCEL)) begin
-        fl_cancel_load_q <= 1'b1;
-      end
-      if (trk_mjob_load_i && (fl_msel == MSEL_READ)) begin
-        fl_read_load_q <= 1'b1;
-      end
-      if (trk_mjob_load_i && (fl_msel == MSEL_FLUSH)) begin
-        fl_flush_load_q <= 1'b1;
-      end
-      if (trk_dirupd_load_i) begin
-        fl_dirupd_load_q <= 1'b1;
-      end
-
-      // Completions, taken by their kind and only for a step this tracker took
-      if (fl_snp_event && fl_need_snp_q) begin
-        fl_snp_done_q <= 1'b1;
-        fl_snp_data_q <= fl_sdone_data;
-      end
-      if (trk_ddone_i && (fl_ddone_kind == DJK_EXP_ARRAY) && fl_need_exp_array_q) begin
-        fl_landed_q <= 1'b1;
-      end
-      if (trk_ddone_i && (fl_ddone_kind == DJK_EXP_FILL) && fl_need_exp_fill_q) begin
-        fl_fill_done_q <= 1'b1;
-      end
-      if (trk_ddone_i && (fl_ddone_kind == DJK_RD_HART) && fl_rd_hart_load_q) begin
-        fl_rd_hart_done_q <= 1'b1;
-      end
-      if (trk_ddone_i && (fl_ddone_kind == DJK_RD_WBB) && fl_rd_wbb_load_q) begin
-        fl_rd_wbb_done_q <= 1'b1;
-      end
-      if (trk_mdone_i && fl_flush_load_q) begin
-        fl_flush_done_q <= 1'b1;
-      end
-      if (trk_updated_i) begin
-        fl_dirupd_done_q <= 1'b1;
-      end
-      if (trk_ack_i) begin
-        fl_ack_done_q <= 1'b1;
-      end
-      if (trk_edone_i && (trk_edone_kind_i == EDK_SAFE)) begin
-        fl_safe_q <= 1'b1;
-      end
-      if (trk_edone_i && (trk_edone_kind_i == EDK_DONE)) begin
-        fl_vic_done_q <= 1'b1;
-      end
-      if (fl_offer_event) begin
-        fl_offer_done_q   <= 1'b1;
-        fl_offer_accept_q <= fl_offer_accept;
-      end
+      fl_need_q <= fl_need_q | fl_need_more;
+      fl_load_q <= fl_load_q | fl_load_now;
+      fl_seen_q <= fl_seen_q | fl_seen_now;
     end
   end
 
-
-  // Choose the data job: expectations before what they cover, reads once the snoops answered
-  assign fl_snoop_ok = !fl_need_snp_q || fl_snp_done_q;
-  assign fl_want_exp_array = fl_need_exp_array_q && !fl_exp_array_load_q;
-  assign fl_want_exp_fill = fl_need_exp_fill_q && !fl_exp_fill_load_q;
 
   // Clear the deposit destination when the snoop brought no data, so no stale entry outlives
   // the flow. The tracker's next expectation would otherwise find it still registered.
-  assign fl_need_drop = fl_deposit_q && !fl_need_pull_q && fl_snp_done_q && !fl_snp_data_q;
-  assign fl_want_drop = fl_need_drop && !fl_drop_load_q &&
-      (!fl_need_exp_fill_q || fl_exp_fill_sent_q);
+  assign fl_need_drop = fl_deposit_q && !fl_need_q[NEED_PULL] && fl_seen_q[SEEN_SNP] &&
+      !fl_seen_q[SEEN_SNP_DATA];
 
-  assign fl_want_rd_hart = fl_need_rd_hart_q && !fl_rd_hart_load_q && fl_snoop_ok &&
-      (!fl_need_drop || fl_drop_load_q);
-  assign fl_want_rd_wbb = fl_need_rd_wbb_q && !fl_rd_wbb_load_q && fl_snoop_ok &&
-      (!fl_need_drop || fl_drop_load_q) &&
-      (!fl_deposit_q || fl_landed_q);
-
-  always @* begin
-    if (fl_want_exp_array) begin
-      fl_dsel = DSEL_EXP_ARRAY;
-    end else if (fl_want_exp_fill) begin
-      fl_dsel = DSEL_EXP_FILL;
-    end else if (fl_want_drop) begin
-      fl_dsel = DSEL_DROP_ARRAY;
-    end else if (fl_want_rd_hart) begin
-      fl_dsel = DSEL_RD_HART;
-    end else begin
-      fl_dsel = DSEL_RD_WBB;
-    end
-  end
-
-  assign trk_djob_req_o = trk_active_i &&
-      (fl_want_exp_array || fl_want_exp_fill || fl_want_drop || fl_want_rd_hart || fl_want_rd_wbb);
-
-  always @* begin
-    trk_djob_o = {DJOB_W{1'b0}};
-    trk_djob_o[DJF_TRK_LSB+:TRK_W] = SELF;
-    trk_djob_o[DJF_LINE_LSB+:LINE_W] = trk_line_i;
-    trk_djob_o[DJF_WAY_LSB+:WAY_W] = fl_way_q;
-    trk_djob_o[DJF_HART_LSB+:HART_W] = fl_offer_accept_q ? fl_target_q : trk_hart_i;
-    trk_djob_o[DJF_TXN_LSB+:TXN_W] = fl_offer_accept_q ? {TXN_W{1'b0}} : trk_txn_i;
-    trk_djob_o[DJF_GRANT_LSB+:GRANT_W] = fl_grant_q;
-    trk_djob_o[DJF_WBB_LSB+:WBB_W] = fl_wbb_q;
-    case (fl_dsel)
-      DSEL_EXP_ARRAY: begin
-        trk_djob_o[DJF_KIND_LSB+:DJK_W] = DJK_EXP_ARRAY;
-        trk_djob_o[DJF_TO_ARRAY_LSB] = 1'b1;
-      end
-      DSEL_EXP_FILL: begin
-        trk_djob_o[DJF_KIND_LSB+:DJK_W] = DJK_EXP_FILL;
-        trk_djob_o[DJF_TO_HART_LSB] = 1'b1;
-        trk_djob_o[DJF_TO_ARRAY_LSB] = 1'b1;
-      end
-      DSEL_DROP_ARRAY: begin
-        trk_djob_o[DJF_KIND_LSB+:DJK_W] = DJK_DROP_ARRAY;
-      end
-      DSEL_RD_HART: begin
-        trk_djob_o[DJF_KIND_LSB+:DJK_W] = DJK_RD_HART;
-        trk_djob_o[DJF_ERR_LSB] = fl_err_q;
-        trk_djob_o[DJF_TO_HART_LSB] = 1'b1;
-      end
-      default: begin
-        trk_djob_o[DJF_KIND_LSB+:DJK_W] = DJK_RD_WBB;
-      end
-    endcase
-  end
-
-  // Snoop job once the expected data is registered. The victim's back-invalidation uses the
-  // tracker's collection row too, so a relocating stash snoops after it.
-  assign fl_want_snp = fl_need_snp_q && !fl_snp_load_q &&
-      (!fl_need_exp_array_q || fl_exp_array_sent_q) && (!fl_need_vic_q || fl_vic_done_q);
-  assign trk_snp_req_o = trk_active_i && fl_want_snp;
-
-  always @* begin
-    trk_snp_o = {SJOB_W{1'b0}};
-    trk_snp_o[SJF_TRK_LSB+:TRK_W] = SELF;
-    trk_snp_o[SJF_OP_LSB+:SNP_OP_W] = fl_snp_op_q;
-    trk_snp_o[SJF_LINE_LSB+:LINE_W] = trk_line_i;
-    trk_snp_o[SJF_HARTS_LSB+:NUM_HARTS] = fl_snp_harts_q;
-    trk_snp_o[SJF_FWD_HART_LSB+:HART_W] = trk_hart_i;
-    trk_snp_o[SJF_FWD_TXN_LSB+:TXN_W] = trk_txn_i;
-  end
-
-  // DataPull once the write data is registered and a dirty victim has left its way, Comp once
-  // everything it covers is over
-  assign fl_want_pull = fl_need_pull_q && !fl_pull_load_q && fl_exp_array_sent_q &&
-      (!fl_vic_dirty_q || fl_safe_q);
-  assign fl_want_comp = fl_need_comp_q && !fl_comp_load_q && fl_snoop_ok &&
-      (!fl_need_drop || fl_drop_sent_q) &&
-      (!fl_need_pull_q || (fl_pull_load_q && fl_landed_q)) &&
-      (!fl_need_flush_q || fl_flush_done_q);
-  assign trk_rspo_req_o = trk_active_i && (fl_want_pull || fl_want_comp);
-
-  always @* begin
-    trk_rspo_o = {RSPO_FLIT_W{1'b0}};
-    trk_rspo_o[RSPOF_OP_LSB+:RSPO_OP_W] = (trk_active_i && fl_want_pull) ? RSPO_DATA_PULL : RSPO_COMP;
-    trk_rspo_o[RSPOF_HART_LSB+:HART_W] = trk_hart_i;
-    trk_rspo_o[RSPOF_TXN_LSB+:TXN_W] = trk_txn_i;
-    trk_rspo_o[RSPOF_TRK_LSB+:TRK_W] = SELF;
-    trk_rspo_o[RSPOF_GRANT_LSB+:GRANT_W] = fl_grant_q;
-    trk_rspo_o[RSPOF_ERR_LSB] = fl_err_q;
-  end
-
-  // Memory jobs: a cancel of an unused clean entry, the fill read after its expectation and a
-  // dirty victim's read-out, and the flush wait once a clean write is in the buffer
-  assign fl_flush_ok = !fl_wb_q || (fl_deposit_q ?
-      (fl_snp_done_q && (fl_snp_data_q ? fl_rd_wbb_done_q : fl_cancel_load_q)) : fl_rd_wbb_done_q);
-  assign fl_want_cancel = fl_need_cancel_q && !fl_cancel_load_q;
-  assign fl_want_read = fl_need_read_q && !fl_read_load_q && fl_exp_fill_sent_q &&
-      (!fl_vic_dirty_q || fl_safe_q);
-  assign fl_want_flush = fl_need_flush_q && !fl_flush_load_q && fl_flush_ok;
-
-  always @* begin
-    if (fl_want_cancel) begin
-      fl_msel = MSEL_CANCEL;
-    end else if (fl_want_read) begin
-      fl_msel = MSEL_READ;
-    end else begin
-      fl_msel = MSEL_FLUSH;
-    end
-  end
-
-  assign trk_mjob_req_o = trk_active_i && (fl_want_cancel || fl_want_read || fl_want_flush);
-
-  always @* begin
-    trk_mjob_o = {MJOB_W{1'b0}};
-    trk_mjob_o[MJF_TRK_LSB+:TRK_W] = SELF;
-    trk_mjob_o[MJF_LINE_LSB+:LINE_W] = trk_line_i;
-    trk_mjob_o[MJF_WBB_LSB+:WBB_W] = fl_wbb_q;
-    case (fl_msel)
-      MSEL_CANCEL: trk_mjob_o[MJF_KIND_LSB+:MJK_W] = MJK_CANCEL;
-      MSEL_READ: trk_mjob_o[MJF_KIND_LSB+:MJK_W] = MJK_READ;
-      default: trk_mjob_o[MJF_KIND_LSB+:MJK_W] = MJK_FLUSH_WAIT;
-    endcase
-  end
+  // Jobs onto the issue ports
+  apl_trk_flow_jobs #(
+      .ENTRY(ENTRY)
+  ) u_jobs (
+      .trk_active_i   (trk_active_i),
+      .fl_need_i      (fl_need_q),
+      .fl_load_i      (fl_load_q),
+      .fl_seen_i      (fl_seen_q),
+      .fl_need_drop_i (fl_need_drop),
+      .fl_way_i       (fl_way_q),
+      .fl_grant_i     (fl_grant_q),
+      .fl_err_i       (fl_err_q),
+      .fl_wbb_i       (fl_wbb_q),
+      .fl_deposit_i   (fl_deposit_q),
+      .fl_wb_i        (fl_wb_q),
+      .fl_vic_dirty_i (fl_vic_dirty_q),
+      .fl_snp_op_i    (fl_snp_op_q),
+      .fl_snp_harts_i (fl_snp_harts_q),
+      .fl_target_i    (fl_target_q),
+      .trk_hart_i     (trk_hart_i),
+      .trk_txn_i      (trk_txn_i),
+      .trk_line_i     (trk_line_i),
+      .trk_rspo_req_o (trk_rspo_req_o),
+      .trk_rspo_o     (trk_rspo_o),
+      .trk_rspo_load_i(trk_rspo_load_i),
+      .trk_snp_req_o  (trk_snp_req_o),
+      .trk_snp_o      (trk_snp_o),
+      .trk_snp_load_i (trk_snp_load_i),
+      .trk_djob_req_o (trk_djob_req_o),
+      .trk_djob_o     (trk_djob_o),
+      .trk_djob_load_i(trk_djob_load_i),
+      .trk_mjob_req_o (trk_mjob_req_o),
+      .trk_mjob_o     (trk_mjob_o),
+      .trk_mjob_load_i(trk_mjob_load_i),
+      .fl_load_o      (fl_load_jobs)
+  );
 
 
   // Directory update once the outcome is known
-  assign fl_want_dirupd = fl_need_dirupd_q && !fl_dirupd_load_q;
-  assign trk_dirupd_req_o = trk_active_i && fl_want_dirupd;
+  assign trk_dirupd_req_o = trk_active_i && fl_need_q[NEED_DIRUPD] && !fl_load_q[LOAD_DIRUPD];
   assign trk_way_o = fl_way_q;
   assign trk_dstate_o = fl_nstate_q;
   assign trk_dsharers_o = fl_nsharers_q;
 
   // Release once every step is over
-  assign fl_finished = (!fl_need_exp_array_q || fl_exp_array_sent_q) &&
-      (!fl_need_exp_fill_q || fl_fill_done_q) && fl_snoop_ok &&
-      (!fl_need_pull_q || fl_landed_q) &&
-      (!(fl_deposit_q && fl_snp_done_q && fl_snp_data_q) || fl_landed_q) &&
-      (!fl_need_drop || fl_drop_sent_q) &&
-      (!fl_need_read_q || fl_read_load_q) && (!fl_need_rd_hart_q || fl_rd_hart_done_q) &&
-      (!fl_need_comp_q || fl_comp_load_q) && (!fl_need_rd_wbb_q || fl_rd_wbb_done_q) &&
-      (!fl_need_cancel_q || fl_cancel_load_q) && (!fl_need_flush_q || fl_flush_done_q) &&
-      (!fl_need_dirupd_q || fl_dirupd_done_q) && (!fl_need_ack_q || fl_ack_done_q) &&
-      (!fl_need_vic_q || fl_vic_done_q) && (!fl_stash_q || fl_offer_done_q);
-
+  assign fl_snoop_ok = !fl_need_q[NEED_SNP] || fl_seen_q[SEEN_SNP];
+  assign fl_finished = (!fl_need_q[NEED_EXP_ARRAY] || fl_seen_q[SEEN_EXP_ARRAY]) &&
+      (!fl_need_q[NEED_EXP_FILL] || fl_seen_q[SEEN_FILL]) && fl_snoop_ok &&
+      (!fl_need_q[NEED_PULL] || fl_seen_q[SEEN_LANDED]) &&
+      (!(fl_deposit_q && fl_seen_q[SEEN_SNP] && fl_seen_q[SEEN_SNP_DATA]) ||
+       fl_seen_q[SEEN_LANDED]) &&
+      (!fl_need_drop || fl_seen_q[SEEN_DROP]) &&
+      (!fl_need_q[NEED_READ] || fl_load_q[LOAD_READ]) &&
+      (!fl_need_q[NEED_RD_HART] || fl_seen_q[SEEN_RD_HART]) &&
+      (!fl_need_q[NEED_COMP] || fl_load_q[LOAD_COMP]) &&
+      (!fl_need_q[NEED_RD_WBB] || fl_seen_q[SEEN_RD_WBB]) &&
+      (!fl_need_q[NEED_CANCEL] || fl_load_q[LOAD_CANCEL]) &&
+      (!fl_need_q[NEED_FLUSH] || fl_seen_q[SEEN_FLUSH]) &&
+      (!fl_need_q[NEED_DIRUPD] || fl_seen_q[SEEN_DIRUPD]) &&
+      (!fl_need_q[NEED_ACK] || fl_seen_q[SEEN_ACK]) &&
+      (!fl_need_q[NEED_VIC] || fl_seen_q[SEEN_VIC]) &&
+      (!fl_need_q[NEED_OFFER] || fl_seen_q[SEEN_OFFER]);
 
   assign trk_finished_o = fl_finished;
-  assign trk_updating_o = trk_active_i && fl_dirupd_load_q && !fl_dirupd_done_q;
+  assign trk_updating_o = trk_active_i && fl_load_q[LOAD_DIRUPD] && !fl_seen_q[SEEN_DIRUPD];
 
 endmodule

@@ -118,7 +118,7 @@ Tests not yet written:
 Weaknesses found and not yet mended:
 
 * The reference model gives a write error to the next clean of a line, where the specification flags only a clean that waited for the failed write. Random traffic with write errors could report a false mismatch.
-* Two surviving mutants are waived by argument, not proved equivalent (`dv/mutants/waivers.tsv`). The rows drawn for `apl_data`, `apl_ingress`, `apl_maint` and `apl_regs` are in the table but not yet run in CI.
+* One surviving mutant is waived by argument, not proved equivalent (`dv/mutants/waivers.tsv`). The rows drawn for `apl_data`, `apl_ingress`, `apl_maint` and `apl_regs` are in the table but not yet run in CI.
 * Verilator lint does not read the checkers, because `disable iff` on the asynchronous reset gives SYNCASYNCNET warnings there. slang lints them.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
 * Synthesis warns that reads by a 6-bit index into 48-entry arrays of the trackers can pass the end, and the release broadcast to the 48 trackers fails timing with ideal clocks and fan-out wires (-309 ps), although it meets the layout estimate. `make pnr` does not yet run the equivalence check, the gate-level test or the reset-from-unknown check. `make synth-units` has not been run since `apl_stash` was added, although `make synth-unit UNIT=apl_stash` passes (12,846 cells, timing met at 480 MHz by the layout estimate).
