@@ -59,6 +59,9 @@ nothing.
    * - ``test_stash_hit_relocation``
      - A hit outside the target's mask moves into it, with the target's way
        free or holding a dirty line, and its old way is left free
+   * - ``test_stash_rrpv``
+     - A stashed line, placed on a miss or written in place, gets RRPV 0, so
+       the next miss of its set evicts an older fill
    * - ``test_stash_pending_write``
      - A Stash of a line whose dirty eviction is still in the writeback
        buffer and waits 400 cycles for its write response

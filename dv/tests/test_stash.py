@@ -468,6 +468,39 @@ async def test_stash_hit_relocation(dut):
 
 
 @cocotb.test()
+async def test_stash_rrpv(dut):
+    """A stashed line gets RRPV 0, so the next miss of its set evicts an older fill instead"""
+    env, states, harts, log = await begin(dut, "stash_rrpv", 88)
+    if not env.stash_en:
+        await disabled(env, states, harts)
+        return
+    target, filler, misser, producer = harts[1], harts[2], harts[5], harts[3]
+    await set_masks(env, [target, filler, misser], 0x0003)
+    target.config.stash_accept = 0.0
+    for index, placement in enumerate(("miss", "hit in place", "miss", "hit in place")):
+        x, a, b = (env.line(index % 2, 230 + index, 2300 + k) for k in range(3))
+        env.preload([x, a, b])
+
+        # X ends in way 0 with RRPV 0 and A in way 1 with RRPV 2
+        if placement == "miss":
+            await env.done(producer.op_stash(x, target.hart))
+            await env.done(filler.op_load(a))
+        else:
+            await env.done(filler.op_load(x))
+            await env.done(filler.op_load(a))
+            await env.done(producer.op_stash(x, target.hart))
+        await env.drain()
+        since = env.sched.now()
+
+        # Aging raises X to 1 and A to 3, so the miss evicts A
+        await env.done(misser.op_load(b))
+        await env.drain()
+        check(filler.state(a) == I, f"the miss after a stash ({placement}) did not evict the older fill")
+        check(log.write_count(x, since) == 0, f"the miss after a stash ({placement}) evicted the stashed line")
+    await env.finish()
+
+
+@cocotb.test()
 async def test_stash_pending_write(dut):
     """A stash of a line whose dirty eviction is in the writeback buffer and waits for its response"""
     config = directed_config(80)
