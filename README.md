@@ -82,7 +82,7 @@ Each figure below names the make target that measured it. Tests run two slices o
 | AXI R busy with streaming misses, at least 90% | 81.1% and 81.5% (missed) | `make test` (`test_perf.test_stream`) |
 | AXI R busy with half the victims dirty, at least 80% | 70.9% and 71.3% (missed) | `make test` (`test_perf.test_stream_dirty`) |
 | Hart 0 hit rate and latency with 4 ways while seven harts stream | not measured | no test yet |
-| Consumer reads needing no memory read in the ping-pong stash workload | not measured | no test measures it yet |
+| Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads | `make test` (`test_stash_grid.test_stash_grid`) |
 
 The figures in the first three rows are per slice (slice 0, then slice 1). The last `make test` run passed 113 tests and listed 16 known failures. `make mutants` killed 13 of the 15 mutants of the units in CI and waived the other two. Synthesis and layout run at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). These figures were measured on the RTL of a few hours before this landing, before the last changes to the trackers, the data array and eviction, and were not run again:
 
@@ -102,7 +102,7 @@ Features not built yet:
 * The poisoned-line table for a double-bit error on a dirty victim (design review finding 7). The data array marks the writeback buffer entry poisoned, but a later read of the line from memory is not flagged.
 * The partition flush walk, the address walks of `apl_maint`, the per-partition hit, miss and occupancy counters, the error log, the interrupt (`irq_o` is held low), error injection and fence clearing over APB. The directory and data SECDED work inside the slice, but their error reports reach no register yet.
 * The coverage and formal targets of the sign-off plan, which wait for every unit to run at the top level.
-* Tests of the hart 0 isolation target and of the ping-pong stash workload.
+* A test of the hart 0 isolation target.
 
 Failing tests and missed targets:
 
