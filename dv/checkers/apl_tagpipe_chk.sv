@@ -19,6 +19,7 @@ module apl_tagpipe_chk #(
     tp_start_valid_o,
     tp_start_o,
     tp_init_ack_o,
+    tp_walk_valid_o,
     tp_wbb_claim_o,
     mem_wbb_free_i,
     tp_valid_s1_q,
@@ -66,6 +67,7 @@ module apl_tagpipe_chk #(
   input logic tp_start_valid_o;
   input logic [START_W-1:0] tp_start_o;
   input logic tp_init_ack_o;
+  input logic tp_walk_valid_o;
   input logic tp_wbb_claim_o;
   input logic mem_wbb_free_i;
   input logic tp_valid_s1_q;
@@ -118,7 +120,8 @@ module apl_tagpipe_chk #(
     end else begin
       accepted <= accepted + COUNT_W'(trk_op_valid_i && tp_trk_op_ready_o) +
           COUNT_W'(ig_req_valid_i && tp_req_ready_o) + COUNT_W'(mt_op_valid_i && tp_mt_op_ready_o);
-      finished <= finished + COUNT_W'(tp_start_valid_o) + COUNT_W'(tp_init_ack_o);
+      finished <= finished + COUNT_W'(tp_start_valid_o) + COUNT_W'(tp_init_ack_o) +
+          COUNT_W'(tp_walk_valid_o);
     end
   end
 
@@ -173,6 +176,9 @@ module apl_tagpipe_chk #(
   a_ack_per_init :
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_init_ack_o == (tp_valid_s4_q && kind_s4 == OPK_INIT));
+  a_report_per_visit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_walk_valid_o == (tp_valid_s4_q && kind_s4 == OPK_WALK));
   a_start_tracker :
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_start_valid_o |-> tp_start_o[STF_TRK_LSB+:TRK_W] == tp_op_s4_q[OPF_TRK_LSB+:TRK_W]);
@@ -236,7 +242,7 @@ module apl_tagpipe_chk #(
       ig_req_valid_i |-> ig_req_i[OPF_KIND_LSB+:OPK_W] == OPK_NEW);
   a_mt_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mt_op_valid_i |-> mt_op_i[OPF_KIND_LSB+:OPK_W] == OPK_INIT);
+      mt_op_valid_i |-> mt_op_i[OPF_KIND_LSB+:OPK_W] inside {OPK_INIT, OPK_WALK, OPK_NEW});
 
   // Cases the tests must reach
   c_hold :

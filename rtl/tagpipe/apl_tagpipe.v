@@ -35,6 +35,11 @@ module apl_tagpipe #(
     tp_start_valid_o,
     tp_start_o,
     tp_init_ack_o,
+    tp_walk_valid_o,
+    tp_walk_ways_o,
+    tp_walk_dirty_o,
+    tp_walk_tags_o,
+    tp_walk_parts_o,
     tp_evt_valid_o,
     tp_evt_hit_o,
     tp_evt_part_o,
@@ -116,6 +121,13 @@ module apl_tagpipe #(
   output wire [START_W-1:0] tp_start_o;
 
   output wire tp_init_ack_o;
+
+  // Row of a set visited by the flush walk
+  output wire tp_walk_valid_o;
+  output wire [NUM_WAYS-1:0] tp_walk_ways_o;
+  output wire [NUM_WAYS-1:0] tp_walk_dirty_o;
+  output wire [NUM_WAYS*TAG_W-1:0] tp_walk_tags_o;
+  output wire [NUM_WAYS*PART_W-1:0] tp_walk_parts_o;
 
   // Counter events
   output wire tp_evt_valid_o;
@@ -220,6 +232,8 @@ module apl_tagpipe #(
   wire tp_fence_insert;
   wire [WAY_W-1:0] tp_fence_insert_way;
   wire tp_free2_unused;
+
+  genvar way;
 
   // Two-entry look-ahead is not needed because S4 claims against the current flag
   assign tp_free2_unused = mem_wbb_free2_i;
@@ -496,5 +510,20 @@ module apl_tagpipe #(
       .tp_ecc_way_o         (tp_ecc_way_o),
       .tp_ecc_unfenced_o    (tp_ecc_unfenced_o)
   );
+
+  // Report a visited row, leaving out ways with an uncorrectable error
+  assign tp_walk_valid_o = tp_valid_s4_q && (tp_op_s4_q[OPF_KIND_LSB+:OPK_W] == OPK_WALK);
+
+  generate
+    for (way = 0; way < NUM_WAYS; way = way + 1) begin : g_walk
+      wire [HST_W-1:0] state;
+
+      assign state = tp_row_s4[way*WAY_DATA_W+WYF_STATE_LSB+:HST_W];
+      assign tp_walk_ways_o[way] = (state != HST_I) && !tp_fenced_s4[way] && !tp_double_s4[way];
+      assign tp_walk_dirty_o[way] = (state == HST_E) || (state == HST_O) || (state == HST_M);
+      assign tp_walk_tags_o[way*TAG_W+:TAG_W] = tp_row_s4[way*WAY_DATA_W+WYF_TAG_LSB+:TAG_W];
+      assign tp_walk_parts_o[way*PART_W+:PART_W] = tp_row_s4[way*WAY_DATA_W+WYF_APART_LSB+:PART_W];
+    end
+  endgenerate
 
 endmodule

@@ -150,6 +150,14 @@ module apl_llc #(
   wire [NUM_HARTS*PART_W-1:0] cfg_hart_part;
   wire [NUM_PARTS*TRK_W-1:0] cfg_quota;
 
+  // Partition flush stays idle until the register block drives it
+  localparam [PART_W-1:0] FLUSH_PART_NONE = {PART_W{1'b0}};
+  localparam [NUM_WAYS-1:0] FLUSH_WAYS_NONE = {NUM_WAYS{1'b0}};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NUM_SLICES-1:0] flush_busy;
+  wire [NUM_SLICES-1:0] flush_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Synchronize the reset release
   apl_rst_sync u_rst_sync (
       .clk(clk),
@@ -245,7 +253,14 @@ module apl_llc #(
           .m_axi_rvalid(m_axi_rvalid[slice]),
           .m_axi_rready(m_axi_rready[slice]),
           .cfg_hart_part_i(cfg_hart_part),
-          .cfg_quota_i(cfg_quota)
+          .cfg_quota_i(cfg_quota),
+          .flush_start_i(1'b0),
+          .flush_flush_i(1'b0),
+          .flush_by_part_i(1'b0),
+          .flush_part_i(FLUSH_PART_NONE),
+          .flush_ways_i(FLUSH_WAYS_NONE),
+          .flush_busy_o(flush_busy[slice]),
+          .flush_done_o(flush_done[slice])
       );
     end
   endgenerate

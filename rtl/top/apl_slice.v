@@ -31,6 +31,13 @@ module apl_slice #(
     link_up_o,
     cfg_hart_part_i,
     cfg_quota_i,
+    flush_start_i,
+    flush_flush_i,
+    flush_by_part_i,
+    flush_part_i,
+    flush_ways_i,
+    flush_busy_o,
+    flush_done_o,
     m_axi_awid,
     m_axi_awaddr,
     m_axi_awlen,
@@ -103,6 +110,15 @@ module apl_slice #(
   // Configuration
   input wire [NUM_HARTS*PART_W-1:0] cfg_hart_part_i;
   input wire [NUM_PARTS*TRK_W-1:0] cfg_quota_i;
+
+  // Partition flush
+  input wire flush_start_i;
+  input wire flush_flush_i;
+  input wire flush_by_part_i;
+  input wire [PART_W-1:0] flush_part_i;
+  input wire [NUM_WAYS-1:0] flush_ways_i;
+  output wire flush_busy_o;
+  output wire flush_done_o;
 
   // AXI4 master
   output wire [AXI_WID_W-1:0] m_axi_awid;
@@ -181,6 +197,17 @@ module apl_slice #(
   wire [OP_W-1:0] mt_op;
   wire tp_init_ack;
   wire mt_init_done;
+
+  // Flush walk visits and its trackers
+  wire tp_walk_valid;
+  wire [NUM_WAYS-1:0] tp_walk_ways;
+  wire [NUM_WAYS-1:0] tp_walk_dirty;
+  wire [NUM_WAYS*TAG_W-1:0] tp_walk_tags;
+  wire [NUM_WAYS*PART_W-1:0] tp_walk_parts;
+  wire mt_rsv_req;
+  wire [PART_W-1:0] mt_rsv_part;
+  wire trk_mt_take;
+  wire trk_mt_done;
 
   // Tracker and writeback buffer lookups
   wire tp_cam_valid_s1;
@@ -377,6 +404,11 @@ module apl_slice #(
       .tp_start_valid_o      (tp_start_valid),
       .tp_start_o            (tp_start),
       .tp_init_ack_o         (tp_init_ack),
+      .tp_walk_valid_o       (tp_walk_valid),
+      .tp_walk_ways_o        (tp_walk_ways),
+      .tp_walk_dirty_o       (tp_walk_dirty),
+      .tp_walk_tags_o        (tp_walk_tags),
+      .tp_walk_parts_o       (tp_walk_parts),
       .tp_evt_valid_o        (tp_evt_valid),
       .tp_evt_hit_o          (tp_evt_hit),
       .tp_evt_part_o         (tp_evt_part),
@@ -445,6 +477,10 @@ module apl_slice #(
       .ig_refuse_i         (ig_refuse),
       .ig_refuse_hart_i    (ig_refuse_hart),
       .ig_refuse_part_i    (ig_refuse_part),
+      .mt_rsv_req_i        (mt_rsv_req),
+      .mt_rsv_part_i       (mt_rsv_part),
+      .trk_mt_take_o       (trk_mt_take),
+      .trk_mt_done_o       (trk_mt_done),
       .tp_cam_valid_s1_i   (tp_cam_valid_s1),
       .tp_cam_line_s1_i    (tp_cam_line_s1),
       .tp_cam_trk_s1_i     (tp_cam_trk_s1),
@@ -609,15 +645,33 @@ module apl_slice #(
   // Directory initialization and maintenance walks
   apl_maint #(
       .NUM_SLICES(NUM_SLICES),
-      .SETS      (SETS)
+      .SETS      (SETS),
+      .SLICE_ID  (SLICE_ID)
   ) u_maint (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .mt_op_valid_o   (mt_op_valid),
-      .tp_mt_op_ready_i(tp_mt_op_ready),
-      .mt_op_o         (mt_op),
-      .tp_init_ack_i   (tp_init_ack),
-      .mt_init_done_o  (mt_init_done)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mt_op_valid_o     (mt_op_valid),
+      .tp_mt_op_ready_i  (tp_mt_op_ready),
+      .mt_op_o           (mt_op),
+      .tp_init_ack_i     (tp_init_ack),
+      .mt_init_done_o    (mt_init_done),
+      .mt_flush_start_i  (flush_start_i),
+      .mt_flush_flush_i  (flush_flush_i),
+      .mt_flush_by_part_i(flush_by_part_i),
+      .mt_flush_part_i   (flush_part_i),
+      .mt_flush_ways_i   (flush_ways_i),
+      .mt_flush_busy_o   (flush_busy_o),
+      .mt_flush_done_o   (flush_done_o),
+      .tp_walk_valid_i   (tp_walk_valid),
+      .tp_walk_ways_i    (tp_walk_ways),
+      .tp_walk_dirty_i   (tp_walk_dirty),
+      .tp_walk_tags_i    (tp_walk_tags),
+      .tp_walk_parts_i   (tp_walk_parts),
+      .mt_rsv_req_o      (mt_rsv_req),
+      .mt_rsv_part_o     (mt_rsv_part),
+      .trk_mt_take_i     (trk_mt_take),
+      .trk_free_id_i     (trk_free_id),
+      .trk_mt_done_i     (trk_mt_done)
   );
 
 endmodule

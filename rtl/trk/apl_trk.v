@@ -20,6 +20,10 @@ module apl_trk #(
     ig_refuse_i,
     ig_refuse_hart_i,
     ig_refuse_part_i,
+    mt_rsv_req_i,
+    mt_rsv_part_i,
+    trk_mt_take_o,
+    trk_mt_done_o,
     tp_cam_valid_s1_i,
     tp_cam_line_s1_i,
     tp_cam_trk_s1_i,
@@ -66,6 +70,11 @@ module apl_trk #(
   localparam integer ISSUE_GROUP = 8;
   localparam integer REL_W = 1;
 
+  // A walk that has waited this long may take the last free tracker
+  localparam integer WALK_WAIT_W = 4;
+  localparam [WALK_WAIT_W-1:0] WALK_WAIT_MAX = {WALK_WAIT_W{1'b1}};
+  localparam integer RSPO_WALK_W = RSPO_FLIT_W + 1;
+
   input wire clk;
   input wire rst_n;
 
@@ -83,6 +92,12 @@ module apl_trk #(
   input wire ig_refuse_i;
   input wire [HART_W-1:0] ig_refuse_hart_i;
   input wire [PART_W-1:0] ig_refuse_part_i;
+
+  // Reservation and completion of walk operations
+  input wire mt_rsv_req_i;
+  input wire [PART_W-1:0] mt_rsv_part_i;
+  output wire trk_mt_take_o;
+  output wire trk_mt_done_o;
 
   // Line CAM
   input wire tp_cam_valid_s1_i;
@@ -136,6 +151,16 @@ module apl_trk #(
   input wire [EDONE_W-1:0] ev_edone_i;
   input wire mem_wbb_freed_i;
 
+  // Offers, shared by apl_ingress and the walk
+  wire al_free;
+  wire al_free_any;
+  wire al_free_spare;
+  wire al_take;
+  wire al_take_granted;
+  wire [PART_W-1:0] al_take_part;
+  reg [WALK_WAIT_W-1:0] trk_walk_wait_q;
+  reg [NUM_TRK-1:0] trk_walk_q;
+
   // Tracker releases and victim line releases
   wire trk_rel_valid;
   wire [TRK_W-1:0] trk_rel_id;
@@ -170,6 +195,7 @@ module apl_trk #(
   wire [NUM_TRK-1:0] trk_op_load;
   wire [NUM_TRK-1:0] trk_rspo_req;
   wire [NUM_TRK*RSPO_FLIT_W-1:0] trk_rspo_data;
+  wire [NUM_TRK*RSPO_WALK_W-1:0] trk_rspo_walk_data;
   wire [NUM_TRK-1:0] trk_rspo_load;
   wire [NUM_TRK-1:0] trk_snp_req;
   wire [NUM_TRK*SJOB_W-1:0] trk_snp_data;
@@ -195,6 +221,9 @@ module apl_trk #(
   wire trk_resp_valid;
   wire trk_resp_ready;
   wire [RSPO_FLIT_W-1:0] trk_resp_flit;
+  wire trk_resp_any;
+  wire trk_resp_walk;
+  wire trk_resp_issue_ready;
   wire [RSPO_FLIT_W-1:0] trk_cg_flit;
   wire trk_merge_load;
   wire trk_merge_pick_cg;
@@ -227,6 +256,36 @@ module apl_trk #(
     end
   endfunction
 
+  // Give the walk the offered tracker while another stays free, or once it has waited long
+  assign trk_mt_take_o = mt_rsv_req_i &&
+      (al_free_spare || (al_free && (trk_walk_wait_q == WALK_WAIT_MAX)));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_walk_wait_q <= {WALK_WAIT_W{1'b0}};
+    end else if (trk_mt_take_o || !mt_rsv_req_i) begin
+      trk_walk_wait_q <= {WALK_WAIT_W{1'b0}};
+    end else if (trk_walk_wait_q != WALK_WAIT_MAX) begin
+      trk_walk_wait_q <= trk_walk_wait_q + 1'b1;
+    end
+  end
+
+  // Hide the offer from apl_ingress in a cycle the walk takes it
+  assign trk_free_o = al_free && !trk_mt_take_o;
+  assign trk_free_any_o = al_free_any && !trk_mt_take_o;
+  assign al_take = ig_take_i || trk_mt_take_o;
+  assign al_take_granted = ig_take_granted_i && !trk_mt_take_o;
+  assign al_take_part = trk_mt_take_o ? mt_rsv_part_i : ig_take_part_i;
+
+  // Mark the trackers taken by the walk
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_walk_q <= {NUM_TRK{1'b0}};
+    end else if (al_take) begin
+      trk_walk_q <= (trk_walk_q & ~trk_taken) | (trk_mt_take_o ? trk_taken : {NUM_TRK{1'b0}});
+    end
+  end
+
   // Reservation, quotas and credit grants
   apl_trk_alloc #(
       .QUOTA_EN(QUOTA_EN)
@@ -234,14 +293,15 @@ module apl_trk #(
       .clk              (clk),
       .rst_n            (rst_n),
       .cfg_quota_i      (cfg_quota_i),
-      .trk_free_o       (trk_free_o),
-      .trk_free_any_o   (trk_free_any_o),
+      .trk_free_o       (al_free),
+      .trk_free_any_o   (al_free_any),
+      .trk_free_spare_o (al_free_spare),
       .trk_free_id_o    (trk_free_id_o),
       .trk_part_full_o  (trk_part_full_o),
       .trk_hart_owed_o  (trk_hart_owed_o),
-      .ig_take_i        (ig_take_i),
-      .ig_take_granted_i(ig_take_granted_i),
-      .ig_take_part_i   (ig_take_part_i),
+      .ig_take_i        (al_take),
+      .ig_take_granted_i(al_take_granted),
+      .ig_take_part_i   (al_take_part),
       .ig_take_hart_i   (ig_take_hart_i),
       .ig_refuse_i      (ig_refuse_i),
       .ig_refuse_hart_i (ig_refuse_hart_i),
@@ -380,23 +440,37 @@ module apl_trk #(
       .trk_index_o(trk_op_index)
   );
 
-  // Comp and DataPull
+  // Comp and DataPull. A walk tracker's Comp carries its mark, because the tracker may be
+  // released and taken again while the Comp waits in the issue registers.
+  generate
+    for (entry = 0; entry < NUM_TRK; entry = entry + 1) begin : g_rspo_walk
+      assign trk_rspo_walk_data[entry*RSPO_WALK_W+:RSPO_WALK_W] = {
+        trk_walk_q[entry], trk_rspo_data[entry*RSPO_FLIT_W+:RSPO_FLIT_W]
+      };
+    end
+  endgenerate
+
   apl_trk_issue #(
       .NUM_REQ   (NUM_TRK),
       .GROUP_SIZE(ISSUE_GROUP),
-      .WIDTH     (RSPO_FLIT_W)
+      .WIDTH     (RSPO_WALK_W)
   ) u_rspo_issue (
       .clk        (clk),
       .rst_n      (rst_n),
       .trk_req_i  (trk_rspo_req),
-      .trk_data_i (trk_rspo_data),
+      .trk_data_i (trk_rspo_walk_data),
       .trk_load_o (trk_rspo_load),
       .trk_sent_o (trk_rspo_sent),
-      .trk_valid_o(trk_resp_valid),
-      .trk_ready_i(trk_resp_ready),
-      .trk_data_o (trk_resp_flit),
+      .trk_valid_o(trk_resp_any),
+      .trk_ready_i(trk_resp_issue_ready),
+      .trk_data_o ({trk_resp_walk, trk_resp_flit}),
       .trk_index_o(trk_resp_index)
   );
+
+  // Send a walk operation's Comp to apl_maint, never to the mesh
+  assign trk_resp_valid = trk_resp_any && !trk_resp_walk;
+  assign trk_resp_issue_ready = trk_resp_walk || trk_resp_ready;
+  assign trk_mt_done_o = trk_resp_any && trk_resp_walk;
 
   // Snoop jobs
   apl_trk_issue #(

@@ -8,6 +8,7 @@ module apl_trk_alloc #(
     cfg_quota_i,
     trk_free_o,
     trk_free_any_o,
+    trk_free_spare_o,
     trk_free_id_o,
     trk_part_full_o,
     trk_hart_owed_o,
@@ -54,6 +55,7 @@ module apl_trk_alloc #(
   // Reservation, to apl_ingress
   output wire trk_free_o;
   output wire trk_free_any_o;
+  output wire trk_free_spare_o;
   output wire [TRK_W-1:0] trk_free_id_o;
   output wire [NUM_PARTS-1:0] trk_part_full_o;
   output wire [NUM_HARTS-1:0] trk_hart_owed_o;
@@ -166,6 +168,7 @@ module apl_trk_alloc #(
 
   assign trk_free_o = al_cur_valid_q && (al_unrsv_q != {NUM_TRK_W{1'b0}});
   assign trk_free_any_o = al_cur_valid_q;
+  assign trk_free_spare_o = al_cur_valid_q && (al_unrsv_q >= TWO_TRK);
   assign trk_free_id_o = al_cur_id_q;
 
   // Record the partition that each taken tracker counts against

@@ -52,7 +52,25 @@ module apl_tagpipe_tb #(
     tp_inject_way_i,
     tp_inject_bit_a_i,
     tp_inject_bit_b_i,
-    mt_init_done_o
+    mt_init_done_o,
+    mt_flush_start_i,
+    mt_flush_flush_i,
+    mt_flush_by_part_i,
+    mt_flush_part_i,
+    mt_flush_ways_i,
+    mt_flush_busy_o,
+    mt_flush_done_o,
+    mt_op_valid_o,
+    tp_mt_op_ready_o,
+    mt_op_o,
+    tp_walk_valid_o,
+    tp_walk_ways_o,
+    tp_walk_dirty_o,
+    mt_rsv_req_o,
+    mt_rsv_part_o,
+    trk_mt_take_i,
+    trk_free_id_i,
+    trk_mt_done_i
 );
 
   `include "apl_cfg.vh"
@@ -117,23 +135,66 @@ module apl_tagpipe_tb #(
   input wire [INJ_BIT_W-1:0] tp_inject_bit_b_i;
   output wire mt_init_done_o;
 
+  // Flush walk controls and its tracker handshake
+  input wire mt_flush_start_i;
+  input wire mt_flush_flush_i;
+  input wire mt_flush_by_part_i;
+  input wire [PART_W-1:0] mt_flush_part_i;
+  input wire [NUM_WAYS-1:0] mt_flush_ways_i;
+  output wire mt_flush_busy_o;
+  output wire mt_flush_done_o;
+  output wire mt_op_valid_o;
+  output wire tp_mt_op_ready_o;
+  output wire [OP_W-1:0] mt_op_o;
+  output wire tp_walk_valid_o;
+  output wire [NUM_WAYS-1:0] tp_walk_ways_o;
+  output wire [NUM_WAYS-1:0] tp_walk_dirty_o;
+  output wire mt_rsv_req_o;
+  output wire [PART_W-1:0] mt_rsv_part_o;
+  input wire trk_mt_take_i;
+  input wire [TRK_W-1:0] trk_free_id_i;
+  input wire trk_mt_done_i;
+
   wire mt_op_valid;
   wire tp_mt_op_ready;
   wire [OP_W-1:0] mt_op;
   wire tp_init_ack;
+  wire tp_walk_valid;
+  wire [NUM_WAYS-1:0] tp_walk_ways;
+  wire [NUM_WAYS-1:0] tp_walk_dirty;
+  wire [NUM_WAYS*TAG_W-1:0] tp_walk_tags;
+  wire [NUM_WAYS*PART_W-1:0] tp_walk_parts;
 
-  // Initialization walk
+  // Initialization and flush walks
   apl_maint #(
       .NUM_SLICES(NUM_SLICES),
-      .SETS      (SETS)
+      .SETS      (SETS),
+      .SLICE_ID  (SLICE_ID)
   ) u_maint (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .mt_op_valid_o   (mt_op_valid),
-      .tp_mt_op_ready_i(tp_mt_op_ready),
-      .mt_op_o         (mt_op),
-      .tp_init_ack_i   (tp_init_ack),
-      .mt_init_done_o  (mt_init_done_o)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mt_op_valid_o     (mt_op_valid),
+      .tp_mt_op_ready_i  (tp_mt_op_ready),
+      .mt_op_o           (mt_op),
+      .tp_init_ack_i     (tp_init_ack),
+      .mt_init_done_o    (mt_init_done_o),
+      .mt_flush_start_i  (mt_flush_start_i),
+      .mt_flush_flush_i  (mt_flush_flush_i),
+      .mt_flush_by_part_i(mt_flush_by_part_i),
+      .mt_flush_part_i   (mt_flush_part_i),
+      .mt_flush_ways_i   (mt_flush_ways_i),
+      .mt_flush_busy_o   (mt_flush_busy_o),
+      .mt_flush_done_o   (mt_flush_done_o),
+      .tp_walk_valid_i   (tp_walk_valid),
+      .tp_walk_ways_i    (tp_walk_ways),
+      .tp_walk_dirty_i   (tp_walk_dirty),
+      .tp_walk_tags_i    (tp_walk_tags),
+      .tp_walk_parts_i   (tp_walk_parts),
+      .mt_rsv_req_o      (mt_rsv_req_o),
+      .mt_rsv_part_o     (mt_rsv_part_o),
+      .trk_mt_take_i     (trk_mt_take_i),
+      .trk_free_id_i     (trk_free_id_i),
+      .trk_mt_done_i     (trk_mt_done_i)
   );
 
   // Tag pipeline
@@ -172,6 +233,11 @@ module apl_tagpipe_tb #(
       .tp_start_valid_o      (tp_start_valid_o),
       .tp_start_o            (tp_start_o),
       .tp_init_ack_o         (tp_init_ack),
+      .tp_walk_valid_o       (tp_walk_valid),
+      .tp_walk_ways_o        (tp_walk_ways),
+      .tp_walk_dirty_o       (tp_walk_dirty),
+      .tp_walk_tags_o        (tp_walk_tags),
+      .tp_walk_parts_o       (tp_walk_parts),
       .tp_evt_valid_o        (tp_evt_valid_o),
       .tp_evt_hit_o          (tp_evt_hit_o),
       .tp_evt_part_o         (tp_evt_part_o),
@@ -196,5 +262,11 @@ module apl_tagpipe_tb #(
   );
 
   assign tp_init_ack_o = tp_init_ack;
+  assign mt_op_valid_o = mt_op_valid;
+  assign tp_mt_op_ready_o = tp_mt_op_ready;
+  assign mt_op_o = mt_op;
+  assign tp_walk_valid_o = tp_walk_valid;
+  assign tp_walk_ways_o = tp_walk_ways;
+  assign tp_walk_dirty_o = tp_walk_dirty;
 
 endmodule

@@ -121,6 +121,7 @@ class Tracker:
         self.hold = False
         self.holder = None
         self.wbb_wait = False
+        self.walk = False
 
 
 class Stats(dict):
@@ -194,6 +195,19 @@ class TagpipeEnv:
         self.look_lines = {}
         self.force_wbb_free = None
 
+        # Flush walk stand-in for apl_trk, and what the walk must send
+        self.p_walk_take = 1.0
+        self.walk = None
+        self.walk_rsv = None
+        self.walk_start = False
+        self.walk_take_pulse = False
+        self.walk_done_owed = 0
+        self.walk_visits = deque()
+        self.walk_expected = set()
+        self.walk_sets_seen = []
+        self.walk_lines = []
+        self.walk_dones = 0
+
         self.sample = None
         self.pokes = {}
 
@@ -208,7 +222,9 @@ class TagpipeEnv:
         Clock(dut.clk, CLOCK_NS, unit="ns").start()
         dut.rst_n.value = 0
         for name in ("trk_op_valid_i", "ig_req_valid_i", "trk_cam_hit_s2_i", "mem_wbb_look_hit_s2_i",
-                     "tp_fence_clear_i", "tp_inject_i"):
+                     "tp_fence_clear_i", "tp_inject_i", "mt_flush_start_i", "mt_flush_flush_i",
+                     "mt_flush_by_part_i", "mt_flush_part_i", "mt_flush_ways_i", "trk_mt_take_i",
+                     "trk_free_id_i", "trk_mt_done_i"):
             getattr(dut, name).value = 0
         for name in ("trk_op_i", "ig_req_i", "trk_cam_tail_s2_i", "trk_cam_busy_s2_i", "mem_wbb_free_id_i",
                      "tp_fence_clear_index_i", "tp_inject_way_i", "tp_inject_bit_a_i", "tp_inject_bit_b_i"):
@@ -230,7 +246,8 @@ class TagpipeEnv:
             "tp_start_valid_o", "tp_init_ack_o", "mt_init_done_o", "mem_wbb_free_i", "mem_wbb_free_id_i",
             "tp_evt_valid_o", "tp_evt_hit_o", "tp_evt_part_o", "tp_evt_fill_o", "tp_evt_fill_part_o",
             "tp_evt_drop_o", "tp_evt_drop_part_o", "tp_ecc_valid_o", "tp_ecc_double_o", "tp_ecc_set_o",
-            "tp_ecc_way_o", "tp_ecc_unfenced_o", "tp_fence_valid_o",
+            "tp_ecc_way_o", "tp_ecc_unfenced_o", "tp_fence_valid_o", "mt_flush_busy_o", "mt_flush_done_o",
+            "mt_op_valid_o", "tp_mt_op_ready_o", "tp_walk_valid_o", "mt_rsv_req_o",
         )
         values = {}
         for name in names:
@@ -244,6 +261,13 @@ class TagpipeEnv:
         values["valid_s3"] = self._int_or_none(dut.u_tagpipe.tp_valid_s3_q)
         if values["tp_start_valid_o"]:
             values["tp_start_o"] = int(dut.tp_start_o.value)
+        if values["mt_op_valid_o"]:
+            values["mt_op_o"] = int(dut.mt_op_o.value)
+        if values["tp_walk_valid_o"]:
+            values["tp_walk_ways_o"] = int(dut.tp_walk_ways_o.value)
+            values["tp_walk_dirty_o"] = int(dut.tp_walk_dirty_o.value)
+        if values["mt_rsv_req_o"]:
+            values["mt_rsv_part_o"] = int(dut.mt_rsv_part_o.value)
         return values
 
     @staticmethod
@@ -268,12 +292,14 @@ class TagpipeEnv:
             self.stats.add("bypasses")
         self._handshakes(sample)
         self._lookups(sample)
+        self._walk_visit(sample)
         self._results(sample)
         if self.cycle % 2000 == 0:
             self.log.info("cycle %d: %d starts checked, %d trackers busy", self.cycle,
                           sum(self.stats.get(name, 0) for name in MODE_NAMES.values()), len(self.trackers))
         self._run_events()
         self._drive_wbb()
+        self._drive_walk(sample)
         self._drive_sources()
         await ReadOnly()
         self.sample = self.read()
@@ -318,6 +344,8 @@ class TagpipeEnv:
         if sample["trk_op_valid_i"] and sample["tp_trk_op_ready_o"]:
             self._accept(self.trk_op)
             self.trk_op = None
+        if sample["mt_op_valid_o"] and sample["tp_mt_op_ready_o"]:
+            self._walk_accept(sample["mt_op_o"])
 
     def _accept(self, record):
         if not self.in_flight:
@@ -588,7 +616,10 @@ class TagpipeEnv:
     def _free(self, tracker):
         del self.trackers[tracker.ident]
         self.free_ids.append(tracker.ident)
-        self.outstanding.discard((tracker.op["hart"], tracker.op["line"]))
+        if tracker.walk:
+            self.walk_done_owed += 1
+        else:
+            self.outstanding.discard((tracker.op["hart"], tracker.op["line"]))
 
     def _wake_line(self, line):
         # The first waiter on a line goes again once nothing is ahead of it
@@ -751,6 +782,109 @@ class TagpipeEnv:
     def release(self, tracker):
         tracker.hold = False
         self._schedule(0, ("release", tracker.ident))
+
+    # Flush walk
+
+    def start_walk(self, flush, by_part, part, ways):
+        assert self.walk is None, "a walk is already running"
+        self.walk = {"flush": flush, "by_part": by_part, "part": part, "ways": ways}
+        self.walk_sets_seen = []
+        self.walk_lines = []
+        self.walk_expected = set()
+        self.walk_start = True
+        self.log.info("cycle %d: %s walk by %s", self.cycle, "flush" if flush else "clean",
+                      f"partition {part}" if by_part else f"ways {ways:#06x}")
+
+    async def wait_walk(self, limit):
+        start = self.cycle
+        await self.run_until(lambda: self.walk_dones == 1, limit, "end of the flush walk")
+        self.log.info("walk done after %d cycles, %d sets visited, %d lines served", self.cycle - start,
+                      len(self.walk_sets_seen), len(self.walk_lines))
+        assert self.walk_sets_seen == list(range(self.sets)), "the walk did not visit every set once, in order"
+        assert not self.walk_expected, f"selected lines never served: {sorted(self.walk_expected)}"
+        assert not self.walk_visits and self.walk_rsv is None, "walk work left at its end"
+        self.walk = None
+        self.walk_dones = 0
+        return self.cycle - start
+
+    def _walk_accept(self, word):
+        op = unpack(OP_FIELDS, word)
+        if op["kind"] == P.OPK_INIT:
+            return
+        assert self.walk is not None, f"walk operation of kind {op['kind']} without a walk"
+        if op["kind"] == P.OPK_WALK:
+            self.walk_visits.append(self.amap.set_of(op["line"]))
+            return
+        assert op["kind"] == P.OPK_NEW, f"walk operation of kind {op['kind']}"
+        assert self.walk_rsv is not None, "walk operation without a tracker"
+        assert op["trk"] == self.walk_rsv, f"walk operation names tracker {op['trk']}, reserved {self.walk_rsv}"
+        key = (op["line"], op["apart"])
+        assert key in self.walk_expected, f"walk operation on line {op['line']:#x} partition {op['apart']} " \
+            "that was not selected"
+        self.walk_expected.discard(key)
+        expected_op = CI if self.walk["flush"] else CS
+        assert op["op"] == expected_op, f"walk operation {op['op']}, expected {expected_op}"
+        assert op["part"] == op["apart"], "walk operation counted against another partition"
+        tracker = Tracker(op["trk"], op)
+        tracker.walk = True
+        self.trackers[tracker.ident] = tracker
+        self.walk_rsv = None
+        self.walk_lines.append(op["line"])
+        self.stats.add("walk_lines")
+        self._accept({"kind": P.OPK_NEW, "op": op})
+
+    def _walk_visit(self, sample):
+        # Compare a visited row with the model, which has every older operation applied
+        if not sample["tp_walk_valid_o"]:
+            return
+        assert self.walk_visits, "visited row without a visit"
+        set_index = self.walk_visits.popleft()
+        self.walk_sets_seen.append(set_index)
+        ways, dirty = 0, 0
+        for way, entry in enumerate(self.model.row(set_index)):
+            if entry.state == I:
+                continue
+            ways |= 1 << way
+            if entry.state in (E, O, M):
+                dirty |= 1 << way
+            walk = self.walk
+            chosen = (entry.apart == walk["part"]) if walk["by_part"] else bool(walk["ways"] >> way & 1)
+            if chosen and (walk["flush"] or entry.state in (E, O, M)):
+                line = self.amap.line_of(self.slice_id, set_index, entry.tag)
+                self.walk_expected.add((line, entry.apart))
+        assert sample["tp_walk_ways_o"] == ways, (
+            f"set {set_index}: visit reports ways {sample['tp_walk_ways_o']:#06x}, expected {ways:#06x}")
+        assert sample["tp_walk_dirty_o"] & ways == dirty, f"set {set_index}: visit reports other dirty ways"
+        self.last_progress = self.cycle
+
+    def _drive_walk(self, sample):
+        dut = self.dut
+        if sample["mt_flush_done_o"]:
+            assert not sample["mt_flush_busy_o"], "walk done while busy"
+            self.walk_dones += 1
+        take = 0
+        if self.walk_take_pulse:
+            self.walk_take_pulse = False
+        elif sample["mt_rsv_req_o"] and self.walk_rsv is None and self.free_ids and \
+                self.rng.random() < self.p_walk_take:
+            self.walk_rsv = self.free_ids.pop(0)
+            self.walk_take_pulse = True
+            take = 1
+            dut.trk_free_id_i.value = self.walk_rsv
+        dut.trk_mt_take_i.value = take
+        done = 0
+        if self.walk_done_owed:
+            self.walk_done_owed -= 1
+            done = 1
+        dut.trk_mt_done_i.value = done
+        dut.mt_flush_start_i.value = int(self.walk_start)
+        if self.walk_start:
+            walk = self.walk
+            dut.mt_flush_flush_i.value = walk["flush"]
+            dut.mt_flush_by_part_i.value = walk["by_part"]
+            dut.mt_flush_part_i.value = walk["part"]
+            dut.mt_flush_ways_i.value = walk["ways"]
+            self.walk_start = False
 
     def idle(self):
         return not self.in_flight and self.ig_op is None and self.trk_op is None and not self.trk_queue \
