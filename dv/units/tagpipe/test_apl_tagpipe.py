@@ -3,7 +3,7 @@
 import cocotb
 
 from tagpipe_env import HARTS, TagpipeEnv
-from tagpipe_model import CI, EC, I, M, O, RS, RU, WB, P
+from tagpipe_model import CI, EC, E, I, M, O, RS, RU, WB, P
 
 SEED_BASE = 0x7A6
 
@@ -345,3 +345,81 @@ async def test_fence_exact_way(dut):
         assert env.stats.get("ecc_double", 0) == 2
         assert env.stats.get("errors", 0) >= 2, "the damaged lines were served"
     report(env, "hits")
+
+
+def walk_lines(env, chosen):
+    # Lines of the model directory that a walk with this choice would select
+    found = []
+    for set_index in range(env.sets):
+        for way, entry in enumerate(env.model.row(set_index)):
+            if entry.state != I and chosen(way, entry):
+                found.append((set_index, way, entry.state))
+    return found
+
+
+@cocotb.test()
+async def test_flush_walk(dut):
+    """A flush by partition while requests go on, then a quiet one that leaves the partition empty"""
+    env = await start(dut, 12)
+    env.max_cycles = 30000
+    env.p_walk_take = 0.5
+    await env.run(3000)
+    part = env.hart_part[HARTS[2]]
+    env.log.info("partition %d holds %d lines before the walk", part,
+                 len(walk_lines(env, lambda way, entry: entry.apart == part)))
+
+    # Flush under traffic
+    env.start_walk(flush=1, by_part=1, part=part, ways=0)
+    await env.wait_walk(6000)
+    await env.drain()
+
+    # Flush again with no traffic, so nothing can refill the partition
+    left = walk_lines(env, lambda way, entry: entry.apart == part)
+    env.log.info("partition %d holds %d lines after the first walk", part, len(left))
+    env.p_walk_take = 1.0
+    env.start_walk(flush=1, by_part=1, part=part, ways=0)
+    await env.wait_walk(6000)
+    await env.drain()
+    left = walk_lines(env, lambda way, entry: entry.apart == part)
+    assert not left, f"partition {part} still holds {left}"
+    report(env, "walk_lines", "ACTIVE", "hits")
+
+
+@cocotb.test()
+async def test_clean_walk(dut):
+    """A clean by ways while requests go on, then a quiet one that leaves no owned or dirty line"""
+    env = await start(dut, 13)
+    env.max_cycles = 30000
+    ways = 0x0F0F
+    await env.run(3000)
+
+    def dirty(way, entry):
+        return bool(ways >> way & 1) and entry.state in (E, O, M)
+
+    # Clean under traffic, with the walk held off trackers at random
+    env.p_walk_take = 0.3
+    env.start_walk(flush=0, by_part=0, part=0, ways=ways)
+    await env.wait_walk(6000)
+    await env.drain()
+
+    # Clean with no traffic, so no line can be dirtied again. The stand-in trackers must not
+    # invalidate lines on their own here, because the count of resident lines is checked.
+    env.p_walk_take = 1.0
+    env.p_dirupd = 0.0
+    before = len(walk_lines(env, lambda way, entry: bool(ways >> way & 1)))
+    env.start_walk(flush=0, by_part=0, part=0, ways=ways)
+    await env.wait_walk(6000)
+    await env.drain()
+    assert not walk_lines(env, dirty), "a selected line is still owned or dirty after a quiet clean"
+    after = len(walk_lines(env, lambda way, entry: bool(ways >> way & 1)))
+    assert after == before, f"a clean changed the number of resident lines from {before} to {after}"
+    report(env, "walk_lines")
+
+
+@cocotb.test()
+async def test_empty_walk_time(dut):
+    """A walk that selects nothing ends within the stated bound"""
+    env = await start(dut, 14, generate=False)
+    env.start_walk(flush=1, by_part=0, part=0, ways=0)
+    cycles = await env.wait_walk(8 * env.sets + 64)
+    assert cycles <= 8 * env.sets + 64, f"an empty walk took {cycles} cycles"
