@@ -49,10 +49,11 @@ The features below are in the RTL, and `make test` exercises each of them except
 * Eight data banks behind one 32-byte read path and two 32-byte write paths, with SECDED on every 64-bit word. No test in the repository injects a data error yet, because error injection is not yet in the registers.
 * An AXI4 master per slice with ARID per tracker and AWID per writeback entry, out-of-order reads, a 16-entry writeback buffer that forwards to later reads of the line, and a 32-entry pending-write table.
 * SECDED on directory ways with a fence table for ways with double-bit errors.
+* A partition flush walk per slice that cleans or flushes the lines of one partition or of chosen ways alongside requests, through the slice's flush ports.
 * One APB4 register block with identification, configuration, the hart-to-partition map and the tracker quotas.
 * Build options `STASH_EN`, `ECC_EN` and `QUOTA_EN` (default 1). CI lints and tests the default build and the build with all three at 0.
 
-The stash engine, the poisoned-line table, the partition flush walk, the counters, the error log with its interrupt, and error injection over APB are not built yet (see the known issues).
+The stash engine, the poisoned-line table, the flush registers, the counters, the error log with its interrupt, and error injection over APB are not built yet (see the known issues).
 
 ## Using it
 
@@ -100,7 +101,8 @@ Features not built yet:
 
 * The stash engine. A Stash is answered with an error Comp in every build, also with `STASH_EN` at 1, so the stash tests fail (`test_stash_rows`, `test_stash_target_ways`, `test_stash_exclusive_race`, the stash half of `test_s4_held_line`), and so do `test_reset_link` and the seven `test_random` cases of the default build, whose traffic includes Stash. The reduced build runs the same reset and random tests without Stash.
 * The poisoned-line table for a double-bit error on a dirty victim (design review finding 7). The data array marks the writeback buffer entry poisoned, but a later read of the line from memory is not flagged.
-* The partition flush walk, the address walks of `apl_maint`, the per-partition hit, miss and occupancy counters, the error log, the interrupt (`irq_o` is held low), error injection and fence clearing over APB. The directory and data SECDED work inside the slice, but their error reports reach no register yet.
+* The flush registers. Each slice runs the partition flush walk at its own ports, but `apl_llc` holds those ports idle, so the walk cannot yet be started over APB.
+* The address walks of `apl_maint`, the per-partition hit, miss and occupancy counters, the error log, the interrupt (`irq_o` is held low), error injection and fence clearing over APB. The directory and data SECDED work inside the slice, but their error reports reach no register yet.
 * The coverage and formal targets of the sign-off plan, which wait for every unit to run at the top level.
 * Tests of the hart 0 isolation target and of the ping-pong stash workload.
 
