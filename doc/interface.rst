@@ -1807,10 +1807,14 @@ Errors
 
 The error flag (``err``) of a response marks a request that could not be
 served. A read answered with an error leaves its requester without a copy
-and unlisted, and the requester still sends CompAck. For a CompData the flag
-is set on both beats, except after an AXI read error, when it is set from the
-first beat with the error on (beat 0 may have gone out clean when only beat 1
-failed). A requester treats a line with the flag on either beat as failed.
+and, except after a double-bit error in data (see the table), unlisted. The
+requester still sends CompAck. For a CompData the flag
+is set on both beats, except after an AXI read error or a double-bit error
+in the data read from the slice, when it is set from the first beat with the
+error on (beat 0 may have gone out clean when only beat 1 failed). A requester treats a line with the flag on either beat as failed.
+The grant of a CompData with err is none (0) when the fence rule below
+refuses the read, and otherwise the grant that the read would have had
+without the error. Its data is not specified.
 
 Every slice keeps an error log (see `Error log and interrupt`_). The kind
 column gives the ``KIND`` value that an event leaves in the log. Kinds 1 to 7
@@ -1845,8 +1849,10 @@ exist only with ``ECC_EN`` = 1.
        Logged with set, way and syndrome
      - 1, ``DATA_CE``
    * - Double-bit error in data on a read
-     - CompData with err on both beats, no change for the requester or the
-       line. Logged with set, way and syndrome
+     - CompData with err from the damaged beat on (as above). The directory
+       entry is written as for a read that succeeded, so the requester stays
+       listed although it holds no copy, and it answers later snoops of the
+       line as a hart without a copy. Logged with set, way and syndrome
      - 2, ``DATA_UE``
    * - Single-bit error in a directory way
      - Corrected. The corrected way is used and written back. Logged with
@@ -1871,27 +1877,38 @@ exist only with ``ECC_EN`` = 1.
        CleanInvalid)
      - The line is written to memory as read, because AXI4 carries no poison.
        Its address enters the slice's poisoned-line table of 8 entries, and
-       its writeback buffer entry is marked poisoned. Logged once per line,
-       with the line address
+       its writeback buffer entry is marked poisoned. The Comp of a
+       CleanShared or CleanInvalid that wrote it carries err only after an AXI
+       write error. A CleanShared keeps the damaged copy in the slice, so later
+       hits on the line get CompData with err (``DATA_UE``). Logged once per
+       line, with the line address
      - 6, ``POISON``
    * - The same while the poisoned-line table is full
      - Written to memory as read and its writeback buffer entry is marked
-       poisoned, but the line does not enter the table. Logged with the line
-       address
+       poisoned, but the line does not enter the table. A later read filled
+       from that buffer entry gets CompData with err, and a read from memory
+       is served normally. Logged with the line address
      - 7, ``POISON_FULL``
    * - A read of a poisoned line
      - A ReadShared, ReadUnique or CleanUnique that fills the line from
        memory or from its poisoned writeback buffer entry gets CompData with
        err on both beats, and the line is not installed. Not logged again
      - not logged
-   * - A snoop answer, CompAck or stash answer that no tracker expects
-     - Dropped. Logged with the hart and the tracker named in the message
+   * - A snoop answer (SnpResp or SnpRespData) that no snoop of the slice
+       waits for
+     - Dropped. Logged with the hart and the tracker named in the answer.
+       A CompAck, StashAccept or StashDecline that no tracker waits for is
+       dropped and not logged
      - 10, ``PROTOCOL``
 
 A line leaves the poisoned-line table when the slice decides a Stash or a
-MakeInvalid of it, or when software clears its entry (``POISON_CLEAR``). A
-read decoded after the Comp of that Stash or MakeInvalid, or after the
-register write, is served normally.
+MakeInvalid of it, or when software clears its entry (``POISON_CLEAR``). The
+poisoned mark of a writeback buffer entry that still holds the line is
+cleared at the same time. A read decoded after the Comp of that Stash or
+MakeInvalid, or after the register write, is therefore served normally,
+whether it is filled from memory or from the buffer. A Stash or MakeInvalid
+of a line that did not enter the table (``POISON_FULL``) clears the mark of
+its buffer entry in the same way.
 
 A fenced way stays fenced until software clears its entry (``FENCE_CLEAR``).
 The entry is cleared in the cycle after the write completes, and requests
@@ -1982,10 +1999,13 @@ errors of one slice are reported in one cycle, the one with the lower kind
 number is kept and the other is counted. The order of errors that happen
 within a few cycles of each other is not specified.
 
-A damaged word or way is reported every time it is read before it is written
-again, so one correctable error can be reported more than once (a data word
-read twice before its correction is written back, for example). Every other
-row of the table is reported exactly once per event.
+A damaged data word is reported on every read of its beat until the beat is
+written again, so one correctable error can be reported more than once (a
+word read twice before its correction is written back, for example), and an
+uncorrectable one is reported on every read. A damaged directory way is
+reported by every request or update that reads its row before the corrected
+or invalidated row is written, which is normally exactly one. Every other
+row of the table is reported once per event.
 
 To clear the log, write ``ERR_CLEAR`` with bit 0 set. ``VALID``, the kind,
 every field and ``ERR_COUNT`` go to zero in the cycle after the write
@@ -2303,16 +2323,16 @@ to ``POISON_CLEAR_s`` with ``CLEAR`` set frees entry ``INDEX``. A line
 enters the lowest free entry. With ``ECC_EN`` = 0 the table never gains an
 entry.
 
-Partition flush
----------------
+Partition flush controls
+------------------------
 
 ``FLUSH_CTRL_s`` sets up and starts the partition flush walk of slice s.
 With ``BY_PART`` = 1 the walk takes every line of slice s whose stored
 partition is ``PART``, in any way. With ``BY_PART`` = 0 it takes every valid
 line in the ways whose bits are set in ``WAYS``. A clean (``FLUSH`` = 0)
 writes dirty lines back and keeps them, and a flush (``FLUSH`` = 1) writes
-them back and invalidates them. The walk itself is specified with the other
-maintenance operations.
+them back and invalidates them. The walk itself is specified in
+`Partition flush`_.
 
 A write with ``START`` set stores the merged fields and starts the walk.
 ``BUSY`` is set from the cycle after that write completes until the walk
