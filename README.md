@@ -50,6 +50,7 @@ The features below are in the RTL, and `make test` exercises each of them except
 * Eight data banks behind one 32-byte read path and two 32-byte write paths, with SECDED on every 64-bit word. No test in the repository injects a data error yet, because error injection is not yet in the registers.
 * An AXI4 master per slice with ARID per tracker and AWID per writeback entry, out-of-order reads, a 16-entry writeback buffer that forwards to later reads of the line, and a 32-entry pending-write table.
 * SECDED on directory ways with a fence table for ways with double-bit errors, cleared over APB.
+* A partition flush walk per slice, started over APB, that cleans or flushes the lines of one partition or of chosen ways alongside requests.
 * A poisoned-line table per slice for double-bit errors in lines written to memory, which fails later reads of the line until a Stash, a MakeInvalid or a register write clears it.
 * One APB4 register block with identification, configuration, the hart-to-partition map, the tracker quotas, a per-slice error log that drives `irq_o`, error injection into the next directory or data write, the fence and poisoned-line tables, partition flush controls, and per-slice, per-partition hit, miss and occupancy counters. Software sees the block through the register header `sw/apl_llc_regs.h`.
 * Build options `STASH_EN`, `ECC_EN` and `QUOTA_EN` (default 1). CI lints and tests the default build and the build with all three at 0.
