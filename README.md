@@ -49,11 +49,12 @@ The features below are in the RTL, and `make test` exercises each of them except
 * Eight data banks behind one 32-byte read path and two 32-byte write paths, with SECDED on every 64-bit word.
 * An AXI4 master per slice with ARID per tracker and AWID per writeback entry, out-of-order reads, a 16-entry writeback buffer that forwards to later reads of the line, and a 32-entry pending-write table.
 * SECDED on directory ways with a fence table for ways with double-bit errors, cleared over APB.
+* A partition flush walk per slice, started over APB, that cleans or flushes the lines of one partition or of chosen ways alongside requests.
 * A poisoned-line table per slice for double-bit errors in lines written to memory, which fails later reads of the line until a Stash, a MakeInvalid or a register write clears it.
 * One APB4 register block with identification, configuration, the hart-to-partition map, the tracker quotas, a per-slice error log that drives `irq_o`, error injection into the next directory or data write, the fence and poisoned-line tables, partition flush controls, and per-slice, per-partition hit, miss and occupancy counters. Software sees the block through the register header `sw/apl_llc_regs.h`.
 * Build options `STASH_EN`, `ECC_EN` and `QUOTA_EN` (default 1). CI lints and tests the default build and the build with all three at 0.
 
-The stash engine and the partition flush walk are not built yet (see the known issues).
+The stash engine is not built yet (see the known issues).
 
 ## Using it
 
@@ -100,8 +101,8 @@ The list below holds every failing test, missed target, feature not yet built an
 Features not built yet:
 
 * The stash engine. A Stash is answered with an error Comp in every build, also with `STASH_EN` at 1, so the stash tests fail (`test_stash_rows`, `test_stash_target_ways`, `test_stash_exclusive_race`, the stash half of `test_s4_held_line`), and so do `test_reset_link` and the seven `test_random` cases of the default build, whose traffic includes Stash. The reduced build runs the same reset and random tests without Stash.
-* The partition flush walk and the address walks of `apl_maint`. The flush registers are built, but the slice does not pass a start on to the walk yet, so `BUSY` stays set after a start and the five `test_flush` tests fail.
-* Four register tests fail on expectations that the specification has since settled (`test_dir_double_error`, `test_fence_table_full`, `test_error_log`, `test_counters_random`), and `test_dirty_victim_double_error` checks for a write response before it is due. `test_single_bit_random` and `test_counters_stash_relocation` need the stash engine.
+* The address walks of `apl_maint`.
+* `test_counters_stash_relocation` needs the stash engine.
 * The coverage and formal targets of the sign-off plan, which wait for every unit to run at the top level.
 * Tests of the hart 0 isolation target and of the ping-pong stash workload.
 
@@ -110,6 +111,8 @@ Failing tests and missed targets:
 * `test_perf.test_stream`: AXI R busy 81.1% and 81.5% against a target of at least 90%. In this test a read takes about 99 cycles from the REQ port to its last data beat and holds its tracker until the CompAck, so the 48 trackers of a slice carry fewer lines per cycle than the target needs.
 * `test_perf.test_stream_dirty`: AXI R busy 70.9% and 71.3% against a target of at least 80%.
 * `test_perf.test_hit_throughput`: data path busy 89.2% in slice 0 and 91.1% in slice 1 against a target of at least 90%. An earlier run of the same test, before the tracker learned to drop a deposit expectation, measured 90.7% and 91.5%.
+* `test_flush` tests `test_flush_partition`, `test_flush_ways` and `test_flush_reset`, in both builds: the test counts a read of a flushed line that makes no AXI read as a hit, but such a read may be filled from the writeback buffer, which the specification allows.
+* `test_flush.test_flush_under_traffic`, in both builds: the testbench charges the SnpInvalid that a ReadUnique sends to the holders of an O line to the clean walk of the same slice, which sends only SnpClean, and then expects a miss.
 * `test_random` case `mixed_a` of the reduced build: the tracker checker saw two active trackers hold one line once, in slice 1 at 16,328 ns. The cause is not found yet, so one-writer ownership of a line is not yet shown under random traffic.
 
 Tests not yet written:
