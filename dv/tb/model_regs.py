@@ -350,8 +350,10 @@ class RegModel:
         model = self.model
         walk = self.walks[slice_index]
         walk.done_at = model.now()
-        for rec in list(model.lines.values()):
-            if rec.slice != slice_index:
+        for line, rec in list(model.lines.items()):
+            # Only a flush sends SnpInvalid, and a request on the line during the walk may own the group
+            if rec.slice != slice_index or not walk.flush or not self.selected(walk, line) or \
+                    self.last_request.get(line, -1) >= walk.started:
                 continue
             for trk in list(rec.pending):
                 snoops = rec.pending[trk]
