@@ -11,6 +11,7 @@ from tb.env import NUM_SLICES, EnvConfig  # noqa: E402
 from tb.hart import HartConfig  # noqa: E402
 from tb.memory import MemoryConfig  # noqa: E402
 from tb.mesh import MeshConfig  # noqa: E402
+from tb import steplog  # noqa: E402
 from tb.scenario import set_masks, start  # noqa: E402
 from tb.traffic import HitTraffic, StreamTraffic  # noqa: E402
 
@@ -81,6 +82,7 @@ async def test_hit_throughput(dut):
     traffic = HitTraffic(env, lines, 10 ** 9)
     for agent in harts:
         agent.start_traffic(traffic)
+    steplog.start(env, "hit")
     window, busy = await measure(env, "dato")
     for agent in harts:
         agent.stop_traffic()
@@ -104,6 +106,7 @@ async def stream(dut, name, seed, write_share, target):
     # Fill the allowed ways before measuring
     warm = 4 * env.sets * NUM_SLICES
     await env.wait_for(lambda: env.model.coverage.get(("axi", "read"), 0) >= warm, limit=200_000, step=256)
+    steplog.start(env, "dirty" if write_share else "clean")
     window, busy = await measure(env, "rbeat")
     for agent in harts:
         agent.stop_traffic()
