@@ -18,8 +18,6 @@ module apl_ingress_chk (
     link_up_o,
     ig_req_buf_ready,
     ig_req_buf_count,
-    ig_rsp_buf_ready,
-    ig_rsp_buf_count,
     ig_dat_buf_ready,
     ig_dat_buf_count,
     req_owed,
@@ -63,7 +61,6 @@ module apl_ingress_chk (
   `include "apl_job.vh"
 
   localparam integer REQ_COUNT_W = $clog2(REQ_BUF_DEPTH + 1);
-  localparam integer RSP_COUNT_W = $clog2(RSP_BUF_DEPTH + 1);
   localparam integer DAT_COUNT_W = $clog2(DAT_BUF_DEPTH + 1);
 
   input wire clk;
@@ -83,8 +80,6 @@ module apl_ingress_chk (
   input wire link_up_o;
   input wire ig_req_buf_ready;
   input wire [REQ_COUNT_W-1:0] ig_req_buf_count;
-  input wire ig_rsp_buf_ready;
-  input wire [RSP_COUNT_W-1:0] ig_rsp_buf_count;
   input wire ig_dat_buf_ready;
   input wire [DAT_COUNT_W-1:0] ig_dat_buf_count;
   input wire [CRD_W-1:0] req_owed;
@@ -164,15 +159,12 @@ module apl_ingress_chk (
   a_req_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) req_valid_i |-> ig_req_buf_ready)
   else $error("REQ buffer overflow");
-  a_rsp_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) rspi_valid_i |-> ig_rsp_buf_ready)
-  else $error("RSP buffer overflow");
   a_dat_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) dati_valid_i |-> ig_dat_buf_ready)
   else $error("DAT buffer overflow");
 
   // Credits held, buffered, owed and in flight always add up to the depth. A request in the
-  // decode stage still counts as buffered.
+  // decode stage still counts as buffered, and a response is taken as it arrives.
   a_req_credit_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
       req_sender_crd + int'(ig_req_buf_count) + int'(req_stage_valid) + int'(req_owed) +
@@ -180,7 +172,7 @@ module apl_ingress_chk (
   else $error("REQ credits lost or duplicated");
   a_rsp_credit_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_sender_crd + int'(ig_rsp_buf_count) + int'(rsp_owed) + int'(rspi_crd_o) == RSP_BUF_DEPTH)
+      rsp_sender_crd + int'(rsp_owed) + int'(rspi_crd_o) == RSP_BUF_DEPTH)
   else $error("RSP credits lost or duplicated");
   a_dat_credit_sum :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -134,7 +134,6 @@ module apl_ingress #(
   localparam integer RSPO_SRCS = 2;
   localparam integer RSPO_IDX_W = $clog2(RSPO_SRCS);
   localparam integer REQ_COUNT_W = $clog2(REQ_BUF_DEPTH + 1);
-  localparam integer RSP_COUNT_W = $clog2(RSP_BUF_DEPTH + 1);
   localparam integer DAT_COUNT_W = $clog2(DAT_BUF_DEPTH + 1);
   localparam [RSPO_IDX_W-1:0] RSPO_SRC_OWN_INDEX = 1'b1;
 
@@ -144,8 +143,6 @@ module apl_ingress #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire ig_req_buf_ready;
   wire [REQ_COUNT_W-1:0] ig_req_buf_count;
-  wire ig_rsp_buf_ready;
-  wire [RSP_COUNT_W-1:0] ig_rsp_buf_count;
   wire ig_dat_buf_ready;
   wire [DAT_COUNT_W-1:0] ig_dat_buf_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -155,7 +152,6 @@ module apl_ingress #(
   wire ig_req_pop;
   wire ig_req_decode;
 
-  wire ig_rsp_head_valid;
   wire [RSPI_FLIT_W-1:0] ig_rsp_head;
   wire ig_rsp_pop;
   reg ig_rsp_valid_q;
@@ -243,22 +239,8 @@ module apl_ingress #(
       .ig_own_flit_o    (ig_own_flit)
   );
 
-  // Buffer inbound RSP
-  apl_fifo #(
-      .WIDTH(RSPI_FLIT_W),
-      .DEPTH(RSP_BUF_DEPTH)
-  ) u_rsp_buf (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid_i(rspi_valid_i),
-      .in_ready_o(ig_rsp_buf_ready),
-      .in_data_i(rspi_flit_i),
-      .out_valid_o(ig_rsp_head_valid),
-      .out_ready_i(ig_rsp_pop),
-      .out_data_o(ig_rsp_head),
-      .count_o(ig_rsp_buf_count)
-  );
-
+  // Take inbound RSP straight into the event register, which is free every cycle, so the
+  // credit goes back the cycle after arrival
   apl_ingress_crd #(
       .DEPTH(RSP_BUF_DEPTH)
   ) u_rsp_crd (
@@ -269,8 +251,8 @@ module apl_ingress #(
       .ig_crd_o    (rspi_crd_o)
   );
 
-  // Deliver one response event per cycle
-  assign ig_rsp_pop = ig_rsp_head_valid;
+  assign ig_rsp_pop  = rspi_valid_i;
+  assign ig_rsp_head = rspi_flit_i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
