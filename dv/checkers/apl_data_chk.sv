@@ -41,8 +41,11 @@ module apl_data_chk #(
     dt_rd_done_ready,
     dt_in_accept,
     dt_in_in_dest,
-    dt_fill_accept,
-    dt_fdest_look_valid
+    dt_f_go,
+    dt_f_write,
+    dt_f_trk,
+    dt_fhead_look_valid,
+    dt_vic_pend_q
 );
 
   `include "apl_cfg.vh"
@@ -95,8 +98,11 @@ module apl_data_chk #(
   input logic dt_rd_done_ready;
   input logic dt_in_accept;
   input logic [DEST_W-1:0] dt_in_in_dest;
-  input logic dt_fill_accept;
-  input logic dt_fdest_look_valid;
+  input logic dt_f_go;
+  input logic dt_f_write;
+  input logic [TRK_W-1:0] dt_f_trk;
+  input logic dt_fhead_look_valid;
+  input logic [NUM_TRK-1:0] dt_vic_pend_q;
 
   // Writers hold valid and payload until taken
   a_trk_djob_hold :
@@ -187,12 +193,17 @@ module apl_data_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       dt_rd_valid_s2_q && dt_rd_last_s2_q |-> dt_rd_done_ready);
 
-  // Inbound data and fills always have a registered destination
+  // Inbound data always has a registered destination, and a fill beat moves only with one
   a_dat_in_expected :
   assert property (@(posedge clk) disable iff (!rst_n) dt_in_accept |-> dt_in_in_dest != DEST_NONE);
 
   a_fill_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) dt_fill_accept |-> dt_fdest_look_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) dt_f_go |-> dt_fhead_look_valid);
+
+  // A fill never writes its way before the victim there has been read out
+  a_fill_after_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_f_write |-> int'(dt_f_trk) < NUM_TRK && !dt_vic_pend_q[dt_f_trk]);
 
   // Inbound data is taken within a bound
   a_dat_in_progress :

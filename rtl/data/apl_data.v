@@ -107,8 +107,8 @@ module apl_data #(
 
   // Fill queue entry
   localparam integer FIF_FILL_LSB = 0;
-  localparam integer FIF_VALID_LSB = FIF_FILL_LSB + FILL_W;
-  localparam integer FIF_FDEST_LSB = FIF_VALID_LSB + 1;
+  localparam integer FIF_HOLD_LSB = FIF_FILL_LSB + FILL_W;
+  localparam integer FIF_FDEST_LSB = FIF_HOLD_LSB + 1;
   localparam integer FIF_SEEN_LSB = FIF_FDEST_LSB + FDEST_W;
   localparam integer FILL_ENTRY_W = FIF_SEEN_LSB + 1;
 
@@ -191,6 +191,8 @@ module apl_data #(
   wire [WBB_W-1:0] dt_wbb_look;
   wire dt_fdest_look_valid;
   wire [FDEST_W-1:0] dt_fdest_look;
+  wire dt_fhead_look_valid;
+  wire [FDEST_W-1:0] dt_fhead_look;
 
   // Read slots
   wire dt_trk_rd_valid;
@@ -203,7 +205,18 @@ module apl_data #(
   wire [BANK_W-1:0] dt_rd_bank;
   wire [ROW_ADDR_W-1:0] dt_rd_row;
   wire [DJOB_W-1:0] dt_rd_job;
+  wire dt_rd_victim;
   reg [READ_SLOTS-1:0] dt_slot_err_q;
+
+  // Victim read-outs not yet issued, and the fill head looked up again
+  reg [NUM_TRK-1:0] dt_vic_pend_q;
+  wire [(1<<TRK_W)-1:0] dt_vic_pend_pad;
+  wire dt_vic_take;
+  wire dt_vic_issued;
+  reg dt_head_valid_q;
+  reg [TRK_W-1:0] dt_head_trk_q;
+  reg [FDEST_W-1:0] dt_head_dest_q;
+  reg dt_head_pend_q;
 
   // Reservations
   wire [OUT_COUNT_W-1:0] dt_out_count;
@@ -265,7 +278,9 @@ module apl_data #(
   wire dt_f_last;
   wire dt_f_beat_err;
   wire [DATA_W-1:0] dt_f_data;
-  wire dt_f_dvalid;
+  wire dt_f_hold;
+  wire dt_f_release;
+  wire dt_f_held;
   wire [FDEST_W-1:0] dt_f_dest;
   wire [SET_W-1:0] dt_f_set;
   wire [WAY_W-1:0] dt_f_way;
@@ -341,6 +356,10 @@ module apl_data #(
   reg [WBW_W-1:0] dt_wbb_q;
   wire dt_out_push;
   wire [DATO_FLIT_W-1:0] dt_out_flit;
+  wire dt_out_empty;
+  wire dt_out_bypass;
+  wire dt_out_q_valid;
+  wire [DATO_FLIT_W-1:0] dt_out_q_flit;
 
   // Reservations keep these queues from overflowing, so their ready and count serve the checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -455,10 +474,12 @@ module apl_data #(
       .dt_look_data_o (dt_wbb_look)
   );
 
+  // Clear a fill destination once its last beat has moved, so that a held head can look it up
   apl_data_dest #(
       .ENTRIES(NUM_TRK),
       .ID_W   (TRK_W),
-      .WIDTH  (FDEST_W)
+      .WIDTH  (FDEST_W),
+      .LOOKS  (2)
   ) u_fill_dest (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -468,11 +489,11 @@ module apl_data #(
       .dt_set_b_i     (dt_fdest_set_b),
       .dt_set_b_id_i  (ev_djob_i[DJF_TRK_LSB+:TRK_W]),
       .dt_set_b_data_i(dt_ev_fdest),
-      .dt_clear_i     (dt_fill_accept && dt_fill_in_last),
-      .dt_clear_id_i  (dt_fill_in_trk),
-      .dt_look_id_i   (dt_fill_in_trk),
-      .dt_look_valid_o(dt_fdest_look_valid),
-      .dt_look_data_o (dt_fdest_look)
+      .dt_clear_i     (dt_f_go && dt_f_last),
+      .dt_clear_id_i  (dt_f_trk),
+      .dt_look_id_i   ({dt_f_trk, dt_fill_in_trk}),
+      .dt_look_valid_o({dt_fhead_look_valid, dt_fdest_look_valid}),
+      .dt_look_data_o ({dt_fhead_look, dt_fdest_look})
   );
 
   // Hold read jobs in two slots, so that one bank conflict does not stall the path
@@ -500,7 +521,8 @@ module apl_data #(
       .dt_rd_last_o      (dt_rd_last),
       .dt_rd_bank_o      (dt_rd_bank),
       .dt_rd_row_o       (dt_rd_row),
-      .dt_rd_job_o       (dt_rd_job)
+      .dt_rd_job_o       (dt_rd_job),
+      .dt_rd_victim_o    (dt_rd_victim)
   );
 
   // Reserve DAT out space and completion space before a read issues
@@ -521,7 +543,7 @@ module apl_data #(
   assign dt_fill_in_err = mem_fill_i[FLF_ERR_LSB];
   assign dt_fill_accept = mem_fill_valid_i && dt_fill_ready_o;
   assign dt_fill_entry[FIF_FILL_LSB+:FILL_W] = mem_fill_i;
-  assign dt_fill_entry[FIF_VALID_LSB] = dt_fdest_look_valid;
+  assign dt_fill_entry[FIF_HOLD_LSB] = !dt_fdest_look_valid || dt_vic_pend_pad[dt_fill_in_trk];
   assign dt_fill_entry[FIF_FDEST_LSB+:FDEST_W] = dt_fdest_look;
   assign dt_fill_entry[FIF_SEEN_LSB] = dt_fill_in_last && dt_fill_seen_pad[dt_fill_in_trk];
 
@@ -555,8 +577,47 @@ module apl_data #(
   assign dt_f_last = dt_f_entry[FIF_FILL_LSB+FLF_BEAT_LSB];
   assign dt_f_beat_err = dt_f_entry[FIF_FILL_LSB+FLF_ERR_LSB];
   assign dt_f_data = dt_f_entry[FIF_FILL_LSB+FLF_DATA_LSB+:DATA_W];
-  assign dt_f_dvalid = dt_f_entry[FIF_VALID_LSB];
-  assign dt_f_dest = dt_f_entry[FIF_FDEST_LSB+:FDEST_W];
+
+  // Mark victim read-outs from their arrival to the issue of their second beat
+  assign dt_vic_pend_pad = {{((1 << TRK_W) - NUM_TRK) {1'b0}}, dt_vic_pend_q};
+  assign dt_vic_take = dt_ev_rd_valid && dt_ev_rdq_ready;
+  assign dt_vic_issued = dt_rd_issue && dt_rd_last && dt_rd_victim;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_vic_pend_q <= {NUM_TRK{1'b0}};
+    end else begin
+      if (dt_vic_issued) begin
+        dt_vic_pend_q[dt_rd_job[DJF_TRK_LSB+:TRK_W]] <= 1'b0;
+      end
+      if (dt_vic_take) begin
+        dt_vic_pend_q[ev_djob_i[DJF_TRK_LSB+:TRK_W]] <= 1'b1;
+      end
+    end
+  end
+
+  // A fill beat is held when its expectation is not registered yet, which happens when the
+  // memory read overtook it, or while the victim in its way waits to be read out. The head is
+  // looked up again every cycle and registered, and the beat moves once both have cleared.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_head_valid_q <= 1'b0;
+      dt_head_pend_q  <= 1'b0;
+    end else begin
+      dt_head_valid_q <= dt_f_valid && dt_fhead_look_valid;
+      dt_head_pend_q  <= dt_vic_pend_pad[dt_f_trk];
+    end
+  end
+
+  always @(posedge clk) begin
+    dt_head_trk_q  <= dt_f_trk;
+    dt_head_dest_q <= dt_fhead_look;
+  end
+
+  assign dt_f_hold = dt_f_entry[FIF_HOLD_LSB];
+  assign dt_f_release = dt_head_valid_q && !dt_head_pend_q && (dt_head_trk_q == dt_f_trk);
+  assign dt_f_held = dt_f_hold && !dt_f_release;
+  assign dt_f_dest = dt_f_hold ? dt_head_dest_q : dt_f_entry[FIF_FDEST_LSB+:FDEST_W];
   assign dt_f_set = dt_f_dest[FDF_SET_LSB+:SET_W];
   assign dt_f_way = dt_f_dest[FDF_WAY_LSB+:WAY_W];
   assign dt_f_err = dt_f_beat_err || dt_f_dest[FDF_ERR_LSB] || dt_f_entry[FIF_SEEN_LSB];
@@ -571,14 +632,14 @@ module apl_data #(
   );
 
   // A fill beat needs its bank, a DAT out slot for the requester and completion space
-  assign dt_f_needs_bank = dt_f_dvalid && dt_f_dest[FDF_TO_ARRAY_LSB] && !dt_f_beat_err;
-  assign dt_f_needs_out = dt_f_dvalid && dt_f_dest[FDF_TO_HART_LSB];
-  assign dt_f_done_ok = !dt_f_last || !dt_f_dvalid || dt_fill_done_ready;
+  assign dt_f_needs_bank = dt_f_dest[FDF_TO_ARRAY_LSB] && !dt_f_beat_err;
+  assign dt_f_needs_out = dt_f_dest[FDF_TO_HART_LSB];
+  assign dt_f_done_ok = !dt_f_last || dt_fill_done_ready;
   assign dt_f_out_ok = !dt_f_needs_out || (!dt_rd_hart_push &&
       (dt_fill_starved ? (dt_out_resv < OUT_LIMIT) : ((dt_out_resv + 1'b1) < OUT_LIMIT)));
   assign dt_f_other_ok = dt_f_done_ok && dt_f_out_ok;
-  assign dt_f_want = dt_f_valid && dt_f_needs_bank && dt_f_other_ok;
-  assign dt_f_go = dt_f_valid && dt_f_other_ok && (!dt_f_needs_bank || dt_fill_grant);
+  assign dt_f_want = dt_f_valid && !dt_f_held && dt_f_needs_bank && dt_f_other_ok;
+  assign dt_f_go = dt_f_valid && !dt_f_held && dt_f_other_ok && (!dt_f_needs_bank || dt_fill_grant);
   assign dt_f_write = dt_f_go && dt_f_needs_bank;
   assign dt_f_out_push = dt_f_go && dt_f_needs_out;
 
@@ -591,7 +652,7 @@ module apl_data #(
   assign dt_f_flit[DATOF_ERR_LSB] = dt_f_err;
   assign dt_f_flit[DATOF_DATA_LSB+:DATA_W] = dt_f_data;
 
-  assign dt_fill_done_push = dt_f_go && dt_f_last && dt_f_dvalid;
+  assign dt_fill_done_push = dt_f_go && dt_f_last;
   assign dt_fill_done[DDF_KIND_LSB+:DJK_W] = DJK_EXP_FILL;
   assign dt_fill_done[DDF_TRK_LSB+:TRK_W] = dt_f_trk;
   assign dt_fill_done[DDF_ERR_LSB] = dt_f_err;
@@ -667,7 +728,7 @@ module apl_data #(
       .dt_in_bank_i     (dt_i_bank),
       .dt_fill_want_i   (dt_f_want),
       .dt_fill_bank_i   (dt_f_bank),
-      .dt_fill_pending_i(dt_f_valid),
+      .dt_fill_pending_i(dt_f_valid && !dt_f_held),
       .dt_fill_moved_i  (dt_f_go),
       .dt_scrub_want_i  (dt_scrub_valid),
       .dt_scrub_bank_i  (dt_scrub_bank),
@@ -812,18 +873,24 @@ module apl_data #(
   assign dt_out_push = dt_rd_hart_push || dt_f_out_push;
   assign dt_out_flit = dt_rd_hart_push ? dt_rd_flit_s2 : dt_f_flit;
 
+  // Pass a flit straight to the DAT out register when the queue is empty
+  assign dt_out_empty = (dt_out_count == {OUT_COUNT_W{1'b0}});
+  assign dt_out_bypass = dt_out_push && dt_out_empty && ig_dato_ready_i;
+  assign dt_dato_valid_o = dt_out_q_valid || (dt_out_push && dt_out_empty);
+  assign dt_dato_flit_o = dt_out_q_valid ? dt_out_q_flit : dt_out_flit;
+
   apl_fifo #(
       .WIDTH(DATO_FLIT_W),
       .DEPTH(OUT_DEPTH)
   ) u_out_q (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid_i (dt_out_push),
+      .in_valid_i (dt_out_push && !dt_out_bypass),
       .in_ready_o (dt_out_ready),
       .in_data_i  (dt_out_flit),
-      .out_valid_o(dt_dato_valid_o),
+      .out_valid_o(dt_out_q_valid),
       .out_ready_i(ig_dato_ready_i),
-      .out_data_o (dt_dato_flit_o),
+      .out_data_o (dt_out_q_flit),
       .count_o    (dt_out_count)
   );
 

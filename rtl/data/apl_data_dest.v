@@ -4,7 +4,8 @@ module apl_data_dest #(
     parameter integer ENTRIES = 48,
     parameter integer ID_W    = 6,
     parameter integer WIDTH   = 8,
-    parameter integer CLEARS  = 1
+    parameter integer CLEARS  = 1,
+    parameter integer LOOKS   = 1
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -16,9 +17,9 @@ module apl_data_dest #(
     input  wire [      WIDTH-1:0] dt_set_b_data_i,
     input  wire [     CLEARS-1:0] dt_clear_i,
     input  wire [CLEARS*ID_W-1:0] dt_clear_id_i,
-    input  wire [       ID_W-1:0] dt_look_id_i,
-    output wire                   dt_look_valid_o,
-    output wire [      WIDTH-1:0] dt_look_data_o
+    input  wire [ LOOKS*ID_W-1:0] dt_look_id_i,
+    output wire [      LOOKS-1:0] dt_look_valid_o,
+    output wire [LOOKS*WIDTH-1:0] dt_look_data_o
 );
 
   reg [ENTRIES-1:0] dt_valid_q;
@@ -86,7 +87,13 @@ module apl_data_dest #(
   endgenerate
 
   // The caller registers the result
-  assign dt_look_valid_o = dt_valid_flat[dt_look_id_i];
-  assign dt_look_data_o  = dt_data_flat[dt_look_id_i*WIDTH+:WIDTH];
+  generate
+    for (port = 0; port < LOOKS; port = port + 1) begin : g_port
+      wire [ID_W-1:0] look_id;
+      assign look_id = dt_look_id_i[port*ID_W+:ID_W];
+      assign dt_look_valid_o[port] = dt_valid_flat[look_id];
+      assign dt_look_data_o[port*WIDTH+:WIDTH] = dt_data_flat[look_id*WIDTH+:WIDTH];
+    end
+  endgenerate
 
 endmodule

@@ -24,7 +24,8 @@ module apl_data_rdq #(
     dt_rd_last_o,
     dt_rd_bank_o,
     dt_rd_row_o,
-    dt_rd_job_o
+    dt_rd_job_o,
+    dt_rd_victim_o
 );
 
   `include "apl_cfg.vh"
@@ -60,11 +61,20 @@ module apl_data_rdq #(
   output wire [BANK_W-1:0] dt_rd_bank_o;
   output wire [ROW_ADDR_W-1:0] dt_rd_row_o;
   output wire [DJOB_W-1:0] dt_rd_job_o;
+  output wire dt_rd_victim_o;
 
   wire dt_trk_rdq_valid;
   wire [DJOB_W-1:0] dt_trk_rdq_job;
   wire dt_ev_rdq_valid;
   wire [DJOB_W-1:0] dt_ev_rdq_job;
+  wire dt_trk_direct;
+  wire dt_ev_direct;
+  wire dt_trk_head_valid;
+  wire [DJOB_W-1:0] dt_trk_head_job;
+  wire dt_ev_head_valid;
+  wire [DJOB_W-1:0] dt_ev_head_job;
+  wire dt_trk_take;
+  wire dt_ev_take;
   wire [1:0] dt_rdq_grant;
   wire dt_rdq_grant_index;
   wire dt_rdq_grant_valid;
@@ -73,6 +83,7 @@ module apl_data_rdq #(
   wire dt_slot_target;
   reg [READ_SLOTS-1:0] dt_slot_valid_q;
   reg [READ_SLOTS-1:0] dt_slot_beat_q;
+  reg [READ_SLOTS-1:0] dt_slot_victim_q;
   reg [DJOB_W-1:0] dt_slot_job_q[0:READ_SLOTS-1];
   reg dt_slot_old_q;
   reg dt_slot_old_d;
@@ -81,13 +92,20 @@ module apl_data_rdq #(
   wire [READ_SLOTS*ROW_ADDR_W-1:0] dt_slot_row;
   wire [READ_SLOTS-1:0] dt_slot_next_valid;
 
-  // Job handshakes hold the queues back, so their counts serve the checker
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [RDQ_COUNT_W-1:0] dt_trk_rdq_count;
   wire [RDQ_COUNT_W-1:0] dt_ev_rdq_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar slot;
+
+  // Offer a job to the slots as it arrives when its queue is empty, and queue it if not taken
+  assign dt_trk_direct = dt_trk_rd_valid_i && (dt_trk_rdq_count == {RDQ_COUNT_W{1'b0}});
+  assign dt_ev_direct = dt_ev_rd_valid_i && (dt_ev_rdq_count == {RDQ_COUNT_W{1'b0}});
+  assign dt_trk_head_valid = dt_trk_rdq_valid || dt_trk_direct;
+  assign dt_trk_head_job = dt_trk_rdq_valid ? dt_trk_rdq_job : trk_djob_i;
+  assign dt_ev_head_valid = dt_ev_rdq_valid || dt_ev_direct;
+  assign dt_ev_head_job = dt_ev_rdq_valid ? dt_ev_rdq_job : ev_djob_i;
+  assign dt_trk_take = dt_slot_refill && dt_rdq_grant[0];
+  assign dt_ev_take = dt_slot_refill && dt_rdq_grant[1];
 
   // Queue read jobs per port
   apl_fifo #(
@@ -96,11 +114,11 @@ module apl_data_rdq #(
   ) u_trk_rdq (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid_i (dt_trk_rd_valid_i),
+      .in_valid_i (dt_trk_rd_valid_i && !(dt_trk_direct && dt_trk_take)),
       .in_ready_o (dt_trk_rdq_ready_o),
       .in_data_i  (trk_djob_i),
       .out_valid_o(dt_trk_rdq_valid),
-      .out_ready_i(dt_slot_refill && dt_rdq_grant[0]),
+      .out_ready_i(dt_trk_take),
       .out_data_o (dt_trk_rdq_job),
       .count_o    (dt_trk_rdq_count)
   );
@@ -111,11 +129,11 @@ module apl_data_rdq #(
   ) u_ev_rdq (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid_i (dt_ev_rd_valid_i),
+      .in_valid_i (dt_ev_rd_valid_i && !(dt_ev_direct && dt_ev_take)),
       .in_ready_o (dt_ev_rdq_ready_o),
       .in_data_i  (ev_djob_i),
       .out_valid_o(dt_ev_rdq_valid),
-      .out_ready_i(dt_slot_refill && dt_rdq_grant[1]),
+      .out_ready_i(dt_ev_take),
       .out_data_o (dt_ev_rdq_job),
       .count_o    (dt_ev_rdq_count)
   );
@@ -126,14 +144,14 @@ module apl_data_rdq #(
   ) u_rdq_arb (
       .clk          (clk),
       .rst_n        (rst_n),
-      .req_i        ({dt_ev_rdq_valid, dt_trk_rdq_valid}),
+      .req_i        ({dt_ev_head_valid, dt_trk_head_valid}),
       .accept_i     (dt_slot_refill),
       .grant_o      (dt_rdq_grant),
       .grant_index_o(dt_rdq_grant_index),
       .grant_valid_o(dt_rdq_grant_valid)
   );
 
-  assign dt_rdq_job = dt_rdq_grant_index ? dt_ev_rdq_job : dt_trk_rdq_job;
+  assign dt_rdq_job = dt_rdq_grant_index ? dt_ev_head_job : dt_trk_head_job;
   assign dt_slot_refill = dt_rdq_grant_valid && !(&dt_slot_valid_q);
   assign dt_slot_target = dt_slot_valid_q[0];
 
@@ -175,6 +193,7 @@ module apl_data_rdq #(
       always @(posedge clk) begin
         if (dt_slot_refill && (dt_slot_target == slot)) begin
           dt_slot_job_q[slot] <= dt_rdq_job;
+          dt_slot_victim_q[slot] <= dt_rdq_grant_index;
         end
       end
     end
@@ -207,5 +226,6 @@ module apl_data_rdq #(
   assign dt_rd_bank_o = dt_slot_bank[dt_rd_slot_i*BANK_W+:BANK_W];
   assign dt_rd_row_o = dt_slot_row[dt_rd_slot_i*ROW_ADDR_W+:ROW_ADDR_W];
   assign dt_rd_job_o = dt_slot_job_q[dt_rd_slot_i];
+  assign dt_rd_victim_o = dt_slot_victim_q[dt_rd_slot_i];
 
 endmodule
