@@ -247,17 +247,19 @@ module apl_evict_chk (
       ev_mjob_o[MJF_WBB_LSB+:WBB_W] == vic_wbb[mj_trk])
   else $error("cancel of tracker %0d not allowed", mj_trk);
 
-  // Safe once the way may be overwritten, done once nothing is left
+  // Safe once the data array holds the read-out, which it finishes before any fill of the
+  // way, and done once nothing is left
   a_safe :
   assert property (@(posedge clk) disable iff (!rst_n)
       ev_edone_valid_o && ed_safe |-> int'(ed_trk) < NUM_TRK && active[ed_trk] &&
       !safe_sent[ed_trk] &&
-      (rd_done[ed_trk] || (vic_state[ed_trk] != HST_M && vic_state[ed_trk] != HST_O)))
+      (rd_sent[ed_trk] || (vic_state[ed_trk] != HST_M && vic_state[ed_trk] != HST_O)))
   else $error("safe event of tracker %0d too early", ed_trk);
   a_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       ev_edone_valid_o && !ed_safe |-> int'(ed_trk) < NUM_TRK && active[ed_trk] &&
       safe_sent[ed_trk] && (vic_sharers[ed_trk] == '0 || snp_done[ed_trk]) &&
+      (rd_done[ed_trk] || (vic_state[ed_trk] != HST_M && vic_state[ed_trk] != HST_O)) &&
       (vic_state[ed_trk] != HST_E || exp_done[ed_trk] || cancel_sent[ed_trk]) &&
       (!exp_sent[ed_trk] || exp_done[ed_trk] || drop_sent[ed_trk]))
   else $error("done event of tracker %0d too early", ed_trk);

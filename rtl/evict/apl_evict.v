@@ -125,6 +125,7 @@ module apl_evict (
   wire ev_dj_load;
   wire ev_dj_xfer;
   wire [NUM_TRK-1:0] ev_dj_exp_sent;
+  wire [NUM_TRK-1:0] ev_dj_rd_sent;
   wire [NUM_TRK-1:0] ev_dj_drop_sent;
   reg [DJOB_W-1:0] ev_dj_next;
   reg ev_dj_valid_q;
@@ -230,6 +231,9 @@ module apl_evict (
   assign ev_dj_xfer = ev_dj_valid_q && dt_ev_djob_ready_i;
   assign ev_dj_exp_sent = trk_one_hot(
       ev_dj_xfer && (ev_dj_q[DJF_KIND_LSB+:DJK_W] == DJK_EXP_WBB), ev_dj_q[DJF_TRK_LSB+:TRK_W]
+  );
+  assign ev_dj_rd_sent = trk_one_hot(
+      ev_dj_xfer && (ev_dj_q[DJF_KIND_LSB+:DJK_W] == DJK_RD_WBB), ev_dj_q[DJF_TRK_LSB+:TRK_W]
   );
   assign ev_dj_drop_sent = trk_one_hot(
       ev_dj_xfer && (ev_dj_q[DJF_KIND_LSB+:DJK_W] == DJK_DROP_WBB), ev_dj_q[DJF_TRK_LSB+:TRK_W]
@@ -371,10 +375,11 @@ module apl_evict (
             ev_busy_q[entry] <= 1'b0;
           end
 
-          // Safe at once without a dirty copy, else after the read-out
+          // Safe at once without a dirty copy, else once the data array holds the read-out job,
+          // because the array then keeps the fill out of the way until the victim is read
           if (ev_start_oh[entry]) begin
             ev_safe_req_q[entry] <= !ev_start_dirty;
-          end else if ((entry_dstate == DST_RD_WAIT) && ev_rd_done[entry]) begin
+          end else if ((entry_dstate == DST_RD_WAIT) && ev_dj_rd_sent[entry]) begin
             ev_safe_req_q[entry] <= 1'b1;
           end else if (entry_ed_take) begin
             ev_safe_req_q[entry] <= 1'b0;

@@ -581,13 +581,13 @@ module apl_trk_flow #(
     trk_rspo_o[RSPOF_ERR_LSB] = fl_err_q;
   end
 
-  // Memory jobs: a cancel of an unused clean entry, the fill read after its expectation and a
-  // dirty victim's read-out, and the flush wait once a clean write is in the buffer
+  // Memory jobs: a cancel of an unused clean entry, the fill read once a dirty victim's
+  // read-out is queued, and the flush wait once a clean write is in the buffer. The read goes
+  // out alongside its expectation, because the data array holds fill beats that arrive first.
   assign fl_flush_ok = !fl_wb_q || (fl_deposit_q ?
       (fl_snp_done_q && (fl_snp_data_q ? fl_rd_wbb_done_q : fl_cancel_load_q)) : fl_rd_wbb_done_q);
   assign fl_want_cancel = fl_need_cancel_q && !fl_cancel_load_q;
-  assign fl_want_read = fl_need_read_q && !fl_read_load_q && fl_exp_fill_sent_q &&
-      (!fl_vic_dirty_q || fl_safe_q);
+  assign fl_want_read = fl_need_read_q && !fl_read_load_q && (!fl_vic_dirty_q || fl_safe_q);
   assign fl_want_flush = fl_need_flush_q && !fl_flush_load_q && fl_flush_ok;
 
   always @* begin

@@ -150,6 +150,7 @@ class TrkEnv:
         self.ports = {name: Port() for name in ("sdone", "ddone", "mdone", "edone", "rsp", "freed")}
         self.exp_array = {}
         self.exp_fill = {}
+        self.early_fill = {}
         self.starts = {}
 
         self.drive = {}
@@ -684,6 +685,7 @@ class TrkEnv:
         self.starts.pop(ident, None)
         self.exp_array.pop(ident, None)
         self.exp_fill.pop(ident, None)
+        self.early_fill.pop(ident, None)
 
     def _ack(self, ident, due):
         rec = self.starts[ident]
@@ -759,6 +761,8 @@ class TrkEnv:
             self.exp_array[ident] = job
         elif kind == P.DJK_EXP_FILL:
             self.exp_fill[ident] = job
+            if ident in self.early_fill:
+                self._fill(ident, max(self.early_fill.pop(ident), self.cycle + 1))
         elif kind == P.DJK_DROP_ARRAY:
             if ident not in self.exp_array:
                 raise ModelError(f"tracker {ident}: array destination dropped with none registered")
@@ -771,18 +775,23 @@ class TrkEnv:
         elif kind == P.DJK_RD_WBB:
             self.ports["ddone"].push(self._delay("data"), dict(kind=P.DJK_RD_WBB, trk=ident, err=0))
 
+    def _fill(self, ident, due):
+        err = int(self.rng.random() < self.p_fill_err)
+        self.ports["ddone"].push(due, dict(kind=P.DJK_EXP_FILL, trk=ident, err=err))
+        if self.starts[ident]["ack"]:
+            self._ack(ident, due + self.rng.randint(1, self.delays["ack"][1]))
+        self.stats.add("fill_errors" if err else "fills")
+
     def _mem(self, job):
         ident = job["trk"]
         kind = job["kind"]
         if kind == P.MJK_READ:
-            if ident not in self.exp_fill:
-                raise ModelError(f"tracker {ident}: fill with no expectation registered")
+            # The data array holds fill beats until their expectation is registered
             due = self._delay("mem")
-            err = int(self.rng.random() < self.p_fill_err)
-            self.ports["ddone"].push(due, dict(kind=P.DJK_EXP_FILL, trk=ident, err=err))
-            if self.starts[ident]["ack"]:
-                self._ack(ident, due + self.rng.randint(1, self.delays["ack"][1]))
-            self.stats.add("fill_errors" if err else "fills")
+            if ident in self.exp_fill:
+                self._fill(ident, due)
+            else:
+                self.early_fill[ident] = due
         elif kind == P.MJK_FLUSH_WAIT:
             err = int(self.rng.random() < self.p_flush_err)
             self.ports["mdone"].push(self._delay("mem"), dict(kind=P.MJK_FLUSH_WAIT, trk=ident, err=err))

@@ -308,9 +308,8 @@ class Flow:
             check(self.before("exp_array", cycle),
                   f"tracker {ident}: {key} sent before its inbound data was registered with apl_data")
         if key == "read":
-            check(self.before("exp_fill", cycle), f"tracker {ident}: memory read before its fill was registered")
             check(not self.vic_dirty or (self.safe is not None and self.safe < cycle),
-                  f"tracker {ident}: memory read before the dirty victim was read out")
+                  f"tracker {ident}: memory read before the dirty victim's read-out was queued")
         if key == "rd_hart":
             check(self.snooped_before(cycle), f"tracker {ident}: data sent before every snoop answer")
         if key == "comp":
