@@ -100,6 +100,7 @@ module apl_trk_alloc #(
   reg al_block_q;
 
   wire al_load;
+  wire al_rel_direct;
   wire al_pick_valid;
   wire [TRK_W-1:0] al_pick_id;
   wire [NUM_TRK-1:0] al_pick_oh;
@@ -145,8 +146,11 @@ module apl_trk_alloc #(
   assign al_load = ig_take_i || !al_cur_valid_q;
   assign al_pick_oh = (al_load && al_pick_valid) ? ({{(NUM_TRK - 1) {1'b0}}, 1'b1} << al_pick_id) :
       {NUM_TRK{1'b0}};
-  assign al_rel_oh = trk_rel_valid_i ? ({{(NUM_TRK - 1) {1'b0}}, 1'b1} << trk_rel_id_i) :
-      {NUM_TRK{1'b0}};
+  assign al_rel_oh = (trk_rel_valid_i && !al_rel_direct) ?
+      ({{(NUM_TRK - 1) {1'b0}}, 1'b1} << trk_rel_id_i) : {NUM_TRK{1'b0}};
+
+  // Offer a returning tracker at once when none is free, rather than after the free list
+  assign al_rel_direct = al_load && !al_pick_valid && trk_rel_valid_i;
   assign trk_taken_o = ig_take_i ? ({{(NUM_TRK - 1) {1'b0}}, 1'b1} << al_cur_id_q) :
       {NUM_TRK{1'b0}};
 
@@ -158,8 +162,8 @@ module apl_trk_alloc #(
     end else begin
       al_free_q <= (al_free_q & ~al_pick_oh) | al_rel_oh;
       if (al_load) begin
-        al_cur_valid_q <= al_pick_valid;
-        al_cur_id_q <= al_pick_id;
+        al_cur_valid_q <= al_pick_valid || al_rel_direct;
+        al_cur_id_q <= al_pick_valid ? al_pick_id : trk_rel_id_i;
       end
     end
   end

@@ -631,7 +631,7 @@ module apl_trk_flow #(
       (!fl_need_read_q || fl_read_load_q) && (!fl_need_rd_hart_q || fl_rd_hart_done_q) &&
       (!fl_need_comp_q || fl_comp_load_q) && (!fl_need_rd_wbb_q || fl_rd_wbb_done_q) &&
       (!fl_need_cancel_q || fl_cancel_load_q) && (!fl_need_flush_q || fl_flush_done_q) &&
-      (!fl_need_dirupd_q || fl_dirupd_done_q) && (!fl_need_ack_q || fl_ack_done_q) &&
+      (!fl_need_dirupd_q || fl_dirupd_done_q) && (!fl_need_ack_q || fl_ack_done_q || trk_ack_i) &&
       (!fl_need_vic_q || fl_vic_done_q);
 
 
