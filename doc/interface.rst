@@ -1292,10 +1292,12 @@ cache stays inclusive.
    * - M{}
      - Slice copy written to memory
 
-A dirty victim is moved into the writeback buffer before the miss issues its
-AXI read, so a fill never waits for its way. The back-invalidation runs at the
-same time as the memory read, and the requester may receive its CompData
-before the victim's snoops have been answered.
+A dirty victim is read out of the data array into the writeback buffer while
+the miss's AXI read is in flight. The miss issues its AXI read once the data
+array has taken the read-out, and the data array holds any fill beat for the
+way until the victim has been read. The back-invalidation runs at the same
+time as the memory read, and the requester may receive its CompData before the
+victim's snoops have been answered.
 
 Way masks and way choice
 ------------------------
