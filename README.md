@@ -77,13 +77,13 @@ Each figure below names the make target that measured it. Tests run two slices o
 
 | Target | Figure | Measured by |
 | --- | --- | --- |
-| Data path busy with uniform random hits from eight harts, at least 90% per slice | 89.2% and 91.1% (missed in slice 0) | `make test` (`test_perf.test_hit_throughput`, DAT out flits per cycle) |
-| AXI R busy with streaming misses, at least 90% | 81.1% and 81.5% (missed) | `make test` (`test_perf.test_stream`) |
-| AXI R busy with half the victims dirty, at least 80% | 70.9% and 71.3% (missed) | `make test` (`test_perf.test_stream_dirty`) |
+| Data path busy with uniform random hits from eight harts, at least 90% per slice | 91.2% and 91.8% | `make test` (`test_perf.test_hit_throughput`, DAT out flits per cycle) |
+| AXI R busy with streaming misses, at least 90% | 87.9% and 88.0% (missed) | `make test` (`test_perf.test_stream`) |
+| AXI R busy with half the victims dirty, at least 80% | 77.0% and 76.9% (missed) | `make test` (`test_perf.test_stream_dirty`) |
 | Hart 0 hit rate and latency with 4 ways while seven harts stream | not measured | no test yet |
 | Consumer reads needing no memory read in the ping-pong stash workload | not measured | the stash engine is not built |
 
-The figures in the first three rows are per slice (slice 0, then slice 1). The last `make test` run passed 113 tests and listed 16 known failures. `make mutants` killed 13 of the 15 mutants of the units in CI and waived the other two. Synthesis and layout run at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). These figures were measured on the RTL of a few hours before this landing, before the last changes to the trackers, the data array and eviction, and were not run again:
+The figures in the first three rows are per slice (slice 0, then slice 1). Set `APL_STEPLOG=1` to have each of these tests log the cycle of every step of one request in slice 0. The last `make test` run passed 113 tests and listed 16 known failures. `make mutants` killed 13 of the 15 mutants of the units in CI and waived the other two. Synthesis and layout run at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). These figures were measured on the RTL of a few hours before this landing, before the last changes to the trackers, the data array and eviction, and were not run again:
 
 | Run | Figure | Measured by |
 | --- | --- | --- |
@@ -106,9 +106,8 @@ Features not built yet:
 
 Failing tests and missed targets:
 
-* `test_perf.test_stream`: AXI R busy 81.1% and 81.5% against a target of at least 90%. In this test a read takes about 99 cycles from the REQ port to its last data beat and holds its tracker until the CompAck, so the 48 trackers of a slice carry fewer lines per cycle than the target needs.
-* `test_perf.test_stream_dirty`: AXI R busy 70.9% and 71.3% against a target of at least 80%.
-* `test_perf.test_hit_throughput`: data path busy 89.2% in slice 0 and 91.1% in slice 1 against a target of at least 90%. An earlier run of the same test, before the tracker learned to drop a deposit expectation, measured 90.7% and 91.5%.
+* `test_perf.test_stream`: AXI R busy 87.9% and 88.0% against a target of at least 90%. In the step log a streaming read holds its tracker for 96 to 101 cycles from its decode to the next reservation of that tracker, and every clean eviction from a hart also holds a reservation from its decode to its Comp and release, so the 48 trackers of a slice still carry slightly fewer lines per cycle than the target needs. The remaining slice-side cycles sit mostly in the trackers' issue ports (about 3 cycles from S4 to the memory job) and in the release path (about 5 cycles from the CompAck to the next reservation).
+* `test_perf.test_stream_dirty`: AXI R busy 77.0% and 76.9% against a target of at least 80%. Besides the cycles above, each WriteBack from a hart holds a tracker through its DataPull and write data.
 * `test_random` case `mixed_a` of the reduced build: the tracker checker saw two active trackers hold one line once, in slice 1 at 16,328 ns. The cause is not found yet, so one-writer ownership of a line is not yet shown under random traffic.
 
 Tests not yet written:
