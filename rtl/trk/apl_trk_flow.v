@@ -380,7 +380,7 @@ module apl_trk_flow #(
       (!fl_need_q[NEED_CANCEL] || fl_load_q[LOAD_CANCEL]) &&
       (!fl_need_q[NEED_FLUSH] || fl_seen_q[SEEN_FLUSH]) &&
       (!fl_need_q[NEED_DIRUPD] || fl_seen_q[SEEN_DIRUPD]) &&
-      (!fl_need_q[NEED_ACK] || fl_seen_q[SEEN_ACK]) &&
+      (!fl_need_q[NEED_ACK] || fl_seen_q[SEEN_ACK] || trk_ack_i) &&
       (!fl_need_q[NEED_VIC] || fl_seen_q[SEEN_VIC]) &&
       (!fl_need_q[NEED_OFFER] || fl_seen_q[SEEN_OFFER]);
 

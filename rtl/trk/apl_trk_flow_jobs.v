@@ -218,14 +218,15 @@ module apl_trk_flow_jobs #(
     trk_rspo_o[RSPOF_ERR_LSB] = fl_err_i;
   end
 
-  // Memory jobs: a cancel of an unused clean entry, the fill read after its expectation and a
-  // dirty victim's read-out, and the flush wait once a clean write is in the buffer
+  // Memory jobs: a cancel of an unused clean entry, the fill read once a dirty victim's
+  // read-out is queued, and the flush wait once a clean write is in the buffer. The read goes
+  // out alongside its expectation, because the data array holds fill beats that arrive first.
   assign fl_flush_ok = !fl_wb_i || (fl_deposit_i ? (fl_seen_i[SEEN_SNP] &&
       (fl_seen_i[SEEN_SNP_DATA] ? fl_seen_i[SEEN_RD_WBB] : fl_load_i[LOAD_CANCEL])) :
       fl_seen_i[SEEN_RD_WBB]);
   assign fl_want_cancel = fl_need_i[NEED_CANCEL] && !fl_load_i[LOAD_CANCEL];
   assign fl_want_read = fl_need_i[NEED_READ] && !fl_load_i[LOAD_READ] &&
-      fl_seen_i[SEEN_EXP_FILL] && (!fl_vic_dirty_i || fl_seen_i[SEEN_SAFE]);
+      (!fl_vic_dirty_i || fl_seen_i[SEEN_SAFE]);
   assign fl_want_flush = fl_need_i[NEED_FLUSH] && !fl_load_i[LOAD_FLUSH] && fl_flush_ok;
 
   always @* begin

@@ -80,13 +80,13 @@ Each figure below names the make target that measured it. Tests run two slices o
 
 | Target | Figure | Measured by |
 | --- | --- | --- |
-| Data path busy with uniform random hits from eight harts, at least 90% per slice | 89.2% and 91.1% (missed in slice 0) | `make test` (`test_perf.test_hit_throughput`, DAT out flits per cycle) |
-| AXI R busy with streaming misses, at least 90% | 81.1% and 81.5% (missed) | `make test` (`test_perf.test_stream`) |
-| AXI R busy with half the victims dirty, at least 80% | 70.9% and 71.3% (missed) | `make test` (`test_perf.test_stream_dirty`) |
+| Data path busy with uniform random hits from eight harts, at least 90% per slice | 91.2% and 91.8% | `make test` (`test_perf.test_hit_throughput`, DAT out flits per cycle) |
+| AXI R busy with streaming misses, at least 90% | 87.9% and 88.0% (missed) | `make test` (`test_perf.test_stream`) |
+| AXI R busy with half the victims dirty, at least 80% | 77.0% and 76.9% (missed) | `make test` (`test_perf.test_stream_dirty`) |
 | Hart 0 hit rate and latency with 4 ways while seven harts stream | not measured | no test yet |
 | Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads | `make test` (`test_stash_grid.test_stash_grid`) |
 
-The figures in the first three rows are per slice (slice 0, then slice 1). The last `make test` run passed 113 tests and listed 16 known failures. `make mutants` killed 13 of the 15 mutants of the units in CI and waived the other two. Synthesis and layout run at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). These figures were measured on the RTL of a few hours before this landing, before the last changes to the trackers, the data array and eviction, and were not run again:
+The figures in the first three rows are per slice (slice 0, then slice 1). Set `APL_STEPLOG=1` to have each of these tests log the cycle of every step of one request in slice 0. The last `make test` run passed 113 tests and listed 16 known failures. `make mutants` killed 13 of the 15 mutants of the units in CI and waived the other two. Synthesis and layout run at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). These figures were measured on the RTL of a few hours before this landing, before the last changes to the trackers, the data array and eviction, and were not run again:
 
 | Run | Figure | Measured by |
 | --- | --- | --- |
