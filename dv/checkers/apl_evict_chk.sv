@@ -41,9 +41,7 @@ module apl_evict_chk (
   input logic [DJOB_W-1:0] ev_djob_o;
   input logic dt_ddone_valid_i;
   // The error flag of a completion is not checked here
-  /* verilator lint_off UNUSEDSIGNAL */
   input logic [DDONE_W-1:0] dt_ddone_i;
-  /* verilator lint_on UNUSEDSIGNAL */
   input logic ev_mjob_valid_o;
   input logic mem_ev_mjob_ready_i;
   input logic [MJOB_W-1:0] ev_mjob_o;

@@ -270,7 +270,7 @@ module apl_home_chk (
   a_offer_due :
   assert property (@(posedge clk) disable iff (!rst_n)
       snp_offer |-> int'(snp_trk) < NUM_TRK && offer_out[snp_trk] &&
-      offer_rec[snp_trk][SJF_HARTS_LSB+snp_hart] &&
+      offer_rec[snp_trk][SJF_HARTS_LSB+int'(snp_hart)] &&
       hm_snp_flit_o[SNPF_LINE_LSB+:LINE_W] == offer_rec[snp_trk][SJF_LINE_LSB+:LINE_W])
   else $error("stash offer to hart %0d for tracker %0d is not due", snp_hart, snp_trk);
 

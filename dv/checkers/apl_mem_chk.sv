@@ -86,9 +86,7 @@ module apl_mem_chk (
   input wire tp_wbb_claim_i;
   input wire dt_wbb_valid_i;
   // Only the entry field of buffer writes is checked here
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [WBW_W-1:0] dt_wbb_i;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire mem_fill_valid_o;
   input wire dt_fill_ready_i;
   input wire [FILL_W-1:0] mem_fill_o;

@@ -75,10 +75,8 @@ module apl_tagpipe_chk #(
   input logic tp_valid_s3_q;
   input logic tp_valid_s4_q;
   // Only the sets of S2 and S3 are checked
-  /* verilator lint_off UNUSEDSIGNAL */
   input logic [OP_W-1:0] tp_op_s2_q;
   input logic [OP_W-1:0] tp_op_s3_q;
-  /* verilator lint_on UNUSEDSIGNAL */
   input logic [OP_W-1:0] tp_op_s4_q;
   input logic [NUM_WAYS-1:0] tp_cam_busy_s3_q;
   input logic tp_hold_s1;

@@ -73,9 +73,7 @@ module apl_trk_chk #(
   input logic trk_free_any_o;
   input logic [TRK_W-1:0] trk_free_id_o;
   // Partition flags are checked only without quotas
-  /* verilator lint_off UNUSEDSIGNAL */
   input logic [NUM_PARTS-1:0] trk_part_full_o;
-  /* verilator lint_on UNUSEDSIGNAL */
   input logic ig_take_i;
   input logic ig_take_granted_i;
   input logic [HART_W-1:0] ig_take_hart_i;
@@ -87,9 +85,7 @@ module apl_trk_chk #(
   input logic trk_cam_hit_s2_o;
   input logic tp_start_valid_i;
   // Only the tracker, mode, holder and line of a start are checked
-  /* verilator lint_off UNUSEDSIGNAL */
   input logic [START_W-1:0] tp_start_i;
-  /* verilator lint_on UNUSEDSIGNAL */
   input logic trk_op_valid_o;
   input logic tp_trk_op_ready_i;
   input logic [OP_W-1:0] trk_op_o;

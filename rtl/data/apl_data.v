@@ -365,14 +365,12 @@ module apl_data #(
   wire [DATO_FLIT_W-1:0] dt_out_q_flit;
 
   // Reservations keep these queues from overflowing, so their ready and count serve the checker
-  /* verilator lint_off UNUSEDSIGNAL */
   wire dt_out_ready;
   wire dt_rd_done_ready;
   wire [1:0] dt_fill_q_count;
   wire [1:0] dt_in_q_count;
   wire [1:0] dt_fill_done_count;
   wire [1:0] dt_in_done_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg dt_busy_q;
 
   // Route jobs: reads queue up, expectations and drops go straight to the tables

@@ -51,18 +51,14 @@ module apl_evict (
 
   // Tracker starts, of which only the victim fields are used
   input wire tp_start_valid_i;
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [START_W-1:0] tp_start_i;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Back-invalidation
   output wire ev_snp_valid_o;
   input wire hm_ev_snp_ready_i;
   output wire [SJOB_W-1:0] ev_snp_o;
   input wire hm_sdone_valid_i;
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [SDONE_W-1:0] hm_sdone_i;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Data array jobs and their completions
   output wire ev_djob_valid_o;
@@ -70,9 +66,7 @@ module apl_evict (
   output wire [DJOB_W-1:0] ev_djob_o;
   input wire dt_ddone_valid_i;
   // A read-out error poisons the entry in the memory port, which sees it on the buffer write
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [DDONE_W-1:0] dt_ddone_i;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Writeback buffer cancel
   output wire ev_mjob_valid_o;

@@ -120,12 +120,10 @@ module apl_home (
   wire hm_snp_sent;
 
   // The fan-out always has a target left, and the queues need no count
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [$clog2(QUEUE_DEPTH+1)-1:0] hm_trk_count;
   wire [$clog2(QUEUE_DEPTH+1)-1:0] hm_ev_count;
   wire [$clog2(QUEUE_DEPTH+1)-1:0] hm_st_count;
   wire hm_fo_hart_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Queue the jobs of each source
   apl_fifo #(

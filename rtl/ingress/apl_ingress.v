@@ -140,12 +140,10 @@ module apl_ingress #(
   reg ig_link_up_q;
 
   // Credits keep the inbound buffers from overflowing, so their ready and count serve the checker
-  /* verilator lint_off UNUSEDSIGNAL */
   wire ig_req_buf_ready;
   wire [REQ_COUNT_W-1:0] ig_req_buf_count;
   wire ig_dat_buf_ready;
   wire [DAT_COUNT_W-1:0] ig_dat_buf_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   wire ig_req_head_valid;
   wire [REQ_FLIT_W-1:0] ig_req_head;

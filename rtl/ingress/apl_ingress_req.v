@@ -124,9 +124,7 @@ module apl_ingress_req #(
   wire ig_req_out_empty;
   wire ig_req_bypass;
   wire [OUT_COUNT_W-1:0] ig_req_out_count;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [OUT_COUNT_W-1:0] ig_own_out_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg ig_fire_take_d1;
   reg ig_fire_own_d1;
   reg ig_own_retry_d1;

@@ -251,10 +251,8 @@ module apl_mem #(
 
   // Eviction job fields that a cancel does not use, and the arbiter index that the
   // grant vector repeats
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [TRK_W+LINE_W-1:0] mem_ev_unused;
   wire mem_cancel_pick;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

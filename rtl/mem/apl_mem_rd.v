@@ -208,13 +208,11 @@ module apl_mem_rd (
 
   // Status outputs covered elsewhere or checked by the bound checker, and the job
   // field this side does not use
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [R_Q_COUNT_W-1:0] mem_rq_count;
   wire [FILL_Q_COUNT_W-1:0] mem_fill_q_count;
   wire mem_fill_grant_index;
   wire mem_w_free_any;
   wire [WBB_W-1:0] mem_job_wbb_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar waiter;
 

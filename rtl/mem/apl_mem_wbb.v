@@ -183,9 +183,7 @@ module apl_mem_wbb (
   wire [NUM_WBB-1:0] mem_aw_grant;
 
   // The offer itself is qualified by the count of claimable entries
-  /* verilator lint_off UNUSEDSIGNAL */
   wire mem_claimable_any;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [NUM_WBB-1:0] mem_above;
   wire mem_prefer_above_any;
   wire [WBB_W-1:0] mem_prefer_above_id;

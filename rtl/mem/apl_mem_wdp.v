@@ -124,7 +124,6 @@ module apl_mem_wdp (
   wire [FILL_W-1:0] mem_fq_in;
 
   // Status outputs of the queues that credits already cover
-  /* verilator lint_off UNUSEDSIGNAL */
   wire mem_worder_in_ready;
   wire [WORDER_COUNT_W-1:0] mem_worder_count;
   wire [FJOB_COUNT_W-1:0] mem_fjob_count;
@@ -134,7 +133,6 @@ module apl_mem_wdp (
   wire [BEAT_Q_COUNT_W-1:0] mem_fq_count;
   wire mem_rd_grant_valid;
   wire mem_rd_grant_index;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Data RAM, two beats per entry
   apl_ram_1r1w #(

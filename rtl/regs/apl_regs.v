@@ -69,9 +69,7 @@ module apl_regs #(
   input wire [APB_DATA_W-1:0] s_apb_pwdata;
   input wire [APB_STRB_W-1:0] s_apb_pstrb;
   // Protection attributes do not change any access
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [APB_PROT_W-1:0] s_apb_pprot;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire [APB_DATA_W-1:0] s_apb_prdata;
   output wire s_apb_pready;
   output wire s_apb_pslverr;
@@ -278,9 +276,7 @@ module apl_regs #(
 
   // Selected words
   // The count of reports that shared the first one's cycle is already in ERR_COUNT
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [ERR_REC_W-1:0] rg_sel_rec;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [APB_DATA_W-1:0] rg_w_merged;
   wire [APB_DATA_W-1:0] rg_sel_flush_ctrl;
   wire [LINE_W-1:0] rg_sel_pz_line;

@@ -43,11 +43,9 @@ module apl_stash (
   // RSP out as it leaves the slice, for the producer's Comp, and RSP in events, for the
   // target's answer. Only opcodes, harts, transactions and trackers are read.
   input wire rspo_valid_i;
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [RSPO_FLIT_W-1:0] rspo_flit_i;
   input wire ig_rsp_valid_i;
   input wire [REVT_W-1:0] ig_rsp_i;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Offers to the snoop fan-out
   output wire st_snp_valid_o;

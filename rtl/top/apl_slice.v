@@ -282,10 +282,8 @@ module apl_slice #(
   wire [SJOB_W-1:0] st_snp;
   wire st_xdone_valid;
   wire [XDONE_W-1:0] st_xdone;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire hm_st_snp_ready;
   wire hm_xdone_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Data jobs
   wire trk_djob_valid;
@@ -345,19 +343,15 @@ module apl_slice #(
   wire mem_err_valid;
   wire mem_err_write;
   // The byte offset of a reported line address is always zero
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [ADDR_W-1:0] mem_err_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire mem_pz_evt_valid;
   wire mem_pz_evt_full;
   wire [LINE_W-1:0] mem_pz_evt_line;
 
   // The data array is never busy to the registers, and an injection request that finds the
   // data side still armed is dropped, which the specification leaves open
-  /* verilator lint_off UNUSEDSIGNAL */
   wire dt_busy;
   wire dt_inject_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Injection fields for each structure
   wire [INJ_SEL_W-1:0] rg_inj_bit0;

@@ -128,9 +128,7 @@ module apl_trk #(
   output wire [RSPO_FLIT_W-1:0] trk_rspo_flit_o;
   input wire ig_rsp_valid_i;
   // Only the opcode and tracker of a response are used
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [REVT_W-1:0] ig_rsp_i;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Snoop jobs
   output wire trk_snp_valid_o;
@@ -222,11 +220,9 @@ module apl_trk #(
   wire [NUM_TRK-1:0] trk_rel_load;
 
   // Tracker state for the checker
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [NUM_TRK-1:0] trk_hold;
   wire [NUM_TRK-1:0] trk_startable;
   wire [NUM_TRK-1:0] trk_updating;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // RSP out merge of tracker responses and credit grants
   wire trk_resp_valid;
@@ -243,7 +239,6 @@ module apl_trk #(
   reg [RSPO_FLIT_W-1:0] trk_rspo_flit_q;
 
   // Issue outputs that only some ports use
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [NUM_TRK-1:0] trk_rel_sent;
   wire [NUM_TRK-1:0] trk_op_sent;
   wire [NUM_TRK-1:0] trk_rspo_sent;
@@ -254,7 +249,6 @@ module apl_trk #(
   wire [TRK_W-1:0] trk_snp_index;
   wire [TRK_W-1:0] trk_djob_index;
   wire [TRK_W-1:0] trk_mjob_index;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar entry;
 

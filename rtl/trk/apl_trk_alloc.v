@@ -132,9 +132,7 @@ module apl_trk_alloc #(
   wire al_cg_fire;
 
   // Only the grant queue's ready is used
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [CG_COUNT_W-1:0] al_cg_count;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar trk;
   genvar hart;
@@ -255,9 +253,7 @@ module apl_trk_alloc #(
             !(al_take_new && (ig_take_part_i == PART_ID));
       end else begin : g_no_quota
         // Without quotas, the quota inputs go unread
-        /* verilator lint_off UNUSEDSIGNAL */
         wire quota_unused;
-        /* verilator lint_on UNUSEDSIGNAL */
         assign quota_unused = ^{quota, al_cand_valid_q[part]};
         assign trk_part_full_o[part] = 1'b0;
         assign al_part_ok[part] = 1'b0;

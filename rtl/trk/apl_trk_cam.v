@@ -156,9 +156,7 @@ module apl_trk_cam #(
 
   // Only the set bits of a line are used
   function automatic [SET_W-1:0] set_of;
-    /* verilator lint_off UNUSEDSIGNAL */
     input [LINE_W-1:0] line;
-    /* verilator lint_on UNUSEDSIGNAL */
     begin
       set_of = line[SLICE_W+:SET_W];
     end

@@ -60,11 +60,9 @@ module apl_trk_flow_jobs #(
 
   // Step vectors, of which the jobs read only some steps, and the plan
   input wire trk_active_i;
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [NEED_W-1:0] fl_need_i;
   input wire [LOAD_W-1:0] fl_load_i;
   input wire [SEEN_W-1:0] fl_seen_i;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire fl_need_drop_i;
   input wire [WAY_W-1:0] fl_way_i;
   input wire [GRANT_W-1:0] fl_grant_i;

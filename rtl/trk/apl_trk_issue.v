@@ -51,9 +51,7 @@ module apl_trk_issue #(
   wire [PAD_REQ-1:0] is_req_pad;
   wire [PAD_REQ*WIDTH-1:0] is_data_pad;
   // Padding requesters never request, so their loads are dropped
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [PAD_REQ-1:0] is_load_pad;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [NUM_GROUPS-1:0] is_cand_take;
   wire [NUM_GROUPS-1:0] is_top_grant;
   wire is_top_any;
@@ -62,9 +60,7 @@ module apl_trk_issue #(
   reg [WIDTH-1:0] is_top_cand_data;
 
   // Only the one-hot grant of the group arbiter is used
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [GROUP_W-1:0] is_top_index;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   genvar group;
 
