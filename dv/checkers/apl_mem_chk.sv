@@ -12,6 +12,7 @@ module apl_mem_chk (
     mem_wbb_free_o,
     mem_wbb_free2_o,
     mem_wbb_free_id_o,
+    mem_pwt_free_id,
     tp_wbb_claim_i,
     dt_wbb_valid_i,
     dt_wbb_i,
@@ -83,6 +84,7 @@ module apl_mem_chk (
   input wire mem_wbb_free_o;
   input wire mem_wbb_free2_o;
   input wire [WBB_W-1:0] mem_wbb_free_id_o;
+  input wire [$clog2(NUM_PWT)-1:0] mem_pwt_free_id;
   input wire tp_wbb_claim_i;
   input wire dt_wbb_valid_i;
   // Only the entry field of buffer writes is checked here
@@ -299,16 +301,42 @@ module apl_mem_chk (
   assert property (@(posedge clk) disable iff (!rst_n) dt_wbb_valid_i |-> wbb_claimed[write_wbb])
   else $error("writeback buffer write to an unclaimed entry");
 
-  // The tag pipeline claims only what it was offered one cycle earlier
+  // The tag pipeline claims at S4 against the offer of the same cycle. The offer is registered
+  // from the next-state flags and already leaves out what was claimed one cycle earlier.
   a_claim_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) tp_wbb_claim_i |-> $past(
-      mem_wbb_free2_o
-  ) || ($past(
-      mem_wbb_free_o
-  ) && !$past(
-      tp_wbb_claim_i
-  )))
+  assert property (@(posedge clk) disable iff (!rst_n) tp_wbb_claim_i |-> mem_wbb_free_o)
   else $error("writeback buffer claimed without an offer");
+
+  // A claim takes a free entry and a free pending-write record
+  a_claim_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_wbb_claim_i |-> !wbb_claimed[mem_wbb_free_id_o] && !pwt_valid[mem_pwt_free_id])
+  else
+    $error(
+        "writeback buffer entry %0d or pending-write record %0d claimed while in use",
+        mem_wbb_free_id_o,
+        mem_pwt_free_id
+    );
+
+  // Claims in back-to-back cycles take different entries and records
+  a_claim_twice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_wbb_claim_i ##1 tp_wbb_claim_i |->
+      mem_wbb_free_id_o != $past(
+      mem_wbb_free_id_o
+  ) && mem_pwt_free_id != $past(
+      mem_pwt_free_id
+  ))
+  else
+    $error(
+        "writeback buffer entry %0d or pending-write record %0d claimed twice",
+        mem_wbb_free_id_o,
+        mem_pwt_free_id
+    );
+
+  c_claim_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_wbb_claim_i && !mem_wbb_free2_o ##1
+      tp_wbb_claim_i);
 
   // An offered entry is free and unpinned, and a pinned entry is never claimed
   a_offer_free :
