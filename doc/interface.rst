@@ -1417,10 +1417,12 @@ ReadShared, ReadUnique or CleanUnique finds in the slice, gets RRPV 0. Other
 requests leave the RRPV as it was.
 
 When a miss has no candidate it waits. It gets no response and no error, and
-it chooses again after any line of its set is released. A miss also waits
-when no writeback buffer entry is free. The victim choice depends on the
-timing of other transactions in the set, so you can predict it exactly only
-when no other transaction holds a line of that set.
+it chooses again after any line of its set is released. A miss whose victim
+is in E, O or M also waits while fewer than two writeback buffer entries are
+free or while all 32 pending-write records are in use (see `Memory port`_). It
+decides again after an entry or a record is given back. The victim choice
+depends on the timing of other transactions in the set, so you can predict it
+exactly only when no other transaction holds a line of that set.
 
 Trackers, retry and credit grants
 ---------------------------------
@@ -1445,6 +1447,13 @@ the head of the REQ buffer works as follows:
 #. Any other request waits at the head until a tracker is free for it and
    takes it. While it waits, the REQ buffer is not drained and no REQ credit
    is returned.
+
+The REQ credit of a decoded request is returned in the cycle after its decode
+when no earlier REQ credit is still owed. Otherwise it follows the owed
+credits in order at one a cycle (see `Link layer`_). At most 15 credits are
+still owed at any decode, so a REQ credit comes at most 16 cycles after the
+decode of the request that it frees. The owed credits shrink by one in every
+cycle without a decode.
 
 The partition is checked in every cycle in which the head request waits, so
 its decode cycle is the cycle of its RetryAck decision or of its tracker
@@ -1841,6 +1850,18 @@ The slice has at most one AXI transaction per line outstanding, read or
 write. A read counts from its AR handshake to its last R beat, and a write
 from its AW or first W handshake to its B response. A write of a line waits
 for the response of any older write of that line, and a read waits for it too.
+
+Every memory write holds a writeback buffer entry and a pending-write record.
+A slice has 16 entries and 32 records, and a write takes one of each when it
+is decided. The entry is given back when the last W beat of the write is
+accepted, and the record when its B response arrives. A write cancelled
+before its write address is issued gives both back at once. An entry from
+which a read is being filled is not free. A write is decided only while at
+least two entries are free, because the last one is kept for a read that is
+filled from the buffer in the same cycle. Records are held longer than
+entries. A miss that needs a write therefore waits while all 32 records wait
+for B responses, even when entries are free, and it is woken when a B
+response gives a record back.
 
 The testbench's memory may take any latency, return read data in any order
 between IDs, interleave the R beats of different IDs, and return write
