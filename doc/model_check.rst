@@ -238,6 +238,13 @@ Left out
   to directed tests.
 * More than one tracker event per cycle, and clean evictions in the second
   set.
+* The hold of a request completed at S4. The model returns its reservation
+  at once. The RTL keeps such a request (start mode DONE) on its line's chain,
+  with its line and its way busy, until its Comp is issued and its tracker is
+  released, because a miss in the same set could otherwise choose the held
+  line as its victim. In the model the completion ends the transaction in the
+  same step, so no state has a line held by a completed request, and the
+  model could not show that case.
 
 Results
 =======
