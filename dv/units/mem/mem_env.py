@@ -380,7 +380,6 @@ class MemEnv:
         self.ev_current = None
         self.claim_q = []
         self.claim_now = None
-        self.claim_prev = False
         self.wbb_q = []
         self.look_q = []
         self.look_now = None
@@ -568,7 +567,6 @@ class MemEnv:
                 if self.traffic is not None:
                     self.traffic.on_claim(cycle, request["write"])
                 self._wake(("claim", id(request)))
-        self.claim_prev = self.claim_now is not None
 
         if drive["dt_wbb_valid_i"]:
             item = self.wbb_now
@@ -638,6 +636,14 @@ class MemEnv:
 
     # Drives of the next cycle
 
+    def _offer_next(self):
+        entries = read_int(self.dut.u_wbb.mem_claimable_d)
+        records = read_int(self.dut.u_pwt.mem_free_any)
+        enabled = read_int(self.dut.mem_en_q)
+        if entries is None or records is None or enabled is None:
+            raise AssertionError("next writeback buffer offer is unknown (X or Z)")
+        return bool(enabled) and bin(entries).count("1") >= 2 and bool(records)
+
     def _decide(self, cycle, s):
         drive = self.drive
         rng = self.rng
@@ -657,10 +663,10 @@ class MemEnv:
         if self.ev_current is not None:
             drive["ev_mjob_i"] = pack_mjob(P.MJK_CANCEL, 0, self.ev_current["line"], self.ev_current["entry"])
 
-        # Claims follow the offer of the cycle before, as the tag pipeline does
+        # Claim only what the next cycle offers, as S4 of the tag pipeline does. The offer is
+        # registered, so its next value is read from the flags that load it.
         self.claim_now = None
-        offered = s["free2"] or (s["free"] and not self.claim_prev)
-        if self.claim_q and offered:
+        if self.claim_q and self._offer_next():
             self.claim_now = self.claim_q.pop(0)
         drive["tp_wbb_claim_i"] = int(self.claim_now is not None)
         if self.claim_now is not None:
