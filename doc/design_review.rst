@@ -48,8 +48,8 @@ written" does not exist yet.
      - A way is busy while any tracker holds its line, and a busy way is
        never a victim. Every release of a line in a set wakes the misses
        waiting for that set.
-     - ``test_busy_way_wait`` (``dv/tests/test_evictions.py``),
-       ``make model``
+     - ``test_busy_way_wait`` and ``test_partition_ways_in_flight``
+       (``dv/tests/test_evictions.py``), ``make model``
    * - 4
      - A CleanUnique from a hart whose copy was invalidated while the request
        was in flight was served as a dataless upgrade, so the hart owned a
@@ -66,7 +66,7 @@ written" does not exist yet.
      - Moderate
      - A refused request stays owed until its granted resend arrives, and a
        MaskUpdate from a hart that owes a request is itself refused.
-     - ``test_mask_update_owed`` (not yet written)
+     - ``test_mask_update_owed`` (``dv/tests/test_quota.py``)
    * - 6
      - A double-bit error in one directory way failed an unrelated hit and
        wrote the way invalid, after which a miss granted E from memory while
@@ -117,7 +117,7 @@ written" does not exist yet.
        decode, and with no tracker free the REQ buffer stops draining. A hart
        holds its other refusable requests to the slice until its granted
        resend.
-     - ``test_stream_quota`` (not yet written), ``make model``
+     - ``test_stream_quota`` (``dv/tests/test_quota.py``), ``make model``
    * - 12
      - Forwarding the row that S4 computes into S3 in the same cycle could
        not close at 480 MHz.

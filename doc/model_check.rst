@@ -320,8 +320,8 @@ The models had to settle these rules, which the architecture leaves open.
 Counterexamples
 ===============
 
-Each counterexample is a case for a top-level test. None of these tests is
-written yet.
+Each counterexample is the case of a top-level test in
+``dv/tests/test_model_cases.py``.
 
 .. list-table:: Counterexamples and fixes
    :header-rows: 1
@@ -330,7 +330,7 @@ written yet.
    * - Test
      - Case
      - Fix
-   * - ``test_mc_grant_reserve_all`` (not yet written)
+   * - ``test_mc_grant_reserve_all``
      - Hart 1 reads a line and holds a tracker. ReadUniques of harts 2 and 0
        are refused for quota. Hart 1 writes and evicts the line, so its
        WriteBack queues behind them. Hart 1's CompAck frees its tracker,
@@ -340,7 +340,7 @@ written yet.
        it. The slice hangs.
      - At most one tracker less than all is reserved for grants whose resends
        have not been decoded (47 in a slice of 48).
-   * - ``test_mc_stale_directory_row`` (not yet written)
+   * - ``test_mc_stale_directory_row``
      - A read installs line A at S4, and the new row goes to the write
        queue. The next request of the same set leaves S1 in the following
        cycle and reads the old row from the bank. In the cycle after that no
@@ -351,7 +351,7 @@ written yet.
      - The row read at S1 takes the newest queued row of its set in place of
        the bank's output. Every older row of the set is then in the bank or in
        the queue at the read, because of the S1 hold.
-   * - ``test_mc_release_before_chain`` (not yet written)
+   * - ``test_mc_release_before_chain``
      - A tracker holds line X and waits only for a CompAck. A new read of X
        looks up the CAM at S1 and records that tracker as the last on X's
        chain. The CompAck frees the tracker before the read reaches S4, and
@@ -360,7 +360,7 @@ written yet.
      - S4 compares the recorded tracker with every release since the lookup,
        that cycle included. If it was released, the new tracker is started
        holding its line and re-enters at S0.
-   * - ``test_mc_release_before_set_wait`` (not yet written)
+   * - ``test_mc_release_before_set_wait``
      - In the set whose requests may fill only way 0, line Y1 sits in way 0
        and a tracker holds it. A read of Y2 looks up at S1 and sees the way
        busy. The tracker finishes before the read reaches S4, and the read is
@@ -368,7 +368,7 @@ written yet.
        woken it.
      - A miss that would wait for a way re-enters at S0 instead when a line
        of its set was released since its lookup, that cycle included.
-   * - ``test_mc_entry_double_claim`` (not yet written)
+   * - ``test_mc_entry_double_claim``
      - Both sets are full and one writeback buffer entry is free. A miss in
        set 1 reaches S4 and claims the entry for its victim in the same cycle
        in which a miss in set 0 checks the count at S3 and finds it free. The
@@ -376,7 +376,7 @@ written yet.
      - S3 takes the entry when the check passes, and S4 gives it back when
        the victim needs none or the miss waits. Giving it back counts as a
        release of an entry.
-   * - ``test_mc_entry_freed_before_wait`` (not yet written)
+   * - ``test_mc_entry_freed_before_wait``
      - A miss finds no free entry at S3. The entry is freed in the next
        cycle, before the miss is recorded as waiting at S4, and no later
        release wakes it.
