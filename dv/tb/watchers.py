@@ -3,7 +3,7 @@
 import collections
 
 from . import flits
-from .flits import DATO, REQ, RSPO
+from .flits import DATO, REQ, RSPI, RSPO, SNP
 from .params import P
 
 # Cycles between a grant decision in the slice and its CreditGrant at the port
@@ -75,68 +75,130 @@ class GrantWatch(Listener):
     CreditGrants at a slice. The slice decides a grant before it shows at
     the port, so round-robin order is only judged against harts that had
     been waiting for at least GRANT_SLACK cycles.
+
+    The quota check compares the quota with a lower bound on the partition's
+    count that the ports prove. A grant whose granted resend has not reached
+    the REQ port still holds its reservation, because a resend cannot be
+    decoded before it arrives. A read whose clean CompData has left the slice
+    holds its tracker at least until its CompAck arrives. A resend that has
+    arrived is not counted, although it may still be waiting in the REQ
+    buffer. A REQ credit can trail its decode by any number of cycles, so it
+    proves that a decode has happened but never that an arrived resend is
+    still undecoded, and no tighter bound can be drawn from the ports.
     """
 
     def __init__(self, env):
-        self.env = env
-        self.model = env.model
-        slices = env.amap.num_slices
-        self.ops = [{} for _ in range(slices)]
+        self._setup(env.amap.num_slices, env.model.hart_part, env.model.quota_log, env.model.on_error,
+                    env.quota_en)
+        self.events = []
+        env.mesh.listeners.append(self)
+
+    @classmethod
+    def offline(cls, num_slices, hart_part, quota_log):
+        """A watcher fed by hand, for example from the events of a recorded run; failures are collected"""
+        watch = cls.__new__(cls)
+        watch.failures = []
+        watch._setup(num_slices, list(hart_part), [list(log) for log in quota_log], watch.failures.append, True)
+        watch.events = None
+        return watch
+
+    def _setup(self, slices, hart_part, quota_log, report, quota_en):
+        self.quota_en = quota_en
+        self.hart_part = hart_part
+        self.quota_log = quota_log
+        self.report = report
+        self.requests = [{} for _ in range(slices)]
         self.retries = [collections.Counter() for _ in range(slices)]
         self.grants = [collections.Counter() for _ in range(slices)]
         self.waiting_since = [{} for _ in range(slices)]
         self.last_granted = [{} for _ in range(slices)]
-        self.arrivals = [collections.deque() for _ in range(slices)]
-        self.credits = [0] * slices
-        self.open_grants = [collections.deque() for _ in range(slices)]
+        self.unanswered = [collections.defaultdict(collections.deque) for _ in range(slices)]
+        self.held = [{} for _ in range(slices)]
+        self.acked = [set() for _ in range(slices)]
+        self.offers = [set() for _ in range(slices)]
         self.most_open = [0] * slices
         self.grant_count = 0
         self.round_robin_checked = 0
-        env.mesh.listeners.append(self)
 
-    def fail(self, text):
-        self.model.on_error(f"cycle {self.env.sched.now()}: grant check: {text}")
+    def fail(self, cycle, text):
+        self.report(f"cycle {cycle}: grant check: {text}")
 
     def part_of(self, hart):
-        return self.model.hart_part[hart]
+        return self.hart_part[hart]
 
-    def quota_high(self, part):
-        now = self.env.sched.now()
-        log = self.model.quota_log[part]
-        values = [value for index, (when, value) in enumerate(log)
-                  if index + 1 >= len(log) or log[index + 1][0] + 4 >= now - GRANT_SLACK]
-        return max(values)
+    def quota_high(self, part, since, now):
+        # A quota write takes effect within 4 cycles, so the old value may still apply
+        log = [entry for index, entry in enumerate(self.quota_log[part]) if index == 0 or entry[0] <= now]
+        return max(value for index, (when, value) in enumerate(log)
+                   if index + 1 >= len(log) or log[index + 1][0] + 4 >= since)
+
+    def replay(self, events):
+        for direction, slice_index, msg in events:
+            if direction == "in":
+                self.on_slice_in(slice_index, msg)
+            else:
+                self.on_slice_out(slice_index, msg)
 
     def on_slice_in(self, slice_index, msg):
-        if msg.ch != REQ:
+        if msg.ch == REQ:
+            self._on_request(slice_index, msg)
+        elif msg.ch == RSPI and msg.op == flits.COMP_ACK:
+            self._on_comp_ack(slice_index, msg)
+        else:
             return
-        self.ops[slice_index][(msg.hart, msg.txn)] = msg.op
-        self.arrivals[slice_index].append(msg)
-
-    def on_credit(self, slice_index, ch):
-        if ch != REQ:
-            return
-        self.credits[slice_index] += 1
-        if self.credits[slice_index] <= P.REQ_BUF_DEPTH or not self.arrivals[slice_index]:
-            return
-        msg = self.arrivals[slice_index].popleft()
-        if msg.granted and msg.op != flits.MASK_UPDATE:
-            grants = self.open_grants[slice_index]
-            for index, (hart, _, _) in enumerate(grants):
-                if hart == msg.hart:
-                    del grants[index]
-                    break
+        if self.events is not None:
+            self.events.append(("in", slice_index, msg))
 
     def on_slice_out(self, slice_index, msg):
-        if msg.ch != RSPO:
-            return
-        if msg.op == flits.RETRY_ACK:
-            op = self.ops[slice_index].get((msg.hart, msg.txn))
-            if op == flits.MASK_UPDATE:
+        if msg.ch == RSPO:
+            if msg.op == flits.RETRY_ACK:
+                request = self.requests[slice_index].get((msg.hart, msg.txn))
+                if request is not None and request[0] == flits.MASK_UPDATE:
+                    return
+                self._count_retry(slice_index, msg.hart, msg.cycle)
+            elif msg.op == flits.CREDIT_GRANT:
+                self._on_grant(slice_index, msg.hart, msg.cycle)
+            else:
                 return
-            self._count_retry(slice_index, msg.hart, msg.cycle)
-        elif msg.op == flits.CREDIT_GRANT:
-            self._on_grant(slice_index, msg.hart, msg.cycle)
+        elif msg.ch == DATO:
+            self._on_comp_data(slice_index, msg)
+        elif msg.ch == SNP and msg.op == flits.SNP_STASH_OFFER:
+            self.offers[slice_index].add((msg.hart, msg.trk))
+        else:
+            return
+        if self.events is not None:
+            self.events.append(("out", slice_index, msg))
+
+    def _on_request(self, slice_index, msg):
+        key = (msg.hart, msg.txn)
+        self.requests[slice_index][key] = (msg.op, self.part_of(msg.hart), msg.cycle)
+        self.acked[slice_index].discard(key)
+        if msg.granted and msg.op != flits.MASK_UPDATE:
+            unanswered = self.unanswered[slice_index][msg.hart]
+            if unanswered:
+                unanswered.popleft()
+
+    def _on_comp_data(self, slice_index, msg):
+        # Count only clean data, since a read answered with an error at decode takes no tracker
+        key = (msg.hart, msg.txn)
+        request = self.requests[slice_index].get(key)
+        if msg.err or request is None or key in self.acked[slice_index]:
+            return
+
+        # Skip the data of a stash offer, whose tracker belongs to the producer
+        if (msg.hart, msg.trk) in self.offers[slice_index]:
+            return
+        op, part, arrival = request
+        if not self.quota_en or op not in (flits.RD_SHARED, flits.RD_UNIQUE) or msg.trk in self.held[slice_index]:
+            return
+        self.held[slice_index][msg.trk] = (key, part)
+        self._check_count(slice_index, part, msg.cycle, arrival)
+
+    def _on_comp_ack(self, slice_index, msg):
+        self.offers[slice_index].discard((msg.hart, msg.trk))
+        entry = self.held[slice_index].pop(msg.trk, None)
+        if entry is not None:
+            self.acked[slice_index].add(entry[0])
 
     def _waiting(self, slice_index, hart):
         return self.retries[slice_index][hart] > self.grants[slice_index][hart]
@@ -149,6 +211,9 @@ class GrantWatch(Listener):
     def _on_grant(self, slice_index, hart, cycle):
         self.grant_count += 1
         part = self.part_of(hart)
+        if not self.quota_en:
+            self.fail(cycle, f"slice {slice_index} sent a CreditGrant to hart {hart} with quotas not built")
+            return
 
         # Check round-robin order within the partition
         last = self.last_granted[slice_index].get(part, -1)
@@ -158,9 +223,9 @@ class GrantWatch(Listener):
                 continue
             since = self.waiting_since[slice_index].get(other)
             if since is not None and since + GRANT_SLACK < cycle:
-                self.fail(f"slice {slice_index} granted hart {hart} of partition {part} while hart {other}, "
-                          f"which comes first after hart {last} in round-robin order, had waited since cycle "
-                          f"{since}")
+                self.fail(cycle, f"slice {slice_index} granted hart {hart} of partition {part} while hart "
+                          f"{other}, which comes first after hart {last} in round-robin order, had waited since "
+                          f"cycle {since}")
         self.round_robin_checked += 1
         self.last_granted[slice_index][part] = hart
 
@@ -168,23 +233,34 @@ class GrantWatch(Listener):
             self.grants[slice_index][hart] += 1
             if self._waiting(slice_index, hart):
                 self.waiting_since[slice_index][hart] = cycle
-        self.open_grants[slice_index].append((hart, part, cycle))
-        self.env.sched.after(1, self._check_open, slice_index, part)
+        self.unanswered[slice_index][hart].append(cycle)
 
-    def _check_open(self, slice_index, part):
-        # Judged a cycle late so that a resend decoded in the grant's cycle has shown its credit
-        grants = self.open_grants[slice_index]
-        self.most_open[slice_index] = max(self.most_open[slice_index], len(grants))
-        if len(grants) > P.NUM_TRK - 1:
-            self.fail(f"slice {slice_index} has {len(grants)} grants whose resends are not decoded, more than "
-                      f"{P.NUM_TRK - 1}")
-        in_part = [(hart, cycle) for hart, p, cycle in grants if p == part]
-        quota = self.quota_high(part)
-        if len(in_part) > quota:
-            waiting = [(msg.hart, msg.txn, msg.cycle) for msg in self.arrivals[slice_index] if msg.granted]
-            self.fail(f"slice {slice_index} has {len(in_part)} grants of partition {part} open, above its quota of "
-                      f"{quota}: (hart, cycle) of each grant {in_part}; granted resends in the REQ buffer "
-                      f"(hart, txn, arrival) {waiting}")
+        # Check the reservations over all partitions
+        reserved = sum(len(cycles) for cycles in self.unanswered[slice_index].values())
+        self.most_open[slice_index] = max(self.most_open[slice_index], reserved)
+        if reserved > P.NUM_TRK - 1:
+            self.fail(cycle, f"slice {slice_index} has {reserved} grants whose resends have not arrived, more "
+                      f"than {P.NUM_TRK - 1}")
+        self._check_count(slice_index, part, cycle, cycle - GRANT_SLACK)
+
+    def counted(self, slice_index, part):
+        """Grants of a partition whose resends have not arrived, and its reads between CompData and CompAck"""
+        grants = [(hart, when) for hart, cycles in self.unanswered[slice_index].items()
+                  if self.part_of(hart) == part for when in cycles]
+        held = [key for key, held_part in self.held[slice_index].values() if held_part == part]
+        return grants, held
+
+    def _check_count(self, slice_index, part, cycle, decided_after):
+        # Compare with the highest quota since decided_after. The count rises only at a decision taken
+        # below the quota in force, and the latest such decision came after decided_after. EvictClean can
+        # pass the quota, which is why no EvictClean is counted.
+        grants, held = self.counted(slice_index, part)
+        counted = len(grants) + len(held)
+        quota = self.quota_high(part, decided_after, cycle)
+        if counted > quota:
+            self.fail(cycle, f"slice {slice_index} has {counted} trackers of partition {part} reserved or held, "
+                      f"above its quota of {quota}: (hart, cycle) of each grant whose resend has not arrived "
+                      f"{sorted(grants)}, (hart, txn) of each read between its CompData and CompAck {sorted(held)}")
 
     @staticmethod
     def _cyclic_between(last, hart, granted):

@@ -150,4 +150,49 @@ async def test_stream_quota(dut):
                  f"checked for order, at most {grants.most_open} open at once")
     if env.quota_en and (refused == 0 or grants.grant_count == 0):
         raise AssertionError(f"the partitions never reached their quotas ({refused} refusals)")
+    if env.quota_en:
+        check_planted_grant(env, grants, 1, quotas[1])
+    else:
+        env.log.info("quotas are not built, so no grant was recorded and the planted grant check is skipped")
     await env.finish()
+
+
+def check_planted_grant(env, grants, part, quota):
+    """Replay the recorded port events into a fresh grant check, then again with extra grants planted"""
+    events = list(grants.events)
+    slices = env.amap.num_slices
+
+    # Replay the run as recorded, noting where the partition's counted trackers peak
+    replay = GrantWatch.offline(slices, env.model.hart_part, env.model.quota_log)
+    peak, peak_index, peak_msg = -1, None, None
+    for index, event in enumerate(events):
+        replay.replay([event])
+        direction, slice_index, msg = event
+        if direction == "out" and msg.ch == flits.RSPO and msg.op == flits.CREDIT_GRANT and \
+                replay.part_of(msg.hart) == part:
+            open_grants, held = replay.counted(slice_index, part)
+            if len(open_grants) + len(held) > peak:
+                peak, peak_index, peak_msg = len(open_grants) + len(held), index, msg
+    if replay.failures:
+        raise AssertionError(f"the replayed run failed the grant check: {replay.failures[0]}")
+    if replay.grant_count != grants.grant_count:
+        raise AssertionError(f"the replay saw {replay.grant_count} credit grants, the run {grants.grant_count}")
+    if peak_msg is None:
+        raise AssertionError(f"no credit grant of partition {part} was recorded")
+    env.log.info(f"replayed {len(events)} port events, partition {part} peaked at {peak} of its quota of {quota} "
+                 f"trackers at cycle {peak_msg.cycle} in slice {events[peak_index][1]}")
+
+    # Plant just enough extra grants beside the peak to pass the quota
+    extra = quota - peak + 1
+    planted = []
+    for _ in range(extra):
+        msg = flits.Msg(flits.RSPO, op=flits.CREDIT_GRANT, hart=peak_msg.hart)
+        msg.cycle = peak_msg.cycle
+        planted.append(("out", events[peak_index][1], msg))
+    mutant = GrantWatch.offline(slices, env.model.hart_part, env.model.quota_log)
+    mutant.replay(events[:peak_index + 1] + planted + events[peak_index + 1:])
+    over = [text for text in mutant.failures if f"partition {part} reserved or held, above its quota" in text]
+    if not over:
+        raise AssertionError(f"{extra} planted credit grants of partition {part} at cycle {peak_msg.cycle} were "
+                             f"not caught; failures {mutant.failures[:2]}")
+    env.log.info(f"{extra} planted credit grants were caught: {over[0]}")
