@@ -119,12 +119,8 @@ module apl_ingress_req #(
   wire ig_load_d1;
   wire ig_mask_wr;
   wire ig_own_push;
-  wire ig_req_out_valid;
-  wire [OP_W-1:0] ig_req_out_op;
-  wire ig_req_out_empty;
-  wire ig_req_bypass;
-  wire [OUT_COUNT_W-1:0] ig_req_out_count;
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [OUT_COUNT_W-1:0] ig_req_out_count;
   wire [OUT_COUNT_W-1:0] ig_own_out_count;
   /* verilator lint_on UNUSEDSIGNAL */
   reg ig_fire_take_d1;
@@ -297,24 +293,18 @@ module apl_ingress_req #(
   assign ig_op_rec_d1[OPF_DSTATE_LSB+:HST_W] = HST_I;
   assign ig_op_rec_d1[OPF_DSHARERS_LSB+:NUM_HARTS] = {NUM_HARTS{1'b0}};
 
-  // Pass a request straight to S0 when the queue is empty
-  assign ig_req_out_empty = (ig_req_out_count == {OUT_COUNT_W{1'b0}});
-  assign ig_req_bypass = ig_take_o && ig_req_out_empty && tp_req_ready_i;
-  assign ig_req_valid_o = ig_req_out_valid || (ig_take_o && ig_req_out_empty);
-  assign ig_req_o = ig_req_out_valid ? ig_req_out_op : ig_op_rec_d1;
-
   apl_fifo #(
       .WIDTH(OP_W),
       .DEPTH(OUT_DEPTH)
   ) u_req_out (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid_i(ig_take_o && !ig_req_bypass),
+      .in_valid_i(ig_take_o),
       .in_ready_o(ig_out_space),
       .in_data_i(ig_op_rec_d1),
-      .out_valid_o(ig_req_out_valid),
+      .out_valid_o(ig_req_valid_o),
       .out_ready_i(tp_req_ready_i),
-      .out_data_o(ig_req_out_op),
+      .out_data_o(ig_req_o),
       .count_o(ig_req_out_count)
   );
 
