@@ -20,7 +20,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/apl_ingress.v" -match "*'ig_req_
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/apl_ingress.v" -match "*'ig_req_buf_count'*" // Credits keep the inbound buffers from overflowing, so their ready and count serve the checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/apl_ingress.v" -match "*'ig_dat_buf_ready'*" // Credits keep the inbound buffers from overflowing, so their ready and count serve the checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/apl_ingress.v" -match "*'ig_dat_buf_count'*" // Credits keep the inbound buffers from overflowing, so their ready and count serve the checker
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/apl_ingress_req.v" -match "*'ig_own_out_count'*" // The slice's own responses are held off by their ready alone, so the queue count goes unread
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/apl_ingress_req.v" -match "*'ig_req_out_count'*" // The tag pipeline's ready and the response port's ready hold off the two output queues, so their counts go unread
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/apl_ingress_req.v" -match "*'ig_own_out_count'*" // The tag pipeline's ready and the response port's ready hold off the two output queues, so their counts go unread
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem.v" -match "*'mem_ev_unused'*" // Eviction job fields that a cancel does not use, and the arbiter index that the grant vector repeats
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem.v" -match "*'mem_cancel_pick'*" // Eviction job fields that a cancel does not use, and the arbiter index that the grant vector repeats
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem_rd.v" -match "*'mem_rq_count'*" // Status outputs covered elsewhere or checked by the bound checker, and the job field this side does not use
