@@ -7,8 +7,7 @@ requirements and the plan. They worked concrete cases through it and reported
 only faults that they could show with a failing case. A second reading of the
 plan later found six more cases, and all six held. The table gives each case,
 its severity, the fix now in the design and the test or run that covers it.
-A test named here was not run for this table, and a test marked "not yet
-written" does not exist yet.
+A test named here was not run for this table.
 
 .. list-table::
    :header-rows: 1
@@ -75,7 +74,7 @@ written" does not exist yet.
      - The damaged way is fenced, never matched and never a victim. Hits in
        good ways are served, a miss in a fenced set gets an error response,
        and the error is logged as uncontained.
-     - ``test_dir_double_error`` (not yet written)
+     - ``test_integrity.test_dir_double_error``
    * - 7
      - A dirty victim with a double-bit error was written to memory as read,
        and later reads returned it with no error flag.
@@ -83,7 +82,7 @@ written" does not exist yet.
      - The writeback buffer entry is marked poisoned and the line enters a
        poisoned-line table. Reads of the line get an error response until a
        Stash, a MakeInvalid or a register write clears it.
-     - ``test_dirty_victim_double_error`` (not yet written)
+     - ``test_integrity.test_dirty_victim_double_error``
    * - 8
      - A CleanInvalid of a line whose write to memory was still outstanding
        missed the directory and completed before the data was in memory.
