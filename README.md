@@ -79,7 +79,7 @@ Each figure below names the make target that measured it. Tests run two slices o
 | --- | --- | --- |
 | Data path busy with uniform random hits from eight harts, at least 90% per slice | 89.4% and 92.6% (missed in slice 0) | `make test` (`test_perf.test_hit_throughput`, DAT out flits per cycle) |
 | AXI R busy with streaming misses, at least 90% | 85.6% and 85.6% (missed) | `make test` (`test_perf.test_stream`) |
-| AXI R busy with half the victims dirty, at least 80% | 77.0% and 76.9% (missed) | `make test` (`test_perf.test_stream_dirty`) |
+| AXI R busy with half the victims dirty, at least 80% | 76.0% and 76.0% (missed) | `make test` (`test_perf.test_stream_dirty`) |
 | Hart 0 hit rate and latency with 4 ways while seven harts stream | not measured | no test yet |
 | Consumer reads needing no memory read in the ping-pong stash workload | not measured | the stash engine is not built |
 
@@ -107,7 +107,7 @@ Features not built yet:
 Failing tests and missed targets:
 
 * `test_perf.test_stream`: AXI R busy 85.6% and 85.6% against a target of at least 90% (87.9% and 88.0% with the decode hand-off described below). In the step log a streaming read holds its tracker for 96 to 101 cycles from its decode to the next reservation of that tracker, and every clean eviction from a hart also holds a reservation from its decode to its Comp and release, so the 48 trackers of a slice still carry slightly fewer lines per cycle than the target needs. The remaining slice-side cycles sit mostly in the trackers' issue ports (about 3 cycles from S4 to the memory job) and in the release path (about 5 cycles from the CompAck to the next reservation).
-* `test_perf.test_stream_dirty`: AXI R busy 77.0% and 76.9% against a target of at least 80%. Besides the cycles above, each WriteBack from a hart holds a tracker through its DataPull and write data.
+* `test_perf.test_stream_dirty`: AXI R busy 76.0% and 76.0% against a target of at least 80% (77.0% and 76.9% with the decode hand-off). Besides the cycles above, each WriteBack from a hart holds a tracker through its DataPull and write data.
 * `test_perf.test_hit_throughput`: data path busy 89.4% in slice 0 and 92.6% in slice 1 against a target of at least 90%. Handing each decoded request to S0 in its decode cycle raised this to 91.2% and 91.8%, but it let two random cases of the reduced build reach the two-holder state below, so it was taken out again.
 * `test_random` case `mixed_a` of the reduced build: the tracker checker saw two active trackers hold one line once, in slice 1 at 16,328 ns. The cause is not found yet, so one-writer ownership of a line is not yet shown under random traffic.
 
