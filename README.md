@@ -82,7 +82,7 @@ Each figure below names the make target that measured it. Tests run two slices o
 | --- | --- | --- |
 | Data path busy with uniform random hits from eight harts, at least 90% per slice | 89.4% and 92.6% (missed in slice 0) | `make test` (`test_perf.test_hit_throughput`, DAT out flits per cycle) |
 | AXI R busy with streaming misses, at least 90% | 85.6% and 85.6% (missed) | `make test` (`test_perf.test_stream`) |
-| AXI R busy with half the victims dirty, at least 80% | 77.0% and 76.9% (missed) | `make test` (`test_perf.test_stream_dirty`) |
+| AXI R busy with half the victims dirty, at least 80% | 76.0% and 76.0% (missed) | `make test` (`test_perf.test_stream_dirty`) |
 | Hart 0 hit rate and latency with 4 ways while seven harts stream | not measured | no test yet |
 | Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads | `make test` (`test_stash_grid.test_stash_grid`) |
 
