@@ -183,10 +183,7 @@ module apl_mem_rd (
   wire [TRK_W-1:0] mem_w_pick_trk;
   wire [LINE_W-1:0] mem_w_pick_line;
   wire mem_ar_free;
-  wire mem_ar_direct;
   wire mem_ar_load;
-  wire [TRK_W-1:0] mem_ar_trk;
-  wire [LINE_W-1:0] mem_ar_line;
   wire mem_rq_valid;
   wire [RQ_W-1:0] mem_rq_out;
   wire [AXI_RID_W-1:0] mem_rq_id;
@@ -222,8 +219,7 @@ module apl_mem_rd (
   assign mem_trk_mjob_ready_o = mem_ready_q;
   assign mem_job_wbb_unused = trk_mjob_i[MJF_WBB_LSB+:WBB_W];
   assign mem_credit_d = mem_credit_q - (mem_accept ? CREDIT_ONE : {CREDIT_W{1'b0}}) +
-      (mem_to_fwd ? CREDIT_ONE : {CREDIT_W{1'b0}}) + (mem_w_any ? CREDIT_ONE : {CREDIT_W{1'b0}}) +
-      (mem_ar_direct ? CREDIT_ONE : {CREDIT_W{1'b0}});
+      (mem_to_fwd ? CREDIT_ONE : {CREDIT_W{1'b0}}) + (mem_w_any ? CREDIT_ONE : {CREDIT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,11 +286,7 @@ module apl_mem_rd (
 
   // Forwarding jobs never outnumber the entries they pin, so their queue always has room
   assign mem_to_fwd = mem_j2_valid_q && mem_j2_read_q && mem_fwd_hit;
-
-  // Send a read with no older write of its line straight to AR when no waiting read wants it
-  assign mem_ar_direct = mem_j2_valid_q && mem_j2_read_q && !mem_fwd_hit &&
-      (mem_j2_dep == {NUM_PWT{1'b0}}) && mem_ar_free && !(|(mem_w_req & mem_w_read_q));
-  assign mem_w_alloc = mem_j2_valid_q && !mem_to_fwd && !mem_ar_direct;
+  assign mem_w_alloc = mem_j2_valid_q && !mem_to_fwd;
 
   assign mem_pin_valid_o = mem_to_fwd;
   assign mem_pin_wbb_o = mem_fwd_wbb;
@@ -375,9 +367,7 @@ module apl_mem_rd (
   assign mem_w_pick_read = mem_w_read_q[mem_w_pick];
   assign mem_w_pick_trk = mem_w_trk_q[mem_w_pick*TRK_W+:TRK_W];
   assign mem_w_pick_line = mem_w_line_q[mem_w_pick*LINE_W+:LINE_W];
-  assign mem_ar_load = (mem_w_any && mem_w_pick_read) || mem_ar_direct;
-  assign mem_ar_trk = mem_ar_direct ? mem_j2_trk_q : mem_w_pick_trk;
-  assign mem_ar_line = mem_ar_direct ? mem_j2_line_q : mem_w_pick_line;
+  assign mem_ar_load = mem_w_any && mem_w_pick_read;
 
   // Issue the read address, or complete the flush wait
   always @(posedge clk or negedge rst_n) begin
@@ -390,7 +380,7 @@ module apl_mem_rd (
     end else begin
       if (mem_ar_load) begin
         mem_ar_valid_q <= 1'b1;
-        mem_ar_id_q <= mem_ar_trk;
+        mem_ar_id_q <= mem_w_pick_trk;
       end else if (m_axi_arready) begin
         mem_ar_valid_q <= 1'b0;
       end
@@ -404,7 +394,7 @@ module apl_mem_rd (
 
   always @(posedge clk) begin
     if (mem_ar_load) begin
-      mem_ar_line_q <= mem_ar_line;
+      mem_ar_line_q <= mem_w_pick_line;
     end
   end
 
@@ -430,8 +420,8 @@ module apl_mem_rd (
       .raddr_i(mem_rq_id),
       .rdata_o(mem_rline_rdata),
       .we_i   (mem_ar_load),
-      .waddr_i(mem_ar_trk),
-      .wdata_i(mem_ar_line)
+      .waddr_i(mem_w_pick_trk),
+      .wdata_i(mem_w_pick_line)
   );
 
   // Take read beats
