@@ -89,10 +89,11 @@ module apl_home (
 
   // Job chosen for the fan-out
   wire hm_load;
-  wire [SJOB_W-1:0] hm_new_job;
+  reg [SJOB_W-1:0] hm_new_job;
   wire [NUM_HARTS-1:0] hm_new_harts;
   wire [SJS_W-1:0] hm_new_src;
   wire hm_new_offer;
+  integer source;
 
   // Fan-out of the current job
   reg hm_fo_valid_q;
@@ -184,10 +185,16 @@ module apl_home (
       .grant_valid_o(hm_src_any)
   );
 
-  // Load the next job as the last snoop of the current one issues
+  // Load the next job as the last snoop of the current one issues, and select its head with
+  // an AND-OR mux on the one-hot grant, which cannot read past the three queues
   assign hm_load = hm_src_any && (!hm_fo_valid_q || hm_fo_done);
   assign hm_head_pop = hm_load ? hm_src_grant : {SOURCES{1'b0}};
-  assign hm_new_job = hm_head[hm_src_index*SJOB_W+:SJOB_W];
+  always @* begin
+    hm_new_job = {SJOB_W{1'b0}};
+    for (source = 0; source < SOURCES; source = source + 1) begin
+      hm_new_job = hm_new_job | (hm_head[source*SJOB_W+:SJOB_W] & {SJOB_W{hm_src_grant[source]}});
+    end
+  end
   assign hm_new_harts = hm_new_job[SJF_HARTS_LSB+:NUM_HARTS];
   assign hm_new_offer = (hm_src_index == SOURCE_STASH[SOURCE_W-1:0]);
   assign hm_new_src = (hm_src_index == SOURCE_EVICT[SOURCE_W-1:0]) ? SJS_EVICT :
