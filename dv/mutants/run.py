@@ -23,8 +23,18 @@ WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 RUNNER = Path("dv") / "run_tests.py"
 MAX_WAIVERS = 2
 
-# Units whose own tests pass, so their rows run in CI
-CI_UNITS = ("apl_mem", "apl_tagpipe", "apl_trk", "apl_home", "apl_evict", "apl_stash", "apl_regs")
+# Units whose rows all have a catching test, so they run in CI. apl_data and apl_maint stay
+# out while M07 and M14 survive their tests.
+CI_UNITS = (
+    "apl_ingress",
+    "apl_tagpipe",
+    "apl_home",
+    "apl_trk",
+    "apl_mem",
+    "apl_evict",
+    "apl_stash",
+    "apl_regs",
+)
 
 # The runner builds from the tree it sits in, so each mutant gets a whole copy, with the
 # register header that the testbench reads
