@@ -24,10 +24,12 @@ The interface is specified in [Appleby-LLC interface](doc/interface.rst). That d
    | apl_trk 48 trackers|<-+          | writeback buffer (16),     |
    +--+---------+-------+             | pending-write table (32)   |
       | snoops  | victims             +-------------+--------------+
-   +--v-------+ +v----------+                       |
-   | apl_home | | apl_evict |                 AXI4 to memory
-   +----------+ +-----------+
-   apl_maint (directory walk)        apl_regs (APB4, one for all slices)
+   +--v-------+ +v----------+ +-----------+         |
+   | apl_home | | apl_evict | | apl_stash |   AXI4 to memory
+   +----------+ +-----------+ +-----------+
+   apl_maint (initialization and partition flush walks)
+   apl_regs (APB4 for all slices: configuration, quotas, error log,
+             injection, fence and poison tables, flush, counters)
 ```
 
 ## Address fold
@@ -38,7 +40,7 @@ For example, with 8 slices the address 0x0000_1234_5678 has `L` = 0x48D159. Its 
 
 ## Features
 
-The features below are in the RTL, and `make test` exercises each of them except where a note says otherwise.
+The features below are in the RTL, and `make test` exercises each of them.
 
 * Eight slices by default (`NUM_SLICES`), each with 2,048 sets (`SETS`) of 16 ways and a directory row per set holding state, tag, sharer vector, 2-bit RRPV and allocating partition of every way.
 * One endpoint of the chip's coherent protocol per slice, with REQ, RSP and DAT in and SNP, RSP and DAT out, 256-bit data flits and credits per channel.
@@ -46,16 +48,13 @@ The features below are in the RTL, and `make test` exercises each of them except
 * A five-stage tag pipeline that accepts one operation per cycle, with a whole-row read-modify-write, a write queue, a bypass of registered rows and a same-set hold, and masked SRRIP victim choice.
 * 48 trackers per slice with per-line serialization in arrival order, set and writeback-entry waits with race-free wakeups, reservation at decode, per-partition quotas set over APB, RetryAck and CreditGrant with at most 47 grant reservations.
 * Way partitioning: a 16-bit way mask per hart, updated by MaskUpdate in order behind the hart's earlier requests, with fills allocating only within the mask captured at decode.
-* Line stash: a Stash pulls the producer's line, invalidates every private copy, writes the line dirty into the target's ways (moving it there when it hits outside them) and offers it to the target, which may accept or decline.
-* Eight data banks behind one 32-byte read path and two 32-byte write paths, with SECDED on every 64-bit word. No test in the repository injects a data error yet, because error injection is not yet in the registers.
+* Line stash (`apl_stash`): a Stash pulls the producer's line, invalidates every private copy, writes the line dirty into the target's ways (in place on a hit inside them, moved on a hit outside them, allocated through the normal miss flow on a miss) and offers it to the target, which may accept or decline.
+* Eight data banks behind one 32-byte read path and two 32-byte write paths, with SECDED on every 64-bit word.
 * An AXI4 master per slice with ARID per tracker and AWID per writeback entry, out-of-order reads, a 16-entry writeback buffer that forwards to later reads of the line, and a 32-entry pending-write table.
-* SECDED on directory ways with a fence table for ways with double-bit errors, cleared over APB.
-* A partition flush walk per slice, started over APB, that cleans or flushes the lines of one partition or of chosen ways alongside requests.
-* A poisoned-line table per slice for double-bit errors in lines written to memory, which fails later reads of the line until a Stash, a MakeInvalid or a register write clears it.
-* One APB4 register block with identification, configuration, the hart-to-partition map, the tracker quotas, a per-slice error log that drives `irq_o`, error injection into the next directory or data write, the fence and poisoned-line tables, partition flush controls, and per-slice, per-partition hit, miss and occupancy counters. Software sees the block through the register header `sw/apl_llc_regs.h`.
+* SECDED on directory ways, with a 4-entry fence table for ways with double-bit errors, and an 8-entry poisoned-line table for double-bit errors in lines written to memory.
+* A partition flush walk per slice, started over APB, that cleans or flushes the lines of one partition or of chosen ways alongside requests, using trackers by the same rules as requests.
+* One APB4 register block with identification, configuration, the hart-to-partition map, the tracker quotas, a per-slice error log that drives `irq_o`, error injection into the next directory or data write, fence and poisoned-line clearing, partition flush controls, and per-slice, per-partition hit, miss and occupancy counters. Software sees the block through the register header `sw/apl_llc_regs.h`, from which the testbench also reads its offsets.
 * Build options `STASH_EN`, `ECC_EN` and `QUOTA_EN` (default 1). CI lints and tests the default build and the build with all three at 0.
-
-The poisoned-line table, the partition flush walk, the counters, the error log with its interrupt, and error injection over APB are not built yet (see the known issues).
 
 ## Using it
 
@@ -64,64 +63,70 @@ You need the programs listed in [Tools](tools/README.rst), which also says which
 | Command | What it does |
 | --- | --- |
 | `make lint test elab mutants` | The CI targets (what `.ci/run` runs) |
-| `make lint` | Verilator `-Wall` and slang on both shipped builds, with the waivers in `rtl/lint.vlt` and `rtl/lint_slang.f` |
+| `make lint` | Verilator `-Wall` and slang on both shipped builds with the bound checkers, and Verilator on one slice, with the waivers in `rtl/lint.vlt` and `rtl/lint_slang.f` |
 | `make test` | Every unit and top-level cocotb test on the simulator, ending with `N passed, N failed` |
 | `make elab` | Synthesis lint of the whole design, refusing latches, loops and undriven or multiply driven nets |
 | `make mutants` | The mutation check of the units listed in `dv/mutants/run.py` (see `dv/mutants/mutants.tsv`) |
 | `make model` | The Murphi models of the protocol and the tag pipeline (outside CI, see [Model checks](doc/model_check.rst)) |
+| `make synth`, `make synth-units`, `make pnr` | Synthesis of the full design, synthesis of each unit, and layout of one slice (outside CI, see [Synthesis and layout](tools/syn.rst)) |
 
-The file lists are `rtl/apl_llc.f` for the design and `rtl/sim.f` for the RAM macro models used in simulation. Define `APL_SYNTH_MACROS` to tile the ASAP7 SRAM macros in the RAM wrappers instead of behavioral arrays.
+The file lists are `rtl/apl_llc.f` for the design and `rtl/sim.f` for the RAM macro models used in simulation. Define `APL_SYNTH_MACROS` to tile the ASAP7 SRAM macros in the RAM wrappers instead of behavioral arrays. [Test plan](doc/test_plan.rst) describes the stash tests and the grid workload.
 
-The repository holds `rtl/` (one folder per unit, `rtl/include/` for the shared localparams), `dv/` (checkers, the Python testbench in `dv/tb`, top-level tests in `dv/tests`, unit testbenches in `dv/units`, the mutation table in `dv/mutants`), `doc/`, `model/`, `syn/` and `tools/`.
+The repository holds `rtl/` (one folder per unit, `rtl/include/` for the shared localparams), `dv/` (checkers, the Python testbench in `dv/tb`, top-level tests in `dv/tests`, unit testbenches in `dv/units`, the mutation table in `dv/mutants`), `doc/`, `model/`, `sw/` (the register header), `syn/` and `tools/`.
 
 ## Results
 
-Each figure below names the make target that measured it. Tests run two slices of 256 KiB and eight harts, with 72 cycles of memory latency on reads and writes.
+Each figure below names the make target that measured it. Tests run two slices of 256 KiB and eight harts, with 72 cycles of memory latency on reads and writes. The first three rows are per slice (slice 0, then slice 1).
 
 | Target | Figure | Measured by |
 | --- | --- | --- |
-| Data path busy with uniform random hits from eight harts, at least 90% per slice | 89.4% and 92.6% (missed in slice 0) | `make test` (`test_perf.test_hit_throughput`, DAT out flits per cycle) |
-| AXI R busy with streaming misses, at least 90% | 85.6% and 85.6% (missed) | `make test` (`test_perf.test_stream`) |
-| AXI R busy with half the victims dirty, at least 80% | 76.0% and 76.0% (missed) | `make test` (`test_perf.test_stream_dirty`) |
-| Hart 0 hit rate and latency with 4 ways while seven harts stream | not measured | no test yet |
-| Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads | `make test` (`test_stash_grid.test_stash_grid`) |
+| Data path busy with uniform random hits from eight harts, at least 90% per slice | 91.4% and 92.9% | `make test` (`test_perf.test_hit_throughput`, DAT out flits per cycle) |
+| AXI R busy with streaming misses, at least 90% | 86.0% and 85.6% (missed) | `make test` (`test_perf.test_stream`) |
+| AXI R busy with half the victims dirty, at least 80% | 74.9% and 75.0% (missed) | `make test` (`test_perf.test_stream_dirty`) |
+| Hart 0 hit rate with 4 ways while seven harts stream, at least 99% | 100.00% (1,147 reads, no AXI read) | `make test` (`test_isolation.test_isolation`) |
+| Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.04 / 15.01 cycles = 1.002 | `make test` (`test_isolation.test_isolation`) |
+| Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads over 8 grids | `make test` (`test_stash_grid.test_stash_grid`) |
 
-The figures in the first three rows are per slice (slice 0, then slice 1). Set `APL_STEPLOG=1` to have each of these tests log the cycle of every step of one request in slice 0. The last `make test` run passed 113 tests and listed 16 known failures. `make mutants` killed 13 of the 15 mutants of the units in CI and waived the other two. Synthesis and layout run at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). These figures were measured on the RTL of a few hours before this landing, before the last changes to the trackers, the data array and eviction, and were not run again:
+Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The last `make test` run, on the RTL of this landing, passed 240 tests, skipped 6 that do not apply to the reduced build (each with its reason) and listed 2 known failures. `make mutants` killed 23 of the 24 rows of the units in CI and waived the other one.
+
+Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)).
 
 | Run | Figure | Measured by |
 | --- | --- | --- |
-| Full default design, 8 slices of 2 MiB | 2.72 million cells, setup slack +23 ps by the layout estimate at the slow corner, no latch | `make synth` |
-| Each unit at 256 KiB | setup met in every unit, worst estimate 0 ps (tag pipeline and memory port) | `make synth-units` |
-| One slice of 256 KiB, placed and routed | every net routed, 0 router DRC violations, setup slack +130 ps (slow) and +732 ps (fast), hold slack +41 ps (slow) and +6.8 ps (fast) | `make pnr` |
+| Full default design, 8 slices of 2 MiB | 3.15 million cells, no latch, setup met with 32 ps to spare by the layout estimate at the slow corner; -344.6 ps with ideal clocks and wires by fan-out alone (see the known issues) | `make synth` |
+| Each unit at 256 KiB, and one slice | setup met in every unit and in the slice by the layout estimate, worst 5 ps (tag pipeline and memory port); worst ideal-clock slack -81.2 ps (tag pipeline), -45.5 ps (memory port) and -194.1 ps (slice) | `make synth-units` |
 
+Both runs were made on the RTL of this landing except for two small changes that came after them: the memory port no longer sends a read straight to AR (which removes logic), and the snoop fan-out selects its next job with an AND-OR mux. `make synth-units` ran before the second change, and neither run saw the first. `make pnr` was not run on this RTL. Its last run, on the RTL of the previous landing, routed one slice of 256 KiB with every net routed, 0 router DRC violations, setup slack +130 ps (slow) and +732 ps (fast) and hold slack +41 ps (slow) and +6.8 ps (fast).
 
 ## Known issues
 
 The list below holds every failing test, missed target, feature not yet built and weakness known so far. Failing tests are listed in `dv/known_failures.txt` too, so `make test` runs and reports them without failing.
 
+Missed targets (second attempt, so each stands with its best figure):
+
+* `test_perf.test_stream`: AXI R busy 86.0% and 85.6% on the landed RTL, against at least 90%. The best figure, 87.9% and 88.0%, came with requests handed to S0 in their decode cycle, a change that was taken out again (see the weaknesses). Trackers are the limit: a streaming read holds its tracker for 96 to 101 cycles from decode to the next reservation, against the plan's budget of about 88, and each clean eviction from a hart holds a reservation until its Comp. About 3 cycles remain from S4 to the memory job and 3 to 5 from CompAck to the next reservation.
+* `test_perf.test_stream_dirty`: AXI R busy 74.9% and 75.0% on the landed RTL, against at least 80%, with a best figure of 77.0% and 76.9%. The victim read-out runs alongside the memory read, and the tracker does not wait for the victim's write response. The rest is the same tracker limit, plus the trackers that WriteBacks hold through their DataPull and write data.
+
+The hit target is met on the landed RTL (91.4% and 92.9%), but by a small margin in slice 0, which measured between 89.4% and 92.3% on the RTL states of this work.
+
 Features not built yet:
 
-* The poisoned-line table for a double-bit error on a dirty victim (design review finding 7). The data array marks the writeback buffer entry poisoned, but a later read of the line from memory is not flagged.
-* The partition flush walk, the address walks of `apl_maint`, the per-partition hit, miss and occupancy counters, the error log, the interrupt (`irq_o` is held low), error injection and fence clearing over APB. The directory and data SECDED work inside the slice, but their error reports reach no register yet.
-* The coverage and formal targets of the sign-off plan, which wait for every unit to run at the top level.
-* A test of the hart 0 isolation target.
-
-Failing tests and missed targets:
-
-* `test_perf.test_stream`: AXI R busy 81.1% and 81.5% against a target of at least 90%. In this test a read takes about 99 cycles from the REQ port to its last data beat and holds its tracker until the CompAck, so the 48 trackers of a slice carry fewer lines per cycle than the target needs.
-* `test_perf.test_stream_dirty`: AXI R busy 70.9% and 71.3% against a target of at least 80%.
-* `test_perf.test_hit_throughput`: data path busy 89.2% in slice 0 and 91.1% in slice 1 against a target of at least 90%. An earlier run of the same test, before the tracker learned to drop a deposit expectation, measured 90.7% and 91.5%.
-
-Tests not yet written:
-
-* The six counterexamples of the model checks, `test_mc_grant_reserve_all`, `test_mc_stale_directory_row`, `test_mc_release_before_chain`, `test_mc_release_before_set_wait`, `test_mc_entry_double_claim` and `test_mc_entry_freed_before_wait` (see [Model checks](doc/model_check.rst)). The design has a fix for each, and the unit tests of the tag pipeline and the trackers cover the release races.
-* `test_mask_update_owed`, `test_dir_double_error`, `test_dirty_victim_double_error` and `test_stream_quota` of the design review table.
+* The coverage and formal targets of the sign-off plan (`make coverage`, `make formal`). The test runner has an option to run the suites on Verilator with coverage and assertions (`dv/run_tests.py --verilator`), which was not run in this work, so no line or branch figure exists, and no SymbiYosys proof exists.
+* `make pnr` does not yet run the equivalence check, the gate-level test or the reset-from-unknown check.
 
 Weaknesses found and not yet mended:
 
-* The reference model gives a write error to the next clean of a line, where the specification flags only a clean that waited for the failed write. Random traffic with write errors could report a false mismatch.
-* Two surviving mutants are waived by argument, not proved equivalent (`dv/mutants/waivers.tsv`). The rows drawn for `apl_data`, `apl_ingress`, `apl_maint` and `apl_regs` are in the table but not yet run in CI.
+* With requests handed from decode to S0 in their decode cycle (a throughput change that was tried and taken out), the reduced build's random cases `mixed_d` and `mixed_e` reached the state that the tracker checker's `a_one_holder` refuses, two active trackers on one line. The cause was not found. The landed design keeps the one-cycle decode queue and passes every random case, but one-writer ownership may depend on that cycle.
+* A double-bit directory error zeroes the damaged way, but a tracker that still holds the line can later write the way valid again with tag 0 by its directory update. The occupancy counter then misses the line, and once software clears the fence the way could match a wrong line.
+* A double-bit data error on a read leaves the requester listed without a copy, because the directory entry was written as for a successful read. The specification states this, so inclusion holds (a listed hart without a copy is allowed), but the sharer vector is wider than needed until the hart is next snooped.
+* The stash engine holds one deferred drop event for the occupancy counters. Two relocations that each also evict a valid line, with no drop-free cycle between them, would lose a drop. The tag pipeline unit test checks against this, but no bound checker does.
+* The reference model does not track ways, so stash placement and relocation are checked only by the directed fill patterns of `test_stash`, not under random traffic. The walk tests leave the harts' own CleanShared and CleanInvalid out of the traffic during walks, because their snoops look the same as the walk's, and `test_flush_under_traffic` settles a few reads of clean lines with the MISS counter, which is itself under test.
+* The hart agent refuses CompData whose two beats disagree on the error flag, which the specification allows after an AXI read error or a data error on beat 1, so that case is not tested. ERR_COUNT saturation at 0xFFFF is not tested.
+* A miss waits while fewer than two writeback buffer entries are free or while all 32 pending-write records wait for write responses. This was confirmed by reading the RTL, and no test fills the pending-write table.
+* The full design misses the clock by 344.6 ps with ideal clocks and wires by fan-out (`make synth`), on the path from the partition flush walk's way selection (`mt_left_q` in `apl_maint`) through the tracker take that the walk shares with ingress into the grant wait registers of `apl_trk_alloc`. The layout estimate meets it. The release broadcast that failed this view before now carries its set and partition from registers and is no longer the worst path.
+* Mutation rows M07 (`apl_data`) and M14 (`apl_maint`) survive their named tests and the other tests tried (`test_axi_errors`, `test_flush_partition`), so the rows of `apl_data` and `apl_maint` do not run in CI yet. M27 is waived by argument, not proved equivalent (`dv/mutants/waivers.tsv`).
+* A REQ credit can trail the decode of the request that it frees by more cycles than the credit logic seems to allow by reading (a port measurement saw up to 171 cycles after the request's first response). The specification sets no bound, and the credit-grant check of the testbench relies only on what the ports prove.
 * Verilator reports SYNCASYNCNET once per reset net, at one synchronous use, and drops the report when that use is waived. The waivers for the checkers' `disable iff` and for the reset synchronizer can therefore hide a synchronous use of a reset in the design from the two full-build runs of `make lint`. The slice run reads no checkers and covers every unit, but not the logic of `apl_llc` itself.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
-* The release broadcast to the 48 trackers failed timing in the full design with ideal clocks and fan-out wires (-309 ps). A release now carries its tracker's set and partition from registers. In the netlist of `make synth-unit UNIT=apl_trk`, the worst path from the release registers has 736 ps of ideal slack at 256 KiB (311 ps before) and 764 ps at the default size (283 ps before), and the unit's worst ideal slack is +94.7 ps and +75.0 ps. `make synth` has not been run again, so the full-design figure is not confirmed. `make pnr` does not yet run the equivalence check, the gate-level test or the reset-from-unknown check, and `make synth-units` fails on `apl_stash`, which does not exist yet.
-* CI took about five minutes on this 8-core machine, and longer on a 2-core one, mostly for the top-level random and performance tests.
+* `apl_regs.v` holds about 480 lines of logic, near the split guideline.
+* `.ci/run` took 13 minutes on this 8-core machine, from a clean clone with an empty HOME, while a synthesis run shared the machine, against an aim of ten minutes. The longest suites in that run were the performance tests (570 s), the default build's random cases (444 s), the ping-pong grid (391 s), the model-check cases (320 s) and the isolation test (304 s).
