@@ -93,7 +93,7 @@ Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthes
 
 | Run | Figure | Measured by |
 | --- | --- | --- |
-| Full default design, 8 slices of 2 MiB | 3.15 million cells, no latch, setup met with 32 ps to spare by the layout estimate at the slow corner; -344.6 ps with ideal clocks and wires by fan-out alone (see the known issues) | `make synth` |
+| Full default design, 8 slices of 2 MiB | 3.15 million cells, no latch, setup met with 32 ps to spare by the layout estimate at the slow corner, and by +298 ps (slow) and +877 ps (fast) in the corner timing of the netlist, hold +31 ps (slow) and -21 ps (fast, left to layout to repair); -344.6 ps with ideal clocks and wires by fan-out alone (see the known issues) | `make synth` |
 | Each unit at 256 KiB, and one slice | setup met in every unit and in the slice by the layout estimate, worst 5 ps (tag pipeline and memory port); worst ideal-clock slack -81.2 ps (tag pipeline), -45.5 ps (memory port) and -194.1 ps (slice) | `make synth-units` |
 
 Both runs were made on the RTL of this landing except for two small changes that came after them: the memory port no longer sends a read straight to AR (which removes logic), and the snoop fan-out selects its next job with an AND-OR mux. `make synth-units` ran before the second change, and neither run saw the first. `make pnr` was not run on this RTL. Its last run, on the RTL of the previous landing, routed one slice of 256 KiB with every net routed, 0 router DRC violations, setup slack +130 ps (slow) and +732 ps (fast) and hold slack +41 ps (slow) and +6.8 ps (fast).
