@@ -129,4 +129,4 @@ Weaknesses found and not yet mended:
 * Verilator reports SYNCASYNCNET once per reset net, at one synchronous use, and drops the report when that use is waived. The waivers for the checkers' `disable iff` and for the reset synchronizer can therefore hide a synchronous use of a reset in the design from the two full-build runs of `make lint`. The slice run reads no checkers and covers every unit, but not the logic of `apl_llc` itself.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
 * `apl_regs.v` holds about 480 lines of logic, near the split guideline.
-* `.ci/run` took 13 minutes on this 8-core machine, from a clean clone with an empty HOME, while a synthesis run shared the machine, against an aim of ten minutes. The longest suites in that run were the performance tests (570 s), the default build's random cases (444 s), the ping-pong grid (391 s), the model-check cases (320 s) and the isolation test (304 s).
+* `.ci/run` took 780 s and 744 s in two runs on this 8-core machine, from a clean clone with an empty HOME, while synthesis runs shared the machine, against an aim of ten minutes. The longest suites in that run were the performance tests (570 s), the default build's random cases (444 s), the ping-pong grid (391 s), the model-check cases (320 s) and the isolation test (304 s).
