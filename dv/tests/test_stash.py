@@ -1,5 +1,6 @@
 # Stash races, way choice and memory writes
 
+import functools
 import os
 import sys
 
@@ -35,11 +36,6 @@ def park(env, name, kind, ops=None, src=None, dst=None, line=None):
     return env.mesh.hold(match, name)
 
 
-async def begin(dut, name, seed, config=None):
-    env = await start(dut, name, config or directed_config(seed))
-    return env, States(env), env.agents(), PortLog(env)
-
-
 async def disabled(env, states, harts):
     """Without the stash engine a Stash gets an error Comp and changes nothing"""
     line = env.line(1, 3, 33)
@@ -56,13 +52,31 @@ async def held(env, txn, cycles, what):
     check(not txn.done.is_set(), what)
 
 
-@cocotb.test()
-async def test_stash_exclusive_read_wait(dut):
+def stash_test(seed, memory=None, hart_delay=None):
+    """Run a stash case on the default build, or check the refusal on the build without the engine"""
+    def wrap(body):
+        async def run(dut):
+            config = directed_config(seed)
+            if memory is not None:
+                config.memory = memory
+            if hart_delay is not None:
+                config.hart.delay = hart_delay
+            env = await start(dut, body.__name__.removeprefix("test_"), config)
+            states, harts = States(env), env.agents()
+            if not env.stash_en:
+                await disabled(env, states, harts)
+                return
+            await body(env, states, harts, PortLog(env))
+            await env.finish()
+
+        functools.update_wrapper(run, body)
+        return cocotb.test()(run)
+    return wrap
+
+
+@stash_test(71)
+async def test_stash_exclusive_read_wait(env, states, harts, log):
     """A Stash of a line held M and another hart's ReadUnique of it, in both orders, accepted and declined"""
-    env, states, harts, log = await begin(dut, "stash_exclusive_read_wait", 71)
-    if not env.stash_en:
-        await disabled(env, states, harts)
-        return
     producer, reader, target = harts[3], harts[4], harts[5]
     cases = [(first, accept, target) for first in ("read", "stash") for accept in (1.0, 0.0)]
     cases.append(("stash", 1.0, reader))
@@ -114,18 +128,11 @@ async def test_stash_exclusive_read_wait(dut):
     need(env, ("ReadUnique", "O{X}"), "a ReadUnique after an accepted offer")
     need(env, ("ReadUnique", "M"), "a ReadUnique after a declined offer")
     need(env, ("Stash", "E{B}"), "a Stash of the line that the reader got forwarded")
-    await env.finish()
 
 
-@cocotb.test()
-async def test_stash_after_own_eviction(dut):
+@stash_test(72, hart_delay=(0, 0))
+async def test_stash_after_own_eviction(env, states, harts, log):
     """A producer stashes a line right after its own WriteBack or EvictClean of it"""
-    config = directed_config(72)
-    config.hart.delay = (0, 0)
-    env, states, harts, log = await begin(dut, "stash_after_own_eviction", 72, config)
-    if not env.stash_en:
-        await disabled(env, states, harts)
-        return
     producer, target = harts[0], harts[5]
     cases = (("E{B}dirty", flits.WRITE_BACK), ("E{B}", flits.EVICT_CLEAN), ("S{X}", flits.EVICT_CLEAN))
     for index, (state, op) in enumerate(cases * 2):
@@ -148,16 +155,11 @@ async def test_stash_after_own_eviction(dut):
             await states.expect(line, "M", set())
         await env.done(harts[6].op_load(line))
     need(env, ("WriteBack", "E{R}", "pull"), "the producer's WriteBack with DataPull")
-    await env.finish()
 
 
-@cocotb.test()
-async def test_stash_two_producers(dut):
+@stash_test(73)
+async def test_stash_two_producers(env, states, harts, log):
     """Two producers stash one line, to two targets, to one target, and to each other"""
-    env, states, harts, log = await begin(dut, "stash_two_producers", 73)
-    if not env.stash_en:
-        await disabled(env, states, harts)
-        return
     first, second = harts[3], harts[4]
     cases = ((harts[5], harts[6]), (harts[5], harts[5]), (second, harts[6]))
     for index, (first_target, second_target) in enumerate(cases):
@@ -186,16 +188,11 @@ async def test_stash_two_producers(dut):
                   "a producer with its own Stash outstanding accepted another stash of the line")
         await env.done(harts[7].op_load(line))
     need(env, ("StashOffer", "declined"), "the offer to a producer whose own Stash waits")
-    await env.finish()
 
 
-@cocotb.test()
-async def test_stash_mask_update_in_flight(dut):
+@stash_test(74)
+async def test_stash_mask_update_in_flight(env, states, harts, log):
     """The target's mask taken at the Stash's decode decides its way, whatever MaskUpdate follows"""
-    env, states, harts, log = await begin(dut, "stash_mask_update_in_flight", 74)
-    if not env.stash_en:
-        await disabled(env, states, harts)
-        return
     reader, producer, target, checker = harts[1], harts[3], harts[4], harts[6]
     await set_masks(env, [reader, target, checker], 0x0001)
     target.config.stash_accept = 0.0
@@ -243,18 +240,11 @@ async def test_stash_mask_update_in_flight(dut):
         check(writes == (1 if order == "stash first" else 0),
               f"a fill of way 0 wrote X {writes} times after the {order} case")
         await env.done(target.op_mask(0x0001))
-    await env.finish()
 
 
-@cocotb.test()
-async def test_stash_ways_busy(dut):
+@stash_test(75, memory=MemoryConfig(rd_lat=400, wr_lat=72, backpressure="reorder"))
+async def test_stash_ways_busy(env, states, harts, log):
     """A stash whose target ways are all held by fills waits for a release and stays in the mask"""
-    config = directed_config(75)
-    config.memory = MemoryConfig(rd_lat=400, wr_lat=72, backpressure="reorder")
-    env, states, harts, log = await begin(dut, "stash_ways_busy", 75, config)
-    if not env.stash_en:
-        await disabled(env, states, harts)
-        return
     fillers, producer, target = harts[1:3], harts[3], harts[4]
     await set_masks(env, fillers + [target], 0x0003)
     for index in range(2):
@@ -285,18 +275,11 @@ async def test_stash_ways_busy(dut):
         check(len(lost) == 1, f"the Stash evicted {len(lost)} of the two lines in the target's ways, expected 1")
         check(log.read_count(lines[2], since) == 0, "the Stash read memory")
         await env.done(harts[6].op_load(lines[2]))
-    await env.finish()
 
 
-@cocotb.test()
-async def test_stash_relocation_ways_busy(dut):
+@stash_test(87, memory=MemoryConfig(rd_lat=400, wr_lat=72, backpressure="reorder"))
+async def test_stash_relocation_ways_busy(env, states, harts, log):
     """A stash hit outside the target's mask waits while the target's ways are filling, then moves"""
-    config = directed_config(87)
-    config.memory = MemoryConfig(rd_lat=400, wr_lat=72, backpressure="reorder")
-    env, states, harts, log = await begin(dut, "stash_relocation_ways_busy", 87, config)
-    if not env.stash_en:
-        await disabled(env, states, harts)
-        return
     fillers, producer, target, outside = harts[1:3], harts[3], harts[4], harts[5]
     await set_masks(env, fillers + [target], 0x0003)
     await set_masks(env, [outside], 0x0004)
@@ -330,16 +313,11 @@ async def test_stash_relocation_ways_busy(dut):
         await env.drain()
         check(log.write_count(x, since) == 0, "the stashed line stayed in way 2, outside the target's mask")
         await env.done(harts[6].op_load(x))
-    await env.finish()
 
 
-@cocotb.test()
-async def test_stash_dirty_victim(dut):
+@stash_test(76)
+async def test_stash_dirty_victim(env, states, harts, log):
     """A stash miss evicts a dirty line from the target's only way, which is written to memory"""
-    env, states, harts, log = await begin(dut, "stash_dirty_victim", 76)
-    if not env.stash_en:
-        await disabled(env, states, harts)
-        return
     await set_masks(env, harts, 0x0001)
     producer, target, reader = harts[3], harts[4], harts[6]
     for index, (state, row) in enumerate((("M{}", "M"), ("E{B}dirty", "E{B}"), ("O{X}", "O{X}"))):
@@ -356,16 +334,11 @@ async def test_stash_dirty_victim(dut):
         check(log.write_count(line, since) == 0, "the stashed line was written to memory")
         await env.done(reader.op_load(victim))
         await env.done(reader.op_load(line))
-    await env.finish()
 
 
-@cocotb.test()
-async def test_stash_to_self(dut):
+@stash_test(77)
+async def test_stash_to_self(env, states, harts, log):
     """A producer stashes to itself, with the offer ahead of its Comp and behind it"""
-    env, states, harts, log = await begin(dut, "stash_to_self", 77)
-    if not env.stash_en:
-        await disabled(env, states, harts)
-        return
     producer = harts[0]
     producer.config.stash_accept = 1.0
     index = 0
@@ -396,16 +369,11 @@ async def test_stash_to_self(dut):
                 await states.expect(line, "O", {producer.hart})
                 check(producer.state(line) == S, "the producer did not take its own stashed line in S")
             await env.done(harts[6].op_load(line))
-    await env.finish()
 
 
-@cocotb.test()
-async def test_stash_hit_in_mask(dut):
+@stash_test(78)
+async def test_stash_hit_in_mask(env, states, harts, log):
     """A stash hit in a way of the target's mask is written in place"""
-    env, states, harts, log = await begin(dut, "stash_hit_in_mask", 78)
-    if not env.stash_en:
-        await disabled(env, states, harts)
-        return
     way0, target, way1, other0, producer = harts[0], harts[1], harts[2], harts[5], harts[3]
     await set_masks(env, [way0, other0], 0x0001)
     await set_masks(env, [target], 0x0003)
@@ -427,16 +395,11 @@ async def test_stash_hit_in_mask(dut):
         await env.drain()
         check(log.write_count(x, since) == 1, "a fill of way 0 did not evict the stashed line")
         await env.done(harts[6].op_load(x))
-    await env.finish()
 
 
-@cocotb.test()
-async def test_stash_hit_relocation(dut):
+@stash_test(79)
+async def test_stash_hit_relocation(env, states, harts, log):
     """A stash hit outside the target's mask moves the line into the mask and frees its old way"""
-    env, states, harts, log = await begin(dut, "stash_hit_relocation", 79)
-    if not env.stash_en:
-        await disabled(env, states, harts)
-        return
     way0, target, way1, other0, producer = harts[0], harts[1], harts[2], harts[5], harts[3]
     await set_masks(env, [way0, other0], 0x0001)
     await set_masks(env, [target, way1], 0x0002)
@@ -464,16 +427,11 @@ async def test_stash_hit_relocation(dut):
         await env.drain()
         check(log.write_count(x, since) == 1, "a fill of way 1 did not evict the relocated line")
         await env.done(harts[6].op_load(x))
-    await env.finish()
 
 
-@cocotb.test()
-async def test_stash_rrpv(dut):
+@stash_test(88)
+async def test_stash_rrpv(env, states, harts, log):
     """A stashed line gets RRPV 0, so the next miss of its set evicts an older fill instead"""
-    env, states, harts, log = await begin(dut, "stash_rrpv", 88)
-    if not env.stash_en:
-        await disabled(env, states, harts)
-        return
     target, filler, misser, producer = harts[1], harts[2], harts[5], harts[3]
     await set_masks(env, [target, filler, misser], 0x0003)
     target.config.stash_accept = 0.0
@@ -497,18 +455,11 @@ async def test_stash_rrpv(dut):
         await env.drain()
         check(filler.state(a) == I, f"the miss after a stash ({placement}) did not evict the older fill")
         check(log.write_count(x, since) == 0, f"the miss after a stash ({placement}) evicted the stashed line")
-    await env.finish()
 
 
-@cocotb.test()
-async def test_stash_pending_write(dut):
+@stash_test(80, memory=MemoryConfig(rd_lat=72, wr_lat=400, backpressure="reorder"))
+async def test_stash_pending_write(env, states, harts, log):
     """A stash of a line whose dirty eviction is in the writeback buffer and waits for its response"""
-    config = directed_config(80)
-    config.memory = MemoryConfig(rd_lat=72, wr_lat=400, backpressure="reorder")
-    env, states, harts, log = await begin(dut, "stash_pending_write", 80, config)
-    if not env.stash_en:
-        await disabled(env, states, harts)
-        return
     owner, filler, producer, target, reader, way1 = harts[0], harts[5], harts[3], harts[4], harts[6], harts[7]
     await set_masks(env, [owner, filler], 0x0001)
     await set_masks(env, [target, way1], 0x0002)
@@ -533,16 +484,11 @@ async def test_stash_pending_write(dut):
         await env.wait_for(lambda: log.write_count(x, since) == 2, limit=3000)
         await env.done(reader.op_load(x))
         await env.drain()
-    await env.finish()
 
 
-@cocotb.test()
-async def test_stash_quota(dut):
+@stash_test(81)
+async def test_stash_quota(env, states, harts, log):
     """A Stash counts against the producer's partition, not the target's"""
-    env, states, harts, log = await begin(dut, "stash_quota", 81)
-    if not env.stash_en:
-        await disabled(env, states, harts)
-        return
     producer, target, holder = harts[3], harts[4], harts[5]
     await env.apb.set_partition(producer.hart, 1)
     await env.apb.set_partition(target.hart, 2)
@@ -571,16 +517,11 @@ async def test_stash_quota(dut):
             ack.release()
             await env.done(stash)
         await env.drain()
-    await env.finish()
 
 
-@cocotb.test()
-async def test_mc_stash_answer_and_data(dut):
+@stash_test(82)
+async def test_mc_stash_answer_and_data(env, states, harts, log):
     """The producer's snoop answer and its WriteData cross, each arriving last"""
-    env, states, harts, log = await begin(dut, "mc_stash_answer_and_data", 82)
-    if not env.stash_en:
-        await disabled(env, states, harts)
-        return
     producer, target = harts[0], harts[4]
     for index, last in enumerate(("answer", "data", "answer", "data")):
         line = env.line(index % 2, 150 + index, 1500 + index)
@@ -596,16 +537,11 @@ async def test_mc_stash_answer_and_data(dut):
         await env.done(stash)
         await env.drain()
         await states.expect(line, "O", {target.hart})
-    await env.finish()
 
 
-@cocotb.test()
-async def test_mc_stash_offer_to_busy_target(dut):
+@stash_test(83)
+async def test_mc_stash_offer_to_busy_target(env, states, harts, log):
     """The target's own request waits behind the stash, so the target declines and is served after it"""
-    env, states, harts, log = await begin(dut, "mc_stash_offer_to_busy_target", 83)
-    if not env.stash_en:
-        await disabled(env, states, harts)
-        return
     producer, target = harts[3], harts[4]
     target.config.stash_accept = 1.0
     requests = ((flits.RD_SHARED, target.op_load, "O", S), (flits.RD_UNIQUE, target.op_read_unique, "E", E))
@@ -626,16 +562,11 @@ async def test_mc_stash_offer_to_busy_target(dut):
               f"the target's read after the declined stash got grant {read.grant}")
         await states.expect(line, home, {target.hart})
         check(target.state(line) in (private, M), "the target's read left it without its copy")
-    await env.finish()
 
 
-@cocotb.test()
-async def test_mc_stash_writeback_cross(dut):
+@stash_test(84)
+async def test_mc_stash_writeback_cross(env, states, harts, log):
     """The owner's WriteBack crosses the stash's SnpMakeInvalid in both orders, and memory is not written"""
-    env, states, harts, log = await begin(dut, "mc_stash_writeback_cross", 84)
-    if not env.stash_en:
-        await disabled(env, states, harts)
-        return
     owner, producer, target = harts[0], harts[3], harts[4]
     for index, first in enumerate(("stash", "writeback", "stash", "writeback")):
         line = env.line(index % 2, 170 + index, 1700 + index)
@@ -655,16 +586,11 @@ async def test_mc_stash_writeback_cross(dut):
         await env.drain()
         check(log.write_count(line, since) == 0, f"memory was written for line {line:#x}")
         await states.expect(line, "O", {target.hart})
-    await env.finish()
 
 
-@cocotb.test()
-async def test_mc_stash_evict_clean_cross(dut):
+@stash_test(85)
+async def test_mc_stash_evict_clean_cross(env, states, harts, log):
     """The target's EvictClean of the line meets the stash in both orders"""
-    env, states, harts, log = await begin(dut, "mc_stash_evict_clean_cross", 85)
-    if not env.stash_en:
-        await disabled(env, states, harts)
-        return
     target, producer = harts[0], harts[3]
     target.config.stash_accept = 1.0
     for index, first in enumerate(("stash", "evict", "stash", "evict")):
@@ -688,16 +614,11 @@ async def test_mc_stash_evict_clean_cross(dut):
             await states.expect(line, "O", {target.hart})
             check(target.state(line) == S, "the target did not take the stashed line after its EvictClean")
     need(env, ("EvictClean", "M", "stale"), "the EvictClean judged stale after the stash")
-    await env.finish()
 
 
-@cocotb.test()
-async def test_mc_stash_victim_request(dut):
+@stash_test(86)
+async def test_mc_stash_victim_request(env, states, harts, log):
     """A request for the stash's victim waits for its back-invalidation, then misses"""
-    env, states, harts, log = await begin(dut, "mc_stash_victim_request", 86)
-    if not env.stash_en:
-        await disabled(env, states, harts)
-        return
     await set_masks(env, harts, 0x0001)
     owner, producer, target, reader = harts[0], harts[3], harts[4], harts[6]
     for index in range(2):
@@ -719,4 +640,3 @@ async def test_mc_stash_victim_request(dut):
         await env.drain()
         check(owner.state(victim) == I, "the victim's owner kept its copy")
         check(log.write_count(victim, since) >= 1, "the dirty victim was not written to memory")
-    await env.finish()
