@@ -70,3 +70,4 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk_flow_jobs.v" -match "*'fl_lo
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk_flow_jobs.v" -match "*'fl_seen_i'*" // The job choice reads only the steps that gate a job, out of the whole step vectors
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk_issue.v" -match "*'is_load_pad'*" // Padding requesters never request, so their loads are dropped
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk_issue.v" -match "*'is_top_index'*" // Only the one-hot grant of the group arbiter is used
+lint_off -rule VARHIDDEN -file "*rtl/include/apl_one_hot.vh" -match "*'trk_one_hot'*" // On the whole cache with the tracker checker bound, Verilator takes the CAM's copy of this function for a redeclaration of the tracker's, although each module has its own scope

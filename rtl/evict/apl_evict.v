@@ -26,6 +26,7 @@ module apl_evict (
   `include "apl_state.vh"
   `include "apl_msg.vh"
   `include "apl_job.vh"
+  `include "apl_one_hot.vh"
 
   // Data track of a victim
   localparam integer DST_W = 4;
@@ -169,14 +170,6 @@ module apl_evict (
 
   genvar entry;
   integer slot;
-
-  function automatic [NUM_TRK-1:0] trk_one_hot;
-    input enable;
-    input [TRK_W-1:0] index;
-    begin
-      trk_one_hot = enable ? ({{(NUM_TRK - 1) {1'b0}}, 1'b1} << index) : {NUM_TRK{1'b0}};
-    end
-  endfunction
 
   // Take active starts that evict a line
   assign ev_start_trk = tp_start_i[STF_TRK_LSB+:TRK_W];

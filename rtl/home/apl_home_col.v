@@ -29,6 +29,7 @@ module apl_home_col (
   `include "apl_state.vh"
   `include "apl_msg.vh"
   `include "apl_job.vh"
+  `include "apl_one_hot.vh"
 
   input wire clk;
   input wire rst_n;
@@ -116,14 +117,6 @@ module apl_home_col (
 
   genvar trk;
   integer slot;
-
-  function automatic [NUM_TRK-1:0] trk_one_hot;
-    input enable;
-    input [TRK_W-1:0] index;
-    begin
-      trk_one_hot = enable ? ({{(NUM_TRK - 1) {1'b0}}, 1'b1} << index) : {NUM_TRK{1'b0}};
-    end
-  endfunction
 
   // Decode the answers
   assign hm_rsp_valid = ig_rsp_valid_i && (ig_rsp_i[REF_OP_LSB+:RSPI_OP_W] == RSPI_SNP_RESP);

@@ -21,6 +21,7 @@ module apl_stash (
   `include "apl_state.vh"
   `include "apl_msg.vh"
   `include "apl_job.vh"
+  `include "apl_one_hot.vh"
 
   // Offer states of a tracker
   localparam integer OST_W = 3;
@@ -104,14 +105,6 @@ module apl_stash (
 
   genvar trk;
   integer slot;
-
-  function automatic [NUM_TRK-1:0] trk_one_hot;
-    input enable;
-    input [TRK_W-1:0] index;
-    begin
-      trk_one_hot = enable ? ({{(NUM_TRK - 1) {1'b0}}, 1'b1} << index) : {NUM_TRK{1'b0}};
-    end
-  endfunction
 
   // Arm a tracker that starts a stash flow
   assign st_arm = tp_start_valid_i && (tp_start_i[STF_MODE_LSB+:STM_W] == STM_ACTIVE) &&

@@ -65,6 +65,7 @@ module apl_trk #(
   `include "apl_state.vh"
   `include "apl_msg.vh"
   `include "apl_job.vh"
+  `include "apl_one_hot.vh"
 
   localparam integer SLICE_W = $clog2(NUM_SLICES);
   localparam integer SET_W = $clog2(SETS);
@@ -251,14 +252,6 @@ module apl_trk #(
   wire [TRK_W-1:0] trk_mjob_index;
 
   genvar entry;
-
-  function automatic [NUM_TRK-1:0] trk_one_hot;
-    input enable;
-    input [TRK_W-1:0] index;
-    begin
-      trk_one_hot = enable ? ({{(NUM_TRK - 1) {1'b0}}, 1'b1} << index) : {NUM_TRK{1'b0}};
-    end
-  endfunction
 
   // Give the walk the offered tracker while another stays free, or once it has waited long
   assign trk_mt_take_o = mt_rsv_req_i &&

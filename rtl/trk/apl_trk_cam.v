@@ -33,6 +33,7 @@ module apl_trk_cam #(
   `include "apl_state.vh"
   `include "apl_msg.vh"
   `include "apl_job.vh"
+  `include "apl_one_hot.vh"
 
   localparam integer SLICE_W = $clog2(NUM_SLICES);
   localparam integer SET_W = $clog2(SETS);
@@ -146,14 +147,6 @@ module apl_trk_cam #(
 
   genvar trk;
 
-  function automatic [NUM_TRK-1:0] cm_one_hot;
-    input enable;
-    input [TRK_W-1:0] index;
-    begin
-      cm_one_hot = enable ? ({{(NUM_TRK - 1) {1'b0}}, 1'b1} << index) : {NUM_TRK{1'b0}};
-    end
-  endfunction
-
   // Only the set bits of a line are used
   function automatic [SET_W-1:0] set_of;
     input [LINE_W-1:0] line;
@@ -164,7 +157,7 @@ module apl_trk_cam #(
 
   // Compare every request and victim line with the lookup
   assign cm_look_set = set_of(tp_cam_line_s1_i);
-  assign cm_self = cm_one_hot(1'b1, tp_cam_trk_s1_i);
+  assign cm_self = trk_one_hot(1'b1, tp_cam_trk_s1_i);
 
   generate
     for (trk = 0; trk < NUM_TRK; trk = trk + 1) begin : g_look
@@ -232,21 +225,21 @@ module apl_trk_cam #(
   assign cm_start_wait = tp_start_valid_i && ((cm_start_mode == STM_WAIT_LINE) ||
       (cm_start_mode == STM_WAIT_SET) || (cm_start_mode == STM_WAIT_WBB));
   assign cm_start_done = tp_start_valid_i && (cm_start_mode == STM_DONE);
-  assign cm_start_sel = cm_one_hot(1'b1, cm_start_trk);
+  assign cm_start_sel = trk_one_hot(1'b1, cm_start_trk);
   assign cm_start_first = ~|(cm_req_valid_q & cm_start_sel);
   assign cm_start_holder_vic = |(cm_holder_vic_q & cm_start_sel);
-  assign cm_start_oh = cm_one_hot(cm_start_active || cm_start_wait || cm_start_done, cm_start_trk);
+  assign cm_start_oh = trk_one_hot(cm_start_active || cm_start_wait || cm_start_done, cm_start_trk);
   assign cm_start_vic = tp_start_i[STF_VIC_VALID_LSB] &&
       (tp_start_i[STF_VIC_STATE_LSB+:HST_W] != HST_I);
 
   // A new request queued behind a request takes over the tail
-  assign cm_untail_oh = cm_one_hot(
+  assign cm_untail_oh = trk_one_hot(
       tp_start_valid_i && (cm_start_mode == STM_WAIT_LINE) && cm_start_first && !cm_start_holder_vic,
       tp_start_i[STF_HOLDER_LSB+:TRK_W]
   );
 
-  assign cm_rel_oh = cm_one_hot(trk_rel_valid_i, trk_rel_id_i);
-  assign cm_vrel_oh = cm_one_hot(trk_vrel_valid_i, trk_vrel_id_i);
+  assign cm_rel_oh = trk_one_hot(trk_rel_valid_i, trk_rel_id_i);
+  assign cm_vrel_oh = trk_one_hot(trk_vrel_valid_i, trk_vrel_id_i);
 
   // Update the entries
   generate
@@ -296,7 +289,7 @@ module apl_trk_cam #(
 
   // Select the victim set one cycle before its release is broadcast. The released entry cannot
   // change in between, because its tracker waits for this event before it can finish.
-  assign cm_vrel_next_oh = cm_one_hot(trk_vrel_next_valid_i, trk_vrel_next_id_i);
+  assign cm_vrel_next_oh = trk_one_hot(trk_vrel_next_valid_i, trk_vrel_next_id_i);
 
   integer vic_trk;
   always @* begin
@@ -363,7 +356,7 @@ module apl_trk_cam #(
       (cm_rel_set_valid && (cm_rel_set == cm_set_s2_q)) ||
       (cm_vrel_set_valid && (cm_vrel_set == cm_set_s2_q));
   assign cm_init_wbb = cm_freed_d_q || mem_wbb_freed_i;
-  assign cm_look_oh = cm_one_hot(cm_valid_s2_q, cm_trk_s2_q);
+  assign cm_look_oh = trk_one_hot(cm_valid_s2_q, cm_trk_s2_q);
 
   // Keep each tracker's lookup record and collect the releases since
   generate
