@@ -1985,6 +1985,15 @@ decided from then on may match or allocate the way. Note that a line that was
 held in a fenced way is lost: harts that hold copies of it are not snooped,
 so you must treat ``DIR_UE`` and ``DIR_UE_UNFENCED`` as uncontained errors.
 
+A transaction that already holds the damaged line when the error is found
+(a stash waiting for the answer to its offer, or a read waiting for a snoop
+answer) is not stopped by it. It completes as planned and its responses carry
+no error flag, so the target of an accepted offer gets CompData with S and
+the line's data. The change that the transaction would then make to the
+directory entry is dropped and the way stays invalid, whether it was fenced
+or the fence table was full. Its requester can therefore end up holding a
+copy that the slice does not list.
+
 Error injection
 ---------------
 

@@ -34,6 +34,8 @@ module apl_tagpipe_chk #(
     tp_byp_hit,
     tp_push,
     tp_push_set,
+    tp_push_row,
+    tp_fenced_s4,
     wq_valid,
     wq_sets,
     hit_match
@@ -83,6 +85,8 @@ module apl_tagpipe_chk #(
   input logic tp_byp_hit;
   input logic tp_push;
   input logic [SET_W-1:0] tp_push_set;
+  input logic [ROW_STORE_W-1:0] tp_push_row;
+  input logic [NUM_WAYS-1:0] tp_fenced_s4;
   input logic [DIR_WQ_DEPTH-1:0] wq_valid;
   input logic [DIR_WQ_DEPTH*SET_W-1:0] wq_sets;
   input logic [NUM_WAYS-1:0] hit_match;
@@ -100,6 +104,8 @@ module apl_tagpipe_chk #(
   logic [2:0] stage_count;
   logic wq_room;
   logic wq_unique;
+  logic [WAY_W-1:0] upd_way;
+  logic [HST_W-1:0] upd_new_state;
 
   assign set_s2 = tp_op_s2_q[SET_LSB+:SET_W];
   assign set_s3 = tp_op_s3_q[SET_LSB+:SET_W];
@@ -148,6 +154,14 @@ module apl_tagpipe_chk #(
       end
     end
   end
+
+  // An update never makes a fenced way valid again
+  assign upd_way = tp_op_s4_q[OPF_WAY_LSB+:WAY_W];
+  assign upd_new_state = tp_push_row[int'(upd_way)*WAY_STORE_W+WYF_STATE_LSB+:HST_W];
+
+  a_fenced_stays_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_push && kind_s4 == OPK_DIRUPD && tp_fenced_s4[upd_way] |-> upd_new_state == HST_I);
 
   // No two operations on one set in S2 to S4
   a_same_set_s2_s3 :

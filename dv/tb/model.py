@@ -1320,11 +1320,10 @@ class HomeModel:
             self._bind(txn, msg.trk)
 
     def _write_data(self, txn, value):
-        rec = txn.rec
         txn.note("WriteData received")
         if txn.op == flits.WRITE_BACK:
             self.check_value(txn.line, value, "WriteData of a WriteBack", txn)
-            rec.state, rec.sharers = M, set()
+            self._set_line(txn, M, set())
             txn.status = HELD
             self._try_finish(txn)
         elif txn.op == flits.STASH:
@@ -1360,18 +1359,18 @@ class HomeModel:
         if snoop.op == flits.SNP_SHARED_FWD:
             if answer.fwd:
                 if answer.state == flits.RESP_S:
-                    rec.state, rec.sharers = O, {txn.hart, snoop.hart}
+                    self._set_line(txn, O, {txn.hart, snoop.hart})
                     txn.branch = "forwarded, owner keeps S"
                 else:
-                    rec.state, rec.sharers = O, {txn.hart}
+                    self._set_line(txn, O, {txn.hart})
                     txn.branch = "forwarded from the writeback buffer"
             else:
-                rec.state, rec.sharers = E, {txn.hart}
+                self._set_line(txn, E, {txn.hart})
                 txn.branch = "owner had no copy"
                 txn.expect["fallback"] = ({flits.GRANT_E}, True)
             self.cover("SnpSharedFwd", txn.branch)
         elif snoop.op == flits.SNP_UNIQUE_FWD:
-            rec.state, rec.sharers = E, {txn.hart}
+            self._set_line(txn, E, {txn.hart})
             if answer.fwd:
                 txn.branch = "forwarded"
             else:
@@ -1382,7 +1381,7 @@ class HomeModel:
             if answer.has_data and answer.dirty:
                 self._expect_write(rec, txn)
             if answer.state == flits.RESP_I:
-                rec.state, rec.sharers = S, set()
+                self._set_line(txn, S, set())
             self.cover("CleanShared on E{B}", repr(answer))
         elif txn.op == flits.CLEAN_INVALID:
             if answer.has_data and answer.dirty:
@@ -1392,6 +1391,16 @@ class HomeModel:
             self.cover(SNP_NAME[snoop.op], "answered with data", txn.name)
         if txn.snoops_answered():
             self._snoops_done(txn)
+
+    def _set_line(self, txn, state, sharers):
+        """Home state that a transaction leaves after its decision"""
+        if self.regs.holds_lost_line(txn):
+            # The way was fenced or emptied while the transaction held it, so the slice leaves it invalid
+            txn.rec.state, txn.rec.sharers = I, set()
+            txn.note(f"{fmt_state(state, sharers)} not written, the line's way was damaged")
+            self.cover("damaged way", "holder's change dropped", txn.name)
+            return
+        txn.rec.state, txn.rec.sharers = state, set(sharers)
 
     def _snoops_done(self, txn):
         txn.note("every snoop answered")
@@ -1420,9 +1429,8 @@ class HomeModel:
     def _stash_progress(self, txn):
         if txn.offer_state != "writing" or txn.value is None or not txn.snoops_answered():
             return
-        rec = txn.rec
         self.latest[txn.line] = txn.value
-        rec.state, rec.sharers = M, set()
+        self._set_line(txn, M, set())
         txn.expect["comp"] = (flits.GRANT_NONE, 0)
         txn.offer_state = "written"
         txn.note("stash written")
@@ -1459,7 +1467,7 @@ class HomeModel:
         if len(txn.offer_beats) == 2:
             value = flits.join_beats(txn.offer_beats[0].data, txn.offer_beats[1].data)
             self.check_value(txn.line, value, "stash CompData", txn)
-            txn.rec.state, txn.rec.sharers = O, {txn.target}
+            self._set_line(txn, O, {txn.target})
             txn.offer_state = "data"
 
     # Refusal and decode-time answers

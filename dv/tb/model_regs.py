@@ -90,6 +90,7 @@ class RegModel:
         self.events = [[] for _ in range(num)]
         self.fenced = [collections.defaultdict(set) for _ in range(num)]
         self.lost = set()
+        self.lost_holders = set()
         self.poisoned = set()
         self.maybe_poisoned = set()
         self.corrupt = {}
@@ -234,8 +235,14 @@ class RegModel:
     def lose(self, line):
         rec = self.model._rec(line)
         self.lost.add(line)
+        # Transactions that hold the line now can no longer write its way
+        self.lost_holders.update(op for op in rec.ops if op.status in (ACTIVE, HELD))
         rec.state, rec.sharers = I, set()
         self.alloc.pop(line, None)
+
+    def holds_lost_line(self, txn):
+        """True for a transaction that held its line when the line's way was damaged"""
+        return txn in self.lost_holders
 
     def in_fenced_set(self, txn):
         return bool(self.fenced[txn.slice].get(self.model.amap.set_of(txn.line)))

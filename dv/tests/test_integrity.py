@@ -416,6 +416,68 @@ async def test_fence_table_full(dut):
 
 
 @cocotb.test()
+async def test_fence_holder_update(dut):
+    """A stash that holds its line when the way is fenced completes, and its update leaves the way invalid"""
+    env = await start(dut, "fence_holder_update", directed_config(87))
+    need_ecc(env)
+    if not env.stash_en:
+        pytest.skip("STASH_EN is 0 in this build, so no stash can hold a line")
+    harts = env.agents()
+    producer, target, holder, finder, prober = harts[0], harts[1], harts[2], harts[3], harts[4]
+    slice_index, set_index, way = 0, 50, 3
+    stashed = env.line(slice_index, set_index, 5000)
+    good = env.line(slice_index, set_index, 5001)
+    # A way emptied by the error holds tag 0, so a valid way left behind would match this line
+    zero_tag = env.line(slice_index, set_index, 0)
+    env.preload([stashed, good, zero_tag])
+    regs = env.model.regs
+
+    # Keep a good line in way 5, and give the target way 3 alone
+    await fill_in_way(env, holder, good, 5, store=False)
+    await set_masks(env, [holder], 0xFFFF)
+    await set_masks(env, [target], 1 << way)
+    await env.drain()
+
+    # Stash into way 3 with two flips in its entry, and hold the target's answer to the offer
+    answer = env.mesh.hold(lambda channel, msg, source, destination: channel == flits.RSPI and
+                           msg.op in (flits.STASH_ACCEPT, flits.STASH_DECLINE) and source == target.hart,
+                           "stash answer")
+    await inject_dir(env, slice_index, way, TAG_FLIPS)
+    await env.done(producer.op_stash(stashed, target.hart))
+    await answer.wait_parked(1)
+
+    # Find the damage with a hit on the good way while the stash still holds its line
+    await good_read(env, finder, good, "read of a good way while a stash holds the damaged one")
+    regs.fence(slice_index, set_index, way, line=stashed)
+    await expect_log(env, slice_index, DIR_UE, set_index=set_index, way=way,
+                     syndrome_value=dir_syndrome(TAG_FLIPS), count_at_least=True)
+
+    # Let the target accept, so the stash sends its data and then updates the fenced way
+    answer.release()
+    await env.drain()
+    if target.state(stashed) != "S":
+        raise AssertionError(f"the target holds the stashed line in {target.state(stashed)} after accepting, "
+                             f"expected S")
+    valid, entries = await fence_entries(env, slice_index)
+    if list(entries.values()) != [(set_index, way, 1)]:
+        raise AssertionError(f"fence table holds {valid:#x} {entries}, expected one entry for set {set_index} "
+                             f"way {way}")
+    env.log.info(f"fence table after the stash's update: {entries}")
+    await reg_access.check_counters(env)
+
+    # Clear the fence, and read the line with tag 0 from memory
+    await clear_fence(env, slice_index, next(iter(entries)))
+    regs.unfence(slice_index, set_index, way)
+    await good_read(env, prober, zero_tag, "read of the line with tag 0 after the fence was cleared")
+    if reads_of(env, zero_tag) != 1:
+        raise AssertionError(f"the read of line {zero_tag:#x} made {reads_of(env, zero_tag)} memory reads, "
+                             f"expected 1, so it hit the way that the error emptied")
+    await reg_access.check_counters(env)
+    await clear_log(env, slice_index)
+    await env.finish()
+
+
+@cocotb.test()
 async def test_poison_table_full(dut):
     """Eight poisoned lines fill the table, and a ninth is written as read without an entry"""
     config = directed_config(86, memory=MemoryConfig(wr_lat=72, backpressure="reorder"))

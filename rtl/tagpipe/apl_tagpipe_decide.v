@@ -168,6 +168,7 @@ module apl_tagpipe_decide #(
   wire [HST_W-1:0] tp_upd_old_state;
   wire [NUM_HARTS-1:0] tp_upd_old_sharers;
   wire [PART_W-1:0] tp_upd_old_apart;
+  wire tp_upd_blocked;
 
   wire tp_fenced_set;
   wire tp_fence_miss;
@@ -240,6 +241,11 @@ module apl_tagpipe_decide #(
   assign tp_upd_old_state = tp_row_s4_i[tp_upd_way*WAY_DATA_W+WYF_STATE_LSB+:HST_W];
   assign tp_upd_old_sharers = tp_row_s4_i[tp_upd_way*WAY_DATA_W+WYF_SHARERS_LSB+:NUM_HARTS];
   assign tp_upd_old_apart = tp_row_s4_i[tp_upd_way*WAY_DATA_W+WYF_APART_LSB+:PART_W];
+
+  // A double error emptied the way while its tracker held the line, and the tag is gone, so the
+  // tracker's update must not make the way valid again
+  assign tp_upd_blocked = (tp_upd_state != HST_I) &&
+      (tp_fenced_s4_i[tp_upd_way] || (tp_upd_old_state == HST_I));
 
   // A miss in a set with a fenced way may be the damaged line
   assign tp_fenced_set = (|tp_fenced_s4_i) || ((|tp_double_s4_i) && tp_fence_room_i);
@@ -357,7 +363,7 @@ module apl_tagpipe_decide #(
           new_entry[WYF_STATE_LSB+:HST_W] = HST_I;
           new_entry[WYF_SHARERS_LSB+:NUM_HARTS] = {NUM_HARTS{1'b0}};
         end
-        if (tp_is_upd && tp_upd_oh[way]) begin
+        if (tp_is_upd && tp_upd_oh[way] && !tp_upd_blocked) begin
           new_entry[WYF_STATE_LSB+:HST_W] = tp_upd_state;
           new_entry[WYF_SHARERS_LSB+:NUM_HARTS] = tp_upd_sharers;
         end

@@ -304,7 +304,9 @@ class DirectoryModel:
             old = row[way].copy()
             state = op["dstate"]
             sharers = 0 if state == I else op["dsharers"]
-            row[way].state, row[way].sharers = state, sharers
+            # A way emptied by a double error stays invalid, whatever its holder writes
+            if state == I or (way not in fenced and old.state != I):
+                row[way].state, row[way].sharers = state, sharers
             if state == I and old.state != I:
                 out.drop = old.apart
             out.start = dict(mode=P.STM_UPDATED, way=way, ostate=old.state, osharers=old.sharers,
