@@ -35,7 +35,15 @@ module apl_tagpipe_chk #(
     tp_push,
     tp_push_set,
     tp_push_row,
+    tp_row_s4,
     tp_fenced_s4,
+    tp_double_s4,
+    tp_evt_fill_o,
+    tp_evt_fill_part_o,
+    tp_evt_drop_o,
+    tp_evt_drop_part_o,
+    tp_evt_move_o,
+    tp_evt_move_part_o,
     wq_valid,
     wq_sets,
     hit_match
@@ -86,7 +94,15 @@ module apl_tagpipe_chk #(
   input logic tp_push;
   input logic [SET_W-1:0] tp_push_set;
   input logic [ROW_STORE_W-1:0] tp_push_row;
+  input logic [ROW_DATA_W-1:0] tp_row_s4;
   input logic [NUM_WAYS-1:0] tp_fenced_s4;
+  input logic [NUM_WAYS-1:0] tp_double_s4;
+  input logic tp_evt_fill_o;
+  input logic [PART_W-1:0] tp_evt_fill_part_o;
+  input logic tp_evt_drop_o;
+  input logic [PART_W-1:0] tp_evt_drop_part_o;
+  input logic tp_evt_move_o;
+  input logic [PART_W-1:0] tp_evt_move_part_o;
   input logic [DIR_WQ_DEPTH-1:0] wq_valid;
   input logic [DIR_WQ_DEPTH*SET_W-1:0] wq_sets;
   input logic [NUM_WAYS-1:0] hit_match;
@@ -105,7 +121,10 @@ module apl_tagpipe_chk #(
   logic wq_room;
   logic wq_unique;
   logic [WAY_W-1:0] upd_way;
+  logic [HST_W-1:0] upd_state;
   logic [HST_W-1:0] upd_new_state;
+  logic drops_match;
+  logic fills_match;
 
   assign set_s2 = tp_op_s2_q[SET_LSB+:SET_W];
   assign set_s3 = tp_op_s3_q[SET_LSB+:SET_W];
@@ -155,10 +174,70 @@ module apl_tagpipe_chk #(
     end
   end
 
-  // An update never makes a fenced way valid again
+  // Recount the lines that leave and enter each partition in the row write
   assign upd_way = tp_op_s4_q[OPF_WAY_LSB+:WAY_W];
+  assign upd_state = tp_op_s4_q[OPF_DSTATE_LSB+:HST_W];
   assign upd_new_state = tp_push_row[int'(upd_way)*WAY_STORE_W+WYF_STATE_LSB+:HST_W];
 
+  always_comb begin
+    drops_match = 1'b1;
+    fills_match = 1'b1;
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      int left;
+      int entered;
+      int dropped;
+      int filled;
+
+      left = 0;
+      entered = 0;
+      for (int way_index = 0; way_index < NUM_WAYS; way_index++) begin
+        logic [HST_W-1:0] old_state;
+        logic [TAG_W-1:0] old_tag;
+        logic [PART_W-1:0] old_part;
+        logic [HST_W-1:0] new_state;
+        logic [TAG_W-1:0] new_tag;
+        logic [PART_W-1:0] new_part;
+        logic changed;
+
+        old_state = tp_row_s4[way_index*WAY_DATA_W+WYF_STATE_LSB+:HST_W];
+        old_tag = tp_row_s4[way_index*WAY_DATA_W+WYF_TAG_LSB+:TAG_W];
+        old_part = tp_row_s4[way_index*WAY_DATA_W+WYF_APART_LSB+:PART_W];
+        new_state = tp_push_row[way_index*WAY_STORE_W+WYF_STATE_LSB+:HST_W];
+        new_tag = tp_push_row[way_index*WAY_STORE_W+WYF_TAG_LSB+:TAG_W];
+        new_part = tp_push_row[way_index*WAY_STORE_W+WYF_APART_LSB+:PART_W];
+        changed = (old_state == HST_I) || (new_state == HST_I) || (old_tag != new_tag) ||
+            (old_part != new_part);
+        // A damaged way leaves through the lost-line event, except when an update empties it
+        if (tp_push && kind_s4 != OPK_INIT && changed) begin
+          if (old_state != HST_I && int'(old_part) == part && (!tp_double_s4[way_index] ||
+              (kind_s4 == OPK_DIRUPD && int'(upd_way) == way_index && upd_state == HST_I))) begin
+            left++;
+          end
+          if (new_state != HST_I && int'(new_part) == part) begin
+            entered++;
+          end
+        end
+      end
+
+      dropped = int'(tp_evt_drop_o && int'(tp_evt_drop_part_o) == part) +
+          int'(tp_evt_move_o && int'(tp_evt_move_part_o) == part);
+      filled = int'(tp_evt_fill_o && int'(tp_evt_fill_part_o) == part);
+      if (left != dropped) begin
+        drops_match = 1'b0;
+      end
+      if (entered != filled) begin
+        fills_match = 1'b0;
+      end
+    end
+  end
+
+  // Every line that leaves or enters a partition is counted in its own cycle
+  a_no_drop_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) drops_match);
+  a_no_fill_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) fills_match);
+
+  // An update never makes a fenced way valid again
   a_fenced_stays_invalid :
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_push && kind_s4 == OPK_DIRUPD && tp_fenced_s4[upd_way] |-> upd_new_state == HST_I);
@@ -272,5 +351,7 @@ module apl_tagpipe_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) tp_start_valid_o && mode == STM_WAIT_WBB);
   c_done :
   cover property (@(posedge clk) disable iff (!rst_n) tp_start_valid_o && mode == STM_DONE);
+  c_move_and_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_evt_move_o && tp_evt_drop_o);
 
 endmodule

@@ -41,7 +41,9 @@ localparam integer CEF_DROP_LSB = CEF_FILL_PART_LSB + PART_W;
 localparam integer CEF_DROP_PART_LSB = CEF_DROP_LSB + 1;
 localparam integer CEF_LOST_LSB = CEF_DROP_PART_LSB + PART_W;
 localparam integer CEF_LOST_PART_LSB = CEF_LOST_LSB + 1;
-localparam integer CNT_EVT_W = CEF_LOST_PART_LSB + PART_W;
+localparam integer CEF_MOVE_LSB = CEF_LOST_PART_LSB + PART_W;
+localparam integer CEF_MOVE_PART_LSB = CEF_MOVE_LSB + 1;
+localparam integer CNT_EVT_W = CEF_MOVE_PART_LSB + PART_W;
 
 // Error injection request, shared by both structures
 localparam integer INJ_SEL_W = 9;

@@ -45,6 +45,8 @@ module apl_regs_cnt #(
   wire [PART_W-1:0] ct_drop_part;
   wire ct_lost;
   wire [PART_W-1:0] ct_lost_part;
+  wire ct_move;
+  wire [PART_W-1:0] ct_move_part;
 
   genvar part;
 
@@ -58,6 +60,8 @@ module apl_regs_cnt #(
   assign ct_drop_part = rp_cnt_evt_i[CEF_DROP_PART_LSB+:PART_W];
   assign ct_lost = rp_cnt_evt_i[CEF_LOST_LSB];
   assign ct_lost_part = rp_cnt_evt_i[CEF_LOST_PART_LSB+:PART_W];
+  assign ct_move = rp_cnt_evt_i[CEF_MOVE_LSB];
+  assign ct_move_part = rp_cnt_evt_i[CEF_MOVE_PART_LSB+:PART_W];
 
   generate
     for (part = 0; part < NUM_PARTS; part = part + 1) begin : g_part
@@ -74,7 +78,7 @@ module apl_regs_cnt #(
       assign read_here = ct_read && (ct_part == PART_ID);
       assign up = ct_fill && (ct_fill_part == PART_ID);
       assign down = {1'b0, ct_drop && (ct_drop_part == PART_ID)} +
-          {1'b0, ct_lost && (ct_lost_part == PART_ID)};
+          {1'b0, ct_lost && (ct_lost_part == PART_ID)} + {1'b0, ct_move && (ct_move_part == PART_ID)};
       assign occ_up = {1'b0, occ_q} + {{OCC_W{1'b0}}, up};
 
       // Count reads, a write replacing the value

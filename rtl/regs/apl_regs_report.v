@@ -34,6 +34,8 @@ module apl_regs_report #(
     tp_evt_fill_part_i,
     tp_evt_drop_i,
     tp_evt_drop_part_i,
+    tp_evt_move_i,
+    tp_evt_move_part_i,
     tp_evt_lost_i,
     tp_evt_lost_part_i,
     rp_err_valid_o,
@@ -93,6 +95,8 @@ module apl_regs_report #(
   input wire [PART_W-1:0] tp_evt_fill_part_i;
   input wire tp_evt_drop_i;
   input wire [PART_W-1:0] tp_evt_drop_part_i;
+  input wire tp_evt_move_i;
+  input wire [PART_W-1:0] tp_evt_move_part_i;
   input wire tp_evt_lost_i;
   input wire [PART_W-1:0] tp_evt_lost_part_i;
 
@@ -164,6 +168,8 @@ module apl_regs_report #(
   assign rp_cnt[CEF_DROP_PART_LSB+:PART_W] = tp_evt_drop_part_i;
   assign rp_cnt[CEF_LOST_LSB] = tp_evt_lost_i;
   assign rp_cnt[CEF_LOST_PART_LSB+:PART_W] = tp_evt_lost_part_i;
+  assign rp_cnt[CEF_MOVE_LSB] = tp_evt_move_i;
+  assign rp_cnt[CEF_MOVE_PART_LSB+:PART_W] = tp_evt_move_part_i;
 
   // Register both toward the top level
   always @(posedge clk or negedge rst_n) begin

@@ -47,6 +47,8 @@ module apl_tagpipe #(
     tp_evt_fill_part_o,
     tp_evt_drop_o,
     tp_evt_drop_part_o,
+    tp_evt_move_o,
+    tp_evt_move_part_o,
     tp_evt_lost_o,
     tp_evt_lost_part_o,
     tp_ecc_valid_o,
@@ -140,6 +142,8 @@ module apl_tagpipe #(
   output wire [PART_W-1:0] tp_evt_fill_part_o;
   output wire tp_evt_drop_o;
   output wire [PART_W-1:0] tp_evt_drop_part_o;
+  output wire tp_evt_move_o;
+  output wire [PART_W-1:0] tp_evt_move_part_o;
   output wire tp_evt_lost_o;
   output wire [PART_W-1:0] tp_evt_lost_part_o;
 
@@ -471,8 +475,6 @@ module apl_tagpipe #(
       .SLICE_ID  (SLICE_ID),
       .ECC_EN    (ECC_EN)
   ) u_decide (
-      .clk                  (clk),
-      .rst_n                (rst_n),
       .tp_valid_s4_i        (tp_valid_s4_q),
       .tp_op_s4_i           (tp_op_s4_q),
       .tp_cam_hit_s4_i      (tp_cam_hit_s4_q),
@@ -521,6 +523,8 @@ module apl_tagpipe #(
       .tp_evt_fill_part_o   (tp_evt_fill_part_o),
       .tp_evt_drop_o        (tp_evt_drop_o),
       .tp_evt_drop_part_o   (tp_evt_drop_part_o),
+      .tp_evt_move_o        (tp_evt_move_o),
+      .tp_evt_move_part_o   (tp_evt_move_part_o),
       .tp_ecc_valid_o       (tp_ecc_valid_o),
       .tp_ecc_double_o      (tp_ecc_double_o),
       .tp_ecc_set_o         (tp_ecc_set_o),

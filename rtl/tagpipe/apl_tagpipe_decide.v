@@ -6,8 +6,6 @@ module apl_tagpipe_decide #(
     parameter integer SLICE_ID   = 0,
     parameter integer ECC_EN     = 1
 ) (
-    clk,
-    rst_n,
     tp_valid_s4_i,
     tp_op_s4_i,
     tp_cam_hit_s4_i,
@@ -56,6 +54,8 @@ module apl_tagpipe_decide #(
     tp_evt_fill_part_o,
     tp_evt_drop_o,
     tp_evt_drop_part_o,
+    tp_evt_move_o,
+    tp_evt_move_part_o,
     tp_ecc_valid_o,
     tp_ecc_double_o,
     tp_ecc_set_o,
@@ -78,9 +78,6 @@ module apl_tagpipe_decide #(
   localparam integer TAG_LSB = SET_LSB + SET_W;
   localparam integer UPPER_W = LINE_W - SLICE_W;
   localparam integer SLICE_BITS = SLICE_ID;
-
-  input wire clk;
-  input wire rst_n;
 
   // Operation in S4 and its lookups
   input wire tp_valid_s4_i;
@@ -145,6 +142,8 @@ module apl_tagpipe_decide #(
   output wire [PART_W-1:0] tp_evt_fill_part_o;
   output wire tp_evt_drop_o;
   output wire [PART_W-1:0] tp_evt_drop_part_o;
+  output wire tp_evt_move_o;
+  output wire [PART_W-1:0] tp_evt_move_part_o;
 
   // Directory error events
   output wire tp_ecc_valid_o;
@@ -206,11 +205,6 @@ module apl_tagpipe_decide #(
   wire tp_repart;
   wire [PART_W-1:0] tp_apart;
   wire [RRPV_W-1:0] tp_insert_rrpv;
-  wire tp_drop_now;
-  wire [PART_W-1:0] tp_drop_now_part;
-  wire tp_drop_extra;
-  reg tp_late_valid_q;
-  reg [PART_W-1:0] tp_late_part_q;
   wire [LINE_W-1:0] tp_vic_line;
   wire [UPPER_W-1:0] tp_vic_upper;
   reg [SLICE_W-1:0] tp_vic_fold;
@@ -474,32 +468,17 @@ module apl_tagpipe_decide #(
   assign tp_evt_fill_o = tp_commit_alloc || tp_repart;
   assign tp_evt_fill_part_o = tp_apart;
 
-  // A stash hit that changes the partition drops the old one, and a relocation drops its old way
-  assign tp_drop_now = tp_vic_valid ||
+  // A stash hit that changes the partition drops the old one
+  assign tp_evt_drop_o = tp_vic_valid ||
       (tp_hit_write && tp_xf_update && (tp_xf_nstate == HST_I)) ||
       (tp_valid_s4_i && tp_is_upd && (tp_upd_state == HST_I) &&
-      (tp_upd_old_state != HST_I)) || tp_repart || (tp_relocate && !tp_vic_valid);
-  assign tp_drop_now_part = tp_vic_valid ? tp_vic_apart_s4_i :
+      (tp_upd_old_state != HST_I)) || tp_repart;
+  assign tp_evt_drop_part_o = tp_vic_valid ? tp_vic_apart_s4_i :
       (tp_is_upd ? tp_upd_old_apart : tp_hit_apart_s4_i);
 
-  // A relocation that also evicts drops two lines in one row write. Hold the old way's drop
-  // and send it in the next cycle that drops nothing, because the counters take one a cycle.
-  assign tp_drop_extra = tp_relocate && tp_vic_valid;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tp_late_valid_q <= 1'b0;
-      tp_late_part_q  <= {PART_W{1'b0}};
-    end else if (tp_drop_extra) begin
-      tp_late_valid_q <= 1'b1;
-      tp_late_part_q  <= tp_hit_apart_s4_i;
-    end else if (!tp_drop_now) begin
-      tp_late_valid_q <= 1'b0;
-    end
-  end
-
-  assign tp_evt_drop_o = tp_drop_now || tp_late_valid_q;
-  assign tp_evt_drop_part_o = tp_drop_now ? tp_drop_now_part : tp_late_part_q;
+  // A relocation can also evict, so its old way has a drop port of its own
+  assign tp_evt_move_o = tp_relocate;
+  assign tp_evt_move_part_o = tp_hit_apart_s4_i;
 
   // Directory error report
   assign tp_ecc_valid_o = tp_valid_s4_i && tp_checked && tp_err_s4_i;

@@ -324,6 +324,8 @@ module apl_slice #(
   wire [PART_W-1:0] tp_evt_fill_part;
   wire tp_evt_drop;
   wire [PART_W-1:0] tp_evt_drop_part;
+  wire tp_evt_move;
+  wire [PART_W-1:0] tp_evt_move_part;
   wire tp_evt_lost;
   wire [PART_W-1:0] tp_evt_lost_part;
   wire tp_ecc_valid;
@@ -487,6 +489,8 @@ module apl_slice #(
       .tp_evt_fill_part_o    (tp_evt_fill_part),
       .tp_evt_drop_o         (tp_evt_drop),
       .tp_evt_drop_part_o    (tp_evt_drop_part),
+      .tp_evt_move_o         (tp_evt_move),
+      .tp_evt_move_part_o    (tp_evt_move_part),
       .tp_evt_lost_o         (tp_evt_lost),
       .tp_evt_lost_part_o    (tp_evt_lost_part),
       .tp_ecc_valid_o        (tp_ecc_valid),
@@ -828,6 +832,8 @@ module apl_slice #(
       .tp_evt_fill_part_i(tp_evt_fill_part),
       .tp_evt_drop_i     (tp_evt_drop),
       .tp_evt_drop_part_i(tp_evt_drop_part),
+      .tp_evt_move_i     (tp_evt_move),
+      .tp_evt_move_part_i(tp_evt_move_part),
       .tp_evt_lost_i     (tp_evt_lost),
       .tp_evt_lost_part_i(tp_evt_lost_part),
       .rp_err_valid_o    (err_valid_o),

@@ -147,7 +147,6 @@ class TagpipeEnv:
         self.cycle = 0
         self.max_cycles = 20000
         self.stall_limit = 400
-        self.late_drop = None
         self.last_progress = 0
 
         # Traffic knobs, changed by the tests
@@ -246,8 +245,9 @@ class TagpipeEnv:
             "tp_wbb_look_valid_s1_o", "tp_wbb_look_line_s1_o", "tp_wbb_claim_o", "tp_wbb_claim_line_o",
             "tp_start_valid_o", "tp_init_ack_o", "mt_init_done_o", "mem_wbb_free_i", "mem_wbb_free_id_i",
             "tp_evt_valid_o", "tp_evt_hit_o", "tp_evt_part_o", "tp_evt_fill_o", "tp_evt_fill_part_o",
-            "tp_evt_drop_o", "tp_evt_drop_part_o", "tp_ecc_valid_o", "tp_ecc_double_o", "tp_ecc_set_o",
-            "tp_ecc_way_o", "tp_ecc_unfenced_o", "tp_fence_valid_o", "mt_flush_busy_o", "mt_flush_done_o",
+            "tp_evt_drop_o", "tp_evt_drop_part_o", "tp_evt_move_o", "tp_evt_move_part_o", "tp_ecc_valid_o",
+            "tp_ecc_double_o", "tp_ecc_set_o", "tp_ecc_way_o", "tp_ecc_unfenced_o", "tp_fence_valid_o",
+            "mt_flush_busy_o", "mt_flush_done_o",
             "mt_op_valid_o", "tp_mt_op_ready_o", "tp_walk_valid_o", "mt_rsv_req_o",
         )
         values = {}
@@ -425,13 +425,8 @@ class TagpipeEnv:
             self.inits_acked += 1
             self.last_progress = self.cycle
         if not sample["tp_start_valid_o"]:
-            for name in ("tp_wbb_claim_o", "tp_evt_valid_o", "tp_evt_fill_o"):
+            for name in ("tp_wbb_claim_o", "tp_evt_valid_o", "tp_evt_fill_o", "tp_evt_drop_o", "tp_evt_move_o"):
                 assert not sample[name], f"{name} without a start"
-            # A held drop goes out in the first cycle without a drop of its own
-            assert sample["tp_evt_drop_o"] == int(self.late_drop is not None), "held drop event"
-            if self.late_drop is not None:
-                assert sample["tp_evt_drop_part_o"] == self.late_drop, "held drop partition"
-                self.late_drop = None
             if not sample["tp_init_ack_o"]:
                 assert not sample["tp_ecc_valid_o"], "directory error report without an operation"
             return
@@ -473,16 +468,14 @@ class TagpipeEnv:
         assert sample["tp_evt_fill_o"] == int(outcome.fill is not None), f"{where}: fill event"
         if outcome.fill is not None:
             assert sample["tp_evt_fill_part_o"] == outcome.fill, f"{where}: fill partition"
-        drop = outcome.drop
-        if drop is None and self.late_drop is not None:
-            drop, self.late_drop = self.late_drop, None
-        assert sample["tp_evt_drop_o"] == int(drop is not None), f"{where}: drop event"
-        if drop is not None:
-            assert sample["tp_evt_drop_part_o"] == drop, f"{where}: drop partition"
-        if outcome.late_drop is not None:
-            assert self.late_drop is None, f"{where}: a second held drop while one waits"
-            self.late_drop = outcome.late_drop
-            self.stats.add("held drops")
+        # Every drop is reported in the cycle of its row write
+        assert sample["tp_evt_drop_o"] == int(outcome.drop is not None), f"{where}: drop event"
+        if outcome.drop is not None:
+            assert sample["tp_evt_drop_part_o"] == outcome.drop, f"{where}: drop partition"
+        assert sample["tp_evt_move_o"] == int(outcome.move is not None), f"{where}: relocation drop event"
+        if outcome.move is not None:
+            assert sample["tp_evt_move_part_o"] == outcome.move, f"{where}: relocation drop partition"
+            self.stats.add("relocations with an eviction" if outcome.drop is not None else "relocations")
         if outcome.ecc is None:
             assert not sample["tp_ecc_valid_o"], f"{where}: unexpected directory error report"
         else:

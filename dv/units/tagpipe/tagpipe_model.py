@@ -241,8 +241,8 @@ class Outcome:
     fill: int | None = None
     drop: int | None = None
     ecc: tuple | None = None
-    # A relocation that also evicts drops a second line, reported in a later cycle
-    late_drop: int | None = None
+    # A relocation drops its old way on a port of its own, beside a victim's drop
+    move: int | None = None
 
 
 class DirectoryModel:
@@ -404,10 +404,7 @@ class DirectoryModel:
             out.fill = op["apart"]
             if p.relocate:
                 row[hit_way].state, row[hit_way].sharers = I, 0
-                if out.drop is None:
-                    out.drop = entry.apart
-                else:
-                    out.late_drop = entry.apart
+                out.move = entry.apart
         self._apply_damage(row, set_index, double_ways, fenced, room)
         return out
 
