@@ -42,7 +42,7 @@ VERILATOR_LINT = $(VERILATOR) --lint-only -Wall $(VERILATOR_WAIVERS) -f $(RTL_LI
 SLANG_LINT = $(SLANG) --top $(TOP) -Wextra -Werror $(addprefix -G ,$(PARAMS_$*)) \
 	-f $(SLANG_WAIVERS) -f $(RTL_LIST) -f $(SIM_LIST) $(CHECKERS)
 
-.PHONY: all lint lint-waivers $(LINT_BUILDS) lint-slice test elab $(ELAB_BUILDS) model clean
+.PHONY: all lint lint-waivers $(LINT_BUILDS) lint-slice test elab $(ELAB_BUILDS) formal model clean
 
 all: lint test elab
 
@@ -79,6 +79,10 @@ $(ELAB_BUILDS): elab-%:
 	@mkdir -p $(BUILD)/elab
 	@echo "elab: synthesis lint, $* build"
 	$(call SYN_LINT,$(TOP),$(PARAMS_$*),$(SYNTH_DEFINES),$(RTL_LIST),$(SIM_MODELS),$(BUILD)/elab/$*)
+
+# Formal proofs at small sizes
+formal:
+	$(PYTHON) dv/formal/run --build $(BUILD)/formal
 
 # Murphi models, outside CI
 model:

@@ -1,0 +1,22 @@
+[options]
+mode cover
+depth 20
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -I include -I rtl/include -f rtl/trk.f rtl/common/apl_prio_enc.v rtl/common/apl_rr_arb.v rtl/common/apl_fifo.v trk_holder.sv --top trk_holder
+prep -top trk_holder
+flatten
+memory_map
+opt -full
+techmap
+opt -fast
+setundef -undriven -anyseq
+setundef -anyseq
+
+[files]
+include/apl_cfg.vh include/apl_cfg.vh
+rtl/
+trk_holder.sv
