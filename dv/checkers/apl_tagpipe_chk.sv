@@ -36,7 +36,9 @@ module apl_tagpipe_chk #(
     tp_push_set,
     wq_valid,
     wq_sets,
-    hit_match
+    hit_match,
+    tp_row_s4,
+    tp_push_row
 );
 
   `include "apl_cfg.vh"
@@ -86,6 +88,9 @@ module apl_tagpipe_chk #(
   input logic [DIR_WQ_DEPTH-1:0] wq_valid;
   input logic [DIR_WQ_DEPTH*SET_W-1:0] wq_sets;
   input logic [NUM_WAYS-1:0] hit_match;
+  // Only the state and tag of each way are checked
+  input logic [ROW_DATA_W-1:0] tp_row_s4;
+  input logic [ROW_STORE_W-1:0] tp_push_row;
 
   logic [SET_W-1:0] set_s2;
   logic [SET_W-1:0] set_s3;
@@ -100,6 +105,9 @@ module apl_tagpipe_chk #(
   logic [2:0] stage_count;
   logic wq_room;
   logic wq_unique;
+  logic [MASK_W-1:0] mask_s4;
+  logic request_s4;
+  logic outside_fill;
 
   assign set_s2 = tp_op_s2_q[SET_LSB+:SET_W];
   assign set_s3 = tp_op_s3_q[SET_LSB+:SET_W];
@@ -159,6 +167,30 @@ module apl_tagpipe_chk #(
   a_same_set_s3_s4 :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(tp_valid_s3_q && tp_valid_s4_q && set_s3 == set_s4));
+
+  // Find a way outside the request's mask that takes a new line in the row written at S4
+  assign mask_s4 = tp_op_s4_q[OPF_MASK_LSB+:MASK_W];
+  assign request_s4 = tp_valid_s4_q && (kind_s4 == OPK_NEW || kind_s4 == OPK_REPLAY);
+
+  always_comb begin
+    outside_fill = 1'b0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (!mask_s4[w] && tp_push_row[w*WAY_STORE_W+WYF_STATE_LSB+:HST_W] != HST_I &&
+          (tp_row_s4[w*WAY_DATA_W+WYF_STATE_LSB+:HST_W] == HST_I ||
+           tp_push_row[w*WAY_STORE_W+WYF_TAG_LSB+:TAG_W] !=
+           tp_row_s4[w*WAY_DATA_W+WYF_TAG_LSB+:TAG_W])) begin
+        outside_fill = 1'b1;
+      end
+    end
+  end
+
+  // Fills and stash allocations stay inside the mask, in the row and in the way filled
+  a_row_in_mask :
+  assert property (@(posedge clk) disable iff (!rst_n) request_s4 && tp_push |-> !outside_fill);
+  a_fill_in_mask :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_start_valid_o && (mode == STM_ACTIVE || mode == STM_DONE) && tp_start_o[STF_ALLOC_LSB] |->
+      mask_s4[way]);
 
   // Victims come from the mask and are never busy
   a_victim_in_mask :
