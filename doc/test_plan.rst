@@ -150,3 +150,219 @@ below 98%.
 A line is read a grid after it was stashed, and by then the consumer's
 256-line private cache has replaced it, so every read is served by the slice
 from the consumer's ways.
+
+Formal
+======
+
+Three properties that random simulation reaches only rarely are proven with
+SymbiYosys on the unit that owns each of them. A harness in ``dv/formal/``
+instantiates the unit, drives its inputs as freely as its interface allows,
+and states the property as immediate assertions, because the proof flow reads
+only immediate assertions and single-expression ``assert property``. The same
+properties are concurrent assertions in the bound checkers, so every ``make
+test`` run checks them in simulation as well.
+
+You run every proof with ``make formal``. It runs the proofs at once,
+prints each one's result and wall time, and fails when a proof fails, ends
+undecided, or runs past its limit (540 seconds for ``trk_holder`` and 300 for
+the others). Each proof writes its log and, on a failure, its trace under
+``build/formal/NAME/``. To run one proof, or to run against a copy of the
+RTL, call ``dv/formal/run`` with the proof's name and ``--rtl DIR``.
+
+Proofs
+------
+
+.. list-table:: Formal proofs
+   :header-rows: 1
+   :widths: 24 32 22 22
+
+   * - Proof
+     - Property
+     - Sizes
+     - Result
+   * - ``trk_holder`` (``apl_trk``)
+     - No two trackers that hold a line (active, done or releasing) have
+       the same request line, and no holding tracker's request line is
+       another tracker's victim line
+     - 8 trackers with at most 4 in use, 4 harts, 2 slices, 4 sets, 16 line
+       addresses
+     - Bounded, 20 cycles from reset (SAT-based BMC)
+   * - ``home_snoop`` (``apl_home``)
+     - Every snoop goes out once, to a target of its job. A job completes
+       exactly once, and only after every target has answered. An answer
+       with no snoop waiting for it is reported as a protocol error in the
+       next cycle, is never counted, and nothing else is reported
+     - 2 trackers, 2 harts
+     - Full proof (PDR)
+   * - ``tagpipe_mask`` (``apl_tagpipe``)
+     - A request's row write never gives a way outside its mask a new line,
+       and a start that allocates names a way inside the mask
+     - 2 slices, 8 sets of 16 ways, 16 tags, 4 harts, ECC off
+     - Full proof (k-induction, depth 10)
+   * - ``tagpipe_mask_ecc`` (``apl_tagpipe``)
+     - As ``tagpipe_mask``
+     - As ``tagpipe_mask``, ECC on
+     - Full proof (k-induction, depth 10)
+
+.. list-table:: Run times of ``make formal`` on 8 cores shared with other jobs
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Proof
+     - Wall time
+   * - ``trk_holder``
+     - 102 s
+   * - ``trk_holder_cover``
+     - 83 s
+   * - ``home_snoop``
+     - 51 s
+   * - ``tagpipe_mask``
+     - 19 s
+   * - ``tagpipe_mask_ecc``
+     - 51 s
+   * - ``make formal``, all at once
+     - 103 s
+
+The sizes are set in a copy of the configuration that ``dv/formal/run``
+writes into the build folder, so the RTL is proven as it is. The tracker
+harness keeps eight trackers because the tracker issue arbiters take groups
+of eight. Four trackers in use is enough for two requests on one line and a
+third request whose victim is that line. With all eight trackers in use,
+the bounded check did not reach 20 cycles within its limit, and PDR had not
+closed after ten minutes.
+
+The tracker proof does not close by induction or by PDR within the budget,
+so it is a bounded check. A second run of the same harness
+(``trk_holder_cover``) fails unless two cover points are reached within the
+same 20 cycles: a start that waits behind a holder of its line (first reached
+at cycle 12) and a re-entry that starts active and holds its line (cycle 15).
+Longer sequences, such as several waits on one line in a row, are left to
+simulation, where ``a_one_holder`` runs in every test.
+
+Assumptions
+-----------
+
+Each harness constrains its unit's inputs as follows. Every harness asserts
+reset in the first cycle only, and an input that no row names is free in
+every cycle.
+
+.. list-table:: Tracker harness
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Assumption
+     - Reason
+   * - A tracker is taken only while one is offered, and quotas are off
+       (``QUOTA_EN`` = 0), so no take is granted and nothing is refused
+     - The ingress takes only the offered tracker, and quotas decide only
+       which request gets one
+   * - A model of the tag pipeline holds one operation at S1 while an older
+       one of its set is in S2 to S4, looks it up as it leaves S1, and starts
+       it three cycles later
+     - These are the stage timing and set hazard of the tag pipeline
+   * - A new request names a tracker that is reserved, not yet started and
+       not in the pipeline
+     - The ingress sends each reserved tracker's request once
+   * - Re-entries are the trackers' own operations, taken in any order with
+       new requests
+     - The tag pipeline prefers re-entries, and any order includes that one
+   * - A start whose lookup hit waits behind the tail that the CAM gave, and
+       any other start is active, done, or waits for its set or for a
+       writeback entry
+     - These are the tag pipeline's start rules, with the directory's answer
+       left free
+   * - A start plans no snoop, data or memory job, and its CompAck wait,
+       victim, hit, allocation and way are free
+     - The CompAck and victim waits already let a tracker hold its line for
+       any number of cycles
+   * - An active start's victim is in the request's set, is another line,
+       is not the line of a holding tracker and is not another tracker's
+       victim
+     - The directory holds a line in one way, a holding tracker's line is
+       either not resident or in a busy way, and a victim's way already holds
+       the new line
+
+.. list-table:: Home harness
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Assumption
+     - Reason
+   * - Each job source and the offer completions hold valid and payload
+       until taken
+     - Valid/ready rule of the job interfaces
+   * - A tracker has at most one snoop job outstanding, from itself or from
+       its eviction
+     - A tracker waits for its snoop completion before it sends another job
+   * - Only the stash engine sends offers, each to one target, one per
+       tracker until it is sent, and offer completions name the stash source
+     - Offer rules of the stash engine
+   * - SnpResp and SnpRespData are free: any tracker, hart and cycle
+     - A stray answer is a protocol error that the home must report, so it
+       is checked, not assumed away
+
+.. list-table:: Tag pipeline harness
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Assumption
+     - Reason
+   * - Each source holds its operation until taken, and sends only its own
+       kinds (re-entries and updates, new requests, and initialization, walk
+       and new operations from the walk)
+     - Valid/ready rule and operation kinds of the three sources
+   * - Error injection is tied off
+     - Injection only flips directory bits, and the directory's contents are
+       already free from reset
+   * - CAM answers, busy ways and writeback buffer state are free
+     - The property must hold whatever the other units answer
+
+The directory RAM starts with any contents in both tag pipeline proofs, which
+includes the all-invalid rows that the walk writes after reset.
+
+Assertions in simulation
+------------------------
+
+.. list-table:: Formal properties and their checker assertions
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Formal property
+     - Concurrent assertion
+   * - ``p_one_holder``
+     - ``a_one_holder`` in ``apl_trk_chk``
+   * - ``p_snoop_once``
+     - ``a_snp_due`` in ``apl_home_chk``
+   * - ``p_done_answered``
+     - ``a_done_complete`` in ``apl_home_chk``
+   * - ``p_stray_reported``
+     - ``a_err_reported`` and ``a_err_only_bad`` in ``apl_home_chk``
+   * - ``p_row_in_mask``
+     - ``a_row_in_mask`` in ``apl_tagpipe_chk``
+   * - ``p_fill_way_in_mask``
+     - ``a_fill_in_mask`` in ``apl_tagpipe_chk``
+
+Planted faults
+--------------
+
+Each proof was run once against a copy of the RTL with one planted fault,
+and each failed with a trace.
+
+.. list-table:: Planted faults
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Proof
+     - Fault
+     - Failed assertion
+   * - ``trk_holder``
+     - The CAM ignores victim holds (``cm_hit_d`` without ``cm_match_vic``)
+     - ``p_one_holder``
+   * - ``home_snoop``
+     - A collection row completes without waiting for its answers
+       (``hm_ready`` without ``hm_zero_q``)
+     - ``p_done_answered``
+   * - ``tagpipe_mask``
+     - The victim candidates ignore the mask (``tp_cand`` without
+       ``tp_mask_s3_i``)
+     - ``p_row_in_mask`` and ``p_fill_way_in_mask``
