@@ -211,17 +211,17 @@ Proofs
    * - Proof
      - Wall time
    * - ``trk_holder``
-     - 102 s
+     - 69 s
    * - ``trk_holder_cover``
-     - 83 s
+     - 62 s
    * - ``home_snoop``
-     - 51 s
+     - 44 s
    * - ``tagpipe_mask``
      - 19 s
    * - ``tagpipe_mask_ecc``
-     - 51 s
+     - 36 s
    * - ``make formal``, all at once
-     - 103 s
+     - 70 s
 
 The sizes are set in a copy of the configuration that ``dv/formal/run``
 writes into the build folder, so the RTL is proven as it is. The tracker
