@@ -452,12 +452,17 @@ class HartAgent:
         if len(txn.beats) < 2:
             return
         first, second = txn.beats[0], txn.beats[1]
-        if first.grant != second.grant or first.err != second.err or first.trk != second.trk:
+        if first.grant != second.grant or first.trk != second.trk:
             self.fail(f"CompData beats disagree: {first} {second}")
+
+        # The error flag may rise on beat 1 alone, but once raised it stays on
+        if first.err and not second.err:
+            self.fail(f"CompData error flag on beat 0 but not on beat 1: {first} {second}")
+        err = first.err | second.err
         value = flits.join_beats(first.data, second.data)
         if offer is not None:
             del self.offers[(msg.slice, msg.trk)]
-            if not first.err:
+            if not err:
                 self._set_state(txn.line, GRANT_STATE.get(first.grant, I), value)
                 self.checker.agent_fill(self.hart, txn.line, value, first)
             self._send_ack(txn, first.trk)
@@ -469,7 +474,7 @@ class HartAgent:
         if txn.op not in READ_OPS:
             self.fail(f"CompData for {txn.name}")
             return
-        if not first.err:
+        if not err:
             state = GRANT_STATE.get(first.grant)
             if state is None:
                 self.fail(f"CompData with no granted state: {first}")
@@ -479,7 +484,7 @@ class HartAgent:
             if txn.store and state in (E, M):
                 self._store(txn.line)
         self._send_ack(txn, first.trk)
-        self._finish(txn, first.grant, first.err)
+        self._finish(txn, first.grant, err)
 
     # Snoops
     def _forward(self, snoop, grant, value):

@@ -84,7 +84,9 @@ class SliceMemory:
         getattr(dut, f"{prefix}_shim_seed").value = seed & 0xFFFF_FFFF
         getattr(dut, f"{prefix}_shim_err_addr").value = 0
         getattr(dut, f"{prefix}_shim_err_rd_en").value = 0
+        getattr(dut, f"{prefix}_shim_err_rd_beats").value = 0b11
         getattr(dut, f"{prefix}_shim_err_wr_en").value = 0
+        getattr(dut, f"{prefix}_shim_b_hold").value = 0
         self.monitors = []
         model = env.model
         in_reset = env.in_reset
@@ -129,10 +131,16 @@ class SliceMemory:
     def preload(self, line, value):
         self.ram.write(line * LINE_BYTES, value.to_bytes(LINE_BYTES, "little"))
 
-    def set_read_error(self, line, enable=True):
+    def set_read_error(self, line, enable=True, beats=(0, 1)):
+        """Answer reads of the line with SLVERR on the given beats"""
         getattr(self.env.dut, f"s{self.index}_shim_err_addr").value = line * LINE_BYTES
+        getattr(self.env.dut, f"s{self.index}_shim_err_rd_beats").value = sum(1 << beat for beat in beats)
         getattr(self.env.dut, f"s{self.index}_shim_err_rd_en").value = int(enable)
 
     def set_write_error(self, line, enable=True):
         getattr(self.env.dut, f"s{self.index}_shim_err_addr").value = line * LINE_BYTES
         getattr(self.env.dut, f"s{self.index}_shim_err_wr_en").value = int(enable)
+
+    def hold_write_responses(self, hold=True):
+        """Keep every B response back until released (one already on the bus still goes out)"""
+        getattr(self.env.dut, f"s{self.index}_shim_b_hold").value = int(hold)

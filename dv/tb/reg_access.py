@@ -131,6 +131,18 @@ async def expect_log(env, slice_index, kind, count=0, set_index=0, way=0, hart=0
     return log
 
 
+async def expect_model_log(env, slice_index, since):
+    """Compare the log of a slice with the errors that the model saw reported from cycle since on"""
+    events = [event for event in env.model.regs.events[slice_index] if event.cycle >= since]
+    if not events:
+        await expect_empty_log(env, slice_index)
+        return None
+    first = min(events, key=lambda event: (event.cycle, event.kind))
+    return await expect_log(env, slice_index, first.kind, count=min(len(events) - 1, 0xFFFF), set_index=first.set,
+                            way=first.way, hart=first.hart, trk=first.trk, addr=first.addr,
+                            syndrome_value=first.syndrome)
+
+
 async def expect_empty_log(env, slice_index):
     log = await read_log(env, slice_index)
     if any(log.raw):

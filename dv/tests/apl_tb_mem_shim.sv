@@ -19,7 +19,9 @@ module apl_tb_mem_shim #(
     input logic [31:0] seed,
     input logic [ADDR_W-1:0] err_addr,
     input logic err_rd_en,
+    input logic [1:0] err_rd_beats,
     input logic err_wr_en,
+    input logic b_hold,
 
     // From the slice
     input logic [WID_W-1:0] s_awid,
@@ -294,11 +296,11 @@ module apl_tb_mem_shim #(
       if (m_rvalid) begin
         if (rd_have[m_rid] == 2'd0) begin
           rd_data0[m_rid] <= m_rdata;
-          rd_resp0[m_rid] <= (err_rd_en && rd_addr[m_rid][ADDR_W-1:LINE_OFFSET_W] ==
+          rd_resp0[m_rid] <= (err_rd_en && err_rd_beats[0] && rd_addr[m_rid][ADDR_W-1:LINE_OFFSET_W] ==
                               err_addr[ADDR_W-1:LINE_OFFSET_W]) ? RESP_SLVERR : m_rresp;
         end else begin
           rd_data1[m_rid] <= m_rdata;
-          rd_resp1[m_rid] <= (err_rd_en && rd_addr[m_rid][ADDR_W-1:LINE_OFFSET_W] ==
+          rd_resp1[m_rid] <= (err_rd_en && err_rd_beats[1] && rd_addr[m_rid][ADDR_W-1:LINE_OFFSET_W] ==
                               err_addr[ADDR_W-1:LINE_OFFSET_W]) ? RESP_SLVERR : m_rresp;
         end
         rd_have[m_rid] <= rd_have[m_rid] + 2'd1;
@@ -327,8 +329,9 @@ module apl_tb_mem_shim #(
   // ---------------------------------------------------------------------
   // Writes
   // ---------------------------------------------------------------------
-  localparam int WSLOTS = 32;
-  localparam int WSLOT_W = 5;
+  // More slots than the slice has pending-write records, so the shim never hides an extra write
+  localparam int WSLOTS = 40;
+  localparam int WSLOT_W = 6;
   logic wr_busy[WSLOTS];
   logic [WID_W-1:0] wr_id[WSLOTS];
   logic [ADDR_W-1:0] wr_addr[WSLOTS];
@@ -339,7 +342,7 @@ module apl_tb_mem_shim #(
   logic [31:0] wr_aw_cycle[WSLOTS];
   logic [31:0] aw_count;
   logic [31:0] wlast_count;
-  logic [31:0] wlast_cycle[WSLOTS];
+  logic [31:0] wlast_cycle[1<<WSLOT_W];
 
   // W beats wait here in slice order
   localparam int WQ_DEPTH = 64;
@@ -482,7 +485,7 @@ module apl_tb_mem_shim #(
         b_out_valid <= 1'b0;
         wr_busy[b_out_slot] <= 1'b0;
       end
-      if ((!b_out_valid || s_bready) && b_pick_found && !b_gap &&
+      if ((!b_out_valid || s_bready) && b_pick_found && !b_gap && !b_hold &&
           !(b_out_valid && s_bready && b_pick == b_out_slot)) begin
         b_out_valid <= 1'b1;
         b_out_slot  <= b_pick;

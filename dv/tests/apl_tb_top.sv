@@ -162,7 +162,9 @@ module apl_tb_top (
     s0_shim_seed,
     s0_shim_err_addr,
     s0_shim_err_rd_en,
+    s0_shim_err_rd_beats,
     s0_shim_err_wr_en,
+    s0_shim_b_hold,
     s1_shim_rd_lat,
     s1_shim_wr_lat,
     s1_shim_mode,
@@ -170,7 +172,9 @@ module apl_tb_top (
     s1_shim_seed,
     s1_shim_err_addr,
     s1_shim_err_rd_en,
+    s1_shim_err_rd_beats,
     s1_shim_err_wr_en,
+    s1_shim_b_hold,
     s0_meas_dato,
     s0_meas_rbeat,
     s1_meas_dato,
@@ -374,7 +378,9 @@ module apl_tb_top (
   input [31:0] s0_shim_seed;
   input [ADDR_W-1:0] s0_shim_err_addr;
   input s0_shim_err_rd_en;
+  input [1:0] s0_shim_err_rd_beats;
   input s0_shim_err_wr_en;
+  input s0_shim_b_hold;
   input [15:0] s1_shim_rd_lat;
   input [15:0] s1_shim_wr_lat;
   input [7:0] s1_shim_mode;
@@ -382,7 +388,9 @@ module apl_tb_top (
   input [31:0] s1_shim_seed;
   input [ADDR_W-1:0] s1_shim_err_addr;
   input s1_shim_err_rd_en;
+  input [1:0] s1_shim_err_rd_beats;
   input s1_shim_err_wr_en;
+  input s1_shim_b_hold;
 
   // Measurement counters, free running from reset
   output reg [MEAS_W-1:0] s0_meas_dato;
@@ -634,7 +642,9 @@ module apl_tb_top (
       .seed(s0_shim_seed),
       .err_addr(s0_shim_err_addr),
       .err_rd_en(s0_shim_err_rd_en),
+      .err_rd_beats(s0_shim_err_rd_beats),
       .err_wr_en(s0_shim_err_wr_en),
+      .b_hold(s0_shim_b_hold),
       .s_awid(m_axi_awid[0*AXI_WID_W+:AXI_WID_W]),
       .s_awaddr(m_axi_awaddr[0*ADDR_W+:ADDR_W]),
       .s_awlen(m_axi_awlen[0*AXI_LEN_W+:AXI_LEN_W]),
@@ -711,7 +721,9 @@ module apl_tb_top (
       .seed(s1_shim_seed),
       .err_addr(s1_shim_err_addr),
       .err_rd_en(s1_shim_err_rd_en),
+      .err_rd_beats(s1_shim_err_rd_beats),
       .err_wr_en(s1_shim_err_wr_en),
+      .b_hold(s1_shim_b_hold),
       .s_awid(m_axi_awid[1*AXI_WID_W+:AXI_WID_W]),
       .s_awaddr(m_axi_awaddr[1*ADDR_W+:ADDR_W]),
       .s_awlen(m_axi_awlen[1*AXI_LEN_W+:AXI_LEN_W]),

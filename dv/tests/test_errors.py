@@ -7,7 +7,10 @@ import cocotb
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
+from tb import flits  # noqa: E402
 from tb.memory import MemoryConfig  # noqa: E402
+from tb.model_regs import DATA_UE  # noqa: E402
+from tb.reg_access import clear_log, data_syndrome, expect_log, expect_model_log, inject_data  # noqa: E402
 from tb.scenario import States, covered, directed_config, set_masks, start  # noqa: E402
 
 
@@ -116,3 +119,91 @@ async def test_write_error_waiters(dut):
     if covered(env, "axi", "write error") != 7:
         raise AssertionError(f"the model saw {covered(env, 'axi', 'write error')} failed writes, expected 7")
     await env.finish()
+
+
+def beat_flags(txn):
+    return tuple(txn.beats[beat].err for beat in range(2))
+
+
+@cocotb.test()
+async def test_split_read_error(dut):
+    """CompData whose beats differ on the error flag, after an AXI error on one beat and a data error on beat 1"""
+    env = await start(dut, "split_read_error", directed_config(73))
+    harts = env.agents()
+    reader = harts[3]
+    cases = (((1,), False), ((1,), True), ((0,), False), ((0,), True), ((0, 1), False), ((1,), False))
+    split = 0
+    for slice_index in range(2):
+        memory = env.memories[slice_index]
+        since = env.model.now()
+        for index, (beats, unique) in enumerate(cases):
+            line = env.line(slice_index, 200 + index, 3000 + index)
+            env.preload([line])
+            memory.set_read_error(line, beats=beats)
+            txn = reader.op_read_unique(line) if unique else reader.op_load(line)
+            await env.done(txn)
+            memory.set_read_error(line, False)
+            flags = beat_flags(txn)
+            env.log.info(f"{txn.name} of line {line:#x} with SLVERR on beats {beats}: CompData error flags {flags}")
+
+            # The flag is on from the first failed beat, and beat 0 may go out clean before beat 1 fails
+            if flags[1] != 1 or (0 in beats and flags[0] != 1):
+                raise AssertionError(f"{txn.name} with SLVERR on beats {beats} got error flags {flags}")
+            split += flags == (0, 1)
+            if not txn.err or reader.state(line) != "I":
+                raise AssertionError(f"the failed fill of line {line:#x} left hart {reader.hart} with a copy")
+
+            # The line was not installed, so the next read fills it from memory
+            reads = env.model.lines[line].reads
+            await env.done(reader.op_load(line))
+            if reader.state(line) == "I" or env.model.lines[line].reads != reads + 1:
+                raise AssertionError(f"the read of line {line:#x} after its failed fill did not refill it")
+        await env.sched.cycles(16)
+        await expect_model_log(env, slice_index, since)
+        await clear_log(env, slice_index)
+    env.log.info(f"{split} of {2 * len(cases)} failed fills sent beat 0 without the error flag")
+
+    if not env.ecc_en:
+        await env.finish()
+        return
+
+    # Put a double-bit error into beat 1 of a line written back into way 0, by arming the injection
+    # while the WriteBack's second beat is held in the mesh
+    writer, hitter = harts[0], harts[4]
+    slice_index, set_index = 0, 220
+    await set_masks(env, [writer], 0x0001)
+    flips = [64 + 6, 64 + 41]
+    for index in range(2):
+        line = env.line(slice_index, set_index + index, 3200 + index)
+        env.preload([line])
+        await env.done(writer.op_read_unique(line, store=True))
+        gate = env.mesh.hold(lambda kind, msg, src, dst: kind == flits.DATI and src == writer.hart and
+                             msg.op == flits.WRITE_DATA and msg.beat == 1, "beat 1 of WriteData")
+        writeback = writer.op_evict(line)
+        await gate.wait_parked(1)
+        await env.sched.cycles(40)
+        since = env.model.now()
+        await inject_data(env, slice_index, flips)
+        gate.release()
+        await env.done(writeback)
+        await env.drain()
+
+        # A hit reads beat 1 damaged: the requester fails and stays listed
+        env.model.regs.data_ue.add(line)
+        txn = await env.done(hitter.op_read_unique(line) if index else hitter.op_load(line))
+        flags = beat_flags(txn)
+        env.log.info(f"{txn.name} hit on line {line:#x} with beat 1 damaged: CompData error flags {flags}")
+        if flags[1] != 1 or not txn.err or hitter.state(line) != "I":
+            raise AssertionError(f"{txn.name} of a line whose beat 1 is damaged got error flags {flags} and left "
+                                 f"hart {hitter.hart} in {hitter.state(line)}")
+        split += flags == (0, 1)
+        await env.sched.cycles(16)
+        await expect_log(env, slice_index, DATA_UE, set_index=set_index + index, way=0,
+                         syndrome_value=data_syndrome(flips))
+        if env.model.regs.events[slice_index] and env.model.regs.events[slice_index][-1].cycle >= since:
+            raise AssertionError("the model saw an error reported that the test did not cause")
+        await clear_log(env, slice_index)
+        env.model.regs.data_ue.discard(line)
+    env.log.info(f"{split} CompData in all went out with the error flag on beat 1 alone")
+    await env.finish()
+
