@@ -19,6 +19,9 @@ DEFINED_OPS = set(OP)
 # Cycles that a credit grant may wait at the RSP out port before it is seen
 GRANT_SLACK = 64
 
+# Pending-write records of a slice, each held by one write from its AW to its B response
+WRITE_RECORDS = 32
+
 # Transaction status
 QUEUED = "queued"
 ACTIVE = "active"
@@ -290,6 +293,7 @@ class SliceState:
         self.grants = collections.deque()
         self.credits_seen = 0
         self.link_cycle = None
+        self.open_writes = 0
 
 
 class HomeModel:
@@ -1740,6 +1744,10 @@ class HomeModel:
                        f"outstanding")
         state.axi_lines[line] += 1
         self._rec(line).open_writes += 1
+        state.open_writes += 1
+        if state.open_writes > WRITE_RECORDS:
+            self.error(f"slice {slice_index} has {state.open_writes} writes waiting for their response, more "
+                       f"than its {WRITE_RECORDS} pending-write records")
         self._drain_w(state)
 
     def on_axi_w(self, slice_index, data, strb, last):
@@ -1774,6 +1782,7 @@ class HomeModel:
             return
         write.done = True
         write.done_at = self.now()
+        state.open_writes -= 1
         state.axi_lines[write.line] -= 1
         rec = self._rec(write.line)
         rec.open_writes -= 1

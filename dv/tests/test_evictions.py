@@ -354,3 +354,75 @@ async def test_owned_victim_burst(dut):
         if kept:
             raise AssertionError(f"{kept} owners still hold lines that one-way misses must have evicted")
     await env.finish()
+
+
+@cocotb.test()
+async def test_pending_write_table_full(dut):
+    """Dirty victims with their write responses held until every pending-write record is taken"""
+    config = directed_config(41)
+    config.memory = MemoryConfig(rd_lat=72, wr_lat=72, backpressure="reorder")
+    env = await start(dut, "pending_write_table_full", config)
+    harts = env.agents()
+    narrow, side = harts[:6], harts[6:]
+    await set_masks(env, narrow, 0x0001)
+    await set_masks(env, side, 0x0002)
+    records = 32
+    for slice_index in range(2):
+        memory = env.memories[slice_index]
+        count = records + 8
+        sets = [20 + 100 * slice_index + k for k in range(count)]
+        dirty = [env.line(slice_index, s, 4600) for s in sets]
+        newcomers = [env.line(slice_index, s, 4700) for s in sets]
+        spare = env.line(slice_index, sets[0], 4800)
+        env.preload(dirty + newcomers + [spare])
+
+        # Every set holds an M{} line in way 0
+        owners = [narrow[k % len(narrow)] for k in range(count)]
+        await env.done([agent.op_store(line) for agent, line in zip(owners, dirty)])
+        await env.done([agent.op_evict(line) for agent, line in zip(owners, dirty)])
+        await env.drain()
+        writes_before = {line: env.model.regs.write_count[line] for line in dirty}
+
+        # One-way misses evict them all while no write response comes back
+        memory.hold_write_responses()
+        env.log.info(f"slice {slice_index}: {count} misses with dirty victims, write responses held")
+        fillers = [narrow[(k + 1) % len(narrow)] for k in range(count)]
+        misses = [agent.op_load(line) for agent, line in zip(fillers, newcomers)]
+        state = env.model.slices[slice_index]
+        await env.wait_for(lambda: state.open_writes >= records, limit=5000)
+        await env.sched.cycles(1500)
+        finished = sum(txn.done.is_set() for txn in misses)
+        env.log.info(f"slice {slice_index}: {state.open_writes} writes outstanding, {finished} misses served")
+        if state.open_writes != records or finished != records:
+            raise AssertionError(f"with every write response held, slice {slice_index} has {state.open_writes} "
+                                 f"writes outstanding and served {finished} of {count} misses, expected "
+                                 f"{records} of each")
+
+        # Requests that need no write still go on: a miss into a free way and a hit
+        free_miss = await env.done(side[0].op_load(spare), limit=2000)
+        hit = await env.done(side[1].op_load(spare), limit=2000)
+        if free_miss.err or hit.err:
+            raise AssertionError("a request that needs no write failed while the records were full")
+
+        # A read of a victim whose write waits for its response gets the victim's data
+        held_victim = next(line for line, txn in zip(dirty, misses) if txn.done.is_set())
+        reread = side[0].op_load(held_victim)
+        await env.sched.cycles(300)
+        env.log.info(f"slice {slice_index}: read of a victim with a held write "
+                     f"{'done' if reread.done.is_set() else 'waiting'}")
+
+        # Let the responses flow; every waiting miss goes on, and each victim is written exactly once
+        memory.hold_write_responses(False)
+        await env.done(misses + [reread], limit=5000)
+        await env.drain()
+        if state.open_writes:
+            raise AssertionError(f"slice {slice_index} still has {state.open_writes} writes outstanding")
+        repeated = [line for line in dirty if env.model.regs.write_count[line] != writes_before[line] + 1]
+        if repeated:
+            raise AssertionError(f"{len(repeated)} victims were not written exactly once, "
+                                 f"for example line {repeated[0]:#x}")
+
+        # Every victim reads back with its latest data
+        await env.done([side[k % len(side)].op_load(line) for k, line in enumerate(dirty) if line != held_victim])
+        await env.drain()
+    await env.finish()
