@@ -22,6 +22,8 @@ GRANT_SLACK = 64
 # Pending-write records of a slice, each held by one write from its AW to its B response
 WRITE_RECORDS = 32
 
+ALL_WAYS = 0xFFFF
+
 # Transaction status
 QUEUED = "queued"
 ACTIVE = "active"
@@ -106,6 +108,7 @@ class Op:
         self.start_state = None
         self.history = []
         self.last_msg = None
+        self.done_at = None
 
     def note(self, text):
         now = self.model.now()
@@ -136,6 +139,8 @@ class Eviction(Op):
         self.status = ACTIVE
         self.optional = set()
         self.created = model.now()
+        self.ways = line_rec.ways
+        self.way_checked = False
 
     def snoops_answered(self):
         needed = set(self.exp_snoops) - self.optional
@@ -187,6 +192,7 @@ class Txn(Op):
         self.part = None
         self.inputs_at = None
         self.refused_unchecked = False
+        self.ways = None
 
     @property
     def name(self):
@@ -228,7 +234,7 @@ class Txn(Op):
 class LineRec:
     __slots__ = ("line", "slice", "state", "sharers", "ops", "pending", "pending_snoop",
                  "pending_grant", "writes", "open_writes", "last_write", "mem", "failed_writes",
-                 "unmatched_writes", "reads", "log")
+                 "unmatched_writes", "reads", "log", "ways")
 
     def __init__(self, line, slice_index):
         self.line = line
@@ -247,6 +253,8 @@ class LineRec:
         self.unmatched_writes = []
         self.reads = 0
         self.log = collections.deque(maxlen=16)
+        # Ways that the line may be in, from the masks of the fills and stashes that placed it
+        self.ways = ALL_WAYS
 
     def listed(self, hart):
         if hart in self.sharers or self.pending_snoop[hart] > 0 or hart in self.pending_grant:
@@ -494,6 +502,10 @@ class HomeModel:
             rec = self._rec(msg.line)
         txn = Txn(self, rec, msg)
         txn.slice = slice_index
+        if msg.op in READS:
+            txn.ways = state.masks[msg.hart]
+        elif msg.op == flits.STASH:
+            txn.ways = self._target_ways(slice_index, msg.target)
         txn.note(f"arrived {msg}")
         self.txns[key] = txn
         state.decode_queue.append(txn)
@@ -506,6 +518,15 @@ class HomeModel:
         if rec.line is not None:
             rec.ops.append(txn)
             self.regs.last_request[rec.line] = msg.cycle
+
+    def _target_ways(self, slice_index, target):
+        """Ways that a stash arriving now may place its line in: the target's mask, or one it has asked for"""
+        ways = self.slices[slice_index].masks[target]
+        for other in self.txns.values():
+            if other.op == flits.MASK_UPDATE and other.hart == target and other.slice == slice_index and \
+                    other.status not in (DONE, REFUSED) and other.mask:
+                ways |= other.mask
+        return ways
 
     def on_req_credit(self, slice_index):
         """A REQ credit after the link-up credits marks a decode"""
@@ -701,8 +722,38 @@ class HomeModel:
             self.error(f"{snoop} names tracker {snoop.trk}, the operation uses {op.trk}", op)
         op.snoops[snoop.hart] = snoop
         op.note(f"sent {snoop}")
+        if isinstance(op, Eviction):
+            self._check_victim_way(op, snoop)
         if snoop.resp is not None:
             self._snoop_answered(op, snoop)
+
+    def _check_victim_way(self, evict, snoop):
+        """A victim must lie in a way that the mask of the fill or stash evicting it allows"""
+        if evict.trk is None or evict.way_checked:
+            return
+        owner = self.trk_ops.get((evict.slice, evict.trk))
+        if not isinstance(owner, Txn) or owner.line == evict.line or owner.ways is None:
+            return
+        if owner.decode is None or owner.decode > snoop.cycle:
+            return
+        if owner.done_at is not None and owner.done_at < snoop.cycle:
+            # The tracker has served another request since, which the model has not seen yet
+            return
+        if self.amap.set_of(owner.line) != self.amap.set_of(evict.line):
+            return
+        evict.way_checked = True
+        self.cover("placement", "victim of a fill or stash")
+        if not evict.ways & owner.ways:
+            self.error(f"line {evict.line:#x}, placed only in ways {evict.ways:#06x}, was evicted for "
+                       f"{owner.describe()}, whose mask allows ways {owner.ways:#06x}\n    that request:\n      "
+                       + "\n      ".join(owner.history[-12:]), evict)
+
+    def _place(self, txn, ways, add=False):
+        """Note the ways of a line that the request placed, or may have placed"""
+        if ways is None:
+            return
+        rec = txn.rec
+        rec.ways = (rec.ways | ways) if add else ways
 
     def _exp_text(self, op):
         if not op.exp_snoops:
@@ -897,7 +948,7 @@ class HomeModel:
         txn.start_state = (rec.state, set(rec.sharers))
         txn.note(f"served in {fmt_state(rec.state, rec.sharers)}")
         self._plan(txn)
-        if trk is not None:
+        if trk is not None and trk in rec.pending and self._after_arrival(txn, rec.pending[trk]):
             for snoop in self._pop_pending(rec, trk):
                 self._add_snoop(txn, snoop)
         for evict in moved:
@@ -930,6 +981,9 @@ class HomeModel:
         """
         own = None
         for pending_trk, snoops in rec.pending.items():
+            if not self._after_arrival(txn, snoops):
+                # Its tracker served an earlier operation on the line before this request arrived
+                continue
             if (trk is not None and pending_trk == trk) or (trk is None and self._group_fits(txn, snoops)):
                 own = pending_trk
                 break
@@ -963,6 +1017,10 @@ class HomeModel:
             self._pending_to_eviction(rec, pending_trk, f"snoops of tracker {pending_trk}")
         if own is not None and trk is None:
             txn.deferred.extend(self._pop_pending(rec, own))
+
+    @staticmethod
+    def _after_arrival(txn, snoops):
+        return min(snoop.cycle for snoop in snoops) >= txn.arrival
 
     @staticmethod
     def _would_snoop(rec, txn):
@@ -1151,6 +1209,11 @@ class HomeModel:
 
     def _grant(self, txn, grants, new_state, new_sharers, branch, after_snoops=False, evictable=None):
         rec = txn.rec
+        if branch == "miss":
+            self._place(txn, txn.ways)
+        elif rec.state in (S, M) and not rec.sharers:
+            # A line without holders may have been dropped and refilled where the ports do not show it
+            self._place(txn, txn.ways, add=True)
         txn.expect["compdata"] = (grants, after_snoops)
         txn.expect["evictable"] = evictable
         txn.branch = txn.branch + ", " + branch if txn.branch else branch
@@ -1272,6 +1335,7 @@ class HomeModel:
         self.cover("eviction", "M{} seen by a later miss")
         _, new_state, new_sharers = evictable
         rec.state, rec.sharers = new_state, set(new_sharers)
+        self._place(txn, txn.ways)
 
     def _comp(self, txn, msg):
         expect = txn.expect.get("comp")
@@ -1427,6 +1491,7 @@ class HomeModel:
         rec = txn.rec
         self.latest[txn.line] = txn.value
         rec.state, rec.sharers = M, set()
+        self._place(txn, txn.ways)
         txn.expect["comp"] = (flits.GRANT_NONE, 0)
         txn.offer_state = "written"
         txn.note("stash written")
@@ -1600,6 +1665,7 @@ class HomeModel:
                 txn.status = HELD
         if outputs and inputs:
             txn.status = DONE
+            txn.done_at = self.now()
             txn.note("done")
             self.completed += 1
             self._remove_done(txn.rec)

@@ -59,6 +59,7 @@ class Walk:
         self.started = started
         self.done_at = None
         self.ops = []
+        self.ever = set()
 
 
 class LogEvent:
@@ -120,12 +121,24 @@ class RegModel:
             else:
                 self.hits[slice_index][txn.part] += 1
             if missed and not txn.read_failed:
-                self.alloc[txn.line] = txn.part
+                self.allocate(txn.line, txn.part)
         elif txn.op == flits.STASH and txn.branch == "stash" and txn.value is not None:
-            self.alloc[txn.line] = getattr(txn, "target_part", txn.part)
+            self.allocate(txn.line, getattr(txn, "target_part", txn.part))
             self.poisoned.discard(txn.line)
         elif txn.op == flits.MAKE_INVALID:
             self.poisoned.discard(txn.line)
+        if txn.op in (flits.CLEAN_SHARED, flits.CLEAN_INVALID):
+            walk = self.walks[slice_index]
+            if walk is not None and walk.done_at is None and self.selected(walk, txn.line, ever=True):
+                kind = "flush" if walk.flush else "clean"
+                self.model.cover("partition walk", f"{txn.name} of a selected line during a {kind} walk")
+
+    def allocate(self, line, part):
+        self.alloc[line] = part
+        slice_index = self.model.amap.slice_of(line)
+        walk = self.walks[slice_index]
+        if walk is not None and walk.done_at is None and walk.by_part and walk.part == part:
+            walk.ever.add(line)
 
     def occupancy(self):
         """Resident lines per slice and stored partition, by the model's line states"""
@@ -289,15 +302,24 @@ class RegModel:
     # Partition walks
     def walk_start(self, slice_index, flush, by_part, part, ways=0, lines=None):
         """A walk that the test starts; lines names those in the chosen ways of a walk by way"""
-        self.walks[slice_index] = Walk(slice_index, flush, by_part, part, ways, self.model.now(), lines)
+        walk = Walk(slice_index, flush, by_part, part, ways, self.model.now(), lines)
+        if by_part:
+            walk.ever = {line for line, value in self.alloc.items()
+                         if value == part and self.model.amap.slice_of(line) == slice_index}
+        self.walks[slice_index] = walk
 
     def walk_active(self, slice_index, flush):
         walk = self.walks[slice_index]
         return walk is not None and walk.done_at is None and walk.flush == flush
 
-    def selected(self, walk, line):
+    def selected(self, walk, line, ever=False):
+        """The walk takes the line; with ever, it may have taken it at any time since its start
+
+        The walk selects a line when it visits its set and serves it later in the line's order, so the
+        line may have been refilled for another partition by then.
+        """
         if walk.by_part:
-            return self.alloc.get(line) == walk.part
+            return self.alloc.get(line) == walk.part or (ever and line in walk.ever)
         return walk.lines is not None and line in walk.lines
 
     def walk_snoop(self, slice_index, rec, msg):
@@ -305,18 +327,30 @@ class RegModel:
         walk = self.walks[slice_index]
         if msg.op != flits.SNP_CLEAN or not self.walk_active(slice_index, flush=False):
             return None
-        if not self.selected(walk, rec.line) or rec.state != E:
+
+        # A hart's own CleanShared not yet seen may have sent it, and it claims the snoop at its Comp. If the
+        # walk sent it instead, the hart's clean found the line clean, so both readings show the same messages.
+        if self.queued_clean(rec, flits.CLEAN_SHARED):
+            self.model.cover("partition walk", "SnpClean left to a hart's CleanShared")
+            return None
+        if not self.selected(walk, rec.line, ever=True) or rec.state != E:
             self.model.error(f"SnpClean {msg} for line {rec.line:#x} in {fmt_state(rec.state, rec.sharers)}, "
-                             f"which neither a request nor the clean walk explains")
+                             f"which neither a request nor the clean walk explains\n    recent steps on the line:"
+                             f"\n      " + "\n      ".join(rec.log))
             return None
         op = self._walk_op(rec, walk, flits.CLEAN_SHARED)
         op.trk = msg.trk
         return op
 
+    @staticmethod
+    def queued_clean(rec, op_code):
+        return any(isinstance(op, Txn) and op.hart != WALK_HART and op.op == op_code and
+                   op.status in (QUEUED, PRESUMED_REFUSED) for op in rec.ops)
+
     def walk_write(self, rec):
         """Take a write of a dirty line that no request explains as the clean walk's operation"""
         walk = self.walks[rec.slice]
-        if not self.walk_active(rec.slice, flush=False) or not self.selected(walk, rec.line):
+        if not self.walk_active(rec.slice, flush=False) or not self.selected(walk, rec.line, ever=True):
             return False
         if rec.state not in (O, M):
             return False

@@ -24,7 +24,7 @@ PARTITIONS = (1, 1, 2, 2, 0, 0, 0, 0)
 # Home states that the population gives its lines, in turn
 KINDS = ("E dirty", "E clean", "O", "M", "S{}", "S")
 
-# Traffic during a walk leaves out the harts' own cleans, whose snoops look like the walk's
+# Traffic during a walk without the harts' own cleans, so that the counters can be settled afterwards
 WALK_MIX = {"load": 32, "store": 25, "evict": 14, "read_unique": 6, "upgrade": 6, "make_invalid": 3}
 
 
@@ -315,3 +315,50 @@ async def test_flush_reset(dut):
     await expect_flushed(env, lines[1], env.agents()[7])
     await check_counters(env)
     await env.finish()
+
+
+# Traffic during a walk with the harts' own cleans, flushes and invalidates
+CLEAN_MIX = {"load": 28, "store": 22, "evict": 12, "read_unique": 5, "upgrade": 5, "make_invalid": 3,
+             "clean_shared": 10, "clean_invalid": 10}
+
+
+@cocotb.test()
+async def test_walk_with_cleans(dut):
+    """Clean and flush walks while the harts clean and flush the same lines themselves"""
+    config = directed_config(106)
+    config.mesh = MeshConfig(latency=(1, 8), stall_chance=0.02, stall_cycles=(1, 10))
+    config.hart = HartConfig(delay=(0, 4), capacity=8, max_outstanding=6, think=(0, 8), stash_accept=0.6)
+    env = await start(dut, "walk_with_cleans", config)
+    await set_partitions(env)
+
+    # Quiet lines that no traffic touches, and a pool that the traffic shares
+    quiet = {part: [env.line(s, 84 + k % 4, 8400 + 100 * part + 10 * s + k) for s in range(2) for k in range(4)]
+             for part in (1, 2)}
+    pool = {part: [env.line(s, 84 + k % 4, 8600 + 100 * part + 10 * s + k) for s in range(2) for k in range(8)]
+            for part in (1, 2)}
+    await populate(env, {part: quiet[part] + pool[part] for part in (1, 2)})
+    lines = [line for group in pool.values() for line in group]
+    traffic = RandomTraffic(env, lines, 100_000, mix=CLEAN_MIX)
+    for agent in env.agents():
+        agent.start_traffic(traffic)
+    await env.sched.cycles(300)
+
+    # Each slice runs a clean walk and then a flush walk of one partition, the other slice the other kind
+    for flush_first in (False, True):
+        await start_walk(env, 0, flush=flush_first, by_part=True, part=1)
+        await start_walk(env, 1, flush=not flush_first, by_part=True, part=2)
+        for slice_index in range(2):
+            check_left(await wait_walk(env, slice_index, limit=60_000), f"the walk of slice {slice_index}")
+        await env.sched.cycles(200)
+    for agent in env.agents():
+        agent.stop_traffic()
+    await env.drain()
+    await env.finish()
+
+    # The harts' own cleans met both kinds of walk on the lines that the walks selected
+    rows = {key[1]: count for key, count in env.model.coverage.items() if key[0] == "partition walk"}
+    env.log.info("partition walk rows: " + ", ".join(f"{name} {count}" for name, count in sorted(rows.items())))
+    for name in ("CleanShared", "CleanInvalid"):
+        for kind in ("clean", "flush"):
+            if not rows.get(f"{name} of a selected line during a {kind} walk"):
+                raise AssertionError(f"no {name} of a hart met a {kind} walk on a selected line")

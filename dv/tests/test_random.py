@@ -11,10 +11,11 @@ from tb.env import EnvConfig  # noqa: E402
 from tb.hart import HartConfig  # noqa: E402
 from tb.memory import MemoryConfig  # noqa: E402
 from tb.mesh import MeshConfig  # noqa: E402
-from tb.scenario import read_cases, start  # noqa: E402
+from tb.scenario import covered, read_cases, start  # noqa: E402
 from tb.traffic import RandomTraffic  # noqa: E402
 
 CASES = {row[0]: row for row in read_cases("random.txt")}
+PLACEMENT_CASES = {row[0]: row for row in read_cases("placement.txt")}
 
 MESH = {
     "normal": lambda: MeshConfig(latency=(1, 10), stall_chance=0.0),
@@ -57,3 +58,37 @@ async def test_random(dut, case):
     if quota != "-" and model.coverage.get(("RetryAck", "ReadShared"), 0) + \
             model.coverage.get(("RetryAck", "ReadUnique"), 0) == 0 and env.quota_en:
         env.log.warning(f"{name}: no request was refused for quota")
+
+
+# Narrow masks, most of them disjoint, so that fills and stashes of one set compete for few ways
+PLACEMENT_MASKS = (0x0003, 0x000C, 0x0030, 0x00C0, 0x0F00, 0xF000, 0x0001, 0x0100)
+PLACEMENT_MIX = {"load": 28, "store": 20, "evict": 10, "read_unique": 4, "upgrade": 4, "stash": 18,
+                 "make_invalid": 2, "clean_invalid": 2, "mask": 3}
+
+
+@cocotb.test()
+async def test_random_placement(dut):
+    """Stashes and fills under narrow masks: every victim lies in a way that the evicting request may fill"""
+    name, seed, memory, mesh, ops, lines = PLACEMENT_CASES["placement"]
+    config = EnvConfig(seed=int(seed), mesh=MESH[mesh](),
+                       hart=HartConfig(delay=(0, 6), capacity=8, max_outstanding=6, think=(0, 6),
+                                       stash_accept=0.5),
+                       memory=MemoryConfig(backpressure=memory), max_cycles=600_000)
+    env = await start(dut, f"random_{name}", config)
+    harts = env.agents()
+    for agent, mask in zip(harts, PLACEMENT_MASKS):
+        await env.done(agent.op_mask(mask))
+    lines_used = [env.line(s, 40 + k % 4, 6000 + k) for s in range(2) for k in range(int(lines))]
+    env.preload(lines_used)
+    traffic = RandomTraffic(env, lines_used, int(ops), mix=PLACEMENT_MIX, masks=list(PLACEMENT_MASKS))
+    for agent in harts:
+        agent.start_traffic(traffic)
+    await env.wait_for(traffic.done, limit=500_000, step=128)
+    await env.finish()
+    checked = covered(env, "placement", "victim of a fill or stash")
+    stashed = sum(count for key, count in env.model.coverage.items() if key[:1] == ("Stash",) and len(key) == 3)
+    env.log.info(f"{name}: {checked} victims checked against the mask of the request that evicted them, "
+                 f"{stashed} stashes served")
+    if checked < 20:
+        raise AssertionError(f"only {checked} victims could be matched to the request that evicted them")
+
