@@ -93,6 +93,25 @@ after it.
      - A read of the stash's victim arrives while the victim's dirty owner has
        not yet answered its back-invalidation
 
+Placement under random traffic
+------------------------------
+
+The reference model keeps, for every resident line, the ways that the masks of
+the fills and stashes that placed it allow. A stash takes the target's mask,
+or any mask that the target has asked for in a MaskUpdate still in flight when
+the Stash arrives. When a victim's back-invalidation names the tracker of a
+fill or stash in the victim's set, the victim must lie in a way of that
+request's mask. A fill or stash that puts a line outside its mask therefore
+shows when a later request with a disjoint mask evicts the line. Victims
+without holders (M{} and S{}) name no tracker at the ports and are not checked.
+
+``test_random.test_random_placement`` runs random traffic with many stashes on
+4 sets of each slice, with the harts' masks drawn from two-way and four-way
+masks that are mostly disjoint. Its seed is in ``dv/tests/cases/placement.txt``.
+It fails if fewer than 10 victims could be matched to the request that evicted
+them, which guards only against a run in which the check never applied. The
+reduced build has no stash, so there the test checks fills alone.
+
 Ping-pong grid
 --------------
 

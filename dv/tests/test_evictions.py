@@ -374,12 +374,17 @@ async def test_pending_write_table_full(dut):
         dirty = [env.line(slice_index, s, 4600) for s in sets]
         newcomers = [env.line(slice_index, s, 4700) for s in sets]
         spare = env.line(slice_index, sets[0], 4800)
-        env.preload(dirty + newcomers + [spare])
+        cleaned = env.line(slice_index, sets[-1] + 1, 4900)
+        env.preload(dirty + newcomers + [spare, cleaned])
 
         # Every set holds an M{} line in way 0
         owners = [narrow[k % len(narrow)] for k in range(count)]
         await env.done([agent.op_store(line) for agent, line in zip(owners, dirty)])
         await env.done([agent.op_evict(line) for agent, line in zip(owners, dirty)])
+
+        # And one more M{} line, in a set of its own, for a clean to write
+        await env.done(side[1].op_store(cleaned))
+        await env.done(side[1].op_evict(cleaned))
         await env.drain()
         writes_before = {line: env.model.regs.write_count[line] for line in dirty}
 
@@ -404,6 +409,13 @@ async def test_pending_write_table_full(dut):
         if free_miss.err or hit.err:
             raise AssertionError("a request that needs no write failed while the records were full")
 
+        # A clean needs a record for its write, so it waits too
+        clean = narrow[0].op_clean_shared(cleaned)
+        await env.sched.cycles(300)
+        if clean.done.is_set() or state.open_writes != records:
+            raise AssertionError(f"a CleanShared of a dirty line completed or wrote while every record was in use "
+                                 f"({state.open_writes} writes outstanding)")
+
         # A read of a victim whose write waits for its response gets the victim's data
         held_victim = next(line for line, txn in zip(dirty, misses) if txn.done.is_set())
         reread = side[0].op_load(held_victim)
@@ -413,7 +425,7 @@ async def test_pending_write_table_full(dut):
 
         # Let the responses flow; every waiting miss goes on, and each victim is written exactly once
         memory.hold_write_responses(False)
-        await env.done(misses + [reread], limit=5000)
+        await env.done(misses + [reread, clean], limit=5000)
         await env.drain()
         if state.open_writes:
             raise AssertionError(f"slice {slice_index} still has {state.open_writes} writes outstanding")
