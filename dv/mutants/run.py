@@ -23,9 +23,10 @@ WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 RUNNER = Path("dv") / "run_tests.py"
 MAX_WAIVERS = 2
 
-# Units whose rows all have a catching test, so they run in CI. apl_data and apl_maint stay
-# out while M07 and M14 survive their tests.
+# Units whose rows all have a catching test, so they run in CI. apl_maint stays out while M14
+# is only waived, because its mutant changes no port field that the specification defines.
 CI_UNITS = (
+    "apl_data",
     "apl_ingress",
     "apl_tagpipe",
     "apl_home",
