@@ -11,7 +11,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 from tb import apb  # noqa: E402
 from tb.env import CLOCK_PS, NUM_SLICES  # noqa: E402
 from tb.address import LINE_BYTES  # noqa: E402
-from tb.memory import INTERLEAVE_R, REORDER_R, VALID_GAPS, MemoryConfig  # noqa: E402
+from tb.memory import INTERLEAVE_R, REORDER_R, VALID_GAPS  # noqa: E402
 from tb.scenario import directed_config, start  # noqa: E402
 from tb.sched import read_int  # noqa: E402
 from tb.traffic import RandomTraffic  # noqa: E402
@@ -177,7 +177,7 @@ async def test_reset_fill_error(dut):
         for k, line in enumerate(goods):
             harts[1 + k].op_load(line)
         await env.wait_for(lambda: len(log.ar) == 1 + len(goods), limit=2000)
-        await env.sched.cycles(MemoryConfig().rd_lat + 40)
+        await env.sched.cycles(env.config.memory.rd_lat + 40)
 
         # Release beats one at a time until the failed first beat has gone
         index = None
@@ -203,10 +203,12 @@ async def test_reset_fill_error(dut):
         probe_id = next((arid for _, arid, addr in log.ar if addr // LINE_BYTES == probe), None)
         if probe_id != bad_id:
             env.log.info(f"attempt {attempt}: the read after reset used ID {probe_id}, not {bad_id}")
+            await pulse_reset(env)
             continue
         cycles = [cycle for cycle, rid, _, _ in log.r if rid == probe_id]
         if len(cycles) != 2 or cycles[1] - cycles[0] < 2:
             env.log.info(f"attempt {attempt}: the beats after reset came back to back")
+            await pulse_reset(env)
             continue
         if txn.err or harts[4].state(probe) == "I":
             raise AssertionError(f"line {probe:#x}, read without error after reset, came back with the error "
