@@ -2,6 +2,7 @@
 # Cocotb test runner
 
 import argparse
+import hashlib
 import os
 import re
 import shutil
@@ -35,13 +36,16 @@ class Suite:
     defines: dict[str, object] = field(default_factory=dict)
     unit: str | None = None
     checkers: bool = True
+    verilator_public: str | None = None
     seed: int = 1
     timeout: int = 1200
 
 
 # Paths are relative to the repository root. The test module is looked up in
 # the unit folder if one is given, else in dv/tests. With checkers set, every
-# bind whose target module is among the sources is applied.
+# bind whose target module is among the sources is applied. On Verilator, every
+# signal is public unless verilator_public names a configuration file that says
+# which are.
 SUITES = [
     Suite(
         name="mem",
@@ -89,6 +93,7 @@ SUITES += [
         file_lists=["rtl/apl_llc.f"],
         sources=["dv/tests/apl_tb_mem_shim.sv", "dv/tests/apl_tb_top.sv"],
         parameters=parameters,
+        verilator_public="dv/tests/apl_tb_top.vlt",
     )
     for suffix, parameters in (("", {}), ("_reduced", REDUCED_BUILD))
     for path in sorted((ROOT / "dv" / "tests").glob("test_*.py"))
@@ -266,43 +271,93 @@ def run_on_wrapper(suite, run_dir, args_file, seed, env, wrapper, log):
     return run_logged(command, run_dir, env, log, suite.timeout, suite.name, True)
 
 
-def run_on_verilator(suite, run_dir, args_file, seed, env, config, log, make_jobs):
-    obj_dir = run_dir / "obj"
-    libs = config.libs_dir
-    build = [
-        "verilator",
-        "--cc",
-        "--exe",
-        "--vpi",
-        "--public-flat-rw",
-        "--coverage",
-        "--assert",
-        "--x-assign",
-        "unique",
-        "--x-initial",
-        "unique",
-        "-Wno-fatal",
-        "--timescale",
-        "1ns/1ps",
-        "--prefix",
-        "Vtop",
-        "--top-module",
-        suite.toplevel,
-        "-Mdir",
-        obj_dir,
-        "-o",
-        suite.toplevel,
-        "-LDFLAGS",
-        f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
-        config.share_dir / "lib" / "verilator" / "verilator.cpp",
-        "-f",
-        args_file,
-    ]
-    status = run_logged(build, run_dir, env, log, suite.timeout, suite.name, False)
-    if status != 0:
-        return status
-    make = ["make", f"-j{make_jobs}", "-C", obj_dir, "-f", "Vtop.mk"]
-    status = run_logged(make, run_dir, env, log, suite.timeout, suite.name, False)
+VERILATOR_OPTIONS = [
+    "--cc",
+    "--exe",
+    "--vpi",
+    "--coverage-line",
+    "--coverage-user",
+    "--assert",
+    "--x-assign",
+    "unique",
+    "--x-initial",
+    "unique",
+    "-Wno-fatal",
+    "--timescale",
+    "1ns/1ps",
+    "--prefix",
+    "Vtop",
+]
+
+verilator_builds = {}
+verilator_builds_lock = threading.Lock()
+
+
+def build_on_verilator(suite, run_dir, args_file, env, config, log, make_jobs, build_root):
+    # Suites with the same sources and parameters share one model, built by
+    # the first of them while the others wait for it
+    binds = run_dir / "binds.sv"
+    binds_text = binds.read_text() if binds.is_file() else ""
+    text = args_file.read_text()
+    if suite.verilator_public:
+        public = ROOT / suite.verilator_public
+        if not public.is_file():
+            raise FileNotFoundError(f"{suite.verilator_public} is missing")
+        options = VERILATOR_OPTIONS + [public]
+        public_text = public.read_text()
+    else:
+        options = VERILATOR_OPTIONS + ["--public-flat-rw"]
+        public_text = ""
+    key_text = "\n".join([str(o) for o in options] + [suite.toplevel, text.replace(str(binds), ""), binds_text,
+                                                       public_text])
+    key = hashlib.sha1(key_text.encode()).hexdigest()[:12]
+    with verilator_builds_lock:
+        entry = verilator_builds.setdefault(key, {"lock": threading.Lock(), "status": None, "by": None})
+    with entry["lock"]:
+        build_dir = build_root / f"build-{key}"
+        obj_dir = build_dir / "obj"
+        if entry["by"] is not None:
+            with open(log, "a") as log_file:
+                log_file.write(f"model {obj_dir} built for suite {entry['by']}, status {entry['status']}\n")
+            return entry["status"], obj_dir
+        entry["by"] = suite.name
+
+        # Give the build its own copy of the binds
+        build_dir.mkdir(parents=True, exist_ok=True)
+        build_args = build_dir / "sources.f"
+        if binds_text:
+            (build_dir / "binds.sv").write_text(binds_text)
+            text = text.replace(str(binds), str(build_dir / "binds.sv"))
+        build_args.write_text(text)
+
+        say(f"[{suite.name}] verilating {suite.toplevel} into {obj_dir}")
+        libs = config.libs_dir
+        build = ["verilator"] + options + [
+            "--top-module",
+            suite.toplevel,
+            "-Mdir",
+            obj_dir,
+            "-o",
+            suite.toplevel,
+            "-LDFLAGS",
+            f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
+            config.share_dir / "lib" / "verilator" / "verilator.cpp",
+            "-f",
+            build_args,
+        ]
+        status = run_logged(build, run_dir, env, log, suite.timeout, suite.name, False)
+        if status == 0:
+            say(f"[{suite.name}] compiling the model with {make_jobs} jobs")
+            # Compile without optimization. The model of the whole block takes
+            # many times longer to compile at the default -Os.
+            make = ["make", f"-j{make_jobs}", "-C", obj_dir, "-f", "Vtop.mk", "OPT_FAST=-O0", "OPT_GLOBAL=-O0"]
+            status = run_logged(make, run_dir, env, log, suite.timeout, suite.name, False)
+        entry["status"] = status
+        return status, obj_dir
+
+
+def run_on_verilator(suite, run_dir, args_file, seed, env, config, log, make_jobs, build_root):
+    status, obj_dir = build_on_verilator(suite, run_dir, args_file, env, config, log, make_jobs, build_root)
     if status != 0:
         return status
 
@@ -424,7 +479,8 @@ def run_suite(suite, args, env, config):
             raise FileNotFoundError(f"test module {suite.module}.py is missing in {test_dir.relative_to(ROOT)}")
         args_file = write_args(suite, run_dir)
         if args.verilator:
-            status = run_on_verilator(suite, run_dir, args_file, seed, suite_env, config, result.log, args.make_jobs)
+            status = run_on_verilator(suite, run_dir, args_file, seed, suite_env, config, result.log, args.make_jobs,
+                                      args.build / backend)
         else:
             status = run_on_wrapper(suite, run_dir, args_file, seed, suite_env, args.wrapper, result.log)
     except (FileNotFoundError, ValueError) as error:

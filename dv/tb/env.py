@@ -6,6 +6,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import Immediate
 from cocotb.triggers import RisingEdge
 
 from . import coverage, flits
@@ -157,6 +158,10 @@ class Env:
     async def start(self, reset_cycles=10):
         """Start the clock, reset the block and wait for every link"""
         if not self.started:
+            # Hold reset before the first edge. Verilator starts the ports at
+            # random values and evaluates the first edge before a scheduled
+            # write lands, so the checkers would sample random state.
+            self.dut.rst_n.value = Immediate(0)
             Clock(self.dut.clk, CLOCK_PS, unit="ps").start()
             self.sched.start()
             self.mesh.start()
