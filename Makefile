@@ -12,6 +12,7 @@ SLANG ?= slang
 # Simulator and synthesis commands
 include tools/flow.mk
 include dv/mutants/mutants.mk
+include dv/cover/cover.mk
 
 # Synthesis, timing and layout
 include tools/syn.mk
