@@ -366,3 +366,7 @@ and each failed with a trace.
      - The victim candidates ignore the mask (``tp_cand`` without
        ``tp_mask_s3_i``)
      - ``p_row_in_mask`` and ``p_fill_way_in_mask``
+
+The tag pipeline fault was also run in simulation, where ``a_row_in_mask``
+and ``a_fill_in_mask`` failed in the tag pipeline unit test, together with
+the older ``a_victim_in_mask``.
