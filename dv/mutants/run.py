@@ -23,8 +23,7 @@ WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 RUNNER = Path("dv") / "run_tests.py"
 MAX_WAIVERS = 2
 
-# Units whose rows all have a catching test, so they run in CI. apl_maint stays out while M14
-# is only waived, because its mutant changes no port field that the specification defines.
+# Units whose rows all have a catching test or a waiver, so they run in CI
 CI_UNITS = (
     "apl_data",
     "apl_ingress",
@@ -35,6 +34,7 @@ CI_UNITS = (
     "apl_evict",
     "apl_stash",
     "apl_regs",
+    "apl_maint",
 )
 
 # The runner builds from the tree it sits in, so each mutant gets a whole copy, with the
