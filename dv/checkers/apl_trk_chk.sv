@@ -126,6 +126,17 @@ module apl_trk_chk #(
   logic two_hold;
   logic replay_behind;
   logic same_set;
+  logic start_hold;
+  logic start_owns;
+  logic [LINE_W-1:0] start_line;
+  logic [SET_W-1:0] start_set;
+  logic [WAY_W-1:0] start_way;
+  logic line_taken;
+  logic way_taken;
+  logic [NUM_TRK-1:0] holds_line;
+  logic [NUM_TRK-1:0] owns_way;
+  logic [LINE_W-1:0] held_line[NUM_TRK];
+  logic [WAY_W-1:0] owned_way[NUM_TRK];
   int unsigned arrival[NUM_TRK];
   int unsigned arrivals;
 
@@ -169,6 +180,50 @@ module apl_trk_chk #(
     end
   end
 
+  // Record the line and way that each active or completed start holds until its release. These
+  // records are kept apart from the CAM's own, so a start that the CAM misses is still seen.
+  assign start_hold = tp_start_valid_i && ((start_mode == STM_ACTIVE) || (start_mode == STM_DONE));
+  assign start_owns = start_hold && (tp_start_i[STF_HIT_LSB] || tp_start_i[STF_ALLOC_LSB]);
+  assign start_line = tp_start_i[STF_LINE_LSB+:LINE_W];
+  assign start_set = start_line[SLICE_W+:SET_W];
+  assign start_way = tp_start_i[STF_WAY_LSB+:WAY_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      holds_line <= '0;
+      owns_way <= '0;
+      for (int t = 0; t < NUM_TRK; t++) begin
+        held_line[t] <= '0;
+        owned_way[t] <= '0;
+      end
+    end else begin
+      if (trk_rel_valid) begin
+        holds_line[trk_rel_id] <= 1'b0;
+        owns_way[trk_rel_id] <= 1'b0;
+      end
+      if (start_new) begin
+        holds_line[start_trk] <= start_hold;
+        owns_way[start_trk] <= start_owns;
+        held_line[start_trk] <= start_line;
+        owned_way[start_trk] <= start_way;
+      end
+    end
+  end
+
+  always_comb begin
+    line_taken = 1'b0;
+    way_taken = 1'b0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (TRK_W'(t) != start_trk && holds_line[t] && held_line[t] == start_line) begin
+        line_taken = 1'b1;
+      end
+      if (TRK_W'(t) != start_trk && owns_way[t] && held_line[t][SLICE_W+:SET_W] == start_set &&
+          owned_way[t] == start_way) begin
+        way_taken = 1'b1;
+      end
+    end
+  end
+
   assign same_set = start_new &&
       (tp_start_i[STF_LINE_LSB+SLICE_W+:SET_W] == tp_cam_line_s1_i[SLICE_W+:SET_W]);
 
@@ -176,6 +231,15 @@ module apl_trk_chk #(
   a_one_holder :
   assert property (@(posedge clk) disable iff (!rst_n) !two_hold)
   else $error("two active trackers hold one line");
+
+  a_line_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !(start_hold && line_taken))
+  else $error("a start takes a line that another tracker holds");
+
+  // Also catches a way given away whose line was invalid
+  a_way_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !(start_owns && way_taken))
+  else $error("a start names a way that another tracker holds in its set");
 
   a_replay_head :
   assert property (@(posedge clk) disable iff (!rst_n) !replay_behind)
