@@ -934,6 +934,8 @@ class HomeModel:
     def _activate(self, txn, trk, via_read=False):
         rec = txn.rec
         quiet = trk is None and txn.op in CLEANS + (flits.EVICT_CLEAN, flits.WRITE_BACK)
+        if txn.op != flits.CLEAN_SHARED:
+            self.regs.claim_walk_cleans(rec, txn)
         moved = self._clear_ahead(rec, txn, quiet)
         self._resolve_pending(rec, txn, trk)
         if txn.status == PRESUMED_REFUSED:

@@ -342,6 +342,31 @@ class RegModel:
         op.trk = msg.trk
         return op
 
+    def claim_walk_cleans(self, rec, txn):
+        """Give the clean walk every waiting SnpClean group that no hart's CleanShared ahead of txn can own
+
+        Requests for one line are served in arrival order, so a SnpClean seen before txn acts belongs to an
+        operation ahead of it. With no hart's CleanShared ahead, that is the walk's.
+        """
+        walk = self.walks[rec.slice]
+        if walk is None or walk.flush or txn.hart == WALK_HART or not rec.pending:
+            return
+        if any(isinstance(op, Txn) and op is not txn and op.hart != WALK_HART and op.op == flits.CLEAN_SHARED and
+               op.status in (QUEUED, PRESUMED_REFUSED) and op.arrival <= txn.arrival for op in rec.ops):
+            return
+        model = self.model
+        for trk in list(rec.pending):
+            snoops = rec.pending[trk]
+            first = min(snoop.cycle for snoop in snoops)
+            if any(snoop.op != flits.SNP_CLEAN for snoop in snoops) or first < walk.started or \
+                    (walk.done_at is not None and first > walk.done_at):
+                continue
+            op = self._walk_op(rec, walk, flits.CLEAN_SHARED)
+            op.trk = trk
+            for snoop in model._pop_pending(rec, trk):
+                model._add_snoop(op, snoop)
+            model.cover("partition walk", "SnpClean given to the walk by a later request")
+
     @staticmethod
     def queued_clean(rec, op_code):
         return any(isinstance(op, Txn) and op.hart != WALK_HART and op.op == op_code and
