@@ -15,7 +15,7 @@ from tb.hart import HartConfig  # noqa: E402
 from tb.mesh import MeshConfig  # noqa: E402
 from tb.reg_access import (check_counters, flush_control, read, start_walk, wait_walk, walk_status,  # noqa: E402
                            write)
-from tb.scenario import directed_config, set_masks, start  # noqa: E402
+from tb.scenario import directed_config, read_cases, set_masks, start  # noqa: E402
 from tb.traffic import RandomTraffic  # noqa: E402
 
 # Partition of each hart position
@@ -321,14 +321,17 @@ async def test_flush_reset(dut):
 CLEAN_MIX = {"load": 28, "store": 22, "evict": 12, "read_unique": 5, "upgrade": 5, "make_invalid": 3,
              "clean_shared": 10, "clean_invalid": 10}
 
+WALK_CASES = {row[0]: int(row[1]) for row in read_cases("walk_cleans.txt")}
+
 
 @cocotb.test()
-async def test_walk_with_cleans(dut):
+@cocotb.parametrize(case=sorted(WALK_CASES))
+async def test_walk_with_cleans(dut, case):
     """Clean and flush walks while the harts clean and flush the same lines themselves"""
-    config = directed_config(106)
+    config = directed_config(WALK_CASES[case])
     config.mesh = MeshConfig(latency=(1, 8), stall_chance=0.02, stall_cycles=(1, 10))
     config.hart = HartConfig(delay=(0, 4), capacity=8, max_outstanding=6, think=(0, 8), stash_accept=0.6)
-    env = await start(dut, "walk_with_cleans", config)
+    env = await start(dut, f"walk_with_cleans_{case}", config)
     await set_partitions(env)
 
     # Quiet lines that no traffic touches, and a pool that the traffic shares
