@@ -74,6 +74,7 @@ SUITES = [
         file_lists=["rtl/common.f", "rtl/trk.f"],
         parameters={"NUM_SLICES": 2, "SETS": 16, "QUOTA_EN": quota},
         unit="dv/units/trk",
+        verilator_public="dv/units/trk/apl_trk.vlt",
         timeout=3600,
     )
     for name, quota in (("trk", 1), ("trk_noquota", 0))
