@@ -150,3 +150,448 @@ below 98%.
 A line is read a grid after it was stashed, and by then the consumer's
 256-line private cache has replaced it, so every read is served by the slice
 from the consumer's ways.
+
+Coverage
+========
+
+Line and branch coverage of the RTL is measured on Verilator, because the
+simulator that runs ``make test`` counts neither. The same cocotb testbench
+runs there with assertions on and the bound checkers in place, and each test
+also exports the cover points of the test plan (see Cover points below).
+You run it with ``make coverage``. It runs the chosen suites on Verilator,
+merges their data with ``verilator_coverage``, and reports the lines and
+branches of ``rtl/`` for each unit and in all, and every cover point with its
+hits. ``COVER_JOBS`` sets how many suites run at once (4 by default).
+
+What is measured
+----------------
+
+Verilator places a line point on every block of procedural statements and a
+branch point on each arm of every ``if``, ``case`` and ``?:``. A source line
+is counted when it lies in the span of such a point, and it is covered when a
+point whose span holds it was reached. Each branch point counts as one
+branch. Points are summed over every instance, both slices and both builds,
+so a line covered in any of them counts. The unit is the folder under
+``rtl/`` (``rtl/trk`` is apl_trk, ``rtl/common`` the shared pieces).
+
+Note that only elaborated code has points. A generate branch that no chosen
+suite elaborates, and a continuous assignment without ``?:``, is not counted
+at all, neither as hit nor as missed. The testbench, the harness and the
+checkers in ``dv/`` are not measured.
+
+The target is 90% of the lines and 90% of the branches, in all and for each
+unit, and at least one hit on every cover point. ``make coverage`` fails
+when a tool or a data file is missing, a data file does not parse, a suite
+crashes or a test fails, an exclusion matches nothing, or a figure or cover
+point misses its target. A shortfall listed in ``dv/known_failures.txt``
+prints a ``known shortfall`` line instead of failing. Its name is
+``coverage/line/UNIT`` or ``coverage/branch/UNIT`` (``all`` for the total),
+or ``coverage/cover/`` followed by the cover point's fields joined by ``/``
+with spaces written as ``_`` (``coverage/cover/StashOffer/declined``).
+
+Exclusions
+----------
+
+Lines are excluded in ``dv/cover/exclusions.txt``, one entry a line with a
+path, the lines and a reason. The behavioral RAM models inside the RAM
+wrappers are excluded, because synthesis replaces them with the macros. The
+report gives the number of lines and branches that each entry removes.
+
+Outputs
+-------
+
+.. list-table:: Coverage outputs in ``build/coverage``
+   :header-rows: 1
+   :widths: 34 66
+
+   * - File
+     - Contents
+   * - ``merged.dat``
+     - Verilator's data merged over the suites. ``verilator_coverage
+       --annotate DIR merged.dat`` writes each source file with its counts
+   * - ``uncovered.txt``
+     - Every line and branch of ``rtl/`` that no suite reached
+   * - ``verilator/SUITE/``
+     - Each suite's log, results, ``coverage.dat`` and cover point exports
+
+Suites
+------
+
+``make coverage`` runs these suites, with four at once:
+
+* the unit suites ``mem``, ``tagpipe``, ``tagpipe_noecc`` and ``trk``,
+* on the default build ``stash``, ``evictions``, ``transitions``, ``races``,
+  ``integrity``, ``flush``, ``quota``, ``counters``, ``errors``,
+  ``registers`` and ``reset``,
+* on the reduced build ``stash_reduced``, ``evictions_reduced``,
+  ``transitions_reduced``, ``errors_reduced``, ``integrity_reduced`` and
+  ``registers_reduced``.
+
+The random traffic (``random``, ``random_reduced``), the model-check cases
+(``model_cases``), the measured targets (``perf``, ``isolation``,
+``stash_grid``), ``trk_noquota`` and the other reduced suites are left out
+to keep the run near fifteen minutes beside the other CI targets, the first
+five because they are the longest. Their coverage was not measured. Suites of one build share one Verilator model. The
+model is compiled without optimization, because at ``-Os`` the model of the
+whole block takes several times longer to compile than the chosen suites
+take to run. To run others, give ``COVER_SUITES`` on the command line.
+
+Results
+-------
+
+The table gives the figures of ``make coverage`` over the suites above, after
+the exclusions. The exclusions remove 49 lines and 14 branches. The branches
+of the shared pieces miss the target, because no chosen suite pushes an entry
+into the RAM of a FIFO over 4,096 bits, and ``dv/known_failures.txt`` lists
+that shortfall. Every cover point was reached.
+
+.. list-table:: Line and branch coverage, make coverage
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Unit
+     - Lines hit
+     - Line coverage
+     - Branches hit
+     - Branch coverage
+   * - common
+     - 58 of 60
+     - 96.7%
+     - 36 of 42
+     - 85.7%
+   * - data
+     - 218 of 218
+     - 100.0%
+     - 122 of 126
+     - 96.8%
+   * - evict
+     - 180 of 182
+     - 98.9%
+     - 58 of 60
+     - 96.7%
+   * - home
+     - 273 of 275
+     - 99.3%
+     - 53 of 54
+     - 98.1%
+   * - ingress
+     - 119 of 120
+     - 99.2%
+     - 36 of 36
+     - 100.0%
+   * - maint
+     - 80 of 80
+     - 100.0%
+     - 24 of 24
+     - 100.0%
+   * - mem
+     - 382 of 382
+     - 100.0%
+     - 146 of 146
+     - 100.0%
+   * - regs
+     - 265 of 267
+     - 99.3%
+     - 79 of 80
+     - 98.8%
+   * - stash
+     - 86 of 88
+     - 97.7%
+     - 22 of 24
+     - 91.7%
+   * - tagpipe
+     - 274 of 274
+     - 100.0%
+     - 96 of 96
+     - 100.0%
+   * - top
+     - 5 of 5
+     - 100.0%
+     - 6 of 6
+     - 100.0%
+   * - trk
+     - 510 of 512
+     - 99.6%
+     - 152 of 154
+     - 98.7%
+   * - all
+     - 2,450 of 2,463
+     - 99.5%
+     - 830 of 848
+     - 97.9%
+
+The lines and branches that no chosen suite reaches are these, by unit:
+
+* shared pieces: the RAM path of the FIFOs over 4,096 bits,
+* apl_data: the starvation arms and two selections of the bank scheduler,
+* apl_evict: the start of an owned victim with no hart left to snoop, and
+  both jobs held by a ready that stays low,
+* apl_home: a snoop data response that no tracker expects,
+* apl_ingress: the credit count of an inbound buffer when an entry leaves
+  and no credit is sent in that cycle,
+* apl_regs: the occupancy counter's underflow guard and the error count at
+  its limit,
+* apl_stash: the default arm of the offer states and two hold arms,
+* apl_trk: the walk wait counter at its limit.
+
+Simulator differences
+---------------------
+
+Verilator has two states, so the testbench's checks for unknown outputs can
+never fire there, and the RAM models give random data where they give X in
+the other simulator. Verilator starts every port at a random value and
+evaluates the first clock edge before a scheduled write from cocotb lands, so
+the testbench drives ``rst_n`` low at once, before it starts the clock.
+Verilator does not check the sequence operators ``or``, ``within`` and
+``[->N]``, and the checkers use none of them.
+
+Cover points
+============
+
+The cover points are the rows of the home transition tables and the outcomes
+of the races and answers that the Appleby-LLC interface specification leaves
+free or that depend on a hart's state. The reference model records every row
+and outcome that it checks, and when a top-level test finishes, its rows and
+outcomes are sampled into cocotb-coverage and exported to
+``coverage_TEST.yml`` in the suite's run folder. A test that fails exports
+nothing. ``make coverage`` adds the exports of every test of the chosen
+suites, so a cover point's hits are the number of tests that reached it, and
+it fails on a cover point that no test reached.
+
+Home states are written as in the Home states section of the specification.
+``R`` is the requester, and "with R" means that the requester is listed.
+
+.. list-table:: Transition rows
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Request
+     - Home state
+     - Tests that hit it
+   * - ReadShared
+     - I
+     - 56
+   * - ReadShared
+     - S{}
+     - 14
+   * - ReadShared
+     - S{X}
+     - 10
+   * - ReadShared
+     - E{B}
+     - 38
+   * - ReadShared
+     - O{X}
+     - 17
+   * - ReadShared
+     - M
+     - 16
+   * - ReadUnique
+     - I
+     - 82
+   * - ReadUnique
+     - S{}
+     - 10
+   * - ReadUnique
+     - S{X}
+     - 7
+   * - ReadUnique
+     - S{X} with R
+     - 4
+   * - ReadUnique
+     - E{B}
+     - 11
+   * - ReadUnique
+     - O{X}
+     - 9
+   * - ReadUnique
+     - M
+     - 10
+   * - CleanUnique
+     - S{X} with R
+     - 7
+   * - CleanUnique
+     - O{X} with R
+     - 7
+   * - CleanUnique
+     - O{X}
+     - 3
+   * - CleanUnique
+     - E{B}
+     - 6
+   * - WriteBack
+     - E{R}
+     - 35
+   * - EvictClean
+     - E{R}
+     - 25
+   * - EvictClean
+     - S{X} with R
+     - 9
+   * - EvictClean
+     - O{X} with R
+     - 6
+   * - CleanShared
+     - I
+     - 9
+   * - CleanShared
+     - S{X}
+     - 5
+   * - CleanShared
+     - E{B}
+     - 10
+   * - CleanShared
+     - E{R}
+     - 5
+   * - CleanShared
+     - O{X}
+     - 25
+   * - CleanShared
+     - M
+     - 9
+   * - CleanInvalid
+     - I
+     - 10
+   * - CleanInvalid
+     - S{}
+     - 3
+   * - CleanInvalid
+     - S{X}
+     - 5
+   * - CleanInvalid
+     - E{B}
+     - 8
+   * - CleanInvalid
+     - E{R}
+     - 5
+   * - CleanInvalid
+     - O{X}
+     - 5
+   * - CleanInvalid
+     - M
+     - 7
+   * - MakeInvalid
+     - I
+     - 11
+   * - MakeInvalid
+     - S{X}
+     - 5
+   * - MakeInvalid
+     - E{B}
+     - 7
+   * - MakeInvalid
+     - O{X}
+     - 6
+   * - MakeInvalid
+     - M
+     - 6
+   * - Stash
+     - I
+     - 13
+   * - Stash
+     - S{X}
+     - 5
+   * - Stash
+     - E{B}
+     - 29
+   * - Stash
+     - O{X}
+     - 3
+   * - Stash
+     - M
+     - 5
+
+.. list-table:: Outcomes
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Event
+     - Outcome
+     - Tests that hit it
+   * - SnpSharedFwd
+     - forwarded, owner keeps S
+     - 36
+   * - SnpSharedFwd
+     - forwarded from the writeback buffer
+     - 5
+   * - SnpSharedFwd
+     - owner had no copy
+     - 5
+   * - SnpUniqueFwd
+     - forwarded
+     - 12
+   * - SnpUniqueFwd
+     - owner had no copy
+     - 4
+   * - WriteBack
+     - E{B}, stale
+     - 6
+   * - WriteBack
+     - O{X}, stale
+     - 6
+   * - WriteBack
+     - I, stale
+     - 7
+   * - EvictClean
+     - E{B}, stale
+     - 6
+   * - CleanUnique
+     - O{X}, as ReadUnique, hit
+     - 3
+   * - CleanUnique
+     - E{B}, forward
+     - 6
+   * - eviction
+     - S{X}
+     - 5
+   * - eviction
+     - E{B}
+     - 29
+   * - eviction
+     - O{X}
+     - 11
+   * - eviction
+     - M
+     - 18
+   * - eviction
+     - dirty data returned
+     - 15
+   * - CleanShared on E{B}
+     - SnpRespData(S, dirty)
+     - 9
+   * - CleanShared on E{B}
+     - SnpResp(S)
+     - 6
+   * - CleanShared on E{B}
+     - SnpRespData(I, dirty)
+     - 4
+   * - CleanInvalid snoop
+     - SnpRespData(I, dirty)
+     - 8
+   * - StashOffer
+     - accepted
+     - 16
+   * - StashOffer
+     - declined
+     - 17
+   * - MaskUpdate
+     - applied
+     - 43
+   * - MaskUpdate
+     - zero
+     - 5
+   * - RetryAck
+     - ReadShared
+     - 4
+   * - RetryAck
+     - MaskUpdate
+     - 2
+   * - CreditGrant
+     - (any)
+     - 5
+   * - CompData
+     - read error
+     - 8
+   * - axi
+     - write error
+     - 6
