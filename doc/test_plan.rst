@@ -219,22 +219,21 @@ Suites
 
 ``make coverage`` runs these suites, with four at once:
 
-* the unit suites ``mem``, ``tagpipe``, ``tagpipe_noecc`` and ``trk``,
-* on the default build ``stash``, ``evictions``, ``transitions``, ``races``,
-  ``integrity``, ``flush``, ``quota``, ``counters``, ``errors``,
-  ``registers`` and ``reset``,
-* on the reduced build ``stash_reduced``, ``evictions_reduced``,
-  ``transitions_reduced``, ``errors_reduced``, ``integrity_reduced`` and
-  ``registers_reduced``.
+* on the default build ``evictions``, ``flush``, ``integrity``,
+  ``transitions``, ``quota``, ``reset``, ``counters`` and ``registers``,
+* on the reduced build ``integrity_reduced``,
+* the unit suites ``mem`` and ``tagpipe_noecc``.
 
-The random traffic (``random``, ``random_reduced``), the model-check cases
-(``model_cases``), the measured targets (``perf``, ``isolation``,
-``stash_grid``), ``trk_noquota`` and the other reduced suites are left out
-to keep the run near fifteen minutes beside the other CI targets, the first
-five because they are the longest. Their coverage was not measured. Suites of one build share one Verilator model. The
-model is compiled without optimization, because at ``-Os`` the model of the
-whole block takes several times longer to compile than the chosen suites
-take to run. To run others, give ``COVER_SUITES`` on the command line.
+They were chosen from a run of 21 suites, these 11 and ``stash``, ``races``,
+``errors``, ``tagpipe``, ``trk``, ``stash_reduced``, ``evictions_reduced``,
+``transitions_reduced``, ``errors_reduced`` and ``registers_reduced``. The 11
+reach the same lines, branches and cover points as the 21 in less than half of
+their time. The random traffic, the model-check cases and the measured targets
+(``perf``, ``isolation``, ``stash_grid``) are the longest suites and were not
+run on Verilator. Suites of one build share one Verilator model. The model is
+compiled without optimization, because at ``-O1`` the model of the whole block
+took about three times as long to compile. To run other suites, give
+``COVER_SUITES`` on the command line.
 
 Results
 -------
@@ -370,136 +369,136 @@ Home states are written as in the Home states section of the specification.
      - Tests that hit it
    * - ReadShared
      - I
-     - 56
+     - 30
    * - ReadShared
      - S{}
-     - 14
-   * - ReadShared
-     - S{X}
      - 10
    * - ReadShared
+     - S{X}
+     - 7
+   * - ReadShared
      - E{B}
-     - 38
+     - 20
    * - ReadShared
      - O{X}
-     - 17
+     - 10
    * - ReadShared
      - M
-     - 16
+     - 8
    * - ReadUnique
      - I
-     - 82
+     - 28
    * - ReadUnique
      - S{}
-     - 10
+     - 6
    * - ReadUnique
      - S{X}
-     - 7
+     - 5
    * - ReadUnique
      - S{X} with R
-     - 4
+     - 3
    * - ReadUnique
      - E{B}
-     - 11
+     - 5
    * - ReadUnique
      - O{X}
-     - 9
+     - 5
    * - ReadUnique
      - M
-     - 10
+     - 5
    * - CleanUnique
      - S{X} with R
-     - 7
+     - 5
    * - CleanUnique
      - O{X} with R
-     - 7
+     - 5
    * - CleanUnique
      - O{X}
-     - 3
+     - 2
    * - CleanUnique
      - E{B}
-     - 6
+     - 4
    * - WriteBack
      - E{R}
-     - 35
+     - 18
    * - EvictClean
      - E{R}
-     - 25
+     - 16
    * - EvictClean
      - S{X} with R
-     - 9
+     - 5
    * - EvictClean
      - O{X} with R
-     - 6
+     - 5
    * - CleanShared
      - I
-     - 9
+     - 5
    * - CleanShared
      - S{X}
-     - 5
+     - 4
    * - CleanShared
-     - E{B}
-     - 10
-   * - CleanShared
-     - E{R}
-     - 5
-   * - CleanShared
-     - O{X}
-     - 25
-   * - CleanShared
-     - M
-     - 9
-   * - CleanInvalid
-     - I
-     - 10
-   * - CleanInvalid
-     - S{}
-     - 3
-   * - CleanInvalid
-     - S{X}
-     - 5
-   * - CleanInvalid
      - E{B}
      - 8
+   * - CleanShared
+     - E{R}
+     - 4
+   * - CleanShared
+     - O{X}
+     - 12
+   * - CleanShared
+     - M
+     - 6
+   * - CleanInvalid
+     - I
+     - 6
+   * - CleanInvalid
+     - S{}
+     - 2
+   * - CleanInvalid
+     - S{X}
+     - 4
+   * - CleanInvalid
+     - E{B}
+     - 4
    * - CleanInvalid
      - E{R}
-     - 5
+     - 4
    * - CleanInvalid
      - O{X}
-     - 5
+     - 4
    * - CleanInvalid
      - M
-     - 7
+     - 4
    * - MakeInvalid
      - I
-     - 11
-   * - MakeInvalid
-     - S{X}
-     - 5
-   * - MakeInvalid
-     - E{B}
      - 7
    * - MakeInvalid
+     - S{X}
+     - 4
+   * - MakeInvalid
+     - E{B}
+     - 5
+   * - MakeInvalid
      - O{X}
-     - 6
+     - 5
    * - MakeInvalid
      - M
-     - 6
+     - 5
    * - Stash
      - I
-     - 13
+     - 4
    * - Stash
      - S{X}
-     - 5
+     - 2
    * - Stash
      - E{B}
-     - 29
+     - 2
    * - Stash
      - O{X}
-     - 3
+     - 2
    * - Stash
      - M
-     - 5
+     - 2
 
 .. list-table:: Outcomes
    :header-rows: 1
@@ -510,76 +509,76 @@ Home states are written as in the Home states section of the specification.
      - Tests that hit it
    * - SnpSharedFwd
      - forwarded, owner keeps S
-     - 36
+     - 20
    * - SnpSharedFwd
      - forwarded from the writeback buffer
-     - 5
+     - 4
    * - SnpSharedFwd
      - owner had no copy
-     - 5
+     - 4
    * - SnpUniqueFwd
      - forwarded
-     - 12
+     - 5
    * - SnpUniqueFwd
      - owner had no copy
      - 4
    * - WriteBack
      - E{B}, stale
-     - 6
+     - 4
    * - WriteBack
      - O{X}, stale
-     - 6
+     - 4
    * - WriteBack
      - I, stale
-     - 7
+     - 5
    * - EvictClean
      - E{B}, stale
-     - 6
+     - 4
    * - CleanUnique
      - O{X}, as ReadUnique, hit
-     - 3
+     - 2
    * - CleanUnique
      - E{B}, forward
-     - 6
+     - 4
    * - eviction
      - S{X}
-     - 5
+     - 4
    * - eviction
      - E{B}
-     - 29
+     - 15
    * - eviction
      - O{X}
-     - 11
+     - 6
    * - eviction
      - M
-     - 18
+     - 8
    * - eviction
      - dirty data returned
-     - 15
-   * - CleanShared on E{B}
-     - SnpRespData(S, dirty)
      - 9
    * - CleanShared on E{B}
+     - SnpRespData(S, dirty)
+     - 8
+   * - CleanShared on E{B}
      - SnpResp(S)
-     - 6
+     - 5
    * - CleanShared on E{B}
      - SnpRespData(I, dirty)
-     - 4
+     - 3
    * - CleanInvalid snoop
      - SnpRespData(I, dirty)
-     - 8
+     - 4
    * - StashOffer
      - accepted
-     - 16
+     - 3
    * - StashOffer
      - declined
-     - 17
+     - 3
    * - MaskUpdate
      - applied
-     - 43
+     - 21
    * - MaskUpdate
      - zero
-     - 5
+     - 4
    * - RetryAck
      - ReadShared
      - 4
@@ -588,10 +587,10 @@ Home states are written as in the Home states section of the specification.
      - 2
    * - CreditGrant
      - (any)
-     - 5
+     - 4
    * - CompData
      - read error
-     - 8
+     - 6
    * - axi
      - write error
-     - 6
+     - 2
