@@ -389,3 +389,447 @@ and each failed with a trace.
 The tag pipeline fault was also run in simulation, where ``a_row_in_mask``
 and ``a_fill_in_mask`` failed in the tag pipeline unit test, together with
 the older ``a_victim_in_mask``.
+
+Coverage
+========
+
+Line and branch coverage of the RTL is measured on Verilator, because the
+simulator that runs ``make test`` counts neither. The same cocotb testbench
+runs there with assertions on and the bound checkers in place, and each test
+also exports the cover points of the test plan (see Cover points below).
+You run it with ``make coverage``. It runs the chosen suites on Verilator,
+merges their data with ``verilator_coverage``, and reports the lines and
+branches of ``rtl/`` for each unit and in all, and every cover point with its
+hits. ``COVER_JOBS`` sets how many suites run at once (4 by default).
+
+What is measured
+----------------
+
+Verilator places a line point on every block of procedural statements and a
+branch point on each arm of every ``if``, ``case`` and ``?:``. A source line
+is counted when it lies in the span of such a point, and it is covered when a
+point whose span holds it was reached. Each branch point counts as one
+branch. Points are summed over every instance, both slices and both builds,
+so a line covered in any of them counts. The unit is the folder under
+``rtl/`` (``rtl/trk`` is apl_trk, ``rtl/common`` the shared pieces).
+
+Note that only elaborated code has points. A generate branch that no chosen
+suite elaborates, and a continuous assignment without ``?:``, is not counted
+at all, neither as hit nor as missed. The testbench, the harness and the
+checkers in ``dv/`` are not measured.
+
+The target is 90% of the lines and 90% of the branches, in all and for each
+unit, and at least one hit on every cover point. ``make coverage`` fails
+when a tool or a data file is missing, a data file does not parse, a suite
+crashes or a test fails, an exclusion matches nothing, or a figure or cover
+point misses its target. A shortfall listed in ``dv/known_failures.txt``
+prints a ``known shortfall`` line instead of failing. Its name is
+``coverage/line/UNIT`` or ``coverage/branch/UNIT`` (``all`` for the total),
+or ``coverage/cover/`` followed by the cover point's fields joined by ``/``
+with spaces written as ``_`` (``coverage/cover/StashOffer/declined``).
+
+Exclusions
+----------
+
+Lines are excluded in ``dv/cover/exclusions.txt``, one entry a line with a
+path, the lines and a reason. The behavioral RAM models inside the RAM
+wrappers are excluded, because synthesis replaces them with the macros. The
+report gives the number of lines and branches that each entry removes.
+
+Outputs
+-------
+
+.. list-table:: Coverage outputs in ``build/coverage``
+   :header-rows: 1
+   :widths: 34 66
+
+   * - File
+     - Contents
+   * - ``merged.dat``
+     - Verilator's data merged over the suites. ``verilator_coverage
+       --annotate DIR merged.dat`` writes each source file with its counts
+   * - ``uncovered.txt``
+     - Every line and branch of ``rtl/`` that no suite reached
+   * - ``verilator/SUITE/``
+     - Each suite's log, results, ``coverage.dat`` and cover point exports
+
+Suites
+------
+
+``make coverage`` runs these suites, with four at once:
+
+* on the default build ``evictions``, ``flush``, ``integrity``,
+  ``transitions``, ``quota``, ``reset``, ``counters`` and ``registers``,
+* on the reduced build ``integrity_reduced``,
+* the unit suites ``mem`` and ``tagpipe_noecc``.
+
+They were chosen from a run of 21 suites, these 11 and ``stash``, ``races``,
+``errors``, ``tagpipe``, ``trk``, ``stash_reduced``, ``evictions_reduced``,
+``transitions_reduced``, ``errors_reduced`` and ``registers_reduced``. The 11
+reach the same lines, branches and cover points as the 21 in less than half of
+their time. The random traffic, the model-check cases and the measured targets
+(``perf``, ``isolation``, ``stash_grid``) are the longest suites and were not
+run on Verilator. Suites of one build share one Verilator model. The model is
+compiled without optimization, because at ``-O1`` the model of the whole block
+took about three times as long to compile. To run other suites, give
+``COVER_SUITES`` on the command line.
+
+Results
+-------
+
+The table gives the figures of ``make coverage`` over the suites above, after
+the exclusions. The exclusions remove 49 lines and 14 branches. The branches
+of the shared pieces miss the target, because no chosen suite pushes an entry
+into the RAM of a FIFO over 4,096 bits, and ``dv/known_failures.txt`` lists
+that shortfall. Every cover point was reached.
+
+.. list-table:: Line and branch coverage, make coverage
+   :header-rows: 1
+   :widths: 16 21 21 21 21
+
+   * - Unit
+     - Lines hit
+     - Line coverage
+     - Branches hit
+     - Branch coverage
+   * - common
+     - 58 of 60
+     - 96.7%
+     - 36 of 42
+     - 85.7%
+   * - data
+     - 218 of 218
+     - 100.0%
+     - 122 of 126
+     - 96.8%
+   * - evict
+     - 180 of 182
+     - 98.9%
+     - 58 of 60
+     - 96.7%
+   * - home
+     - 273 of 275
+     - 99.3%
+     - 53 of 54
+     - 98.1%
+   * - ingress
+     - 119 of 120
+     - 99.2%
+     - 36 of 36
+     - 100.0%
+   * - maint
+     - 80 of 80
+     - 100.0%
+     - 24 of 24
+     - 100.0%
+   * - mem
+     - 382 of 382
+     - 100.0%
+     - 146 of 146
+     - 100.0%
+   * - regs
+     - 265 of 267
+     - 99.3%
+     - 79 of 80
+     - 98.8%
+   * - stash
+     - 86 of 88
+     - 97.7%
+     - 22 of 24
+     - 91.7%
+   * - tagpipe
+     - 274 of 274
+     - 100.0%
+     - 96 of 96
+     - 100.0%
+   * - top
+     - 5 of 5
+     - 100.0%
+     - 6 of 6
+     - 100.0%
+   * - trk
+     - 510 of 512
+     - 99.6%
+     - 152 of 154
+     - 98.7%
+   * - all
+     - 2,450 of 2,463
+     - 99.5%
+     - 830 of 848
+     - 97.9%
+
+The lines and branches that no chosen suite reaches are these, by unit:
+
+* shared pieces: the RAM path of the FIFOs over 4,096 bits,
+* apl_data: the starvation arms and two selections of the bank scheduler,
+* apl_evict: the start of an owned victim with no hart left to snoop, and
+  both jobs held by a ready that stays low,
+* apl_home: a snoop data response that no tracker expects,
+* apl_ingress: the credit count of an inbound buffer when an entry leaves
+  and no credit is sent in that cycle,
+* apl_regs: the occupancy counter's underflow guard and the error count at
+  its limit,
+* apl_stash: the default arm of the offer states and two hold arms,
+* apl_trk: the walk wait counter at its limit.
+
+Simulator differences
+---------------------
+
+Verilator has two states, so the testbench's checks for unknown outputs can
+never fire there, and the RAM models give random data where they give X in
+the other simulator. Verilator starts every port at a random value and
+evaluates the first clock edge before a scheduled write from cocotb lands, so
+the testbench drives ``rst_n`` low at once, before it starts the clock.
+Verilator does not check the sequence operators ``or``, ``within`` and
+``[->N]``, and the checkers use none of them.
+
+Cover points
+============
+
+The cover points are the rows of the home transition tables and the outcomes
+of the races and answers that the Appleby-LLC interface specification leaves
+free or that depend on a hart's state. The reference model records every row
+and outcome that it checks, and when a top-level test finishes, its rows and
+outcomes are sampled into cocotb-coverage and exported to
+``coverage_TEST.yml`` in the suite's run folder. A test that fails exports
+nothing. ``make coverage`` adds the exports of every test of the chosen
+suites, so a cover point's hits are the number of tests that reached it, and
+it fails on a cover point that no test reached.
+
+Home states are written as in the Home states section of the specification.
+``R`` is the requester, and "with R" means that the requester is listed.
+
+.. list-table:: Transition rows
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Request
+     - Home state
+     - Tests that hit it
+   * - ReadShared
+     - I
+     - 30
+   * - ReadShared
+     - S{}
+     - 10
+   * - ReadShared
+     - S{X}
+     - 7
+   * - ReadShared
+     - E{B}
+     - 20
+   * - ReadShared
+     - O{X}
+     - 10
+   * - ReadShared
+     - M
+     - 8
+   * - ReadUnique
+     - I
+     - 28
+   * - ReadUnique
+     - S{}
+     - 6
+   * - ReadUnique
+     - S{X}
+     - 5
+   * - ReadUnique
+     - S{X} with R
+     - 3
+   * - ReadUnique
+     - E{B}
+     - 5
+   * - ReadUnique
+     - O{X}
+     - 5
+   * - ReadUnique
+     - M
+     - 5
+   * - CleanUnique
+     - S{X} with R
+     - 5
+   * - CleanUnique
+     - O{X} with R
+     - 5
+   * - CleanUnique
+     - O{X}
+     - 2
+   * - CleanUnique
+     - E{B}
+     - 4
+   * - WriteBack
+     - E{R}
+     - 18
+   * - EvictClean
+     - E{R}
+     - 16
+   * - EvictClean
+     - S{X} with R
+     - 5
+   * - EvictClean
+     - O{X} with R
+     - 5
+   * - CleanShared
+     - I
+     - 5
+   * - CleanShared
+     - S{X}
+     - 4
+   * - CleanShared
+     - E{B}
+     - 8
+   * - CleanShared
+     - E{R}
+     - 4
+   * - CleanShared
+     - O{X}
+     - 12
+   * - CleanShared
+     - M
+     - 6
+   * - CleanInvalid
+     - I
+     - 6
+   * - CleanInvalid
+     - S{}
+     - 2
+   * - CleanInvalid
+     - S{X}
+     - 4
+   * - CleanInvalid
+     - E{B}
+     - 4
+   * - CleanInvalid
+     - E{R}
+     - 4
+   * - CleanInvalid
+     - O{X}
+     - 4
+   * - CleanInvalid
+     - M
+     - 4
+   * - MakeInvalid
+     - I
+     - 7
+   * - MakeInvalid
+     - S{X}
+     - 4
+   * - MakeInvalid
+     - E{B}
+     - 5
+   * - MakeInvalid
+     - O{X}
+     - 5
+   * - MakeInvalid
+     - M
+     - 5
+   * - Stash
+     - I
+     - 4
+   * - Stash
+     - S{X}
+     - 2
+   * - Stash
+     - E{B}
+     - 2
+   * - Stash
+     - O{X}
+     - 2
+   * - Stash
+     - M
+     - 2
+
+.. list-table:: Outcomes
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Event
+     - Outcome
+     - Tests that hit it
+   * - SnpSharedFwd
+     - forwarded, owner keeps S
+     - 20
+   * - SnpSharedFwd
+     - forwarded from the writeback buffer
+     - 4
+   * - SnpSharedFwd
+     - owner had no copy
+     - 4
+   * - SnpUniqueFwd
+     - forwarded
+     - 5
+   * - SnpUniqueFwd
+     - owner had no copy
+     - 4
+   * - WriteBack
+     - E{B}, stale
+     - 4
+   * - WriteBack
+     - O{X}, stale
+     - 4
+   * - WriteBack
+     - I, stale
+     - 5
+   * - EvictClean
+     - E{B}, stale
+     - 4
+   * - CleanUnique
+     - O{X}, as ReadUnique, hit
+     - 2
+   * - CleanUnique
+     - E{B}, forward
+     - 4
+   * - eviction
+     - S{X}
+     - 4
+   * - eviction
+     - E{B}
+     - 15
+   * - eviction
+     - O{X}
+     - 6
+   * - eviction
+     - M
+     - 8
+   * - eviction
+     - dirty data returned
+     - 9
+   * - CleanShared on E{B}
+     - SnpRespData(S, dirty)
+     - 8
+   * - CleanShared on E{B}
+     - SnpResp(S)
+     - 5
+   * - CleanShared on E{B}
+     - SnpRespData(I, dirty)
+     - 3
+   * - CleanInvalid snoop
+     - SnpRespData(I, dirty)
+     - 4
+   * - StashOffer
+     - accepted
+     - 3
+   * - StashOffer
+     - declined
+     - 3
+   * - MaskUpdate
+     - applied
+     - 21
+   * - MaskUpdate
+     - zero
+     - 4
+   * - RetryAck
+     - ReadShared
+     - 4
+   * - RetryAck
+     - MaskUpdate
+     - 2
+   * - CreditGrant
+     - (any)
+     - 4
+   * - CompData
+     - read error
+     - 6
+   * - axi
+     - write error
+     - 2
