@@ -17,7 +17,10 @@ module apl_maint_chk (
     trk_free_id_i,
     trk_mt_done_i,
     flush,
-    out_count
+    out_count,
+    left,
+    way,
+    parts
 );
 
   `include "apl_cfg.vh"
@@ -46,6 +49,9 @@ module apl_maint_chk (
   input logic trk_mt_done_i;
   input logic flush;
   input logic [3:0] out_count;
+  input logic [NUM_WAYS-1:0] left;
+  input logic [WAY_W-1:0] way;
+  input logic [NUM_WAYS*PART_W-1:0] parts;
 
   logic [OPK_W-1:0] kind;
   logic visit_sent;
@@ -121,6 +127,23 @@ module apl_maint_chk (
       mt_op_valid_o && (kind == OPK_NEW) |->
       mt_op_o[OPF_OP_LSB+:REQ_OP_W] == (flush ? REQ_CLEAN_INVALID : REQ_CLEAN_SHARED))
   else $error("walk operation of the wrong kind");
+
+  // Registered way and request match the lines left
+  a_way_lowest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      left != '0 |-> left[way] && ((left & ((NUM_WAYS'(1) << way) - NUM_WAYS'(1))) == '0))
+  else $error("walk way is not the lowest line left");
+
+  a_rsv_req :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mt_rsv_req_o == (mt_flush_busy_o && mt_init_done_o && (left != '0) && !rsv_valid &&
+      (out_count != 4'(WALK_TRK))))
+  else $error("walk tracker request does not follow the walk state");
+
+  a_rsv_part :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mt_rsv_req_o |-> mt_rsv_part_o == parts[way*PART_W+:PART_W])
+  else $error("walk tracker request names another partition than its line");
 
   a_out_cap :
   assert property (@(posedge clk) disable iff (!rst_n) out_count <= 4'(WALK_TRK))

@@ -104,6 +104,11 @@ module apl_maint #(
   reg [NUM_WAYS*TAG_W-1:0] mt_tags_q;
   reg [NUM_WAYS*PART_W-1:0] mt_parts_q;
 
+  // Lowest way left, its partition and the tracker request, one cycle ahead
+  reg [WAY_W-1:0] mt_way_q;
+  reg [PART_W-1:0] mt_part_way_q;
+  reg mt_rsv_req_q;
+
   // Tracker held for the next line, and operations in flight
   reg mt_trk_valid_q;
   reg [TRK_W-1:0] mt_trk_q;
@@ -117,10 +122,22 @@ module apl_maint #(
   wire mt_visit_sent;
   wire mt_line_sent;
   wire mt_finish;
+  wire mt_load;
   wire [NUM_WAYS-1:0] mt_part_match;
   wire [NUM_WAYS-1:0] mt_pick;
   wire mt_pick_valid;
-  wire [WAY_W-1:0] mt_way;
+  wire [WAY_W-1:0] mt_pick_way;
+  wire [NUM_WAYS-1:0] mt_rest;
+  wire mt_rest_valid;
+  wire [WAY_W-1:0] mt_rest_way;
+  reg mt_busy_d;
+  reg [NUM_WAYS-1:0] mt_left_d;
+  reg mt_left_valid_d;
+  reg [WAY_W-1:0] mt_way_d;
+  reg [PART_W-1:0] mt_part_way_d;
+  reg mt_trk_valid_d;
+  reg [OUT_W-1:0] mt_out_d;
+  wire mt_walking_d;
   wire [TAG_W-1:0] mt_tag;
   wire [UPPER_W-1:0] mt_upper;
   reg [SLICE_W-1:0] mt_fold;
@@ -175,20 +192,33 @@ module apl_maint #(
       (mt_by_part_q ? mt_part_match : mt_ways_q);
 
   // Serve the lowest selected way first
+  // The way, its partition and the tracker request are registered from the
+  // next state of the walk, so the take in the tracker starts from flops.
   apl_prio_enc #(
       .WIDTH(NUM_WAYS)
-  ) u_way_enc (
-      .in_i   (mt_left_q),
+  ) u_pick_enc (
+      .in_i   (mt_pick),
       .valid_o(mt_pick_valid),
-      .index_o(mt_way)
+      .index_o(mt_pick_way)
+  );
+
+  // Find the way after the one being sent
+  assign mt_rest = mt_left_q & ~({{(NUM_WAYS - 1) {1'b0}}, 1'b1} << mt_way_q);
+
+  apl_prio_enc #(
+      .WIDTH(NUM_WAYS)
+  ) u_rest_enc (
+      .in_i   (mt_rest),
+      .valid_o(mt_rest_valid),
+      .index_o(mt_rest_way)
   );
 
   // Take a tracker for it, counted against the line's partition
-  assign mt_rsv_req_o = mt_walking && mt_pick_valid && !mt_trk_valid_q && (mt_out_q != OUT_MAX);
-  assign mt_rsv_part_o = mt_parts_q[mt_way*PART_W+:PART_W];
+  assign mt_rsv_req_o = mt_rsv_req_q;
+  assign mt_rsv_part_o = mt_part_way_q;
 
   // Rebuild the line address from its tag, the set and the slice
-  assign mt_tag = mt_tags_q[mt_way*TAG_W+:TAG_W];
+  assign mt_tag = mt_tags_q[mt_way_q*TAG_W+:TAG_W];
   assign mt_upper = {mt_tag, mt_set_q};
 
   always @* begin
@@ -223,6 +253,49 @@ module apl_maint #(
   // Start, visit, serve and finish
   assign mt_finish = mt_walking && (mt_next_set_q == SET_COUNT) && !mt_visit_q &&
       (mt_left_q == {NUM_WAYS{1'b0}}) && !mt_trk_valid_q && (mt_out_q == {OUT_W{1'b0}});
+  assign mt_load = tp_walk_valid_i && mt_visit_q;
+
+  // Work out the next walk state
+  always @* begin
+    mt_busy_d = mt_busy_q;
+    if (mt_flush_start_i && !mt_busy_q) begin
+      mt_busy_d = 1'b1;
+    end else if (mt_finish) begin
+      mt_busy_d = 1'b0;
+    end
+
+    mt_left_d = mt_left_q;
+    mt_left_valid_d = (mt_left_q != {NUM_WAYS{1'b0}});
+    mt_way_d = mt_way_q;
+    mt_part_way_d = mt_part_way_q;
+    if (mt_load) begin
+      mt_left_d = mt_pick;
+      mt_left_valid_d = mt_pick_valid;
+      mt_way_d = mt_pick_way;
+      mt_part_way_d = tp_walk_parts_i[mt_pick_way*PART_W+:PART_W];
+    end else if (mt_line_sent) begin
+      mt_left_d = mt_rest;
+      mt_left_valid_d = mt_rest_valid;
+      mt_way_d = mt_rest_way;
+      mt_part_way_d = mt_parts_q[mt_rest_way*PART_W+:PART_W];
+    end
+
+    mt_trk_valid_d = mt_trk_valid_q;
+    if (trk_mt_take_i) begin
+      mt_trk_valid_d = 1'b1;
+    end else if (mt_line_sent) begin
+      mt_trk_valid_d = 1'b0;
+    end
+
+    mt_out_d = mt_out_q;
+    if (trk_mt_take_i && !trk_mt_done_i) begin
+      mt_out_d = mt_out_q + 1'b1;
+    end else if (trk_mt_done_i && !trk_mt_take_i) begin
+      mt_out_d = mt_out_q - 1'b1;
+    end
+  end
+
+  assign mt_walking_d = mt_busy_d && (mt_init_done_q || (mt_init_acked_q == SET_COUNT));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -236,49 +309,45 @@ module apl_maint #(
       mt_set_q <= {SET_W{1'b0}};
       mt_visit_q <= 1'b0;
       mt_left_q <= {NUM_WAYS{1'b0}};
+      mt_way_q <= {WAY_W{1'b0}};
+      mt_part_way_q <= {PART_W{1'b0}};
+      mt_rsv_req_q <= 1'b0;
       mt_trk_valid_q <= 1'b0;
       mt_trk_q <= {TRK_W{1'b0}};
       mt_out_q <= {OUT_W{1'b0}};
     end else begin
       mt_done_q <= mt_finish;
+      mt_busy_q <= mt_busy_d;
       if (mt_flush_start_i && !mt_busy_q) begin
-        mt_busy_q <= 1'b1;
         mt_flush_q <= mt_flush_flush_i;
         mt_by_part_q <= mt_flush_by_part_i;
         mt_part_q <= mt_flush_part_i;
         mt_ways_q <= mt_flush_ways_i;
         mt_next_set_q <= {COUNT_W{1'b0}};
-      end else if (mt_finish) begin
-        mt_busy_q <= 1'b0;
       end
       if (mt_visit_sent) begin
         mt_visit_q <= 1'b1;
         mt_set_q <= mt_next_set_q[SET_W-1:0];
         mt_next_set_q <= mt_next_set_q + 1'b1;
       end
-      if (tp_walk_valid_i && mt_visit_q) begin
+      if (mt_load) begin
         mt_visit_q <= 1'b0;
-        mt_left_q  <= mt_pick;
-      end else if (mt_line_sent) begin
-        mt_left_q[mt_way] <= 1'b0;
       end
+      mt_left_q <= mt_left_d;
+      mt_way_q <= mt_way_d;
+      mt_part_way_q <= mt_part_way_d;
+      mt_trk_valid_q <= mt_trk_valid_d;
       if (trk_mt_take_i) begin
-        mt_trk_valid_q <= 1'b1;
         mt_trk_q <= trk_free_id_i;
-      end else if (mt_line_sent) begin
-        mt_trk_valid_q <= 1'b0;
       end
-      if (trk_mt_take_i && !trk_mt_done_i) begin
-        mt_out_q <= mt_out_q + 1'b1;
-      end else if (trk_mt_done_i && !trk_mt_take_i) begin
-        mt_out_q <= mt_out_q - 1'b1;
-      end
+      mt_out_q <= mt_out_d;
+      mt_rsv_req_q <= mt_walking_d && mt_left_valid_d && !mt_trk_valid_d && (mt_out_d != OUT_MAX);
     end
   end
 
   // Keep the tags and partitions of the visited row
   always @(posedge clk) begin
-    if (tp_walk_valid_i && mt_visit_q) begin
+    if (mt_load) begin
       mt_tags_q  <= tp_walk_tags_i;
       mt_parts_q <= tp_walk_parts_i;
     end
