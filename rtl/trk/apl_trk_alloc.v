@@ -106,6 +106,8 @@ module apl_trk_alloc #(
   reg al_block_q;
 
   wire al_load;
+  wire [NUM_TRK_W-1:0] al_unrsv_base;
+  wire [NUM_TRK_W-1:0] al_unrsv_down;
   wire al_rel_direct;
   wire al_pick_valid;
   wire [TRK_W-1:0] al_pick_id;
@@ -120,13 +122,26 @@ module apl_trk_alloc #(
   wire [NUM_PARTS*HART_W-1:0] al_cand_hart_d;
   wire [NUM_PARTS-1:0] al_part_ok;
   wire [NUM_PARTS-1:0] al_part_above;
-  wire [NUM_PARTS-1:0] al_part_masked;
-  wire al_part_masked_valid;
-  wire [PART_W-1:0] al_part_masked_index;
-  wire al_part_any_valid;
-  wire [PART_W-1:0] al_part_any_index;
+  wire [NUM_PARTS-1:0] al_first_masked;
+  wire al_first_masked_valid;
+  wire [PART_W-1:0] al_first_masked_index;
+  wire al_first_valid;
+  wire [PART_W-1:0] al_first_any_index;
+  wire [PART_W-1:0] al_first_part;
+  wire [HART_W-1:0] al_first_hart;
+  wire [NUM_HARTS-1:0] al_first_match;
+  wire [NUM_PARTS-1:0] al_rest_valid;
+  wire [NUM_PARTS*PART_W-1:0] al_rest_part;
+  wire [NUM_PARTS*HART_W-1:0] al_rest_hart;
+  wire al_second_valid;
+  wire [PART_W-1:0] al_second_part;
+  wire [HART_W-1:0] al_second_hart;
+  wire [NUM_HARTS-1:0] al_second_match;
+  wire al_cg_second;
+  wire al_cg_valid;
   wire [PART_W-1:0] al_cg_part;
   wire [HART_W-1:0] al_cg_hart;
+  wire [NUM_HARTS-1:0] al_cg_match;
   wire al_slot_ok;
   wire al_cg_space;
   wire al_cg_fire;
@@ -135,6 +150,7 @@ module apl_trk_alloc #(
   wire [CG_COUNT_W-1:0] al_cg_count;
 
   genvar trk;
+  genvar bit_index;
   genvar hart;
   genvar part;
 
@@ -196,13 +212,26 @@ module apl_trk_alloc #(
   assign al_take_new = ig_take_i && !ig_take_granted_i;
   assign al_take_granted = ig_take_i && ig_take_granted_i;
 
+  // The grant comes last, so it only flips the bits that a step down would flip
+  assign al_unrsv_base = al_unrsv_q + {{(NUM_TRK_W - 1) {1'b0}}, trk_rel_valid_i} -
+      {{(NUM_TRK_W - 1) {1'b0}}, al_take_new};
+
+  generate
+    for (bit_index = 0; bit_index < NUM_TRK_W; bit_index = bit_index + 1) begin : g_unrsv_step
+      if (bit_index == 0) begin : g_low
+        assign al_unrsv_down[bit_index] = 1'b1;
+      end else begin : g_high
+        assign al_unrsv_down[bit_index] = al_unrsv_down[bit_index-1] && !al_unrsv_base[bit_index-1];
+      end
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       al_unrsv_q <= ALL_TRK;
       al_rsv_q   <= {NUM_TRK_W{1'b0}};
     end else begin
-      al_unrsv_q <= al_unrsv_q + {{(NUM_TRK_W - 1) {1'b0}}, trk_rel_valid_i} -
-          {{(NUM_TRK_W - 1) {1'b0}}, al_take_new} - {{(NUM_TRK_W - 1) {1'b0}}, al_cg_fire};
+      al_unrsv_q <= al_unrsv_base ^ (al_unrsv_down & {NUM_TRK_W{al_cg_fire}});
       if (al_cg_fire && !al_take_granted) begin
         al_rsv_q <= al_rsv_q + ONE_TRK;
       end else if (!al_cg_fire && al_take_granted && (al_rsv_q != {NUM_TRK_W{1'b0}})) begin
@@ -225,8 +254,9 @@ module apl_trk_alloc #(
       wire count_cg;
       wire count_down;
       wire count_moved;
-      wire [TRK_W-1:0] count_plus;
       wire [TRK_W-1:0] count_minus;
+      wire [TRK_W-1:0] count_base;
+      wire [TRK_W-1:0] count_up_bits;
 
       assign count = al_count_q[part*TRK_W+:TRK_W];
       assign quota = cfg_quota_i[part*TRK_W+:TRK_W];
@@ -234,23 +264,31 @@ module apl_trk_alloc #(
       assign count_cg = al_cg_fire && (al_cg_part == PART_ID);
       assign count_down = trk_rel_valid_i && (trk_rel_part_i == PART_ID);
       assign count_moved = al_take_granted && (al_granted_part == PART_ID);
-      assign count_plus = {{(TRK_W - 1) {1'b0}}, count_up} + {{(TRK_W - 1) {1'b0}}, count_cg};
       assign count_minus = {{(TRK_W - 1) {1'b0}}, count_down} + {{(TRK_W - 1) {1'b0}}, count_moved};
       assign al_count_dec[part*TRK_W+:TRK_W] = count_minus;
+      assign count_base = count + {{(TRK_W - 1) {1'b0}}, count_up} - al_count_dec[part*TRK_W+:TRK_W];
+
+      // Add the grant last, as the bits that a step up would flip
+      for (bit_index = 0; bit_index < TRK_W; bit_index = bit_index + 1) begin : g_step
+        if (bit_index == 0) begin : g_low
+          assign count_up_bits[bit_index] = 1'b1;
+        end else begin : g_high
+          assign count_up_bits[bit_index] = count_up_bits[bit_index-1] && count_base[bit_index-1];
+        end
+      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           al_count_q[part*TRK_W+:TRK_W] <= {TRK_W{1'b0}};
         end else begin
-          al_count_q[part*TRK_W+:TRK_W] <= count + count_plus - al_count_dec[part*TRK_W+:TRK_W];
+          al_count_q[part*TRK_W+:TRK_W] <= count_base ^ (count_up_bits & {TRK_W{count_cg}});
         end
       end
 
       // Report quota, and allow a grant only below it
       if (QUOTA_EN != 0) begin : g_quota
         assign trk_part_full_o[part] = (count >= quota);
-        assign al_part_ok[part] = al_cand_valid_q[part] && (count < quota) &&
-            !(al_take_new && (ig_take_part_i == PART_ID));
+        assign al_part_ok[part] = al_cand_valid_q[part] && (count < quota);
       end else begin : g_no_quota
         // Without quotas, the quota inputs go unread
         wire quota_unused;
@@ -270,12 +308,30 @@ module apl_trk_alloc #(
       wire refused;
       wire resent;
       wire granted;
+      wire [OWED_W-1:0] wait_up_bits;
+      wire [OWED_W-1:0] wait_down_bits;
+      wire [OWED_W-1:0] wait_flip;
 
       assign owed = al_owed_q[hart*OWED_W+:OWED_W];
       assign wait_count = al_wait_q[hart*OWED_W+:OWED_W];
       assign refused = ig_refuse_i && (ig_refuse_hart_i == HART_ID);
       assign resent = al_take_granted && (ig_take_hart_i == HART_ID) && (owed != {OWED_W{1'b0}});
-      assign granted = al_cg_fire && (al_cg_hart == HART_ID);
+      assign granted = al_cg_fire && al_cg_match[hart];
+
+      // Step the wait count by flipping bits, so the late grant meets no carry chain
+      for (bit_index = 0; bit_index < OWED_W; bit_index = bit_index + 1) begin : g_step
+        if (bit_index == 0) begin : g_low
+          assign wait_up_bits[bit_index]   = 1'b1;
+          assign wait_down_bits[bit_index] = 1'b1;
+        end else begin : g_high
+          assign wait_up_bits[bit_index] = wait_up_bits[bit_index-1] && wait_count[bit_index-1];
+          assign wait_down_bits[bit_index] = wait_down_bits[bit_index-1] &&
+              !wait_count[bit_index-1];
+        end
+      end
+
+      assign wait_flip = (wait_up_bits & {OWED_W{refused && !granted}}) |
+          (wait_down_bits & {OWED_W{granted && !refused}});
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -288,11 +344,7 @@ module apl_trk_alloc #(
           end else if (resent && !refused) begin
             al_owed_q[hart*OWED_W+:OWED_W] <= owed - ONE_OWED;
           end
-          if (refused && !granted) begin
-            al_wait_q[hart*OWED_W+:OWED_W] <= wait_count + ONE_OWED;
-          end else if (granted && !refused) begin
-            al_wait_q[hart*OWED_W+:OWED_W] <= wait_count - ONE_OWED;
-          end
+          al_wait_q[hart*OWED_W+:OWED_W] <= wait_count ^ wait_flip;
           if (refused) begin
             al_hart_part_q[hart*PART_W+:PART_W] <= ig_refuse_part_i;
           end
@@ -363,7 +415,7 @@ module apl_trk_alloc #(
     end
   end
 
-  // Choose a partition round-robin, and grant while a tracker is left over and under the cap
+  // Mark the partitions after the last one granted
   generate
     for (part = 0; part < NUM_PARTS; part = part + 1) begin : g_part_above
       localparam [PART_W-1:0] PART_ID = part;
@@ -375,30 +427,86 @@ module apl_trk_alloc #(
     end
   endgenerate
 
-  assign al_part_masked = al_part_ok & al_part_above;
+  // Pick a partition round-robin, and the next one in case this cycle's take rules it out
+  // The take arrives late from decode and from the flush walk, so both picks are made from
+  // registers and the take only selects between them.
+  assign al_first_masked = al_part_ok & al_part_above;
 
   apl_prio_enc #(
       .WIDTH(NUM_PARTS)
-  ) u_part_masked_enc (
-      .in_i   (al_part_masked),
-      .valid_o(al_part_masked_valid),
-      .index_o(al_part_masked_index)
+  ) u_first_masked_enc (
+      .in_i   (al_first_masked),
+      .valid_o(al_first_masked_valid),
+      .index_o(al_first_masked_index)
   );
 
   apl_prio_enc #(
       .WIDTH(NUM_PARTS)
-  ) u_part_any_enc (
+  ) u_first_any_enc (
       .in_i   (al_part_ok),
-      .valid_o(al_part_any_valid),
-      .index_o(al_part_any_index)
+      .valid_o(al_first_valid),
+      .index_o(al_first_any_index)
   );
 
-  assign al_cg_part = al_part_masked_valid ? al_part_masked_index : al_part_any_index;
-  assign al_cg_hart = al_cand_hart_q[al_cg_part*HART_W+:HART_W];
+  assign al_first_part = al_first_masked_valid ? al_first_masked_index : al_first_any_index;
+  assign al_first_hart = al_cand_hart_q[al_first_part*HART_W+:HART_W];
 
+  // Pick again with each partition left out, and keep the pick without the first
+  generate
+    for (part = 0; part < NUM_PARTS; part = part + 1) begin : g_without
+      wire [NUM_PARTS-1:0] rest_ok;
+      wire rest_masked_valid;
+      wire [PART_W-1:0] rest_masked_index;
+      wire [PART_W-1:0] rest_any_index;
+
+      assign rest_ok = al_part_ok & ~({{(NUM_PARTS - 1) {1'b0}}, 1'b1} << part);
+
+      apl_prio_enc #(
+          .WIDTH(NUM_PARTS)
+      ) u_masked_enc (
+          .in_i   (rest_ok & al_part_above),
+          .valid_o(rest_masked_valid),
+          .index_o(rest_masked_index)
+      );
+
+      apl_prio_enc #(
+          .WIDTH(NUM_PARTS)
+      ) u_any_enc (
+          .in_i   (rest_ok),
+          .valid_o(al_rest_valid[part]),
+          .index_o(rest_any_index)
+      );
+
+      assign al_rest_part[part*PART_W+:PART_W] = rest_masked_valid ? rest_masked_index : rest_any_index;
+      assign al_rest_hart[part*HART_W+:HART_W] =
+          al_cand_hart_q[al_rest_part[part*PART_W+:PART_W]*HART_W+:HART_W];
+    end
+  endgenerate
+
+  assign al_second_valid = al_rest_valid[al_first_part];
+  assign al_second_part  = al_rest_part[al_first_part*PART_W+:PART_W];
+  assign al_second_hart  = al_rest_hart[al_first_part*HART_W+:HART_W];
+
+  // Decode both harts ahead of the take
+  generate
+    for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin : g_match
+      localparam [HART_W-1:0] HART_ID = hart;
+      assign al_first_match[hart]  = (al_first_hart == HART_ID);
+      assign al_second_match[hart] = (al_second_hart == HART_ID);
+    end
+  endgenerate
+
+  // Select by this cycle's take
+  assign al_cg_second = al_take_new && (ig_take_part_i == al_first_part);
+  assign al_cg_valid = al_cg_second ? al_second_valid : al_first_valid;
+  assign al_cg_part = al_cg_second ? al_second_part : al_first_part;
+  assign al_cg_hart = al_cg_second ? al_second_hart : al_first_hart;
+  assign al_cg_match = al_cg_second ? al_second_match : al_first_match;
+
+  // Grant while a tracker is left over and under the cap
   assign al_slot_ok = (al_rsv_q < RSV_LIMIT) &&
       ((al_unrsv_q >= TWO_TRK) || ((al_unrsv_q == ONE_TRK) && !al_take_new));
-  assign al_cg_fire = al_part_any_valid && al_slot_ok && al_cg_space && !al_block_q;
+  assign al_cg_fire = al_cg_valid && al_slot_ok && al_cg_space && !al_block_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
