@@ -36,6 +36,8 @@ module apl_tagpipe_victim (
   reg [NUM_WAYS-1:0] tp_oldest;
   wire tp_oldest_found;
   wire [WAY_W-1:0] tp_oldest_way;
+  wire [NUM_WAYS-1:0] tp_empty_below;
+  wire [NUM_WAYS-1:0] tp_oldest_below;
 
   genvar way;
   genvar level;
@@ -89,6 +91,23 @@ module apl_tagpipe_victim (
   assign tp_found_o = tp_oldest_found;
   assign tp_invalid_o = tp_empty_found;
   assign tp_way_o = tp_empty_found ? tp_empty_way : tp_oldest_way;
-  assign tp_oh_o = {{(NUM_WAYS - 1) {1'b0}}, tp_found_o} << tp_way_o;
+
+  // Build the one-hot from the lowest set bits, not from the way number
+  // The one-hot selects the victim's entry in the same cycle, so it must not
+  // wait for the encoders.
+  generate
+    for (way = 0; way < NUM_WAYS; way = way + 1) begin : g_below
+      if (way == 0) begin : g_low
+        assign tp_empty_below[way]  = 1'b0;
+        assign tp_oldest_below[way] = 1'b0;
+      end else begin : g_high
+        assign tp_empty_below[way]  = tp_empty_below[way-1] || tp_empty[way-1];
+        assign tp_oldest_below[way] = tp_oldest_below[way-1] || tp_oldest[way-1];
+      end
+    end
+  endgenerate
+
+  assign tp_oh_o = tp_empty_found ? (tp_empty & ~tp_empty_below & {NUM_WAYS{tp_oldest_found}}) :
+      (tp_oldest & ~tp_oldest_below);
 
 endmodule
