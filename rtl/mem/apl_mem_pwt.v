@@ -129,6 +129,9 @@ module apl_mem_pwt (
   reg [LINE_W-1:0] mem_b2_line_or;
   wire [SEQ_W-1:0] mem_b_seq_sel;
 
+  wire mem_claim_look_eq;
+  wire mem_claim_job_eq;
+
   genvar entry;
   genvar id;
   integer bit_index;
@@ -154,18 +157,21 @@ module apl_mem_pwt (
   assign mem_retire = (mem_b2_move ? mem_b2_match_q : {NUM_PWT{1'b0}}) | mem_cancel;
   assign mem_valid_d = (mem_valid_q | mem_alloc) & ~mem_retire;
 
+  // Compare the claimed line once for every entry it may take
+  assign mem_claim_look_eq = (mem_claim_line_i == mem_look_line_i);
+  assign mem_claim_job_eq = (mem_claim_line_i == mem_job_line_i);
+
   // Per-entry state and line compares
   generate
     for (entry = 0; entry < NUM_PWT; entry = entry + 1) begin : g_entry
       wire [LINE_W-1:0] entry_line;
-      wire [LINE_W-1:0] entry_line_next;
 
       assign entry_line = mem_line_q[entry*LINE_W+:LINE_W];
-      assign entry_line_next = mem_alloc[entry] ? mem_claim_line_i : entry_line;
 
       // Compare against the lines of the next cycle, so results registered now stay exact
-      assign mem_look_eq_o[entry] = (entry_line_next == mem_look_line_i);
-      assign mem_job_eq_o[entry] = (entry_line_next == mem_job_line_i);
+      // The claim arrives late, so it selects between compares that are already made.
+      assign mem_look_eq_o[entry] = mem_alloc[entry] ? mem_claim_look_eq : (entry_line == mem_look_line_i);
+      assign mem_job_eq_o[entry] = mem_alloc[entry] ? mem_claim_job_eq : (entry_line == mem_job_line_i);
 
       // The entry taken by this claim is not an older write of the line
       assign mem_claim_eq_o[entry] = !mem_alloc[entry] && (entry_line == mem_claim_line_i);

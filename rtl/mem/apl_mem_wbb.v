@@ -199,6 +199,9 @@ module apl_mem_wbb (
   wire mem_claim;
   wire mem_cancel;
 
+  wire mem_claim_look_eq;
+  wire mem_claim_job_eq;
+
   genvar entry;
 
   function automatic [WBB_COUNT_W-1:0] count_ones;
@@ -245,23 +248,26 @@ module apl_mem_wbb (
   assign mem_fwd_o = mem_fwd_d;
   assign mem_fwd_look_o = (mem_fwd_q & ~mem_c2_clear) | mem_c2_set;
 
+  // Compare the claimed line once for every entry it may take
+  assign mem_claim_look_eq = (tp_wbb_claim_line_i == mem_look_line_i);
+  assign mem_claim_job_eq = (tp_wbb_claim_line_i == mem_job_line_i);
+
   // Per-entry state
   generate
     for (entry = 0; entry < NUM_WBB; entry = entry + 1) begin : g_entry
       wire [LINE_W-1:0] entry_line;
-      wire [LINE_W-1:0] entry_line_next;
       wire [NUM_PWT-1:0] entry_dep;
       wire entry_unpoison;
 
       assign entry_line = mem_line_q[entry*LINE_W+:LINE_W];
-      assign entry_line_next = mem_claim_oh[entry] ? tp_wbb_claim_line_i : entry_line;
       assign entry_dep = mem_waw_dep_q[entry*NUM_PWT+:NUM_PWT];
       assign entry_unpoison = (mem_unpoison_i[0] && (entry_line == mem_unpoison_line_i[0+:LINE_W])) ||
           (mem_unpoison_i[1] && (entry_line == mem_unpoison_line_i[LINE_W+:LINE_W]));
 
       // Compare against the lines of the next cycle, so results registered now stay exact
-      assign mem_look_eq_o[entry] = (entry_line_next == mem_look_line_i);
-      assign mem_job_eq_o[entry] = (entry_line_next == mem_job_line_i);
+      // The claim arrives late, so it selects between compares that are already made.
+      assign mem_look_eq_o[entry] = mem_claim_oh[entry] ? mem_claim_look_eq : (entry_line == mem_look_line_i);
+      assign mem_job_eq_o[entry] = mem_claim_oh[entry] ? mem_claim_job_eq : (entry_line == mem_job_line_i);
       assign mem_claim_eq[entry] = !mem_claim_oh[entry] && (entry_line == tp_wbb_claim_line_i);
 
       // Ready for its write address once beat 0 is in and older writes of the line are done
