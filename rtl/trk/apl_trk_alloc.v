@@ -129,7 +129,12 @@ module apl_trk_alloc #(
   wire [PART_W-1:0] al_first_any_index;
   wire [PART_W-1:0] al_first_part;
   wire [HART_W-1:0] al_first_hart;
+  wire [NUM_PARTS-1:0] al_first_low_masked;
+  wire [NUM_PARTS-1:0] al_first_low_any;
+  wire [NUM_PARTS-1:0] al_first_oh;
   wire [NUM_HARTS-1:0] al_first_match;
+  wire [NUM_PARTS*NUM_PARTS-1:0] al_rest_oh;
+  wire [NUM_PARTS-1:0] al_second_oh;
   wire [NUM_PARTS-1:0] al_rest_valid;
   wire [NUM_PARTS*PART_W-1:0] al_rest_part;
   wire [NUM_PARTS*HART_W-1:0] al_rest_hart;
@@ -142,6 +147,7 @@ module apl_trk_alloc #(
   wire [PART_W-1:0] al_cg_part;
   wire [HART_W-1:0] al_cg_hart;
   wire [NUM_HARTS-1:0] al_cg_match;
+  wire [NUM_PARTS-1:0] al_cg_oh;
   wire al_slot_ok;
   wire al_cg_space;
   wire al_cg_fire;
@@ -149,10 +155,24 @@ module apl_trk_alloc #(
   // Only the grant queue's ready is used
   wire [CG_COUNT_W-1:0] al_cg_count;
 
+  function automatic [NUM_PARTS-1:0] lowest_part;
+    input [NUM_PARTS-1:0] bits;
+    integer index;
+    reg seen;
+    begin
+      seen = 1'b0;
+      for (index = 0; index < NUM_PARTS; index = index + 1) begin
+        lowest_part[index] = bits[index] && !seen;
+        seen = seen || bits[index];
+      end
+    end
+  endfunction
+
   genvar trk;
   genvar bit_index;
   genvar hart;
   genvar part;
+  genvar other;
 
   // Offer the lowest free tracker, and replace it the cycle after a take
   apl_prio_enc #(
@@ -261,7 +281,7 @@ module apl_trk_alloc #(
       assign count = al_count_q[part*TRK_W+:TRK_W];
       assign quota = cfg_quota_i[part*TRK_W+:TRK_W];
       assign count_up = ig_take_i && (ig_take_part_i == PART_ID);
-      assign count_cg = al_cg_fire && (al_cg_part == PART_ID);
+      assign count_cg = al_cg_fire && al_cg_oh[part];
       assign count_down = trk_rel_valid_i && (trk_rel_part_i == PART_ID);
       assign count_moved = al_take_granted && (al_granted_part == PART_ID);
       assign count_minus = {{(TRK_W - 1) {1'b0}}, count_down} + {{(TRK_W - 1) {1'b0}}, count_moved};
@@ -450,21 +470,28 @@ module apl_trk_alloc #(
 
   assign al_first_part = al_first_masked_valid ? al_first_masked_index : al_first_any_index;
   assign al_first_hart = al_cand_hart_q[al_first_part*HART_W+:HART_W];
+  assign al_first_low_masked = lowest_part(al_first_masked);
+  assign al_first_low_any = lowest_part(al_part_ok);
+  assign al_first_oh = al_first_masked_valid ? al_first_low_masked : al_first_low_any;
 
   // Pick again with each partition left out, and keep the pick without the first
   generate
     for (part = 0; part < NUM_PARTS; part = part + 1) begin : g_without
       wire [NUM_PARTS-1:0] rest_ok;
+      wire [NUM_PARTS-1:0] rest_masked;
+      wire [NUM_PARTS-1:0] rest_low_masked;
+      wire [NUM_PARTS-1:0] rest_low_any;
       wire rest_masked_valid;
       wire [PART_W-1:0] rest_masked_index;
       wire [PART_W-1:0] rest_any_index;
 
       assign rest_ok = al_part_ok & ~({{(NUM_PARTS - 1) {1'b0}}, 1'b1} << part);
+      assign rest_masked = rest_ok & al_part_above;
 
       apl_prio_enc #(
           .WIDTH(NUM_PARTS)
       ) u_masked_enc (
-          .in_i   (rest_ok & al_part_above),
+          .in_i   (rest_masked),
           .valid_o(rest_masked_valid),
           .index_o(rest_masked_index)
       );
@@ -480,6 +507,9 @@ module apl_trk_alloc #(
       assign al_rest_part[part*PART_W+:PART_W] = rest_masked_valid ? rest_masked_index : rest_any_index;
       assign al_rest_hart[part*HART_W+:HART_W] =
           al_cand_hart_q[al_rest_part[part*PART_W+:PART_W]*HART_W+:HART_W];
+      assign rest_low_masked = lowest_part(rest_masked);
+      assign rest_low_any = lowest_part(rest_ok);
+      assign al_rest_oh[part*NUM_PARTS+:NUM_PARTS] = rest_masked_valid ? rest_low_masked : rest_low_any;
     end
   endgenerate
 
@@ -487,12 +517,29 @@ module apl_trk_alloc #(
   assign al_second_part  = al_rest_part[al_first_part*PART_W+:PART_W];
   assign al_second_hart  = al_rest_hart[al_first_part*HART_W+:HART_W];
 
-  // Decode both harts ahead of the take
+  // Select the harts by one-hot picks from the decoded candidates
+  // The hart numbers only go to registers, so the grant itself waits on no encoder.
   generate
+    for (part = 0; part < NUM_PARTS; part = part + 1) begin : g_second
+      wire [NUM_PARTS-1:0] rest_column;
+
+      for (other = 0; other < NUM_PARTS; other = other + 1) begin : g_column
+        assign rest_column[other] = al_rest_oh[other*NUM_PARTS+part];
+      end
+
+      assign al_second_oh[part] = |(al_first_oh & rest_column);
+    end
+
     for (hart = 0; hart < NUM_HARTS; hart = hart + 1) begin : g_match
       localparam [HART_W-1:0] HART_ID = hart;
-      assign al_first_match[hart]  = (al_first_hart == HART_ID);
-      assign al_second_match[hart] = (al_second_hart == HART_ID);
+      wire [NUM_PARTS-1:0] cand_is;
+
+      for (part = 0; part < NUM_PARTS; part = part + 1) begin : g_part
+        assign cand_is[part] = (al_cand_hart_q[part*HART_W+:HART_W] == HART_ID);
+      end
+
+      assign al_first_match[hart]  = |(al_first_oh & cand_is);
+      assign al_second_match[hart] = |(al_second_oh & cand_is);
     end
   endgenerate
 
@@ -502,6 +549,7 @@ module apl_trk_alloc #(
   assign al_cg_part = al_cg_second ? al_second_part : al_first_part;
   assign al_cg_hart = al_cg_second ? al_second_hart : al_first_hart;
   assign al_cg_match = al_cg_second ? al_second_match : al_first_match;
+  assign al_cg_oh = al_cg_second ? al_second_oh : al_first_oh;
 
   // Grant while a tracker is left over and under the cap
   assign al_slot_ok = (al_rsv_q < RSV_LIMIT) &&
