@@ -150,6 +150,7 @@ module apl_mem_rd (
 
   // Read address register and completions
   reg mem_ar_valid_q;
+  reg mem_rline_we_q;
   reg [TRK_W-1:0] mem_ar_id_q;
   reg [LINE_W-1:0] mem_ar_line_q;
   reg mem_mdone_valid_q;
@@ -410,6 +411,17 @@ module apl_mem_rd (
   assign mem_mdone_o[MDF_TRK_LSB+:TRK_W] = mem_mdone_trk_q;
   assign mem_mdone_o[MDF_ERR_LSB] = mem_mdone_err_q;
 
+  // Write the line of each tracker's read a cycle after its AR load
+  // The AR load waits on AXI ready, so the table write is taken off that path. The read's
+  // response passes the R queue first, so its report still finds the line.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_rline_we_q <= 1'b0;
+    end else begin
+      mem_rline_we_q <= mem_ar_load;
+    end
+  end
+
   // Line of each tracker's read, for the error report
   apl_ram_1r1w #(
       .WIDTH(LINE_W),
@@ -419,9 +431,9 @@ module apl_mem_rd (
       .re_i   (mem_report_start),
       .raddr_i(mem_rq_id),
       .rdata_o(mem_rline_rdata),
-      .we_i   (mem_ar_load),
-      .waddr_i(mem_w_pick_trk),
-      .wdata_i(mem_w_pick_line)
+      .we_i   (mem_rline_we_q),
+      .waddr_i(mem_ar_id_q),
+      .wdata_i(mem_ar_line_q)
   );
 
   // Take read beats
