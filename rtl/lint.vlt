@@ -29,7 +29,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem_rd.v" -match "*'mem_fill_q_c
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem_rd.v" -match "*'mem_fill_grant_index'*" // Status outputs covered elsewhere or checked by the bound checker, and the job field this side does not use
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem_rd.v" -match "*'mem_w_free_any'*" // Status outputs covered elsewhere or checked by the bound checker, and the job field this side does not use
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem_rd.v" -match "*'mem_job_wbb_unused'*" // Status outputs covered elsewhere or checked by the bound checker, and the job field this side does not use
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem_wbb.v" -match "*'mem_claimable_any'*" // The offer itself is qualified by the count of claimable entries
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem_wbb.v" -match "*'claimable_any'*" // The offer itself is qualified by the count of claimable entries
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem_wdp.v" -match "*'mem_worder_in_ready'*" // Status outputs of the queues that credits already cover
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem_wdp.v" -match "*'mem_worder_count'*" // Status outputs of the queues that credits already cover
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem_wdp.v" -match "*'mem_fjob_count'*" // Status outputs of the queues that credits already cover

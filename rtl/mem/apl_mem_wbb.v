@@ -177,22 +177,16 @@ module apl_mem_wbb (
   wire [NUM_WBB-1:0] mem_fwd_d;
   wire [NUM_WBB-1:0] mem_claimable_q;
   wire [NUM_WBB-1:0] mem_claimable_d;
-  wire [NUM_WBB-1:0] mem_prefer_d;
   wire [NUM_WBB-1:0] mem_claim_eq;
   wire [NUM_WBB-1:0] mem_aw_cand;
   wire [NUM_WBB-1:0] mem_aw_grant;
 
-  // The offer itself is qualified by the count of claimable entries
-  wire mem_claimable_any;
   wire [NUM_WBB-1:0] mem_above;
-  wire mem_prefer_above_any;
-  wire [WBB_W-1:0] mem_prefer_above_id;
-  wire mem_prefer_any;
-  wire [WBB_W-1:0] mem_prefer_id;
-  wire mem_claimable_above_any;
-  wire [WBB_W-1:0] mem_claimable_above_id;
-  reg [WBB_W-1:0] mem_offer_id;
-  wire [WBB_W-1:0] mem_claimable_id;
+  wire [NUM_WBB-1:0] mem_unpin_any;
+  wire [2*WBB_W-1:0] mem_offer_ids;
+  wire [1:0] mem_offer_free;
+  wire [1:0] mem_offer_free2;
+  wire [WBB_W-1:0] mem_offer_id;
   wire mem_aw_any;
   wire [WBB_W-1:0] mem_aw_pick;
   wire mem_aw_load;
@@ -203,6 +197,7 @@ module apl_mem_wbb (
   wire mem_claim_job_eq;
 
   genvar entry;
+  genvar variant;
 
   function automatic [WBB_COUNT_W-1:0] count_ones;
     input [NUM_WBB-1:0] bits;
@@ -365,53 +360,76 @@ module apl_mem_wbb (
 
   // Offer entries without forwarding data first, then go round from the last claim so
   // that forwarding data is given up oldest first
-  assign mem_prefer_d = mem_claimable_d & ~mem_fwd_d;
-
+  // The unpin arrives late from the forwarding read, so the offer is worked out both without
+  // and with it, and the unpin selects.
   assign mem_above = ({NUM_WBB{1'b1}} << mem_last_claim_q) << 1;
+  assign mem_unpin_any = one_hot(1'b1, mem_unpin_wbb_i);
 
-  apl_prio_enc #(
-      .WIDTH(NUM_WBB)
-  ) u_prefer_above_enc (
-      .in_i   (mem_prefer_d & mem_above),
-      .valid_o(mem_prefer_above_any),
-      .index_o(mem_prefer_above_id)
-  );
+  generate
+    for (variant = 0; variant < 2; variant = variant + 1) begin : g_offer
+      wire [NUM_WBB-1:0] claimable;
+      wire [NUM_WBB-1:0] prefer;
+      wire prefer_above_any;
+      wire [WBB_W-1:0] prefer_above_id;
+      wire prefer_any;
+      wire [WBB_W-1:0] prefer_id;
+      wire claimable_above_any;
+      wire [WBB_W-1:0] claimable_above_id;
+      // The offer itself is qualified by the count of claimable entries
+      wire claimable_any;
+      wire [WBB_W-1:0] claimable_id;
+      wire [WBB_COUNT_W-1:0] claimable_count;
 
-  apl_prio_enc #(
-      .WIDTH(NUM_WBB)
-  ) u_prefer_enc (
-      .in_i   (mem_prefer_d),
-      .valid_o(mem_prefer_any),
-      .index_o(mem_prefer_id)
-  );
+      if (variant == 0) begin : g_pinned
+        assign claimable = ~mem_claimed_d & ~(mem_pin_q | mem_pin_oh);
+      end else begin : g_unpinned
+        assign claimable = ~mem_claimed_d & ~((mem_pin_q | mem_pin_oh) & ~mem_unpin_any);
+      end
+      assign prefer = claimable & ~mem_fwd_d;
 
-  apl_prio_enc #(
-      .WIDTH(NUM_WBB)
-  ) u_claimable_above_enc (
-      .in_i   (mem_claimable_d & mem_above),
-      .valid_o(mem_claimable_above_any),
-      .index_o(mem_claimable_above_id)
-  );
+      apl_prio_enc #(
+          .WIDTH(NUM_WBB)
+      ) u_prefer_above_enc (
+          .in_i   (prefer & mem_above),
+          .valid_o(prefer_above_any),
+          .index_o(prefer_above_id)
+      );
 
-  apl_prio_enc #(
-      .WIDTH(NUM_WBB)
-  ) u_claimable_enc (
-      .in_i   (mem_claimable_d),
-      .valid_o(mem_claimable_any),
-      .index_o(mem_claimable_id)
-  );
+      apl_prio_enc #(
+          .WIDTH(NUM_WBB)
+      ) u_prefer_enc (
+          .in_i   (prefer),
+          .valid_o(prefer_any),
+          .index_o(prefer_id)
+      );
 
-  always @(*) begin
-    if (mem_prefer_above_any) begin
-      mem_offer_id = mem_prefer_above_id;
-    end else if (mem_prefer_any) begin
-      mem_offer_id = mem_prefer_id;
-    end else if (mem_claimable_above_any) begin
-      mem_offer_id = mem_claimable_above_id;
-    end else begin
-      mem_offer_id = mem_claimable_id;
+      apl_prio_enc #(
+          .WIDTH(NUM_WBB)
+      ) u_claimable_above_enc (
+          .in_i   (claimable & mem_above),
+          .valid_o(claimable_above_any),
+          .index_o(claimable_above_id)
+      );
+
+      apl_prio_enc #(
+          .WIDTH(NUM_WBB)
+      ) u_claimable_enc (
+          .in_i   (claimable),
+          .valid_o(claimable_any),
+          .index_o(claimable_id)
+      );
+
+      assign mem_offer_ids[variant*WBB_W+:WBB_W] = prefer_above_any ? prefer_above_id :
+          prefer_any ? prefer_id : claimable_above_any ? claimable_above_id : claimable_id;
+
+      // Count the claimable entries
+      assign claimable_count = count_ones(claimable);
+      assign mem_offer_free[variant] = (claimable_count >= WBB_TWO);
+      assign mem_offer_free2[variant] = (claimable_count >= WBB_THREE);
     end
-  end
+  endgenerate
+
+  assign mem_offer_id = mem_unpin_i ? mem_offer_ids[WBB_W+:WBB_W] : mem_offer_ids[0+:WBB_W];
 
   // Remember the last claim
   always @(posedge clk or negedge rst_n) begin
@@ -431,8 +449,8 @@ module apl_mem_wbb (
       mem_freed_q <= 1'b0;
     end else begin
       mem_free_id_q <= mem_offer_id;
-      mem_free_q <= mem_en_i && (count_ones(mem_claimable_d) >= WBB_TWO);
-      mem_free2_q <= mem_en_i && (count_ones(mem_claimable_d) >= WBB_THREE);
+      mem_free_q <= mem_en_i && mem_offer_free[mem_unpin_i];
+      mem_free2_q <= mem_en_i && mem_offer_free2[mem_unpin_i];
       mem_freed_q <= mem_en_i && ((|(mem_claimable_d & ~mem_claimable_q)) || (|mem_pwt_retire_i));
     end
   end
