@@ -534,7 +534,7 @@ module apl_trk_alloc #(
       localparam [HART_W-1:0] HART_ID = hart;
       wire [NUM_PARTS-1:0] cand_is;
 
-      for (part = 0; part < NUM_PARTS; part = part + 1) begin : g_part
+      for (part = 0; part < NUM_PARTS; part = part + 1) begin : g_of_part
         assign cand_is[part] = (al_cand_hart_q[part*HART_W+:HART_W] == HART_ID);
       end
 
