@@ -177,29 +177,27 @@ module apl_mem_wbb (
   wire [NUM_WBB-1:0] mem_fwd_d;
   wire [NUM_WBB-1:0] mem_claimable_q;
   wire [NUM_WBB-1:0] mem_claimable_d;
-  wire [NUM_WBB-1:0] mem_prefer_d;
   wire [NUM_WBB-1:0] mem_claim_eq;
   wire [NUM_WBB-1:0] mem_aw_cand;
   wire [NUM_WBB-1:0] mem_aw_grant;
 
-  // The offer itself is qualified by the count of claimable entries
-  wire mem_claimable_any;
   wire [NUM_WBB-1:0] mem_above;
-  wire mem_prefer_above_any;
-  wire [WBB_W-1:0] mem_prefer_above_id;
-  wire mem_prefer_any;
-  wire [WBB_W-1:0] mem_prefer_id;
-  wire mem_claimable_above_any;
-  wire [WBB_W-1:0] mem_claimable_above_id;
-  reg [WBB_W-1:0] mem_offer_id;
-  wire [WBB_W-1:0] mem_claimable_id;
+  wire [NUM_WBB-1:0] mem_unpin_any;
+  wire [2*WBB_W-1:0] mem_offer_ids;
+  wire [1:0] mem_offer_free;
+  wire [1:0] mem_offer_free2;
+  wire [WBB_W-1:0] mem_offer_id;
   wire mem_aw_any;
   wire [WBB_W-1:0] mem_aw_pick;
   wire mem_aw_load;
   wire mem_claim;
   wire mem_cancel;
 
+  wire mem_claim_look_eq;
+  wire mem_claim_job_eq;
+
   genvar entry;
+  genvar variant;
 
   function automatic [WBB_COUNT_W-1:0] count_ones;
     input [NUM_WBB-1:0] bits;
@@ -245,23 +243,26 @@ module apl_mem_wbb (
   assign mem_fwd_o = mem_fwd_d;
   assign mem_fwd_look_o = (mem_fwd_q & ~mem_c2_clear) | mem_c2_set;
 
+  // Compare the claimed line once for every entry it may take
+  assign mem_claim_look_eq = (tp_wbb_claim_line_i == mem_look_line_i);
+  assign mem_claim_job_eq = (tp_wbb_claim_line_i == mem_job_line_i);
+
   // Per-entry state
   generate
     for (entry = 0; entry < NUM_WBB; entry = entry + 1) begin : g_entry
       wire [LINE_W-1:0] entry_line;
-      wire [LINE_W-1:0] entry_line_next;
       wire [NUM_PWT-1:0] entry_dep;
       wire entry_unpoison;
 
       assign entry_line = mem_line_q[entry*LINE_W+:LINE_W];
-      assign entry_line_next = mem_claim_oh[entry] ? tp_wbb_claim_line_i : entry_line;
       assign entry_dep = mem_waw_dep_q[entry*NUM_PWT+:NUM_PWT];
       assign entry_unpoison = (mem_unpoison_i[0] && (entry_line == mem_unpoison_line_i[0+:LINE_W])) ||
           (mem_unpoison_i[1] && (entry_line == mem_unpoison_line_i[LINE_W+:LINE_W]));
 
       // Compare against the lines of the next cycle, so results registered now stay exact
-      assign mem_look_eq_o[entry] = (entry_line_next == mem_look_line_i);
-      assign mem_job_eq_o[entry] = (entry_line_next == mem_job_line_i);
+      // The claim arrives late, so it selects between compares that are already made.
+      assign mem_look_eq_o[entry] = mem_claim_oh[entry] ? mem_claim_look_eq : (entry_line == mem_look_line_i);
+      assign mem_job_eq_o[entry] = mem_claim_oh[entry] ? mem_claim_job_eq : (entry_line == mem_job_line_i);
       assign mem_claim_eq[entry] = !mem_claim_oh[entry] && (entry_line == tp_wbb_claim_line_i);
 
       // Ready for its write address once beat 0 is in and older writes of the line are done
@@ -359,53 +360,76 @@ module apl_mem_wbb (
 
   // Offer entries without forwarding data first, then go round from the last claim so
   // that forwarding data is given up oldest first
-  assign mem_prefer_d = mem_claimable_d & ~mem_fwd_d;
-
+  // The unpin arrives late from the forwarding read, so the offer is worked out both without
+  // and with it, and the unpin selects.
   assign mem_above = ({NUM_WBB{1'b1}} << mem_last_claim_q) << 1;
+  assign mem_unpin_any = one_hot(1'b1, mem_unpin_wbb_i);
 
-  apl_prio_enc #(
-      .WIDTH(NUM_WBB)
-  ) u_prefer_above_enc (
-      .in_i   (mem_prefer_d & mem_above),
-      .valid_o(mem_prefer_above_any),
-      .index_o(mem_prefer_above_id)
-  );
+  generate
+    for (variant = 0; variant < 2; variant = variant + 1) begin : g_offer
+      wire [NUM_WBB-1:0] claimable;
+      wire [NUM_WBB-1:0] prefer;
+      wire prefer_above_any;
+      wire [WBB_W-1:0] prefer_above_id;
+      wire prefer_any;
+      wire [WBB_W-1:0] prefer_id;
+      wire claimable_above_any;
+      wire [WBB_W-1:0] claimable_above_id;
+      // The offer itself is qualified by the count of claimable entries
+      wire claimable_any;
+      wire [WBB_W-1:0] claimable_id;
+      wire [WBB_COUNT_W-1:0] claimable_count;
 
-  apl_prio_enc #(
-      .WIDTH(NUM_WBB)
-  ) u_prefer_enc (
-      .in_i   (mem_prefer_d),
-      .valid_o(mem_prefer_any),
-      .index_o(mem_prefer_id)
-  );
+      if (variant == 0) begin : g_pinned
+        assign claimable = ~mem_claimed_d & ~(mem_pin_q | mem_pin_oh);
+      end else begin : g_unpinned
+        assign claimable = ~mem_claimed_d & ~((mem_pin_q | mem_pin_oh) & ~mem_unpin_any);
+      end
+      assign prefer = claimable & ~mem_fwd_d;
 
-  apl_prio_enc #(
-      .WIDTH(NUM_WBB)
-  ) u_claimable_above_enc (
-      .in_i   (mem_claimable_d & mem_above),
-      .valid_o(mem_claimable_above_any),
-      .index_o(mem_claimable_above_id)
-  );
+      apl_prio_enc #(
+          .WIDTH(NUM_WBB)
+      ) u_prefer_above_enc (
+          .in_i   (prefer & mem_above),
+          .valid_o(prefer_above_any),
+          .index_o(prefer_above_id)
+      );
 
-  apl_prio_enc #(
-      .WIDTH(NUM_WBB)
-  ) u_claimable_enc (
-      .in_i   (mem_claimable_d),
-      .valid_o(mem_claimable_any),
-      .index_o(mem_claimable_id)
-  );
+      apl_prio_enc #(
+          .WIDTH(NUM_WBB)
+      ) u_prefer_enc (
+          .in_i   (prefer),
+          .valid_o(prefer_any),
+          .index_o(prefer_id)
+      );
 
-  always @(*) begin
-    if (mem_prefer_above_any) begin
-      mem_offer_id = mem_prefer_above_id;
-    end else if (mem_prefer_any) begin
-      mem_offer_id = mem_prefer_id;
-    end else if (mem_claimable_above_any) begin
-      mem_offer_id = mem_claimable_above_id;
-    end else begin
-      mem_offer_id = mem_claimable_id;
+      apl_prio_enc #(
+          .WIDTH(NUM_WBB)
+      ) u_claimable_above_enc (
+          .in_i   (claimable & mem_above),
+          .valid_o(claimable_above_any),
+          .index_o(claimable_above_id)
+      );
+
+      apl_prio_enc #(
+          .WIDTH(NUM_WBB)
+      ) u_claimable_enc (
+          .in_i   (claimable),
+          .valid_o(claimable_any),
+          .index_o(claimable_id)
+      );
+
+      assign mem_offer_ids[variant*WBB_W+:WBB_W] = prefer_above_any ? prefer_above_id :
+          prefer_any ? prefer_id : claimable_above_any ? claimable_above_id : claimable_id;
+
+      // Count the claimable entries
+      assign claimable_count = count_ones(claimable);
+      assign mem_offer_free[variant] = (claimable_count >= WBB_TWO);
+      assign mem_offer_free2[variant] = (claimable_count >= WBB_THREE);
     end
-  end
+  endgenerate
+
+  assign mem_offer_id = mem_unpin_i ? mem_offer_ids[WBB_W+:WBB_W] : mem_offer_ids[0+:WBB_W];
 
   // Remember the last claim
   always @(posedge clk or negedge rst_n) begin
@@ -425,8 +449,8 @@ module apl_mem_wbb (
       mem_freed_q <= 1'b0;
     end else begin
       mem_free_id_q <= mem_offer_id;
-      mem_free_q <= mem_en_i && (count_ones(mem_claimable_d) >= WBB_TWO);
-      mem_free2_q <= mem_en_i && (count_ones(mem_claimable_d) >= WBB_THREE);
+      mem_free_q <= mem_en_i && mem_offer_free[mem_unpin_i];
+      mem_free2_q <= mem_en_i && mem_offer_free2[mem_unpin_i];
       mem_freed_q <= mem_en_i && ((|(mem_claimable_d & ~mem_claimable_q)) || (|mem_pwt_retire_i));
     end
   end
