@@ -74,7 +74,8 @@ A test named here was not run for this table.
      - The damaged way is fenced, never matched and never a victim. Hits in
        good ways are served, a miss in a fenced set gets an error response,
        and the error is logged as uncontained.
-     - ``test_integrity.test_dir_double_error``
+     - ``test_integrity.test_dir_double_error`` and
+       ``test_integrity.test_fence_holder_update``
    * - 7
      - A dirty victim with a double-bit error was written to memory as read,
        and later reads returned it with no error flag.

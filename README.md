@@ -62,17 +62,19 @@ You need the programs listed in [Tools](tools/README.rst), which also says which
 
 | Command | What it does |
 | --- | --- |
-| `make lint test elab mutants` | The CI targets (what `.ci/run` runs) |
+| `make lint test elab mutants formal coverage` | The CI targets (what `.ci/run` runs) |
 | `make lint` | Verilator `-Wall` and slang on both shipped builds with the bound checkers, and Verilator on one slice, with the waivers in `rtl/lint.vlt` and `rtl/lint_slang.f` |
 | `make test` | Every unit and top-level cocotb test on the simulator, ending with `N passed, N failed` |
 | `make elab` | Synthesis lint of the whole design, refusing latches, loops and undriven or multiply driven nets |
-| `make mutants` | The mutation check of the units listed in `dv/mutants/run.py` (see `dv/mutants/mutants.tsv`) |
+| `make mutants` | The mutation check: each row of `dv/mutants/mutants.tsv` planted in a copy of the RTL and run against its test |
+| `make formal` | The SymbiYosys proofs of `dv/formal/` (see [Test plan](doc/test_plan.rst), Formal) |
+| `make coverage` | Chosen suites on Verilator with line and branch coverage, merged and reported per unit with the cover points of the test plan (see [Test plan](doc/test_plan.rst), Coverage) |
 | `make model` | The Murphi models of the protocol and the tag pipeline (outside CI, see [Model checks](doc/model_check.rst)) |
 | `make synth`, `make synth-units`, `make pnr` | Synthesis of the full design, synthesis of each unit, and layout of one slice (outside CI, see [Synthesis and layout](tools/syn.rst)) |
 
-The file lists are `rtl/apl_llc.f` for the design and `rtl/sim.f` for the RAM macro models used in simulation. Define `APL_SYNTH_MACROS` to tile the ASAP7 SRAM macros in the RAM wrappers instead of behavioral arrays. [Test plan](doc/test_plan.rst) describes the stash tests and the grid workload.
+The file lists are `rtl/apl_llc.f` for the design and `rtl/sim.f` for the RAM macro models used in simulation. Define `APL_SYNTH_MACROS` to tile the ASAP7 SRAM macros in the RAM wrappers instead of behavioral arrays. [Test plan](doc/test_plan.rst) describes the stash tests, the grid workload, the proofs and the coverage run.
 
-The repository holds `rtl/` (one folder per unit, `rtl/include/` for the shared localparams), `dv/` (checkers, the Python testbench in `dv/tb`, top-level tests in `dv/tests`, unit testbenches in `dv/units`, the mutation table in `dv/mutants`), `doc/`, `model/`, `sw/` (the register header), `syn/` and `tools/`.
+The repository holds `rtl/` (one folder per unit, `rtl/include/` for the shared localparams), `dv/` (checkers, the Python testbench in `dv/tb`, top-level tests in `dv/tests`, unit testbenches in `dv/units`, the mutation table in `dv/mutants`, the proof harnesses in `dv/formal`, the coverage run in `dv/cover`), `doc/`, `model/`, `sw/` (the register header), `syn/` and `tools/`.
 
 ## Results
 
@@ -87,46 +89,55 @@ Each figure below names the make target that measured it. Tests run two slices o
 | Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.04 / 15.01 cycles = 1.002 | `make test` (`test_isolation.test_isolation`) |
 | Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads over 8 grids | `make test` (`test_stash_grid.test_stash_grid`) |
 
-Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The last `make test` run, on the RTL of this landing, passed 240 tests, skipped 6 that do not apply to the reduced build (each with its reason) and listed 2 known failures. `make mutants` killed 23 of the 24 rows of the units in CI and waived the other one.
+Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The last `make test` run, on the RTL of this landing, passed 253 tests, skipped 7 that do not apply to the reduced build (each with its reason) and listed 2 known failures. `.ci/run` on a clean clone with an empty HOME took 1,071 s on this 8-core machine, against an aim of half an hour for the six CI targets.
+
+| Check | Figure | Measured by |
+| --- | --- | --- |
+| Line coverage of the RTL, at least 90% | 99.5% (2,470 of 2,483), every unit at 96.7% or more | `make coverage` |
+| Branch coverage of the RTL, at least 90% | 98.1% (855 of 872), every unit but the shared pieces (85.7%, see the known issues) at 90.9% or more | `make coverage` |
+| Cover points of the test plan | 73 of 73 hit | `make coverage` |
+| No two trackers hold one line | bounded proof, 20 cycles, 8 trackers with at most 4 in use | `make formal` (`trk_holder`) |
+| Every snoop gets exactly one response | full proof, 2 trackers, 2 harts | `make formal` (`home_snoop`) |
+| No fill or stash writes a way outside the mask | full proof, 8 sets of 16 ways, with and without ECC | `make formal` (`tagpipe_mask`, `tagpipe_mask_ecc`) |
+| Mutation rows caught | 28 of 30 killed, 2 waived (see the known issues) | `make mutants` |
 
 Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)).
 
 | Run | Figure | Measured by |
 | --- | --- | --- |
-| Full default design, 8 slices of 2 MiB | 3.15 million cells, no latch, setup met with 32 ps to spare by the layout estimate at the slow corner, and by +298 ps (slow) and +877 ps (fast) in the corner timing of the netlist, hold +31 ps (slow) and -21 ps (fast, left to layout to repair); -344.6 ps with ideal clocks and wires by fan-out alone (see the known issues) | `make synth` |
-| Each unit at 256 KiB, and one slice | setup met in every unit and in the slice by the layout estimate, worst 5 ps (tag pipeline and memory port); worst ideal-clock slack -81.2 ps (tag pipeline), -45.5 ps (memory port) and -194.1 ps (slice) | `make synth-units` |
+| Full default design, 8 slices of 2 MiB | 3.19 million cells (534,716 registers), no latch, setup met with 1 ps to spare by the layout estimate at the slow corner, and by +296.5 ps (slow) and +854.9 ps (fast) in the corner timing of the netlist, hold +31.4 ps (slow) and -21.2 ps (fast, left to layout to repair); -262.0 ps with ideal clocks and wires by fan-out alone (see the known issues) | `make synth` |
+| One slice at 256 KiB | setup met by the layout estimate (+8 ps), +211.4 ps (slow) and +798.1 ps (fast) in corner timing; worst ideal-clock slack -157.6 ps, on the quota input port's budget into the tracker allocation, a path that is register to register in the full design | `make synth-unit UNIT=apl_slice` |
+| Tag pipeline at 256 KiB | worst ideal-clock slack -65.6 ps, in the write-queue bypass of the directory | `make synth-unit UNIT=apl_tagpipe` |
 
-Both runs were made on the RTL of this landing except for two small changes that came after them: the memory port no longer sends a read straight to AR (which removes logic), and the snoop fan-out selects its next job with an AND-OR mux. `make synth-units` ran before the second change, and neither run saw the first. `make pnr` was not run on this RTL. Its last run, on the RTL of the previous landing, routed one slice of 256 KiB with every net routed, 0 router DRC violations, setup slack +130 ps (slow) and +732 ps (fast) and hold slack +41 ps (slow) and +6.8 ps (fast).
+The synthesis runs were made on the RTL of this landing without two of its changes: the holder's directory update that a damaged way now drops (a few gates in `apl_tagpipe_decide`) and the separate drop event of a relocation's old way (one more port from the tag pipeline to the occupancy counters). `make synth-units` was not run on all units for this landing. `make pnr` was not run on this RTL. Its last run, on the RTL of an earlier landing, routed one slice of 256 KiB with every net routed, 0 router DRC violations, setup slack +130 ps (slow) and +732 ps (fast) and hold slack +41 ps (slow) and +6.8 ps (fast).
 
 ## Known issues
 
-The list below holds every failing test, missed target, feature not yet built and weakness known so far. Failing tests are listed in `dv/known_failures.txt` too, so `make test` runs and reports them without failing.
+The list below holds every failing test, missed target, feature not yet built and weakness known so far. Failing tests and coverage shortfalls are listed in `dv/known_failures.txt` too, so `make test` and `make coverage` run and report them without failing.
 
 Missed targets (second attempt, so each stands with its best figure):
 
-* `test_perf.test_stream`: AXI R busy 86.0% and 85.6% on the landed RTL, against at least 90%. The best figure, 87.9% and 88.0%, came with requests handed to S0 in their decode cycle, a change that was taken out again (see the weaknesses). Trackers are the limit: a streaming read holds its tracker for 96 to 101 cycles from decode to the next reservation, against the plan's budget of about 88, and each clean eviction from a hart holds a reservation until its Comp. About 3 cycles remain from S4 to the memory job and 3 to 5 from CompAck to the next reservation.
-* `test_perf.test_stream_dirty`: AXI R busy 74.9% and 75.0% on the landed RTL, against at least 80%, with a best figure of 77.0% and 76.9%. The victim read-out runs alongside the memory read, and the tracker does not wait for the victim's write response. The rest is the same tracker limit, plus the trackers that WriteBacks hold through their DataPull and write data.
+* `test_perf.test_stream`: AXI R busy 86.0% and 85.6% on the landed RTL, against at least 90%. The best figure, 87.9% and 88.0%, came with requests handed to S0 in their decode cycle. That hand-off was tried again in this work (87.0% and 87.2%) but brought slice 0's hit figure down to 90.7%, so the one-cycle decode queue stays. Trackers are the limit: a streaming read holds its tracker for 96 to 101 cycles from decode to the next reservation, against the plan's budget of about 88, and each clean eviction from a hart holds a reservation until its Comp. About 3 cycles remain from S4 to the memory job and 3 to 5 from CompAck to the next reservation.
+* `test_perf.test_stream_dirty`: AXI R busy 74.9% and 75.0% on the landed RTL, against at least 80%, with a best figure of 77.0% and 76.9% (76.5% and 76.6% with the hand-off in this work). The victim read-out runs alongside the memory read, and the tracker does not wait for the victim's write response. The rest is the same tracker limit, plus the trackers that WriteBacks hold through their DataPull and write data.
+* Coverage of the branches of the shared pieces in `rtl/common`: 85.7% against 90% (`make coverage`), because no suite of the coverage run pushes an entry into the RAM of a FIFO over 4,096 bits. Every other unit, and the RTL as a whole, meets both coverage figures.
+* Timing with ideal clocks and wires by fan-out: the full design misses 480 MHz by 262.0 ps (`make synth`), on the write-data forwarding queue of `apl_mem_wdp` (read pointer into its own count). The layout estimate meets the clock. Inside one slice the worst such paths also end in the memory port, at its free-entry pick (`mem_free_id_q`, -152.4 ps from the claim of S4 and -96.5 ps from the forwarding queue) and at the poisoned-line table's insert.
 
 The hit target is met on the landed RTL (91.4% and 92.9%), but by a small margin in slice 0, which measured between 89.4% and 92.3% on the RTL states of this work.
 
 Features not built yet:
 
-* The coverage and formal targets of the sign-off plan (`make coverage`, `make formal`). The test runner has an option to run the suites on Verilator with coverage and assertions (`dv/run_tests.py --verilator`), which was not run in this work, so no line or branch figure exists, and no SymbiYosys proof exists.
 * `make pnr` does not yet run the equivalence check, the gate-level test or the reset-from-unknown check.
 
 Weaknesses found and not yet mended:
 
-* With requests handed from decode to S0 in their decode cycle (a throughput change that was tried and taken out), the reduced build's random cases `mixed_d` and `mixed_e` reached the state that the tracker checker's `a_one_holder` refuses, two active trackers on one line. The cause was not found. The landed design keeps the one-cycle decode queue and passes every random case, but one-writer ownership may depend on that cycle.
-* A double-bit directory error zeroes the damaged way, but a tracker that still holds the line can later write the way valid again with tag 0 by its directory update. The occupancy counter then misses the line, and once software clears the fence the way could match a wrong line.
+* The one-holder proof (`make formal`, `trk_holder`) is bounded to 20 cycles from reset with at most 4 of 8 trackers in use, and assumes that a victim is never a held line or another tracker's victim. That relation between the tag pipeline and the trackers is checked in simulation (`a_line_owner`, `a_way_owner`), not proven, and no proof covers the two units together.
+* A hart that holds a line when a double-bit directory error empties the line's way keeps its copy, and the slice no longer lists it. The specification states this (Errors). A double-bit error on a second way of the same row is not taken off the occupancy counter, because only the first damaged way raises the lost-line event.
 * A double-bit data error on a read leaves the requester listed without a copy, because the directory entry was written as for a successful read. The specification states this, so inclusion holds (a listed hart without a copy is allowed), but the sharer vector is wider than needed until the hart is next snooped.
-* The stash engine holds one deferred drop event for the occupancy counters. Two relocations that each also evict a valid line, with no drop-free cycle between them, would lose a drop. The tag pipeline unit test checks against this, but no bound checker does.
-* The reference model does not track ways, so stash placement and relocation are checked only by the directed fill patterns of `test_stash`, not under random traffic. The walk tests leave the harts' own CleanShared and CleanInvalid out of the traffic during walks, because their snoops look the same as the walk's, and `test_flush_under_traffic` settles a few reads of clean lines with the MISS counter, which is itself under test.
-* The hart agent refuses CompData whose two beats disagree on the error flag, which the specification allows after an AXI read error or a data error on beat 1, so that case is not tested. ERR_COUNT saturation at 0xFFFF is not tested.
-* A miss waits while fewer than two writeback buffer entries are free or while all 32 pending-write records wait for write responses. This was confirmed by reading the RTL, and no test fills the pending-write table.
-* The full design misses the clock by 344.6 ps with ideal clocks and wires by fan-out (`make synth`), on the path from the partition flush walk's way selection (`mt_left_q` in `apl_maint`) through the tracker take that the walk shares with ingress into the grant wait registers of `apl_trk_alloc`. The layout estimate meets it. The release broadcast that failed this view before now carries its set and partition from registers and is no longer the worst path.
-* Mutation rows M07 (`apl_data`) and M14 (`apl_maint`) survive their named tests and the other tests tried (`test_axi_errors`, `test_flush_partition`), so the rows of `apl_data` and `apl_maint` do not run in CI yet. M27 is waived by argument, not proved equivalent (`dv/mutants/waivers.tsv`).
+* The reference model checks stash and fill placement under random traffic only where a victim's back-invalidation names a tracker, so victims without holders (M{} and S{}) are not checked, and a hit on such a line widens its allowed ways. Where a walk's operation and a hart's own clean of the same kind meet on a line, the model accepts either reading of the snoops and writes, and in one such case keeps the line as S{} where it is invalid. `test_flush_under_traffic` settles a few reads of clean lines with the MISS counter, which is itself under test.
+* ERR_COUNT saturation at 0xFFFF is not tested.
+* Mutation rows M14 and M27 are waived by argument (`dv/mutants/waivers.tsv`), which uses both waivers allowed. M14 changes only snoop fields that the specification lets the sender drive freely, so no test can catch it and the ports are not strictly equal. An equivalence proof of M27 was tried on `apl_evict` alone and did not finish.
+* Line coverage counts Verilator's statement blocks, and the figures are merged over instances and over both builds, so a gap in one slice or one build alone does not show. The random, model-check, performance, isolation and grid suites do not run in `make coverage`.
 * A REQ credit can trail the decode of the request that it frees by more cycles than the credit logic seems to allow by reading (a port measurement saw up to 171 cycles after the request's first response). The specification sets no bound, and the credit-grant check of the testbench relies only on what the ports prove.
 * Verilator reports SYNCASYNCNET once per reset net, at one synchronous use, and drops the report when that use is waived. The waivers for the checkers' `disable iff` and for the reset synchronizer can therefore hide a synchronous use of a reset in the design from the two full-build runs of `make lint`. The slice run reads no checkers and covers every unit, but not the logic of `apl_llc` itself.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
 * `apl_regs.v` holds about 480 lines of logic, near the split guideline.
-* `.ci/run` took 780 s and 744 s in two runs on this 8-core machine, from a clean clone with an empty HOME, while synthesis runs shared the machine, against an aim of ten minutes. The longest suites in that run were the performance tests (570 s), the default build's random cases (444 s), the ping-pong grid (391 s), the model-check cases (320 s) and the isolation test (304 s).
