@@ -120,7 +120,7 @@ Missed targets (second attempt, so each stands with its best figure):
 * `test_perf.test_stream`: AXI R busy 86.0% and 85.6% on the landed RTL, against at least 90%. The best figure, 87.9% and 88.0%, came with requests handed to S0 in their decode cycle. That hand-off was tried again in this work (87.0% and 87.2%) but brought slice 0's hit figure down to 90.7%, so the one-cycle decode queue stays. Trackers are the limit: a streaming read holds its tracker for 96 to 101 cycles from decode to the next reservation, against the plan's budget of about 88, and each clean eviction from a hart holds a reservation until its Comp. About 3 cycles remain from S4 to the memory job and 3 to 5 from CompAck to the next reservation.
 * `test_perf.test_stream_dirty`: AXI R busy 74.9% and 75.0% on the landed RTL, against at least 80%, with a best figure of 77.0% and 76.9% (76.5% and 76.6% with the hand-off in this work). The victim read-out runs alongside the memory read, and the tracker does not wait for the victim's write response. The rest is the same tracker limit, plus the trackers that WriteBacks hold through their DataPull and write data.
 * Coverage of the branches of the shared pieces in `rtl/common`: 85.7% against 90% (`make coverage`), because no suite of the coverage run pushes an entry into the RAM of a FIFO over 4,096 bits. Every other unit, and the RTL as a whole, meets both coverage figures.
-* Timing with ideal clocks and wires by fan-out: the full design misses 480 MHz by 262.0 ps (`make synth`), on the write-data forwarding queue of `apl_mem_wdp` (read pointer into its own count). The layout estimate meets the clock. Inside one slice the worst such paths also end in the memory port, at its free-entry pick (`mem_free_id_q`, -152.4 ps from the claim of S4 and -96.5 ps from the forwarding queue) and at the poisoned-line table's insert.
+* Timing with ideal clocks and wires by fan-out: the full design misses 480 MHz by 262.0 ps (`make synth`), on the write-data forwarding queue of `apl_mem_wdp` (read pointer into its own count). The layout estimate meets the clock. Inside one slice (`make synth-unit UNIT=apl_slice`), apart from the quota input port's budget, the worst such paths end in the memory port, at its free-entry pick (`mem_free_id_q`, -152.4 ps from the claim of S4 and -96.5 ps from the forwarding queue) and at the poisoned-line table's insert.
 
 The hit target is met on the landed RTL (91.4% and 92.9%), but by a small margin in slice 0, which measured between 89.4% and 92.3% on the RTL states of this work.
 
