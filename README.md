@@ -105,11 +105,11 @@ Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthes
 
 | Run | Figure | Measured by |
 | --- | --- | --- |
-| Full default design, 8 slices of 2 MiB | 3.19 million cells (534,716 registers), no latch, setup met with 1 ps to spare by the layout estimate at the slow corner, and by +296.5 ps (slow) and +854.9 ps (fast) in the corner timing of the netlist, hold +31.4 ps (slow) and -21.2 ps (fast, left to layout to repair); -262.0 ps with ideal clocks and wires by fan-out alone (see the known issues) | `make synth` |
+| Full default design, 8 slices of 2 MiB | 3.17 million cells (534,716 registers), no latch, setup met with 16 ps to spare by the layout estimate at the slow corner, and by +368.7 ps (slow) and +872.0 ps (fast) in the corner timing of the netlist, hold +31.2 ps (slow) and -21.4 ps (fast, left to layout to repair); -263.6 ps with ideal clocks and wires by fan-out alone (see the known issues) | `make synth` |
 | One slice at 256 KiB | setup met by the layout estimate (+8 ps), +211.4 ps (slow) and +798.1 ps (fast) in corner timing; worst ideal-clock slack -157.6 ps, on the quota input port's budget into the tracker allocation, a path that is register to register in the full design | `make synth-unit UNIT=apl_slice` |
 | Tag pipeline at 256 KiB | worst ideal-clock slack -65.6 ps, in the write-queue bypass of the directory | `make synth-unit UNIT=apl_tagpipe` |
 
-The synthesis runs were made on the RTL of this landing without two of its changes: the holder's directory update that a damaged way now drops (a few gates in `apl_tagpipe_decide`) and the separate drop event of a relocation's old way (one more port from the tag pipeline to the occupancy counters). `make synth-units` was not run on all units for this landing. `make pnr` was not run on this RTL. Its last run, on the RTL of an earlier landing, routed one slice of 256 KiB with every net routed, 0 router DRC violations, setup slack +130 ps (slow) and +732 ps (fast) and hold slack +41 ps (slow) and +6.8 ps (fast).
+`make synth` ran on the RTL of this landing. The two unit runs were made on it without two of its changes: the holder's directory update that a damaged way now drops (a few gates in `apl_tagpipe_decide`) and the separate drop event of a relocation's old way (one more port from the tag pipeline to the occupancy counters). `make synth-units` was not run on all units for this landing. `make pnr` was not run on this RTL. Its last run, on the RTL of an earlier landing, routed one slice of 256 KiB with every net routed, 0 router DRC violations, setup slack +130 ps (slow) and +732 ps (fast) and hold slack +41 ps (slow) and +6.8 ps (fast).
 
 ## Known issues
 
@@ -120,7 +120,7 @@ Missed targets (second attempt, so each stands with its best figure):
 * `test_perf.test_stream`: AXI R busy 86.0% and 85.6% on the landed RTL, against at least 90%. The best figure, 87.9% and 88.0%, came with requests handed to S0 in their decode cycle. That hand-off was tried again in this work (87.0% and 87.2%) but brought slice 0's hit figure down to 90.7%, so the one-cycle decode queue stays. Trackers are the limit: a streaming read holds its tracker for 96 to 101 cycles from decode to the next reservation, against the plan's budget of about 88, and each clean eviction from a hart holds a reservation until its Comp. About 3 cycles remain from S4 to the memory job and 3 to 5 from CompAck to the next reservation.
 * `test_perf.test_stream_dirty`: AXI R busy 74.9% and 75.0% on the landed RTL, against at least 80%, with a best figure of 77.0% and 76.9% (76.5% and 76.6% with the hand-off in this work). The victim read-out runs alongside the memory read, and the tracker does not wait for the victim's write response. The rest is the same tracker limit, plus the trackers that WriteBacks hold through their DataPull and write data.
 * Coverage of the branches of the shared pieces in `rtl/common`: 85.7% against 90% (`make coverage`), because no suite of the coverage run pushes an entry into the RAM of a FIFO over 4,096 bits. Every other unit, and the RTL as a whole, meets both coverage figures.
-* Timing with ideal clocks and wires by fan-out: the full design misses 480 MHz by 262.0 ps (`make synth`), on the write-data forwarding queue of `apl_mem_wdp` (read pointer into its own count). The layout estimate meets the clock. Inside one slice (`make synth-unit UNIT=apl_slice`), apart from the quota input port's budget, the worst such paths end in the memory port, at its free-entry pick (`mem_free_id_q`, -152.4 ps from the claim of S4 and -96.5 ps from the forwarding queue) and at the poisoned-line table's insert.
+* Timing with ideal clocks and wires by fan-out: the full design misses 480 MHz by 263.6 ps (`make synth`), on the path from the S4 operation register of the tag pipeline (a writeback buffer claim) to the free-entry pick of the memory port (`mem_free_id_q` in `apl_mem_wbb`). The layout estimate and the corner timing meet the clock. Inside one slice (`make synth-unit UNIT=apl_slice`), apart from the quota input port's budget, the worst such paths also end in the memory port, at the same pick (-152.4 ps from the claim and -96.5 ps from the write-data forwarding queue) and at the poisoned-line table's insert.
 
 The hit target is met on the landed RTL (91.4% and 92.9%), but by a small margin in slice 0, which measured between 89.4% and 92.3% on the RTL states of this work.
 
