@@ -225,3 +225,146 @@ def start(env, kind, slice_index=0):
     if not enabled():
         return None
     return StepLog(env, kind, slice_index).start()
+
+
+PHASES = (("decode to S4", "take", "s4"), ("S4 to AR", "s4", "ar"), ("AR to first R beat", "ar", "r0"),
+          ("first R beat to DAT out beat 0", "r0", "dat0"), ("DAT out beat 0 to CompAck decoded", "dat0", "ack"),
+          ("CompAck decoded to reservable", "ack", "free"))
+HOLD_KINDS = ("read", "EvictClean", "WriteBack", "other", "grant")
+
+
+class TrackerStats:
+    """Mean trackers held per request kind and mean phases of streaming reads in one slice
+
+    A tracker counts from its take at decode (or by the walk) until the cycle after its release,
+    the first cycle in which it can be offered again. A grant reservation counts while the
+    reservation is unused. Phases are taken from reads decoded in the window that missed.
+    """
+
+    def __init__(self, env, slice_index):
+        self.env = env
+        self.slice_index = slice_index
+        self.sl = env.dut.u_llc.g_slice[slice_index].u_slice
+        self.kind = {}
+        self.held = dict.fromkeys(HOLD_KINDS, 0)
+        self.reads = {}
+        self.done = []
+        self.cycles = 0
+        self.req_flits = 0
+        self.decodes = 0
+        self.head_no_trk = 0
+        self.s0_stall = 0
+        self.freeing = []
+
+    async def run(self, first, last):
+        clk = self.env.dut.clk
+        while self.env.sched.now() < first:
+            await FallingEdge(clk)
+        while self.env.sched.now() < last:
+            await FallingEdge(clk)
+            self._sample(self.env.sched.now())
+
+    def _kind(self, op):
+        if op in READS:
+            return "read"
+        if op == flits.EVICT_CLEAN:
+            return "EvictClean"
+        if op == flits.WRITE_BACK:
+            return "WriteBack"
+        return "other"
+
+    def _sample(self, cycle):
+        sl = self.sl
+        self.cycles += 1
+
+        # Count held trackers, then apply this cycle's releases and takes
+        for kind in self.kind.values():
+            self.held[kind] += 1
+        self.held["grant"] += read_int(sl.u_trk.u_alloc.al_rsv_q)
+        for trk in self.freeing:
+            self.kind.pop(trk, None)
+        self.freeing = []
+
+        # Follow the REQ channel and the decode stage
+        self.req_flits += read_int(sl.req_valid_i)
+        u_req = sl.u_ingress.u_req
+        if read_int(u_req.ig_valid_d1) == 1 and read_int(sl.trk_free) == 0:
+            self.head_no_trk += 1
+        if read_int(sl.ig_req_valid) == 1 and read_int(sl.tp_req_ready) == 0:
+            self.s0_stall += 1
+
+        # Takes at decode and by the walk
+        if read_int(sl.ig_take) == 1:
+            self.decodes += 1
+            trk = read_int(sl.trk_free_id)
+            kind = self._kind(read_int(u_req.ig_op_d1))
+            self.kind[trk] = kind
+            if kind == "read":
+                self.reads[trk] = {"take": cycle}
+        elif read_int(sl.trk_mt_take) == 1:
+            self.kind[read_int(sl.trk_free_id)] = "other"
+
+        # Steps of reads
+        if read_int(sl.tp_start_valid) == 1:
+            start = read_int(sl.tp_start)
+            rec = self.reads.get(bits(start, J.STF_TRK_LSB, J.TRK_W))
+            if rec is not None and bits(start, J.STF_MODE_LSB, J.STM_W) == J.STM_ACTIVE:
+                rec.setdefault("s4", cycle)
+        if read_int(sl.m_axi_arvalid) == 1 and read_int(sl.m_axi_arready) == 1:
+            rec = self.reads.get(read_int(sl.m_axi_arid))
+            if rec is not None:
+                rec.setdefault("ar", cycle)
+        if read_int(sl.m_axi_rvalid) == 1 and read_int(sl.m_axi_rready) == 1:
+            rec = self.reads.get(read_int(sl.m_axi_rid))
+            if rec is not None:
+                rec.setdefault("r0", cycle)
+        if read_int(sl.dato_valid_o) == 1:
+            msg = flits.unpack(flits.DATO, read_int(sl.dato_flit_o))
+            rec = self.reads.get(msg.trk)
+            if rec is not None and msg.beat == 0:
+                rec.setdefault("dat0", cycle)
+        if read_int(sl.ig_rsp_valid) == 1:
+            event = read_int(sl.ig_rsp)
+            if bits(event, J.REF_OP_LSB, J.RSPI_OP_W) == flits.COMP_ACK:
+                rec = self.reads.get(bits(event, J.REF_TRK_LSB, J.TRK_W))
+                if rec is not None:
+                    rec.setdefault("ack", cycle)
+
+        # Releases, reservable from the next cycle
+        if read_int(sl.u_trk.trk_rel_valid) == 1:
+            trk = read_int(sl.u_trk.trk_rel_id)
+            self.freeing.append(trk)
+            rec = self.reads.pop(trk, None)
+            if rec is not None:
+                rec["free"] = cycle + 1
+                self.done.append(rec)
+
+    def report(self, log):
+        name = f"tracker use, slice {self.slice_index}"
+        if not self.cycles:
+            log.info(f"{name}: nothing sampled")
+            return
+        held = ", ".join(f"{kind} {self.held[kind] / self.cycles:.1f}" for kind in HOLD_KINDS)
+        log.info(f"{name}: mean trackers held over {self.cycles} cycles: {held}")
+        log.info(f"{name}: REQ flits {self.req_flits / self.cycles:.3f} a cycle, "
+                 f"takes {self.decodes / self.cycles:.3f} a cycle, "
+                 f"head waiting for a tracker {100 * self.head_no_trk / self.cycles:.1f}% of cycles, "
+                 f"S0 refusing a new request {100 * self.s0_stall / self.cycles:.1f}% of cycles")
+        misses = [rec for rec in self.done if all(step in rec for step in ("take", "s4", "ar", "r0", "dat0", "ack"))]
+        if not misses:
+            log.info(f"{name}: no read miss finished in the window")
+            return
+        total = 0.0
+        for label, begin, end in PHASES:
+            mean = sum(rec[end] - rec[begin] for rec in misses) / len(misses)
+            total += mean
+            log.info(f"{name}: {len(misses)} read misses, {label}: mean {mean:.1f} cycles")
+        log.info(f"{name}: read miss from decode to reservable: mean {total:.1f} cycles")
+
+
+def tracker_stats(env, slices, first, last):
+    """Start tracker statistics of the given number of slices between two cycles; returns the collectors"""
+    stats = [TrackerStats(env, index) for index in range(slices)]
+    for item in stats:
+        cocotb.start_soon(item.run(first, last))
+    return stats

@@ -107,7 +107,12 @@ async def stream(dut, name, seed, write_share, target):
     warm = 4 * env.sets * NUM_SLICES
     await env.wait_for(lambda: env.model.coverage.get(("axi", "read"), 0) >= warm, limit=200_000, step=256)
     steplog.start(env, "dirty" if write_share else "clean")
+    # Follow the trackers over the same window
+    first = env.sched.now() + MEASURED_CYCLES // 10
+    stats = steplog.tracker_stats(env, NUM_SLICES, first, first + MEASURED_CYCLES - 2 * (MEASURED_CYCLES // 10))
     window, busy = await measure(env, "rbeat")
+    for item in stats:
+        item.report(env.log)
     for agent in harts:
         agent.stop_traffic()
     await env.drain(limit=100_000)
