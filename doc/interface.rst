@@ -1453,8 +1453,9 @@ the head of the REQ buffer works as follows:
 The REQ credit of a decoded request is returned in the cycle after its decode
 when no earlier REQ credit is still owed. Otherwise it follows the owed
 credits in order at one a cycle (see `Link layer`_). The owed credits shrink
-by one in every cycle without a decode. This document sets no bound on how far
-a REQ credit may trail the decode of the request that it frees.
+by one in every cycle without a decode. A request being decoded holds one of
+the 16 REQ credits, so at most 15 are owed ahead of it, and its credit is
+returned at most 16 cycles after its decode.
 
 The partition is checked in every cycle in which the head request waits, so
 its decode cycle is the cycle of its RetryAck decision or of its tracker

@@ -22,6 +22,7 @@ module apl_ingress_chk (
     ig_dat_buf_count,
     req_owed,
     req_stage_valid,
+    req_decode,
     rsp_owed,
     dat_owed,
     snp_crd_cnt,
@@ -84,6 +85,7 @@ module apl_ingress_chk (
   input wire [DAT_COUNT_W-1:0] ig_dat_buf_count;
   input wire [CRD_W-1:0] req_owed;
   input wire req_stage_valid;
+  input wire req_decode;
   input wire [CRD_W-1:0] rsp_owed;
   input wire [CRD_W-1:0] dat_owed;
   input wire [CRD_W-1:0] snp_crd_cnt;
@@ -178,6 +180,51 @@ module apl_ingress_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       dat_sender_crd + int'(ig_dat_buf_count) + int'(dat_owed) + int'(dati_crd_o) == DAT_BUF_DEPTH)
   else $error("DAT credits lost or duplicated");
+
+  // Match each REQ credit after the link-up credits with the oldest decode still owed one.
+  // No more than the buffer depth of decodes can be owed, so the ring never wraps onto itself.
+  localparam integer REQ_RING = 2 * REQ_BUF_DEPTH;
+
+  int req_linkup_left;
+  int req_cycle;
+  int req_head;
+  int req_tail;
+  int req_stamp[REQ_RING];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_linkup_left <= REQ_BUF_DEPTH;
+      req_cycle <= 0;
+      req_head <= 0;
+      req_tail <= 0;
+    end else begin
+      req_cycle <= req_cycle + 1;
+      if (req_crd_o && (req_linkup_left > 0)) begin
+        req_linkup_left <= req_linkup_left - 1;
+      end else if (req_crd_o && (req_head != req_tail)) begin
+        req_head <= req_head + 1;
+      end
+      if (req_decode) begin
+        req_stamp[req_tail%REQ_RING] <= req_cycle;
+        req_tail <= req_tail + 1;
+      end
+    end
+  end
+
+  // A REQ credit goes out within the buffer depth of its decode, because at most one less than
+  // the depth can be owed ahead of it
+  a_req_credit_lag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_crd_o && (req_linkup_left == 0) |->
+      (req_head != req_tail) && (req_cycle - req_stamp[req_head%REQ_RING] <= REQ_BUF_DEPTH))
+  else $error("REQ credit without a decode, or more than %0d cycles after it", REQ_BUF_DEPTH);
+  a_req_credit_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (req_head == req_tail) || (req_cycle - req_stamp[req_head%REQ_RING] <= REQ_BUF_DEPTH))
+  else $error("REQ credit not returned within %0d cycles of its decode", REQ_BUF_DEPTH);
+  a_req_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) req_tail - req_head < REQ_RING)
+  else $error("REQ decodes owed a credit overflow the checker ring");
 
   // Credits flow only once the link is up, and the link stays up
   a_crd_after_link :
