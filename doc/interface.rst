@@ -1468,13 +1468,6 @@ transaction at the slice ports in either direction, counting the snoops and
 answers of its victim and its AXI traffic. With ``QUOTA_EN`` = 0 nothing is
 refused and no CreditGrant is ever sent.
 
-A request that is answered with Comp alone, with no snoop, data transfer or
-memory access (for example an EvictClean, a stale WriteBack, or a CleanShared
-of a line that needs no write), releases its tracker in the cycle after the
-slice decides it. Its Comp waits in a queue of up to 4 such Comps and can leave
-the slice after the messages of a later request for the same line. When the
-queue is full, the request keeps its tracker until its Comp is sent.
-
 The slice counts the refused requests that each hart owes it. A request stays
 owed from its RetryAck until its granted resend is decoded. When a partition
 has harts with refused requests not yet granted, its count is below its quota,
