@@ -1447,8 +1447,9 @@ the head of the REQ buffer works as follows:
    free tracker, so other partitions' requests behind it keep moving.
 #. A granted resend takes the tracker reserved for its grant.
 #. Any other request waits at the head until a tracker is free for it and
-   takes it. While it waits, the REQ buffer is not drained and no REQ credit
-   is returned.
+   takes it. While it waits, the REQ buffer is not drained and no further
+   REQ credit is earned, but credits already owed are still returned at one
+   a cycle.
 
 The REQ credit of a decoded request is returned in the cycle after its decode
 when no earlier REQ credit is still owed. Otherwise it follows the owed
@@ -1771,7 +1772,8 @@ set, tracker or buffer.
      - The miss waits without a response and goes on after a line of its set
        is released. Hits in that set and requests for other lines go on.
    * - No tracker free
-     - The REQ buffer stops draining and REQ credits stop. Requests are
+     - The REQ buffer stops draining and earns no further REQ credits, while
+       credits already owed still go out at one a cycle. Requests are
        later served in arrival order. Snoop answers, CompAcks and data keep
        flowing.
    * - Partition at its quota
