@@ -7,6 +7,7 @@ module apl_mem #(
     rst_n,
     trk_mjob_valid_i,
     mem_trk_mjob_ready_o,
+    mem_rd_ready_o,
     trk_mjob_i,
     ev_mjob_valid_i,
     mem_ev_mjob_ready_o,
@@ -91,6 +92,7 @@ module apl_mem #(
   // Memory jobs and completions
   input wire trk_mjob_valid_i;
   output wire mem_trk_mjob_ready_o;
+  output wire mem_rd_ready_o;
   input wire [MJOB_W-1:0] trk_mjob_i;
   input wire ev_mjob_valid_i;
   output wire mem_ev_mjob_ready_o;
@@ -291,6 +293,8 @@ module apl_mem #(
 
   // Jobs of any other kind are taken and dropped, and the bound checker flags them
   assign mem_ev_mjob_ready_o = mem_en_q && (!mem_ev_cancel_job || mem_cancel_grant[CANCEL_EV]);
+  // The read side's own ready lets a tracker offer a read only when it is taken
+  assign mem_rd_ready_o = mem_rd_ready;
   assign mem_trk_mjob_ready_o = mem_trk_wait_job ? mem_rd_ready :
       (mem_en_q && (!mem_trk_cancel_job || mem_cancel_grant[CANCEL_TRK]));
 

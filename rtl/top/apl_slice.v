@@ -300,6 +300,7 @@ module apl_slice #(
   // Memory jobs and data streams
   wire trk_mjob_valid;
   wire mem_trk_mjob_ready;
+  wire mem_rd_ready;
   wire [MJOB_W-1:0] trk_mjob;
   wire ev_mjob_valid;
   wire mem_ev_mjob_ready;
@@ -594,6 +595,7 @@ module apl_slice #(
       .dt_ddone_i          (dt_ddone),
       .trk_mjob_valid_o    (trk_mjob_valid),
       .mem_trk_mjob_ready_i(mem_trk_mjob_ready),
+      .mem_rd_ready_i      (mem_rd_ready),
       .trk_mjob_o          (trk_mjob),
       .mem_mdone_valid_i   (mem_mdone_valid),
       .mem_mdone_i         (mem_mdone),
@@ -652,6 +654,7 @@ module apl_slice #(
       .rst_n                 (rst_n),
       .trk_mjob_valid_i      (trk_mjob_valid),
       .mem_trk_mjob_ready_o  (mem_trk_mjob_ready),
+      .mem_rd_ready_o        (mem_rd_ready),
       .trk_mjob_i            (trk_mjob),
       .ev_mjob_valid_i       (ev_mjob_valid),
       .mem_ev_mjob_ready_o   (mem_ev_mjob_ready),

@@ -53,6 +53,7 @@ module apl_trk #(
     dt_ddone_i,
     trk_mjob_valid_o,
     mem_trk_mjob_ready_i,
+    mem_rd_ready_i,
     trk_mjob_o,
     mem_mdone_valid_i,
     mem_mdone_i,
@@ -148,6 +149,7 @@ module apl_trk #(
   // Memory jobs
   output wire trk_mjob_valid_o;
   input wire mem_trk_mjob_ready_i;
+  input wire mem_rd_ready_i;
   output wire [MJOB_W-1:0] trk_mjob_o;
   input wire mem_mdone_valid_i;
   input wire [MDONE_W-1:0] mem_mdone_i;
@@ -175,6 +177,31 @@ module apl_trk #(
   wire trk_vrel_valid;
   wire [TRK_W-1:0] trk_vrel_id;
   wire trk_vrel_next_valid;
+
+  // Memory job of a start that reads memory with no dirty victim, sent from the start
+  wire trk_read_start;
+  wire trk_read_direct;
+  wire [NUM_TRK-1:0] trk_read_direct_oh;
+  wire [HST_W-1:0] trk_start_vic_state;
+  wire [MJOB_W-1:0] trk_read_job;
+  wire trk_mjob_issued;
+  wire [MJOB_W-1:0] trk_mjob_issue_job;
+
+  // Releases taken straight from a CompAck, and releases from the issue port
+  wire [NUM_TRK-1:0] trk_ack_last;
+  wire [NUM_TRK-1:0] trk_rel_fast_oh;
+  wire trk_fast_ok;
+  wire trk_fast_load;
+  reg [REL_W-1:0] trk_fast_fields;
+  reg trk_fast_valid_q;
+  reg [TRK_W-1:0] trk_fast_id_q;
+  reg [REL_W-1:0] trk_fast_data_q;
+  reg trk_fast_last_q;
+  wire trk_fast_pick;
+  wire trk_slow_valid;
+  wire trk_slow_ready;
+  wire [TRK_W-1:0] trk_slow_id;
+  wire [REL_W-1:0] trk_slow_data;
 
   // Registered eviction events
   reg trk_edone_valid_q;
@@ -400,6 +427,8 @@ module apl_trk #(
           .trk_edone_i     (trk_edone_oh[entry]),
           .trk_edone_kind_i(trk_edone_q[EDF_KIND_LSB+:EDK_W]),
           .trk_rel_i       (trk_rel_oh[entry]),
+          .trk_rel_fast_i  (trk_rel_fast_oh[entry]),
+          .trk_read_direct_i(trk_read_direct_oh[entry]),
           .trk_op_req_o    (trk_op_req[entry]),
           .trk_op_o        (trk_op_data[entry*OP_W+:OP_W]),
           .trk_op_load_i   (trk_op_load[entry]),
@@ -418,6 +447,7 @@ module apl_trk #(
           .trk_mjob_load_i (trk_mjob_load[entry]),
           .trk_rel_req_o   (trk_rel_req[entry]),
           .trk_rel_load_i  (trk_rel_load[entry]),
+          .trk_ack_last_o  (trk_ack_last[entry]),
           .trk_hold_o      (trk_hold[entry]),
           .trk_startable_o (trk_startable[entry]),
           .trk_updating_o  (trk_updating[entry])
@@ -523,11 +553,29 @@ module apl_trk #(
       .trk_data_i (trk_mjob_data),
       .trk_load_o (trk_mjob_load),
       .trk_sent_o (trk_mjob_sent),
-      .trk_valid_o(trk_mjob_valid_o),
+      .trk_valid_o(trk_mjob_issued),
       .trk_ready_i(mem_trk_mjob_ready_i),
-      .trk_data_o (trk_mjob_o),
+      .trk_data_o (trk_mjob_issue_job),
       .trk_index_o(trk_mjob_index)
   );
+
+  // Send the read of a start with no dirty victim in the start's cycle, while the issue port
+  // is idle and the memory port's read side is ready. The read side's ready is a register, so
+  // the job is shown only when it is taken.
+  assign trk_start_vic_state = tp_start_i[STF_VIC_STATE_LSB+:HST_W];
+  assign trk_read_start = tp_start_valid_i && (tp_start_i[STF_MODE_LSB+:STM_W] == STM_ACTIVE) &&
+      (tp_start_i[STF_SRC_LSB+:SRC_W] == SRC_MEM) && !(tp_start_i[STF_VIC_VALID_LSB] &&
+      ((trk_start_vic_state == HST_M) || (trk_start_vic_state == HST_O)));
+  assign trk_read_direct = trk_read_start && !trk_mjob_issued && mem_rd_ready_i;
+  assign trk_read_direct_oh = trk_start_oh & {NUM_TRK{trk_read_direct}};
+
+  assign trk_read_job[MJF_KIND_LSB+:MJK_W] = MJK_READ;
+  assign trk_read_job[MJF_TRK_LSB+:TRK_W] = tp_start_i[STF_TRK_LSB+:TRK_W];
+  assign trk_read_job[MJF_LINE_LSB+:LINE_W] = tp_start_i[STF_LINE_LSB+:LINE_W];
+  assign trk_read_job[MJF_WBB_LSB+:WBB_W] = tp_start_i[STF_WBB_LSB+:WBB_W];
+
+  assign trk_mjob_valid_o = trk_mjob_issued || trk_read_direct;
+  assign trk_mjob_o = trk_mjob_issued ? trk_mjob_issue_job : trk_read_job;
 
   // Load each release with its tracker's partition and set
   generate
@@ -537,7 +585,7 @@ module apl_trk #(
     end
   endgenerate
 
-  // Releases, one per cycle, always taken
+  // Releases of other trackers, through the issue port
   apl_trk_issue #(
       .NUM_REQ   (NUM_TRK),
       .GROUP_SIZE(ISSUE_GROUP),
@@ -549,11 +597,56 @@ module apl_trk #(
       .trk_data_i (trk_rel_fields),
       .trk_load_o (trk_rel_load),
       .trk_sent_o (trk_rel_sent),
-      .trk_valid_o(trk_rel_valid),
-      .trk_ready_i(1'b1),
-      .trk_data_o (trk_rel_data),
-      .trk_index_o(trk_rel_id)
+      .trk_valid_o(trk_slow_valid),
+      .trk_ready_i(trk_slow_ready),
+      .trk_data_o (trk_slow_data),
+      .trk_index_o(trk_slow_id)
   );
+
+  // Release a tracker whose CompAck is its last step in the cycle after the CompAck. The fast
+  // register takes one such tracker while it is free or being sent, and any other goes through
+  // the issue port. The two sources alternate when both wait, so neither starves.
+  assign trk_fast_pick = trk_fast_valid_q && (!trk_slow_valid || !trk_fast_last_q);
+  assign trk_fast_ok = !trk_fast_valid_q || trk_fast_pick;
+  assign trk_rel_fast_oh = (trk_ack_oh & trk_ack_last) & {NUM_TRK{trk_fast_ok}};
+  assign trk_fast_load = |trk_rel_fast_oh;
+  assign trk_slow_ready = !trk_fast_pick;
+
+  integer fast_entry;
+  always @* begin
+    trk_fast_fields = {REL_W{1'b0}};
+    for (fast_entry = 0; fast_entry < NUM_TRK; fast_entry = fast_entry + 1) begin
+      trk_fast_fields = trk_fast_fields |
+          ({REL_W{trk_ack_oh[fast_entry]}} & trk_rel_fields[fast_entry*REL_W+:REL_W]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_fast_valid_q <= 1'b0;
+      trk_fast_id_q <= {TRK_W{1'b0}};
+      trk_fast_last_q <= 1'b0;
+    end else begin
+      trk_fast_valid_q <= trk_fast_load || (trk_fast_valid_q && !trk_fast_pick);
+      if (trk_fast_load) begin
+        trk_fast_id_q <= ig_rsp_i[REF_TRK_LSB+:TRK_W];
+      end
+      if (trk_fast_valid_q && trk_slow_valid) begin
+        trk_fast_last_q <= trk_fast_pick;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trk_fast_load) begin
+      trk_fast_data_q <= trk_fast_fields;
+    end
+  end
+
+  // One release a cycle, always taken
+  assign trk_rel_valid = trk_fast_pick || trk_slow_valid;
+  assign trk_rel_id = trk_fast_pick ? trk_fast_id_q : trk_slow_id;
+  assign trk_rel_data = trk_fast_pick ? trk_fast_data_q : trk_slow_data;
 
   // Merge credit grants into RSP out, alternating when both wait
   assign trk_cg_flit[RSPOF_OP_LSB+:RSPO_OP_W] = RSPO_CREDIT_GRANT;

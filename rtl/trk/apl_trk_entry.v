@@ -22,6 +22,8 @@ module apl_trk_entry #(
     trk_edone_i,
     trk_edone_kind_i,
     trk_rel_i,
+    trk_rel_fast_i,
+    trk_read_direct_i,
     trk_op_req_o,
     trk_op_o,
     trk_op_load_i,
@@ -40,6 +42,7 @@ module apl_trk_entry #(
     trk_mjob_load_i,
     trk_rel_req_o,
     trk_rel_load_i,
+    trk_ack_last_o,
     trk_hold_o,
     trk_startable_o,
     trk_updating_o
@@ -89,6 +92,8 @@ module apl_trk_entry #(
   input wire trk_edone_i;
   input wire [EDK_W-1:0] trk_edone_kind_i;
   input wire trk_rel_i;
+  input wire trk_rel_fast_i;
+  input wire trk_read_direct_i;
 
   // Requests onto the issue ports
   output wire trk_op_req_o;
@@ -109,6 +114,7 @@ module apl_trk_entry #(
   input wire trk_mjob_load_i;
   output wire trk_rel_req_o;
   input wire trk_rel_load_i;
+  output wire trk_ack_last_o;
 
   // State for the checker
   output wire trk_hold_o;
@@ -189,7 +195,7 @@ module apl_trk_entry #(
       end
       EST_ACTIVE: begin
         if (en_finished) begin
-          en_state_d = EST_REL;
+          en_state_d = trk_rel_fast_i ? EST_REL_SENT : EST_REL;
         end
       end
       EST_DONE: begin
@@ -251,6 +257,7 @@ module apl_trk_entry #(
       .clk              (clk),
       .rst_n            (rst_n),
       .trk_plan_i       (en_start_plan),
+      .trk_read_sent_i  (trk_read_direct_i),
       .trk_active_i     (en_active),
       .trk_updated_i    (en_updated),
       .tp_start_i       (tp_start_i),
@@ -285,6 +292,7 @@ module apl_trk_entry #(
       .trk_mjob_o       (trk_mjob_o),
       .trk_mjob_load_i  (trk_mjob_load_i),
       .trk_finished_o   (en_finished),
+      .trk_ack_last_o   (trk_ack_last_o),
       .trk_updating_o   (trk_updating_o)
   );
 

@@ -6,6 +6,7 @@ module apl_trk_flow #(
     clk,
     rst_n,
     trk_plan_i,
+    trk_read_sent_i,
     trk_active_i,
     trk_updated_i,
     tp_start_i,
@@ -40,6 +41,7 @@ module apl_trk_flow #(
     trk_mjob_o,
     trk_mjob_load_i,
     trk_finished_o,
+    trk_ack_last_o,
     trk_updating_o
 );
 
@@ -54,6 +56,7 @@ module apl_trk_flow #(
 
   // Start with a plan, and the tracker's own state
   input wire trk_plan_i;
+  input wire trk_read_sent_i;
   input wire trk_active_i;
   input wire trk_updated_i;
   input wire [START_W-1:0] tp_start_i;
@@ -92,8 +95,9 @@ module apl_trk_flow #(
   output wire [MJOB_W-1:0] trk_mjob_o;
   input wire trk_mjob_load_i;
 
-  // Every step over, and a directory update outstanding
+  // Every step over, only the CompAck left, and a directory update outstanding
   output wire trk_finished_o;
+  output wire trk_ack_last_o;
   output wire trk_updating_o;
 
   // Plan of the active flow
@@ -138,6 +142,7 @@ module apl_trk_flow #(
 
   wire fl_snoop_ok;
   wire fl_need_drop;
+  wire fl_rest_done;
   wire fl_finished;
 
 
@@ -306,7 +311,7 @@ module apl_trk_flow #(
       fl_seen_q <= {SEEN_W{1'b0}};
     end else if (trk_plan_i) begin
       fl_need_q <= fl_need_plan;
-      fl_load_q <= {LOAD_W{1'b0}};
+      fl_load_q <= {{(LOAD_W - 1) {1'b0}}, trk_read_sent_i} << LOAD_READ;
       fl_seen_q <= {SEEN_W{1'b0}};
     end else if (trk_active_i) begin
       fl_need_q <= fl_need_q | fl_need_more;
@@ -367,7 +372,7 @@ module apl_trk_flow #(
 
   // Release once every step is over
   assign fl_snoop_ok = !fl_need_q[NEED_SNP] || fl_seen_q[SEEN_SNP];
-  assign fl_finished = (!fl_need_q[NEED_EXP_ARRAY] || fl_seen_q[SEEN_EXP_ARRAY]) &&
+  assign fl_rest_done = (!fl_need_q[NEED_EXP_ARRAY] || fl_seen_q[SEEN_EXP_ARRAY]) &&
       (!fl_need_q[NEED_EXP_FILL] || fl_seen_q[SEEN_FILL]) && fl_snoop_ok &&
       (!fl_need_q[NEED_PULL] || fl_seen_q[SEEN_LANDED]) &&
       (!(fl_deposit_q && fl_seen_q[SEEN_SNP] && fl_seen_q[SEEN_SNP_DATA]) ||
@@ -380,11 +385,12 @@ module apl_trk_flow #(
       (!fl_need_q[NEED_CANCEL] || fl_load_q[LOAD_CANCEL]) &&
       (!fl_need_q[NEED_FLUSH] || fl_seen_q[SEEN_FLUSH]) &&
       (!fl_need_q[NEED_DIRUPD] || fl_seen_q[SEEN_DIRUPD]) &&
-      (!fl_need_q[NEED_ACK] || fl_seen_q[SEEN_ACK] || trk_ack_i) &&
       (!fl_need_q[NEED_VIC] || fl_seen_q[SEEN_VIC]) &&
       (!fl_need_q[NEED_OFFER] || fl_seen_q[SEEN_OFFER]);
+  assign fl_finished = fl_rest_done && (!fl_need_q[NEED_ACK] || fl_seen_q[SEEN_ACK] || trk_ack_i);
 
   assign trk_finished_o = fl_finished;
+  assign trk_ack_last_o = trk_active_i && fl_rest_done && fl_need_q[NEED_ACK] && !fl_seen_q[SEEN_ACK];
   assign trk_updating_o = trk_active_i && fl_load_q[LOAD_DIRUPD] && !fl_seen_q[SEEN_DIRUPD];
 
 endmodule

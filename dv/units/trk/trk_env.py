@@ -25,7 +25,7 @@ INPUT_ZERO = (
     "ig_refuse_part_i", "tp_cam_valid_s1_i", "tp_cam_line_s1_i", "tp_cam_trk_s1_i", "tp_cam_replay_s1_i",
     "tp_start_valid_i", "tp_start_i", "tp_trk_op_ready_i", "ig_rspo_ready_i", "ig_rsp_valid_i", "ig_rsp_i",
     "hm_trk_snp_ready_i", "hm_sdone_valid_i", "hm_sdone_i", "dt_trk_djob_ready_i", "dt_ddone_valid_i",
-    "dt_ddone_i", "mem_trk_mjob_ready_i", "mem_mdone_valid_i", "mem_mdone_i", "ev_edone_valid_i",
+    "dt_ddone_i", "mem_trk_mjob_ready_i", "mem_rd_ready_i", "mem_mdone_valid_i", "mem_mdone_i", "ev_edone_valid_i",
     "ev_edone_i", "mem_wbb_freed_i", "mt_rsv_req_i", "mt_rsv_part_i",
 )
 
@@ -524,6 +524,8 @@ class TrkEnv:
         self.drive["ig_rspo_ready_i"] = int(rng.random() < self.ready["rspo"])
         self.drive["hm_trk_snp_ready_i"] = int(rng.random() < self.ready["snp"])
         self.drive["mem_trk_mjob_ready_i"] = int(rng.random() < self.ready["mjob"])
+        # The memory port takes reads and other jobs alike here, so its read side shares the ready
+        self.drive["mem_rd_ready_i"] = self.drive["mem_trk_mjob_ready_i"]
         # Expectations are always taken at once, reads when the read queue has room
         ready = int(rng.random() < self.ready["djob"])
         if self._int(dut.trk_djob_valid_o):
