@@ -17,8 +17,12 @@ from tb.traffic import HitTraffic, StreamTraffic  # noqa: E402
 
 MEASURED_CYCLES = 12_500
 
+# Added to every test's seed, to repeat the measurements on other traffic outside CI
+SEED_OFFSET = int(os.environ.get("APL_PERF_SEED", "0"))
+
 
 def perf_config(seed):
+    seed += SEED_OFFSET
     # Credits come back at once and memory answers after 72 cycles, so neither limits the result
     mesh = MeshConfig(latency=(1, 1), stall_chance=0.0, out_depth=32, credit_delay=(0, 0),
                       first_credit_delay=(1, 1))
