@@ -170,6 +170,142 @@ A line is read a grid after it was stashed, and by then the consumer's
 256-line private cache has replaced it, so every read is served by the slice
 from the consumer's ways.
 
+Throughput
+==========
+
+``test_perf.py`` measures the three throughput targets of the Appleby-LLC
+interface specification (Measured targets) on the default build, with the
+perf suite (``dv/run_tests.py perf``, part of ``make test``). Each test runs
+12,500 cycles of traffic and measures the middle 10,000, and each figure is
+given per slice. The mesh returns credits at once and memory answers after 72
+cycles, so neither limits the result. Set ``APL_STEPLOG=1`` to log every step
+of one request in slice 0.
+
+.. list-table:: Throughput tests
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Test
+     - Workload
+     - Measure and target
+   * - ``test_hit_throughput``
+     - Eight harts read random resident lines and evict clean
+     - DAT out flits per cycle, at least 90%
+   * - ``test_stream``
+     - Eight harts stream reads of lines that miss, with 4-way masks, and
+       evict clean
+     - AXI R beats per cycle, at least 90%
+   * - ``test_stream_dirty``
+     - As above, with half of the lines written and written back
+     - AXI R beats per cycle, at least 80%
+
+The two stream tests also report, per slice and over the measured window,
+where the trackers go. A tracker counts from its take at decode (or by the
+walk) to the first cycle after its release, in which it can be offered again.
+The means are given for reads, EvictClean, WriteBack and other requests, and
+for grant reservations not yet used by their resend. For the read misses
+decoded in the window, the test reports the mean cycles of each phase below.
+
+.. list-table:: Phases of a read miss
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Phase
+     - Ends with
+   * - Decode to S4
+     - The start that makes the read active
+   * - S4 to AR
+     - The AR handshake of the read
+   * - AR to first R beat
+     - The first R handshake of the read
+   * - First R beat to DAT out beat 0
+     - Beat 0 of the CompData at DAT out
+   * - DAT out beat 0 to CompAck decoded
+     - The CompAck leaving the RSP in decode
+   * - CompAck decoded to reservable
+     - The first cycle after the tracker's release
+
+The tests also report the REQ flits and tracker takes per cycle, the share of
+cycles in which the request at the head of the REQ buffer waits for a
+tracker, and the share in which S0 refuses a new request.
+
+The figures below were measured with ``make test`` (``test_perf``), slice 0
+then slice 1, on the RTL before and after the change that sends a read's
+memory job from its start rather than through the memory job arbiter, and
+releases a tracker whose CompAck is its last step in the cycle after the
+CompAck.
+
+.. list-table:: Stream figures
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Before
+     - After
+   * - ``test_stream``, AXI R busy
+     - 86.0%, 85.6%
+     - 89.2%, 89.3%
+   * - Trackers held by reads
+     - 42.2, 42.0
+     - 41.5, 41.3
+   * - Trackers held by EvictClean
+     - 4.6, 4.6
+     - 4.9, 4.9
+   * - Grant reservations
+     - 0.6, 1.1
+     - 1.2, 0.1
+   * - REQ flits per cycle
+     - 0.90, 0.91
+     - 0.94, 0.90
+   * - Head waiting for a tracker
+     - 10.0%, 12.7%
+     - 9.8%, 1.6%
+   * - Decode to S4
+     - 5.0, 5.0
+     - 5.0, 5.0
+   * - S4 to AR
+     - 7.0, 7.0
+     - 4.0, 4.0
+   * - AR to first R beat
+     - 74.0, 73.9
+     - 74.0, 73.5
+   * - First R beat to DAT out beat 0
+     - 4.0, 4.0
+     - 4.0, 4.0
+   * - DAT out beat 0 to CompAck decoded
+     - 4.0, 4.0
+     - 4.0, 4.0
+   * - CompAck decoded to reservable
+     - 4.6, 4.6
+     - 2.5, 2.5
+   * - Read miss from decode to reservable
+     - 98.7, 98.5
+     - 93.5, 93.0
+   * - ``test_stream_dirty``, AXI R busy
+     - 74.9%, 75.0%
+     - 76.8%, 76.8%
+   * - Trackers held by reads, EvictClean, WriteBack and grants (dirty)
+     - 38.0, 2.0, 5.5, 2.0 and 37.8, 2.1, 5.3, 0.3
+     - 37.8, 2.1, 5.6, 2.0 and 37.7, 2.1, 5.5, 0.3
+   * - S4 to AR (dirty)
+     - 10.0, 9.9
+     - 8.7, 8.6
+   * - Read miss from decode to reservable (dirty)
+     - 101.9, 101.4
+     - 99.0, 98.6
+
+A read miss still holds its tracker for about 93 cycles in the clean stream,
+against the architecture's budget of 88. Its memory job still passes the
+memory port's two job stages and a read waiter, so its AR comes 4 cycles after
+S4 rather than 3. A fill beat passes the read queue and the fill queue of the
+memory port and the fill queue of the data unit, so beat 0 leaves DAT out 4
+cycles after its R beat rather than 2. The release port takes one release a
+cycle, and in the stream about 0.9 trackers are released a cycle, so a
+CompAck release that meets another waiting release takes the slower path. In
+the dirty stream, a read with a dirty victim still waits until the victim's
+read-out is queued before its AR, and WriteBacks hold their trackers from
+decode to their data write.
+
 Formal
 ======
 

@@ -82,14 +82,14 @@ Each figure below names the make target that measured it. Tests run two slices o
 
 | Target | Figure | Measured by |
 | --- | --- | --- |
-| Data path busy with uniform random hits from eight harts, at least 90% per slice | 91.4% and 92.9% | `make test` (`test_perf.test_hit_throughput`, DAT out flits per cycle) |
-| AXI R busy with streaming misses, at least 90% | 86.0% and 85.6% (missed) | `make test` (`test_perf.test_stream`) |
-| AXI R busy with half the victims dirty, at least 80% | 74.9% and 75.0% (missed) | `make test` (`test_perf.test_stream_dirty`) |
+| Data path busy with uniform random hits from eight harts, at least 90% per slice | 91.5% and 91.0% | `make test` (`test_perf.test_hit_throughput`, DAT out flits per cycle) |
+| AXI R busy with streaming misses, at least 90% | 89.2% and 89.3% (missed) | `make test` (`test_perf.test_stream`) |
+| AXI R busy with half the victims dirty, at least 80% | 76.8% and 76.8% (missed) | `make test` (`test_perf.test_stream_dirty`) |
 | Hart 0 hit rate with 4 ways while seven harts stream, at least 99% | 100.00% (1,147 reads, no AXI read) | `make test` (`test_isolation.test_isolation`) |
 | Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.04 / 15.01 cycles = 1.002 | `make test` (`test_isolation.test_isolation`) |
 | Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads over 8 grids | `make test` (`test_stash_grid.test_stash_grid`) |
 
-Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The last `make test` run, on the RTL of this landing, passed 253 tests, skipped 7 that do not apply to the reduced build (each with its reason) and listed 2 known failures. `.ci/run` on a clean clone with an empty HOME took 1,071 s on this 8-core machine, against an aim of half an hour for the six CI targets.
+Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The three `test_perf` figures above were measured on the RTL of this landing with the perf suite, not with a whole `make test` run, and the isolation and grid figures come from the previous landing (those suites were not run again). The last whole `make test` run, on the RTL of the previous landing, passed 253 tests, skipped 7 that do not apply to the reduced build (each with its reason) and listed 2 known failures. `.ci/run` on a clean clone with an empty HOME took 1,071 s on this 8-core machine, against an aim of half an hour for the six CI targets.
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
@@ -115,14 +115,16 @@ Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthes
 
 The list below holds every failing test, missed target, feature not yet built and weakness known so far. Failing tests and coverage shortfalls are listed in `dv/known_failures.txt` too, so `make test` and `make coverage` run and report them without failing.
 
-Missed targets (second attempt, so each stands with its best figure):
+Missed targets (third attempt, so each stands with its best figure):
 
-* `test_perf.test_stream`: AXI R busy 86.0% and 85.6% on the landed RTL, against at least 90%. The best figure, 87.9% and 88.0%, came with requests handed to S0 in their decode cycle. That hand-off was tried again in this work (87.0% and 87.2%) but brought slice 0's hit figure down to 90.7%, so the one-cycle decode queue stays. Trackers are the limit: a streaming read holds its tracker for 96 to 101 cycles from decode to the next reservation, against the plan's budget of about 88, and each clean eviction from a hart holds a reservation until its Comp. About 3 cycles remain from S4 to the memory job and 3 to 5 from CompAck to the next reservation.
-* `test_perf.test_stream_dirty`: AXI R busy 74.9% and 75.0% on the landed RTL, against at least 80%, with a best figure of 77.0% and 76.9% (76.5% and 76.6% with the hand-off in this work). The victim read-out runs alongside the memory read, and the tracker does not wait for the victim's write response. The rest is the same tracker limit, plus the trackers that WriteBacks hold through their DataPull and write data.
+* `test_perf.test_stream_dirty`: AXI R busy 76.8% and 76.8% (`make test`), against at least 80%. The best figure, 77.7% and 77.6%, came with both cuts described below, which were taken out again. Trackers are still the limit in slice 0 (the head of the REQ buffer waits for a tracker in 19% of cycles). A read with a dirty victim waits until the victim's read-out is queued before its memory job, so S4 to AR takes about 8.7 cycles, and its tracker lives about 99 cycles. WriteBacks hold about 5.6 trackers from decode to their data write, grant reservations about 2, and EvictCleans about 2.1 until their Comp. Holding a WriteBack's tracker only from its DataPull, returning the trackers of requests answered at S4 in the cycle S4 decides, and moving the CompAck wait into a line table were not built.
+* `test_perf.test_stream`: AXI R busy 89.2% and 89.3% (`make test`), against at least 90%. The best figure, 92.2% and 92.0%, came with the AR cut described below, which was taken out again. A read miss holds its tracker for about 93 cycles against the budget of 88: S4 to AR takes 4 cycles against 3, because the read still passes the memory port's job stages and a read waiter, and beat 0 leaves DAT out 4 cycles after its R beat rather than 2. A CompAck release that meets another waiting release goes through the release arbiter, so the tracker is reservable 2.5 cycles after the CompAck on average rather than 2. EvictCleans hold about 4.9 trackers until their Comp.
+* Two cuts were built and taken out again because random runs changed under them. A read that waits for no write sent straight to the AR register (S4 to AR in 3 cycles, `test_stream` 92.2% and 92.0%) left `test_random.test_random_placement` on the reduced build matching only 4 victims to the request that evicted them, under its guard of 10 (11 to 19 without it). A pass around the memory port's fill queue (R beat to DAT out in 3 cycles) came with a failed memory-write check in `test_random` case `mixed_b` (the reference model expected a CleanShared's write of line 0x1f4c0b, decoded first, to carry the data of a ReadUnique and a Stash whose messages on the line reached the ports before the CleanShared's Comp), which passed again with any one of the three read-path changes taken out. Neither was traced to its cause, so it is not known whether the design or the reference model is at fault.
+* With the reset quota of 48, a partition whose trackers are all held has its reads refused with RetryAck rather than queued, so some REQ slots in the stream tests carry refused reads and resends, and grant reservations hold trackers for a round trip.
 * Coverage of the branches of the shared pieces in `rtl/common`: 85.7% against 90% (`make coverage`), because no suite of the coverage run pushes an entry into the RAM of a FIFO over 4,096 bits. Every other unit, and the RTL as a whole, meets both coverage figures.
 * Timing with ideal clocks and wires by fan-out: the full design misses 480 MHz by 263.6 ps (`make synth`), on the path from the S4 operation register of the tag pipeline (a writeback buffer claim) to the free-entry pick of the memory port (`mem_free_id_q` in `apl_mem_wbb`). The layout estimate and the corner timing meet the clock. Inside one slice (`make synth-unit UNIT=apl_slice`), apart from the quota input port's budget, the worst such paths also end in the memory port, at the same pick (-152.4 ps from the claim and -96.5 ps from the write-data forwarding queue) and at the poisoned-line table's insert.
 
-The hit target is met on the landed RTL (91.4% and 92.9%), but by a small margin in slice 0, which measured between 89.4% and 92.3% on the RTL states of this work.
+The hit target is met on the landed RTL (91.5% and 91.0%), but by a small margin, and slice 0 measured between 89.3% and 92.3% on the RTL states of this and the previous work (89.3% with the AR cut described above, which does not touch hits).
 
 Features not built yet:
 
@@ -137,7 +139,6 @@ Weaknesses found and not yet mended:
 * ERR_COUNT saturation at 0xFFFF is not tested.
 * Mutation rows M14 and M27 are waived by argument (`dv/mutants/waivers.tsv`), which uses both waivers allowed. M14 changes only snoop fields that the specification lets the sender drive freely, so no test can catch it and the ports are not strictly equal. An equivalence proof of M27 was tried on `apl_evict` alone and did not finish.
 * Line coverage counts Verilator's statement blocks, and the figures are merged over instances and over both builds, so a gap in one slice or one build alone does not show. The random, model-check, performance, isolation and grid suites do not run in `make coverage`.
-* A REQ credit can trail the decode of the request that it frees by more cycles than the credit logic seems to allow by reading (a port measurement saw up to 171 cycles after the request's first response). The specification sets no bound, and the credit-grant check of the testbench relies only on what the ports prove.
 * Verilator reports SYNCASYNCNET once per reset net, at one synchronous use, and drops the report when that use is waived. The waivers for the checkers' `disable iff` and for the reset synchronizer can therefore hide a synchronous use of a reset in the design from the two full-build runs of `make lint`. The slice run reads no checkers and covers every unit, but not the logic of `apl_llc` itself.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
 * `apl_regs.v` holds about 480 lines of logic, near the split guideline.
