@@ -293,10 +293,11 @@ module apl_mem #(
 
   // Jobs of any other kind are taken and dropped, and the bound checker flags them
   assign mem_ev_mjob_ready_o = mem_en_q && (!mem_ev_cancel_job || mem_cancel_grant[CANCEL_EV]);
-  // The read side's own ready lets a tracker offer a read only when it is taken
-  assign mem_rd_ready_o = mem_rd_ready;
   assign mem_trk_mjob_ready_o = mem_trk_wait_job ? mem_rd_ready :
       (mem_en_q && (!mem_trk_cancel_job || mem_cancel_grant[CANCEL_TRK]));
+
+  // Give the read side's own ready to the trackers, which offer a read only when it is taken
+  assign mem_rd_ready_o = mem_rd_ready;
 
   assign mem_wr = dt_wbb_valid_i && mem_en_q;
 
