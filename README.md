@@ -85,11 +85,11 @@ Each figure below names the make target that measured it. Tests run two slices o
 | Data path busy with uniform random hits from eight harts, at least 90% per slice | 91.5% and 91.0% | `make test` (`test_perf.test_hit_throughput`, DAT out flits per cycle) |
 | AXI R busy with streaming misses, at least 90% | 89.2% and 89.3% (missed) | `make test` (`test_perf.test_stream`) |
 | AXI R busy with half the victims dirty, at least 80% | 76.8% and 76.8% (missed) | `make test` (`test_perf.test_stream_dirty`) |
-| Hart 0 hit rate with 4 ways while seven harts stream, at least 99% | 100.00% (1,147 reads, no AXI read) | `make test` (`test_isolation.test_isolation`) |
-| Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.04 / 15.01 cycles = 1.002 | `make test` (`test_isolation.test_isolation`) |
+| Hart 0 hit rate with 4 ways while seven harts stream, at least 99% | 100.00% (1,148 reads, no AXI read) | `make test` (`test_isolation.test_isolation`) |
+| Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.04 / 15.02 cycles = 1.002 | `make test` (`test_isolation.test_isolation`) |
 | Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads over 8 grids | `make test` (`test_stash_grid.test_stash_grid`) |
 
-Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The three `test_perf` figures above were measured on the RTL of this landing with the perf suite, not with a whole `make test` run, and the isolation and grid figures come from the previous landing (those suites were not run again). The last whole `make test` run, on the RTL of the previous landing, passed 253 tests, skipped 7 that do not apply to the reduced build (each with its reason) and listed 2 known failures. `.ci/run` on a clean clone with an empty HOME took 1,071 s on this 8-core machine, against an aim of half an hour for the six CI targets.
+Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The three `test_perf` figures, the two isolation figures and the grid figure above were measured on the RTL of this landing with the perf, isolation and stash_grid suites, not with a whole `make test` run. The last whole `make test` run, on the RTL of the previous landing, passed 253 tests, skipped 7 that do not apply to the reduced build (each with its reason) and listed 2 known failures. `.ci/run` on a clean clone with an empty HOME took 1,071 s on this 8-core machine, against an aim of half an hour for the six CI targets.
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
@@ -125,6 +125,14 @@ Missed targets (third attempt, so each stands with its best figure):
 * Timing with ideal clocks and wires by fan-out: the full design misses 480 MHz by 263.6 ps (`make synth`), on the path from the S4 operation register of the tag pipeline (a writeback buffer claim) to the free-entry pick of the memory port (`mem_free_id_q` in `apl_mem_wbb`). The layout estimate and the corner timing meet the clock. Inside one slice (`make synth-unit UNIT=apl_slice`), apart from the quota input port's budget, the worst such paths also end in the memory port, at the same pick (-152.4 ps from the claim and -96.5 ps from the write-data forwarding queue) and at the poisoned-line table's insert.
 
 The hit target is met on the landed RTL (91.5% and 91.0%), but by a small margin, and slice 0 measured between 89.3% and 92.3% on the RTL states of this and the previous work (89.3% with the AR cut described above, which does not touch hits).
+
+The table below repeats the three `test_perf` figures on two more seeds (`APL_PERF_SEED=1` and `2` with `dv/run_tests.py perf`, outside CI), slice 0 then slice 1. The isolation and grid tests were not repeated on other seeds.
+
+| Seed offset | Data path busy (hits) | AXI R busy, clean | AXI R busy, dirty |
+| --- | --- | --- | --- |
+| 0 (as in CI) | 91.5%, 91.0% | 89.2%, 89.3% | 76.8%, 76.8% |
+| 1 | 91.3%, 90.7% | 89.5%, 89.5% | 76.8%, 76.7% |
+| 2 | 91.8%, 91.1% | 89.1%, 89.6% | 76.9%, 76.8% |
 
 Features not built yet:
 
