@@ -1565,6 +1565,66 @@ after the walk's operation. A line that is filled or refilled in a set after
 the walk has visited that set can stay valid after a flush, and a line that is
 written after its clean can be dirty when the walk ends. Both are correct.
 
+A hart's CleanShared, CleanInvalid or MakeInvalid of a selected line is
+therefore served wholly before or wholly after the walk's operation on it, in
+the order of their decode, and the one served second finds the line as the
+first left it. A clean that finds the line already clean, or a flush that
+finds it already invalid, sends no snoop and makes no memory write, and the
+hart still gets its Comp after every write of the line that it waits for.
+Where the walk's operation and a hart's clean or flush meet on a line that the
+walk selected, the line ends as the table shows, whichever is served first.
+``A`` is a hart that holds the line.
+
+.. list-table:: A walk and a hart's clean of the same line
+   :header-rows: 1
+   :widths: 12 16 14 40 18
+
+   * - Walk
+     - Hart's request
+     - Line before
+     - Messages of both, in either order
+     - Line after
+   * - Clean
+     - CleanShared
+     - E{A}
+     - One SnpClean to A, and one memory write if A answers with dirty data
+     - S{A}, or S{} if A answers I
+   * - Clean
+     - CleanShared
+     - O or M
+     - One memory write
+     - S, with the same holders
+   * - Clean
+     - CleanInvalid
+     - Any valid state
+     - SnpClean to A when the walk is first and the line is E{A}, then
+       SnpInvalid to every hart that still holds the line. One memory write
+       if the line or an answer is dirty
+     - I
+   * - Flush
+     - CleanInvalid
+     - Any valid state
+     - One SnpInvalid to every holder, and one memory write if the line or an
+       answer is dirty
+     - I
+   * - Flush
+     - CleanShared
+     - E{A}
+     - SnpClean to A and then SnpInvalid to A when the hart's request is
+       first, SnpInvalid to A alone when the walk is first. One memory write
+       if an answer is dirty
+     - I
+   * - Flush
+     - CleanShared
+     - O, M, S or S{}
+     - SnpInvalid to every holder, and one memory write if the line is dirty
+     - I
+
+A MakeInvalid that meets a walk discards the slice's dirty data only when it
+is served first. When the walk is first, the walk writes the data to memory.
+The memory write, or SnpMakeInvalid in place of SnpInvalid, shows which was
+served first.
+
 Each of the walk's operations holds one of the slice's trackers, and its
 tracker counts against the line's allocating partition. A walk operation is
 never refused and never gets a RetryAck. Like an EvictClean it may raise its
