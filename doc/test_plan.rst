@@ -96,21 +96,86 @@ after it.
 Placement under random traffic
 ------------------------------
 
-The reference model keeps, for every resident line, the ways that the masks of
-the fills and stashes that placed it allow. A stash takes the target's mask,
-or any mask that the target has asked for in a MaskUpdate still in flight when
-the Stash arrives. When a victim's back-invalidation names the tracker of a
-fill or stash in the victim's set, the victim must lie in a way of that
-request's mask. A fill or stash that puts a line outside its mask therefore
-shows when a later request with a disjoint mask evicts the line. Victims
-without holders (M{} and S{}) name no tracker at the ports and are not checked.
+The reference model checks placement in two ways. For every resident line it
+keeps the ways that the mask of the fill or stash that placed it allows. A
+stash takes the target's mask, or any mask that the target has asked for in a
+MaskUpdate still in flight when the Stash arrives, and a read takes its
+hart's mask in the same way. When a victim's back-invalidation names the
+tracker of a fill or stash in the victim's set, the victim must lie in a way
+of that request's mask.
+
+The second check covers every fill and stash, victims without holders
+included. A line is known to be in the slice from the cycle in which the model
+sees it placed (the first CompData beat of a fill, the write of a stash) up to
+the arrival of the last request that the ports show found it there: a read
+answered with a hit grant, a forwarding snoop, a CleanUnique upgrade, or a
+read of a clean line that made no AXI read. When a line is placed, the lines
+of its set known to be there from before its request arrived until after it
+was placed held ways of their own masks at the same time as it. If more of
+these lines have masks within a union of masks than the union has ways, the
+model reports the placement. The model judges every placement at the end of
+the test, when the later requests are known. Sets with a way damaged by a
+directory error are left out.
+
+Some placements cannot be decided from the ports, and the check then proves
+less:
+
+* A clean line without holders (S{}) can leave the slice with no message. A
+  later read shows an AXI read if the line had left, and the model then treats
+  the read as a miss that placed the line in the reader's mask. If the line's
+  last memory write went through a writeback buffer entry (its AWID) that no
+  later write has used, a miss may be filled from that entry with no AXI
+  read, so the read may be a hit or a miss. The model then widens the line's
+  ways by the reader's mask, counts the read as either a hit or a miss, and
+  takes the line as counted under either partition.
+* A line known only from its fill, with no later request that found it, is
+  not counted beside later placements, because it may have been a victim
+  whose eviction has not yet shown at the ports.
 
 ``test_random.test_random_placement`` runs random traffic with many stashes on
 4 sets of each slice, with the harts' masks drawn from two-way and four-way
 masks that are mostly disjoint. Its seed is in ``dv/tests/cases/placement.txt``.
 It fails if fewer than 10 victims could be matched to the request that evicted
-them, which guards only against a run in which the check never applied. The
-reduced build has no stash, so there the test checks fills alone.
+them, or if fewer than 10 placements met a union of masks whose every way was
+known to be full, which guards only against a run in which the checks never
+applied. The reduced build has no stash, so there the test checks fills alone.
+
+``dv/units/model/test_placement.py`` feeds the second check hand-made
+placements, which shows that it can fire: a third line placed within a
+two-way mask while both older lines are shown present, and five lines within
+the union of a two-way and a four-way mask, must each be reported. The same
+placements with only one older line shown present, or with lines of other
+sets and slices, must not be. You run it with ``python
+dv/units/model/test_placement.py`` or with pytest. It is not part of ``make
+test``. No fault was planted in the RTL for this check.
+
+Partition walks
+---------------
+
+``test_flush.py`` starts walks through ``FLUSH_CTRL_s`` and checks the lines
+that a walk selected. After a flush, every selected line that no request
+touched during the walk must be in memory with its latest data, held by no
+hart, and missed by a later read. That read must make one AXI read, except for
+a line whose last write went through a writeback buffer entry that no later
+write has used, and the MISS counter must then match the model's miss.
+
+A flush drops a clean line without holders with no message at the ports. The
+model takes such a line as invalid at the end of a flush walk when the line
+was placed before the walk started and its stored partition is the walk's,
+because the walk then selected it whichever request was served first.
+``test_flush_under_traffic`` reads every other clean line without holders left
+in the flushed slice before it compares the counters, and the model settles
+each read by its AXI read as above.
+
+``test_walk_with_cleans`` runs a clean walk and then a flush walk in each slice
+while the harts clean, flush and invalidate the same lines, on the seeds in
+``dv/tests/cases/walk_cleans.txt``. The model orders the walk's operation on a
+line among the hart's requests by what the ports show. A SnpClean or
+SnpInvalid group that no request claims belongs to the walk. Where the walk
+and a hart's clean of the same kind meet, both orders send the same messages
+and leave the same state, so the model gives the messages to the hart's
+request. A flush that meets a CleanShared leaves the line invalid in either
+order.
 
 Ping-pong grid
 --------------

@@ -5,6 +5,7 @@ import collections
 from . import flits
 from .flits import DATI, DATO, REQ, RSPI, RSPO, SNP
 from .hart import E, I, M, S, unique_value
+from .model_place import PlacementCheck
 
 O = "O"
 from .params import P
@@ -193,6 +194,10 @@ class Txn(Op):
         self.inputs_at = None
         self.refused_unchecked = False
         self.ways = None
+        self.maybe_dropped = False
+        self.undecided = False
+        self.own_read = False
+        self.proves = False
 
     @property
     def name(self):
@@ -234,7 +239,7 @@ class Txn(Op):
 class LineRec:
     __slots__ = ("line", "slice", "state", "sharers", "ops", "pending", "pending_snoop",
                  "pending_grant", "writes", "open_writes", "last_write", "mem", "failed_writes",
-                 "unmatched_writes", "reads", "log", "ways")
+                 "unmatched_writes", "reads", "log", "ways", "read_cycles", "reads_claimed", "placed_at")
 
     def __init__(self, line, slice_index):
         self.line = line
@@ -252,9 +257,12 @@ class LineRec:
         self.failed_writes = []
         self.unmatched_writes = []
         self.reads = 0
+        self.read_cycles = []
+        self.reads_claimed = 0
         self.log = collections.deque(maxlen=16)
         # Ways that the line may be in, from the masks of the fills and stashes that placed it
         self.ways = ALL_WAYS
+        self.placed_at = None
 
     def listed(self, hart):
         if hart in self.sharers or self.pending_snoop[hart] > 0 or hart in self.pending_grant:
@@ -302,6 +310,8 @@ class SliceState:
         self.credits_seen = 0
         self.link_cycle = None
         self.open_writes = 0
+        # Line of the last write through each writeback buffer entry (the AWID)
+        self.buffer = {}
 
 
 class HomeModel:
@@ -327,6 +337,9 @@ class HomeModel:
         self.failure_hook = None
         self.event_cycle = None
         self.lines = {}
+        self.placement = None
+        # A test whose sets never hold more lines than ways, and that runs no walk, clears this
+        self.silent_drops = True
         self.reset()
 
     # Bookkeeping
@@ -358,6 +371,9 @@ class HomeModel:
         self.regs = RegModel(self)
         self.checked = collections.Counter()
         self.completed = 0
+        if self.placement is not None:
+            self.placement.run()
+        self.placement = PlacementCheck(self.amap, self._placement_error)
 
     def now(self):
         if self.event_cycle is not None:
@@ -382,6 +398,9 @@ class HomeModel:
             self.log.error(message)
         if self.failure_hook:
             self.failure_hook(message)
+
+    def _placement_error(self, text):
+        self.on_error(f"cycle {self.now()}: a fill or stash was placed outside its mask: {text}")
 
     def warn(self, text):
         self.warnings.append(f"cycle {self.now()}: {text}")
@@ -503,7 +522,7 @@ class HomeModel:
         txn = Txn(self, rec, msg)
         txn.slice = slice_index
         if msg.op in READS:
-            txn.ways = state.masks[msg.hart]
+            txn.ways = self._target_ways(slice_index, msg.hart)
         elif msg.op == flits.STASH:
             txn.ways = self._target_ways(slice_index, msg.target)
         txn.note(f"arrived {msg}")
@@ -520,7 +539,7 @@ class HomeModel:
             self.regs.last_request[rec.line] = msg.cycle
 
     def _target_ways(self, slice_index, target):
-        """Ways that a stash arriving now may place its line in: the target's mask, or one it has asked for"""
+        """Ways that a fill or stash for a hart may use: its mask, or one that it has asked for"""
         ways = self.slices[slice_index].masks[target]
         for other in self.txns.values():
             if other.op == flits.MASK_UPDATE and other.hart == target and other.slice == slice_index and \
@@ -754,6 +773,9 @@ class HomeModel:
             return
         rec = txn.rec
         rec.ways = (rec.ways | ways) if add else ways
+        rec.placed_at = self.now()
+        what = f"{txn.name} from hart {txn.hart}" + (", or left in place" if add else "")
+        self.placement.placed(txn.line, rec.ways, txn.arrival, self.now(), what)
 
     def _exp_text(self, op):
         if not op.exp_snoops:
@@ -906,6 +928,8 @@ class HomeModel:
             return
         txn.data_beats[msg.beat] = msg
         txn.note(f"got {msg}")
+        if len(txn.data_beats) == 1:
+            self._claim_read(txn)
         self._home_data(txn, msg)
 
     def _on_fwd(self, src, dst, msg):
@@ -1213,9 +1237,9 @@ class HomeModel:
         rec = txn.rec
         if branch == "miss":
             self._place(txn, txn.ways)
-        elif rec.state in (S, M) and not rec.sharers:
-            # A line without holders may have been dropped and refilled where the ports do not show it
-            self._place(txn, txn.ways, add=True)
+        elif rec.state == S and not rec.sharers:
+            # A clean line without holders may have been dropped silently, which its AXI read will show
+            txn.maybe_dropped = True
         txn.expect["compdata"] = (grants, after_snoops)
         txn.expect["evictable"] = evictable
         txn.branch = txn.branch + ", " + branch if txn.branch else branch
@@ -1313,6 +1337,8 @@ class HomeModel:
         if txn.read_failed:
             # The line is not installed and the requester is not listed
             self.read_errors.pop((txn.slice, msg.trk), None)
+            if "miss" in (txn.branch or ""):
+                self.placement.not_installed(txn.line)
             if txn.err_mode == "fenced":
                 txn.rec.state, txn.rec.sharers = txn.start_state[0], set(txn.start_state[1])
             elif txn.err_mode == "listed":
@@ -1322,8 +1348,54 @@ class HomeModel:
             self.cover("CompData", "read error")
         else:
             self.check_value(txn.line, flits.join_beats(beat0.data, beat1.data), "CompData", txn)
+            # A hit grant, or a clean line read with no AXI read, shows that the line was in the slice
+            start = txn.start_state[0] if txn.start_state else I
+            if "miss" not in (txn.branch or "") and start != I and not txn.undecided and \
+                    (beat0.grant != flits.GRANT_E or (start == S and not txn.own_read and
+                                                      not self.buffered(txn.line))):
+                txn.proves = True
         self.checked["compdata"] += 1
         self._try_finish(txn)
+
+    def buffered(self, line):
+        """The line's data may still be in a writeback buffer entry, which a miss can be filled from"""
+        return line in self.slices[self.amap.slice_of(line)].buffer.values()
+
+    def _claim_read(self, txn):
+        """Match the AXI reads of the line since the last CompData to this read
+
+        Reads of one line are served in order and the slice has one AXI
+        transaction per line outstanding, so a read issued after this request
+        arrived and not yet matched is its own. A miss of a clean line without
+        holders shows an AXI read unless the line may still be in a writeback
+        buffer entry, which the slice fills from even after the write's
+        response.
+        """
+        rec = txn.rec
+        fresh = rec.read_cycles[rec.reads_claimed:]
+        rec.reads_claimed = len(rec.read_cycles)
+        own = any(cycle >= txn.arrival for cycle in fresh)
+        txn.own_read = own
+        if not txn.maybe_dropped:
+            return
+        txn.maybe_dropped = False
+        if own:
+            if not self.silent_drops:
+                self.error(f"AXI read of line {txn.line:#x}, which the slice holds clean and no fill could have "
+                           f"evicted", txn)
+            txn.branch = txn.branch.replace("hit", "miss after a silent drop")
+            self._place(txn, txn.ways)
+            txn.note("its AXI read shows that the clean line had been dropped")
+            self.cover("eviction", "S{} seen by a later miss")
+        elif self.buffered(txn.line) and self.silent_drops:
+            # A hit in place, or a miss filled from the writeback buffer: the ports do not tell
+            txn.undecided = True
+            txn.branch = txn.branch.replace("hit", "hit or buffer fill")
+            self._place(txn, txn.ways, add=True)
+            txn.note("no AXI read, and the line may be in the writeback buffer, so hit or miss is not known")
+            self.cover("S{} read", "hit or buffer fill")
+        else:
+            self.cover("S{} read", "hit shown by no AXI read")
 
     def _silent_eviction_before(self, txn, evictable):
         # An M{} line may have been evicted, with its write, before this read was served
@@ -1353,6 +1425,7 @@ class HomeModel:
                            f"{flits.GRANT_NAMES[grant]}", txn)
             if not txn.snoops_answered():
                 self.error("Comp for CleanUnique sent before every snoop was answered", txn)
+            txn.proves = True
             if txn.trk is None:
                 self._bind(txn, msg.trk)
         elif msg.grant != flits.GRANT_NONE:
@@ -1426,6 +1499,8 @@ class HomeModel:
     def _txn_answer(self, txn, snoop):
         rec = txn.rec
         answer = snoop.resp
+        if snoop.op in (flits.SNP_SHARED_FWD, flits.SNP_UNIQUE_FWD):
+            txn.proves = True
         if snoop.op == flits.SNP_SHARED_FWD:
             if answer.fwd:
                 if answer.state == flits.RESP_S:
@@ -1677,6 +1752,8 @@ class HomeModel:
             txn.status = DONE
             txn.done_at = self.now()
             txn.note("done")
+            if txn.proves:
+                self.placement.found(txn.line, txn.arrival)
             self.completed += 1
             self._remove_done(txn.rec)
             self.regs.on_done(txn)
@@ -1781,6 +1858,7 @@ class HomeModel:
         state.axi_lines[line] += 1
         rec = self._rec(line)
         rec.reads += 1
+        rec.read_cycles.append(self.now())
         self.cover("axi", "read")
         # The read is matched to its request when the CompData shows which one it was
         if not any(isinstance(op, Txn) and op.op in READS and op.status in (QUEUED, PRESUMED_REFUSED, ACTIVE)
@@ -1819,6 +1897,7 @@ class HomeModel:
             self.error(f"slice {slice_index} wrote line {line:#x} while another AXI transaction of it is "
                        f"outstanding")
         state.axi_lines[line] += 1
+        state.buffer[awid] = line
         self._rec(line).open_writes += 1
         state.open_writes += 1
         if state.open_writes > WRITE_RECORDS:
@@ -1928,6 +2007,7 @@ class HomeModel:
 
     # End of test
     def final_check(self):
+        self.placement.run()
         for rec in list(self.lines.values()):
             for trk in list(rec.pending):
                 self._pending_to_eviction(rec, trk, "snoops never claimed by a request")
@@ -1960,4 +2040,4 @@ class HomeModel:
     def summary(self):
         return (f"{self.completed} transactions, {self.checked['compdata']} CompData, {self.checked['comp']} Comp, "
                 f"{self.checked['write']} memory writes, {self.checked['fill']} fills and "
-                f"{self.checked['invariant']} invariant checks")
+                f"{self.checked['invariant']} invariant checks, {self.placement.checks} placements judged")

@@ -86,6 +86,9 @@ class RegModel:
         self.model = model
         num = model.amap.num_slices
         self.alloc = {}
+        # Lines whose stored partition is one of several, after reads that the ports do not settle
+        self.alloc_either = {}
+        self.undecided = collections.Counter()
         self.hits = [[0] * P.NUM_PARTS for _ in range(num)]
         self.misses = [[0] * P.NUM_PARTS for _ in range(num)]
         self.events = [[] for _ in range(num)]
@@ -114,7 +117,12 @@ class RegModel:
         if not isinstance(txn, Txn) or txn.hart == WALK_HART:
             return
         slice_index = txn.slice
-        if txn.op in READS and txn.part is not None:
+        if txn.op in READS and txn.part is not None and txn.undecided:
+            self.undecided[(slice_index, txn.part)] += 1
+            parts = self.alloc_either.get(txn.line, {self.alloc.get(txn.line)}) | {txn.part}
+            if len(parts) > 1:
+                self.alloc_either[txn.line] = parts
+        elif txn.op in READS and txn.part is not None:
             branch = txn.branch or ""
             missed = "miss" in branch
             if missed:
@@ -136,24 +144,63 @@ class RegModel:
 
     def allocate(self, line, part):
         self.alloc[line] = part
+        self.alloc_either.pop(line, None)
         slice_index = self.model.amap.slice_of(line)
         walk = self.walks[slice_index]
         if walk is not None and walk.done_at is None and walk.by_part and walk.part == part:
             walk.ever.add(line)
 
     def occupancy(self):
-        """Resident lines per slice and stored partition, by the model's line states"""
+        """Resident lines per slice and stored partition, by the model's line states
+
+        Lines whose partition is one of several are left out and returned
+        with the partitions that they may count under.
+        """
         counts = [[0] * P.NUM_PARTS for _ in range(len(self.hits))]
         unknown = []
+        either = []
         for line, rec in self.model.lines.items():
             if rec.state == I or line in self.lost:
+                continue
+            if line in self.alloc_either:
+                either.append((rec.slice, self.alloc_either[line]))
                 continue
             part = self.alloc.get(line)
             if part is None:
                 unknown.append(line)
                 continue
             counts[rec.slice][part] += 1
-        return counts, unknown
+        return counts, unknown, either
+
+    def compare_counters(self, seen, num_slices):
+        """Differences between the counters read and the model, allowing every outcome of unsettled reads"""
+        occupancy, unknown, either = self.occupancy()
+        if unknown:
+            return [f"the model does not know the partition of {len(unknown)} resident lines, for example "
+                    f"{unknown[0]:#x}"]
+        wrong = []
+        for s in range(num_slices):
+            loose = [parts for slice_index, parts in either if slice_index == s]
+            occupied = 0
+            for p in range(P.NUM_PARTS):
+                spare = self.undecided[(s, p)]
+                hits, misses = seen[("HIT", s, p)], seen[("MISS", s, p)]
+                extra_hits = (hits - self.hits[s][p]) & 0xFFFF_FFFF
+                extra_misses = (misses - self.misses[s][p]) & 0xFFFF_FFFF
+                if extra_hits + extra_misses != spare:
+                    ranges = f"{self.hits[s][p]} to {self.hits[s][p] + spare}" if spare else f"{self.hits[s][p]}"
+                    wrong.append(f"HIT_{s}_{p} = {hits} and MISS_{s}_{p} = {misses}, the model has {ranges} hits "
+                                 f"and {self.misses[s][p]} misses, and {spare} reads that are either")
+                low = occupancy[s][p]
+                high = low + sum(1 for parts in loose if p in parts)
+                occupied += seen[("OCC", s, p)]
+                if not low <= seen[("OCC", s, p)] <= high:
+                    ranges = f"{low} to {high}" if high != low else f"{low}"
+                    wrong.append(f"OCC_{s}_{p} = {seen[('OCC', s, p)]}, the model has {ranges}")
+            total = sum(occupancy[s]) + len(loose)
+            if occupied != total:
+                wrong.append(f"OCC of slice {s} sums to {occupied}, the model has {total} resident lines")
+        return wrong
 
     # Clean error flags after a failed write
     @staticmethod
@@ -235,6 +282,7 @@ class RegModel:
     def fence(self, slice_index, set_index, way, line=None):
         """A directory way that the test damaged; its line is lost to the home"""
         self.fenced[slice_index][set_index].add(way)
+        self.model.placement.damaged(slice_index, set_index)
         if line is not None:
             self.lose(line)
 
@@ -248,6 +296,8 @@ class RegModel:
     def lose(self, line):
         rec = self.model._rec(line)
         self.lost.add(line)
+        self.alloc_either.pop(line, None)
+        self.model.placement.damaged(rec.slice, self.model.amap.set_of(line))
         # Transactions that hold the line now can no longer write its way
         self.lost_holders.update(op for op in rec.ops if op.status in (ACTIVE, HELD))
         rec.state, rec.sharers = I, set()
@@ -313,6 +363,8 @@ class RegModel:
         if by_part:
             walk.ever = {line for line, value in self.alloc.items()
                          if value == part and self.model.amap.slice_of(line) == slice_index}
+            walk.ever |= {line for line, parts in self.alloc_either.items()
+                          if part in parts and self.model.amap.slice_of(line) == slice_index}
         self.walks[slice_index] = walk
 
     def walk_active(self, slice_index, flush):
@@ -326,6 +378,8 @@ class RegModel:
         line may have been refilled for another partition by then.
         """
         if walk.by_part:
+            if line in self.alloc_either:
+                return ever and walk.part in self.alloc_either[line]
             return self.alloc.get(line) == walk.part or (ever and line in walk.ever)
         return walk.lines is not None and line in walk.lines
 
@@ -335,8 +389,8 @@ class RegModel:
         if msg.op != flits.SNP_CLEAN or not self.walk_active(slice_index, flush=False):
             return None
 
-        # A hart's own CleanShared not yet seen may have sent it, and it claims the snoop at its Comp. If the
-        # walk sent it instead, the hart's clean found the line clean, so both readings show the same messages.
+        # Give the snoop to a hart's CleanShared not yet seen, which claims it at its Comp. Served in either
+        # order, the walk and that request send this one SnpClean and leave the same state.
         if self.queued_clean(rec, flits.CLEAN_SHARED):
             self.model.cover("partition walk", "SnpClean left to a hart's CleanShared")
             return None
@@ -431,13 +485,17 @@ class RegModel:
         for line, rec in model.lines.items():
             if rec.slice != slice_index or line in self.lost or not self.selected(walk, line):
                 continue
+            if walk.flush and rec.state == S and not rec.sharers and \
+                    (rec.placed_at is None or rec.placed_at < walk.started):
+                # The line stayed in the slice from the start, so the walk selected it, and a clean line
+                # without holders leaves the slice with no message at the ports, whichever was served first
+                rec.state = I
+                touched = self.last_request.get(line, -1) >= walk.started
+                model.cover("partition walk", "silent flush of a line requested during the walk" if touched
+                            else "silent flush")
             if self.last_request.get(line, -1) >= walk.started:
                 continue
             if walk.flush:
-                if rec.state == S and not rec.sharers:
-                    # A clean line without holders leaves the slice with no message at the ports
-                    rec.state = I
-                    model.cover("partition walk", "silent flush")
                 if rec.state != I:
                     left.append(f"line {line:#x} is {fmt_state(rec.state, rec.sharers)}")
             elif rec.state in (E, O, M):

@@ -209,19 +209,8 @@ async def check_counters(env, num_slices=2):
     """HIT, MISS and OCC of every slice and partition against the model, at quiescence"""
     await env.drain()
     await env.sched.cycles(16)
-    regs = env.model.regs
-    occupancy, unknown = regs.occupancy()
-    if unknown:
-        raise AssertionError(f"the model does not know the partition of {len(unknown)} resident lines, "
-                             f"for example {unknown[0]:#x}")
     seen = await read_counters(env, num_slices)
-    wrong = []
-    for s in range(num_slices):
-        for p in range(P.NUM_PARTS):
-            expected = {"HIT": regs.hits[s][p], "MISS": regs.misses[s][p], "OCC": occupancy[s][p]}
-            for name, value in expected.items():
-                if seen[(name, s, p)] != value & 0xFFFF_FFFF:
-                    wrong.append(f"{name}_{s}_{p} = {seen[(name, s, p)]}, the model has {value}")
+    wrong = env.model.regs.compare_counters(seen, num_slices)
     totals = {name: sum(seen[(name, s, p)] for s in range(num_slices) for p in range(P.NUM_PARTS))
               for name in ("HIT", "MISS", "OCC")}
     env.log.info(f"counters: {totals['HIT']} hits, {totals['MISS']} misses, {totals['OCC']} resident lines")

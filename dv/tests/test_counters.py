@@ -38,6 +38,9 @@ async def test_counters_random(dut):
     config.hart = HartConfig(delay=(0, 4), capacity=8, max_outstanding=6, think=(0, 6), stash_accept=0.6)
     env = await start(dut, "counters_random", config)
     await set_partitions(env)
+
+    # No set holds more lines than ways, so a clean line without holders is never dropped and its reads hit
+    env.model.silent_drops = False
     lines = [env.line(s, 20 + k % 6, 2000 + k) for s in range(2) for k in range(60)]
     env.preload(lines)
     traffic = RandomTraffic(env, lines, 250, mix=MIX)
@@ -55,6 +58,7 @@ async def test_counters_random(dut):
         await write(env, apb.counter_reg(0, p, H["APL_CNT_MISS"]), 0)
         regs.hits[0][p] = 0
         regs.misses[0][p] = 0
+        regs.undecided[(0, p)] = 0
     harts = env.agents()
     for index, agent in enumerate(harts):
         line = env.line(0, 40 + index, 4000 + index)

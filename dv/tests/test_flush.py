@@ -83,9 +83,9 @@ def writes_of(env, line):
     return env.model.regs.write_count[line]
 
 
-async def misses(env, line, agent):
-    part = PARTITIONS[env.agents().index(agent)]
-    return await read(env, apb.counter_reg(env.amap.slice_of(line), part, H["APL_CNT_MISS"]))
+def memory_reads(env, line):
+    rec = env.model.lines.get(line)
+    return rec.reads if rec is not None else 0
 
 
 async def expect_flushed(env, lines, reader):
@@ -97,13 +97,20 @@ async def expect_flushed(env, lines, reader):
         if holders:
             raise AssertionError(f"harts {holders} still hold flushed line {line:#x}")
 
-    # A miss may be filled from the writeback buffer with no AXI read, so count it by the MISS counter
+    # A miss reads memory unless the line's write went through a buffer entry that no later write has used, so
+    # only such lines are left to the MISS counter, which must match the model's miss
+    buffered = 0
     for line in lines:
-        before = await misses(env, line, reader)
+        before = memory_reads(env, line)
+        may_fill = env.model.buffered(line)
+        buffered += may_fill
         await env.done(reader.op_load(line))
-        await env.sched.cycles(12)
-        if await misses(env, line, reader) != before + 1:
-            raise AssertionError(f"a read of flushed line {line:#x} was not counted as a miss")
+        reads = memory_reads(env, line) - before
+        if reads > 1 or (reads == 0 and not may_fill):
+            raise AssertionError(f"a read of flushed line {line:#x} made {reads} memory reads, expected 1")
+    env.log.info(f"{len(lines) - buffered} flushed lines read from memory, {buffered} may be filled from the "
+                 f"writeback buffer")
+    await check_counters(env)
 
 
 async def expect_kept(env, lines, reader, writes_before):
@@ -251,28 +258,26 @@ async def test_flush_under_traffic(dut):
     await env.drain()
 
     # A flush drops a clean line without holders with no message at the ports, so the model learns of
-    # it only from a later miss. Read every such line of the flushed partition that a request touched
-    # during the walk before the counters are compared.
+    # it only from the AXI read of a later miss. Read every clean line without holders that is left in
+    # slice 0 before the counters are compared.
     regs = env.model.regs
     started = regs.walks[0].started
     untouched = [line for line in quiet[1] if env.amap.slice_of(line) == 0 and
                  regs.last_request.get(line, -1) < started]
     silent = [line for line, rec in env.model.lines.items() if rec.slice == 0 and rec.state == "S" and
-              not rec.sharers and regs.alloc.get(line) == 1 and line not in untouched]
-    env.log.info(f"reading {len(silent)} clean lines of partition 1 that the walk may have dropped silently")
+              not rec.sharers and line not in untouched]
+    env.log.info(f"reading {len(silent)} clean lines without holders that the walk may have dropped")
     reader = env.agents()[7]
-    part = PARTITIONS[7]
+    dropped = 0
     for line in silent:
-        before = await misses(env, line, reader)
+        before = memory_reads(env, line)
         await env.done(reader.op_load(line))
-        await env.sched.cycles(12)
-        if await misses(env, line, reader) != before:
-            # The line was dropped by the walk (a fill from the writeback buffer shows no AXI read), so the
-            # read was a miss that allocated it in the reader's partition
-            env.log.info(f"line {line:#x} was dropped by the walk, its read missed")
-            regs.hits[0][part] -= 1
-            regs.misses[0][part] += 1
-            regs.alloc[line] = part
+        dropped += memory_reads(env, line) != before
+    coverage = env.model.coverage
+    env.log.info(f"{dropped} of them had left the slice, as their AXI reads show. In the whole run "
+                 f"{coverage[('S{} read', 'hit shown by no AXI read')]} reads of such lines hit, "
+                 f"{coverage[('eviction', 'S{} seen by a later miss')]} missed, and "
+                 f"{coverage[('S{} read', 'hit or buffer fill')]} could not be settled from the ports")
     await check_counters(env)
 
     # Quiet lines evicted by their hart for room during the walk are checked by the model alone

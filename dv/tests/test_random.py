@@ -86,10 +86,14 @@ async def test_random_placement(dut):
     await env.wait_for(traffic.done, limit=500_000, step=128)
     await env.finish()
     checked = covered(env, "placement", "victim of a fill or stash")
+    placement = env.model.placement
     stashed = sum(count for key, count in env.model.coverage.items() if key[:1] == ("Stash",) and len(key) == 3)
     env.log.info(f"{name}: {checked} victims checked against the mask of the request that evicted them, "
-                 f"{stashed} stashes served")
-    # Guard against a run in which the check never applied
+                 f"{placement.checks} placements judged against the lines proven beside them, {placement.tight} "
+                 f"of them with every way of a mask group proven full, {stashed} stashes served")
+    # Guard against a run in which the checks never applied
     if checked < 10:
         raise AssertionError(f"only {checked} victims could be matched to the request that evicted them")
+    if placement.tight < 10:
+        raise AssertionError(f"only {placement.tight} placements met a mask group whose every way was proven full")
 
