@@ -177,6 +177,26 @@ and leave the same state, so the model gives the messages to the hart's
 request. A flush that meets a CleanShared leaves the line invalid in either
 order.
 
+Error log and directory errors
+------------------------------
+
+``test_integrity.test_dir_double_error_two_ways`` arms a double-bit flip in
+way 3 of a set, lets a read of a good line in way 5 write the row, arms a
+flip in way 6, and lets a second read find the first error, so its row write
+carries the second flip. A third read finds that. Ways 3 and 6 hold lines of
+partitions 0 and 1, the second in M{}. Both ways must be fenced and logged,
+and the occupancy counters must drop by one in each partition. The two
+errors are found by two reads, because an injection changes one way of the
+next row written, and a read of the row finds the first error before its own
+row write can carry the second.
+
+``test_errors.test_err_count_saturation`` sends 65,535, then 1, then 64
+snoop answers that no snoop waits for, on RSP in of slice 1, at most one a
+cycle. After each batch the log must hold the first answer in full and
+``ERR_COUNT_1`` must read the model's count of the answers after it,
+0xFFFE, then 0xFFFF, then still 0xFFFF. Clearing the log must zero the count.
+The run takes about 66,000 cycles.
+
 Ping-pong grid
 --------------
 

@@ -9,8 +9,10 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from tb import flits  # noqa: E402
 from tb.memory import MemoryConfig  # noqa: E402
+from tb.mesh import MeshConfig  # noqa: E402
 from tb.model_regs import DATA_UE  # noqa: E402
-from tb.reg_access import clear_log, data_syndrome, expect_log, expect_model_log, inject_data  # noqa: E402
+from tb.reg_access import (clear_log, data_syndrome, expect_empty_log, expect_log, expect_model_log,  # noqa: E402
+                           inject_data)
 from tb.scenario import States, covered, directed_config, set_masks, start  # noqa: E402
 
 
@@ -207,3 +209,52 @@ async def test_split_read_error(dut):
     env.log.info(f"{split} CompData in all went out with the error flag on beat 1 alone")
     await env.finish()
 
+
+async def send_strays(env, slice_index, agents, count):
+    """Send snoop answers that no snoop waits for, spread over harts and trackers, and wait until all are logged"""
+    regs = env.model.regs
+    target = len(regs.events[slice_index]) + count
+    for index in range(count):
+        agent = agents[index % len(agents)]
+        trk = index % 48
+        regs.expect_stray(slice_index, agent.hart, trk)
+        message = flits.Msg(flits.RSPI, op=flits.SNP_RESP, hart=agent.hart, trk=trk, state=0, fwd=0)
+        env.mesh.hart_to_slice(agent.hart, flits.RSPI, message, slice_index)
+        if index % 1024 == 1023:
+            await env.sched.cycles(1024)
+    await env.wait_for(lambda: len(regs.events[slice_index]) >= target, limit=200_000, step=64)
+    await env.sched.cycles(32)
+
+
+@cocotb.test()
+async def test_err_count_saturation(dut):
+    """ERR_COUNT counts up to 0xFFFF errors after the first and stays there"""
+    config = directed_config(74)
+    config.mesh = MeshConfig(latency=(1, 1), stall_chance=0.0, credit_delay=(0, 0))
+    env = await start(dut, "err_count_saturation", config)
+    harts = env.agents()
+    slice_index = 1
+    await clear_log(env, slice_index)
+    since = env.model.now()
+
+    # Stray answers are the cheapest error to make, at most one a cycle on RSP in
+    total = 0
+    for count in (0xFFFF, 1, 64):
+        total += count
+        env.log.info(f"sending {count} stray snoop answers to slice {slice_index}, {total} in all")
+        await send_strays(env, slice_index, harts, count)
+        log = await expect_model_log(env, slice_index, since)
+        env.log.info(f"after {total} errors ERR_COUNT_{slice_index} reads {log.count:#x}")
+    if log.count != 0xFFFF:
+        raise AssertionError(f"ERR_COUNT_{slice_index} reads {log.count:#x} after {total} errors, so the test "
+                             f"did not reach saturation")
+    await expect_empty_log(env, 0)
+
+    # Clearing the log zeroes the saturated count, and the next error is kept in full
+    await clear_log(env, slice_index)
+    await expect_empty_log(env, slice_index)
+    since = env.model.now()
+    await send_strays(env, slice_index, harts[2:3], 2)
+    await expect_model_log(env, slice_index, since)
+    await clear_log(env, slice_index)
+    await env.finish()

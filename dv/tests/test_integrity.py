@@ -138,6 +138,59 @@ async def test_dir_double_error(dut):
     await env.finish()
 
 
+
+@cocotb.test()
+async def test_dir_double_error_two_ways(dut):
+    """Double-bit errors in two ways of one directory row take both lines off the occupancy count"""
+    env = await start(dut, "dir_double_error_two_ways", directed_config(88))
+    need_ecc(env)
+    harts = env.agents()
+    first_owner, second_owner, holder = harts[0], harts[1], harts[2]
+    readers = harts[3:6]
+    slice_index, set_index = 0, 34
+    ways = (3, 6)
+    damaged = [env.line(slice_index, set_index, 3400 + index) for index in range(2)]
+    good = env.line(slice_index, set_index, 3410)
+
+    # Hold a line in each damaged way, the second in M{} and in partition 1, and a good line in way 5
+    await env.apb.set_partition(second_owner.hart, 1)
+    await fill_in_way(env, first_owner, damaged[0], ways[0])
+    await fill_in_way(env, second_owner, damaged[1], ways[1])
+    await env.done(second_owner.op_evict(damaged[1]))
+    await fill_in_way(env, holder, good, 5, store=False)
+    await set_masks(env, [first_owner, second_owner, holder], 0xFFFF)
+    await reg_access.check_counters(env)
+
+    # Damage the first way through a read of the good line, then the second through the row write of the
+    # read that finds the first, and let a third read find the second
+    await inject_dir(env, slice_index, ways[0], TAG_FLIPS)
+    await env.done(readers[0].op_load(good))
+    await env.drain()
+    await inject_dir(env, slice_index, ways[1], TAG_FLIPS)
+    await good_read(env, readers[1], good, "read that finds the first damaged way")
+    await env.drain()
+    env.model.regs.fence(slice_index, set_index, ways[0], line=damaged[0])
+    await good_read(env, readers[2], good, "read that finds the second damaged way")
+    await env.drain()
+    env.model.regs.fence(slice_index, set_index, ways[1], line=damaged[1])
+
+    # Both ways are fenced and logged, and the count holds the good line alone
+    await expect_log(env, slice_index, DIR_UE, count=1, set_index=set_index, way=ways[0],
+                     syndrome_value=dir_syndrome(TAG_FLIPS), count_at_least=True)
+    valid, entries = await fence_entries(env, slice_index)
+    found = sorted(entries.values())
+    if found != [(set_index, way, 1) for way in ways]:
+        raise AssertionError(f"fence table holds {valid:#x} {entries}, expected set {set_index} ways {ways}")
+    env.log.info(f"fence table: {entries}")
+    await reg_access.check_counters(env)
+    for entry in entries:
+        await clear_fence(env, slice_index, entry)
+    for way in ways:
+        env.model.regs.unfence(slice_index, set_index, way)
+    await clear_log(env, slice_index)
+    await env.finish()
+
+
 @cocotb.test()
 async def test_dirty_victim_double_error(dut):
     """A dirty victim with a double-bit data error is poisoned, before and after its write completes"""

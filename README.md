@@ -131,12 +131,11 @@ Features not built yet:
 Weaknesses found and not yet mended:
 
 * The one-holder proof (`make formal`, `trk_holder`) is bounded to 20 cycles from reset with at most 4 of 8 trackers in use, and assumes that a victim is never a held line or another tracker's victim. That relation between the tag pipeline and the trackers is checked in simulation (`a_line_owner`, `a_way_owner`), not proven, and no proof covers the two units together.
-* A hart that holds a line when a double-bit directory error empties the line's way keeps its copy, and the slice no longer lists it. The specification states this (Errors). A double-bit error on a second way of the same row is not taken off the occupancy counter, because only the first damaged way raises the lost-line event.
+* A hart that holds a line when a double-bit directory error empties the line's way keeps its copy, and the slice no longer lists it. The specification states this (Errors). A double-bit error on a second way of the same row is not taken off the occupancy counter, because only the first damaged way raises the lost-line event. `test_integrity.test_dir_double_error_two_ways` damages two ways of one row through the injection registers and passes on this RTL, because an injection changes one way of the next row written, so the second error is always found by a later read than the first. Two damaged ways found by one read cannot be made through the ports, so that case is not tested at the top level.
 * A double-bit data error on a read leaves the requester listed without a copy, because the directory entry was written as for a successful read. The specification states this, so inclusion holds (a listed hart without a copy is allowed), but the sharer vector is wider than needed until the hart is next snooped.
 * The placement check of the reference model judges a fill or stash only against the lines of its set that later requests show were in the slice at the same time (see the test plan, Placement under random traffic). A line known only from its fill counts for nothing, because it may be a victim whose eviction has not yet shown at the ports.
 * A read of a clean line without holders whose last memory write went through a writeback buffer entry that no later write has used may be a hit or a miss filled from that entry, and the ports do not tell which. The model then widens the line's ways, and the counter check accepts either outcome for that read and either partition for the line. The slice does fill such misses from the buffer after the write's response (a flushed line read after the walk and its write responses made no AXI read, and the MISS counter counted a miss). The specification (Memory port) does not say how long a written line may still be taken from the buffer, so this is allowed as written.
 * After a flush walk, the model takes a clean line without holders as invalid only if the line was placed before the walk started and its stored partition is the walk's. Other such lines stay S{} in the model until a later read settles them, or stay unsettled as above.
-* ERR_COUNT saturation at 0xFFFF is not tested.
 * Mutation rows M14 and M27 are waived by argument (`dv/mutants/waivers.tsv`), which uses both waivers allowed. M14 changes only snoop fields that the specification lets the sender drive freely, so no test can catch it and the ports are not strictly equal. An equivalence proof of M27 was tried on `apl_evict` alone and did not finish.
 * Line coverage counts Verilator's statement blocks, and the figures are merged over instances and over both builds, so a gap in one slice or one build alone does not show. The random, model-check, performance, isolation and grid suites do not run in `make coverage`.
 * A REQ credit can trail the decode of the request that it frees by more cycles than the credit logic seems to allow by reading (a port measurement saw up to 171 cycles after the request's first response). The specification sets no bound, and the credit-grant check of the testbench relies only on what the ports prove.
