@@ -115,7 +115,7 @@ was placed held ways of their own masks at the same time as it. If more of
 these lines have masks within a union of masks than the union has ways, the
 model reports the placement. The model judges every placement at the end of
 the test, when the later requests are known. Sets with a way damaged by a
-directory error are left out.
+directory error, and fills that end with an error, are left out.
 
 Some placements cannot be decided from the ports, and the check then proves
 less:
@@ -195,7 +195,8 @@ snoop answers that no snoop waits for, on RSP in of slice 1, at most one a
 cycle. After each batch the log must hold the first answer in full and
 ``ERR_COUNT_1`` must read the model's count of the answers after it,
 0xFFFE, then 0xFFFF, then still 0xFFFF. Clearing the log must zero the count.
-The run takes about 66,000 cycles.
+The run takes about 66,000 cycles. The seeds of both tests are in
+``dv/tests/cases/error_log.txt``.
 
 Ping-pong grid
 --------------

@@ -13,7 +13,9 @@ from tb.mesh import MeshConfig  # noqa: E402
 from tb.model_regs import DATA_UE  # noqa: E402
 from tb.reg_access import (clear_log, data_syndrome, expect_empty_log, expect_log, expect_model_log,  # noqa: E402
                            inject_data)
-from tb.scenario import States, covered, directed_config, set_masks, start  # noqa: E402
+from tb.scenario import States, covered, directed_config, read_cases, set_masks, start  # noqa: E402
+
+SEEDS = {row[0]: int(row[1]) for row in read_cases("error_log.txt")}
 
 
 @cocotb.test()
@@ -229,7 +231,7 @@ async def send_strays(env, slice_index, agents, count):
 @cocotb.test()
 async def test_err_count_saturation(dut):
     """ERR_COUNT counts up to 0xFFFF errors after the first and stays there"""
-    config = directed_config(74)
+    config = directed_config(SEEDS["err_count"])
     config.mesh = MeshConfig(latency=(1, 1), stall_chance=0.0, credit_delay=(0, 0))
     env = await start(dut, "err_count_saturation", config)
     harts = env.agents()

@@ -17,10 +17,12 @@ from tb.model_regs import AXI_READ, AXI_WRITE, DATA_CE, DATA_UE, DIR_CE, DIR_UE,
 from tb.reg_access import (clear_fence, clear_log, clear_poison, data_syndrome, dir_syndrome, expect_empty_log,  # noqa: E402
                            expect_irq, expect_log, fence_entries, inject_data, inject_dir, poison_entries,
                            read_log, write)
-from tb.scenario import directed_config, set_masks, start  # noqa: E402
+from tb.scenario import directed_config, read_cases, set_masks, start  # noqa: E402
 from tb.traffic import RandomTraffic  # noqa: E402
 
 NO_ECC = "ECC_EN is 0 in this build, so no ECC error can be injected"
+
+SEEDS = {row[0]: int(row[1]) for row in read_cases("error_log.txt")}
 
 # Two tag bits of a directory entry, which leave its state and partition intact
 TAG_FLIPS = (reg_access.DIR_TAG + 4, reg_access.DIR_TAG + 9)
@@ -142,7 +144,7 @@ async def test_dir_double_error(dut):
 @cocotb.test()
 async def test_dir_double_error_two_ways(dut):
     """Double-bit errors in two ways of one directory row take both lines off the occupancy count"""
-    env = await start(dut, "dir_double_error_two_ways", directed_config(88))
+    env = await start(dut, "dir_double_error_two_ways", directed_config(SEEDS["dir_two_ways"]))
     need_ecc(env)
     harts = env.agents()
     first_owner, second_owner, holder = harts[0], harts[1], harts[2]
