@@ -129,6 +129,7 @@ module apl_tagpipe_chk #(
   logic [MASK_W-1:0] mask_s4;
   logic request_s4;
   logic outside_fill;
+  logic busy_fill;
 
   assign set_s2 = tp_op_s2_q[SET_LSB+:SET_W];
   assign set_s3 = tp_op_s3_q[SET_LSB+:SET_W];
@@ -263,12 +264,14 @@ module apl_tagpipe_chk #(
 
   always_comb begin
     outside_fill = 1'b0;
+    busy_fill = 1'b0;
     for (int w = 0; w < NUM_WAYS; w++) begin
-      if (!mask_s4[w] && tp_push_row[w*WAY_STORE_W+WYF_STATE_LSB+:HST_W] != HST_I &&
+      if (tp_push_row[w*WAY_STORE_W+WYF_STATE_LSB+:HST_W] != HST_I &&
           (tp_row_s4[w*WAY_DATA_W+WYF_STATE_LSB+:HST_W] == HST_I ||
            tp_push_row[w*WAY_STORE_W+WYF_TAG_LSB+:TAG_W] !=
            tp_row_s4[w*WAY_DATA_W+WYF_TAG_LSB+:TAG_W])) begin
-        outside_fill = 1'b1;
+        outside_fill = outside_fill || !mask_s4[w];
+        busy_fill = busy_fill || busy_s4[w];
       end
     end
   end
@@ -289,6 +292,8 @@ module apl_tagpipe_chk #(
   a_victim_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_start_valid_o && mode == STM_ACTIVE && tp_start_o[STF_ALLOC_LSB] |-> !busy_s4[way]);
+  a_row_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) request_s4 && tp_push |-> !busy_fill);
 
   // One start per request or update, one acknowledgement per initialization
   a_start_per_op :

@@ -177,25 +177,40 @@ module tagpipe_mask (
     end
   end
 
-  // A way outside the mask of a request never takes a new line, either in the row written at S4
-  // or as the way that the tracker fills
+  // A way outside the mask of a request, or busy with another tracker at its lookup, never takes
+  // a new line, either in the row written at S4 or as the way that the tracker fills
   wire [OPK_W-1:0] kind_s4 = dut.tp_op_s4_q[OPF_KIND_LSB+:OPK_W];
   wire [MASK_W-1:0] mask_s4 = dut.tp_op_s4_q[OPF_MASK_LSB+:MASK_W];
   wire request_s4 = dut.tp_valid_s4_q && (kind_s4 == OPK_NEW || kind_s4 == OPK_REPLAY);
   wire [STM_W-1:0] start_mode = tp_start[STF_MODE_LSB+:STM_W];
   wire [WAY_W-1:0] start_way = tp_start[STF_WAY_LSB+:WAY_W];
 
+  // Carry the busy ways of each lookup to S4
+  reg [NUM_WAYS-1:0] busy_s3_q;
+  reg [NUM_WAYS-1:0] busy_s4_q;
+
+  always @(posedge clk) begin
+    busy_s3_q <= trk_cam_busy_s2_i;
+    busy_s4_q <= busy_s3_q;
+  end
+
   reg outside_fill;
+  reg busy_fill;
+  reg new_line;
   integer way;
   always @* begin
     outside_fill = 1'b0;
+    busy_fill = 1'b0;
     for (way = 0; way < NUM_WAYS; way = way + 1) begin
-      if (!mask_s4[way] &&
-          dut.tp_push_row[way*WAY_STORE_W+WYF_STATE_LSB+:HST_W] != HST_I &&
+      new_line = dut.tp_push_row[way*WAY_STORE_W+WYF_STATE_LSB+:HST_W] != HST_I &&
           (dut.tp_row_s4[way*WAY_DATA_W+WYF_STATE_LSB+:HST_W] == HST_I ||
            dut.tp_push_row[way*WAY_STORE_W+WYF_TAG_LSB+:TAG_W] !=
-           dut.tp_row_s4[way*WAY_DATA_W+WYF_TAG_LSB+:TAG_W])) begin
+           dut.tp_row_s4[way*WAY_DATA_W+WYF_TAG_LSB+:TAG_W]);
+      if (!mask_s4[way] && new_line) begin
         outside_fill = 1'b1;
+      end
+      if (busy_s4_q[way] && new_line) begin
+        busy_fill = 1'b1;
       end
     end
   end
@@ -204,6 +219,10 @@ module tagpipe_mask (
     if (rst_n) begin
       if (request_s4 && dut.tp_push) begin
         p_row_in_mask : assert (!outside_fill);
+        p_row_not_busy : assert (!busy_fill);
+      end
+      if (tp_start_valid && tp_start[STF_ALLOC_LSB] && start_mode == STM_ACTIVE) begin
+        p_victim_not_busy : assert (!busy_s4_q[start_way]);
       end
       if (tp_start_valid && tp_start[STF_ALLOC_LSB] &&
           (start_mode == STM_ACTIVE || start_mode == STM_DONE)) begin
