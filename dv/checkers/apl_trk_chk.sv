@@ -133,6 +133,9 @@ module apl_trk_chk #(
   logic [WAY_W-1:0] start_way;
   logic line_taken;
   logic way_taken;
+  logic start_vic;
+  logic [LINE_W-1:0] start_vic_line;
+  logic vic_clash;
   logic [NUM_TRK-1:0] holds_line;
   logic [NUM_TRK-1:0] owns_way;
   logic [LINE_W-1:0] held_line[NUM_TRK];
@@ -224,6 +227,28 @@ module apl_trk_chk #(
     end
   end
 
+  // Compare an active start's victim with the held lines and the other victims
+  assign start_vic = tp_start_valid_i && (start_mode == STM_ACTIVE) && tp_start_i[STF_VIC_VALID_LSB] &&
+      (tp_start_i[STF_VIC_STATE_LSB+:HST_W] != HST_I);
+  assign start_vic_line = tp_start_i[STF_VIC_LINE_LSB+:LINE_W];
+
+  always_comb begin
+    vic_clash = 1'b0;
+    if (start_vic) begin
+      if (start_vic_line[SLICE_W+:SET_W] != start_set || start_vic_line == start_line) begin
+        vic_clash = 1'b1;
+      end
+      for (int t = 0; t < NUM_TRK; t++) begin
+        if (trk_hold[t] && req_valid[t] && req_line[t*LINE_W+:LINE_W] == start_vic_line) begin
+          vic_clash = 1'b1;
+        end
+        if (vic_valid[t] && vic_line[t*LINE_W+:LINE_W] == start_vic_line) begin
+          vic_clash = 1'b1;
+        end
+      end
+    end
+  end
+
   assign same_set = start_new &&
       (tp_start_i[STF_LINE_LSB+SLICE_W+:SET_W] == tp_cam_line_s1_i[SLICE_W+:SET_W]);
 
@@ -240,6 +265,10 @@ module apl_trk_chk #(
   a_way_owner :
   assert property (@(posedge clk) disable iff (!rst_n) !(start_owns && way_taken))
   else $error("a start names a way that another tracker holds in its set");
+
+  a_victim_free :
+  assert property (@(posedge clk) disable iff (!rst_n) !vic_clash)
+  else $error("a victim is a held line or another tracker's victim");
 
   a_replay_head :
   assert property (@(posedge clk) disable iff (!rst_n) !replay_behind)

@@ -1,0 +1,416 @@
+// Victims of the tag pipeline against the trackers, joint proof harness
+
+module trk_victim (
+    clk,
+    rst_n,
+    ig_take_i,
+    ig_take_part_i,
+    ig_take_hart_i,
+    ig_req_valid_i,
+    ig_req_i,
+    mem_wbb_look_hit_s2_i,
+    mem_wbb_free_i,
+    mem_wbb_free2_i,
+    mem_wbb_free_id_i,
+    ig_rspo_ready_i,
+    ig_rsp_valid_i,
+    ig_rsp_i,
+    hm_trk_snp_ready_i,
+    hm_sdone_valid_i,
+    hm_sdone_i,
+    dt_trk_djob_ready_i,
+    dt_ddone_valid_i,
+    dt_ddone_i,
+    mem_trk_mjob_ready_i,
+    mem_mdone_valid_i,
+    mem_mdone_i,
+    ev_edone_valid_i,
+    ev_edone_i,
+    mem_wbb_freed_i
+);
+
+  `include "apl_cfg.vh"
+  `include "apl_state.vh"
+  `include "apl_msg.vh"
+  `include "apl_job.vh"
+
+  localparam integer NUM_SLICES = 2;
+  localparam integer SETS = 8;
+  localparam integer SLICE_ID = 1;
+  localparam integer ECC_EN = 0;
+  localparam integer SLICE_W = $clog2(NUM_SLICES);
+  localparam integer SET_W = $clog2(SETS);
+  localparam integer TAG_W = LINE_W - SLICE_W - SET_W;
+  localparam integer UPPER_W = LINE_W - SLICE_W;
+
+  `include "apl_dir.vh"
+
+  localparam integer BANK_ROWS = SETS / DIR_BANKS;
+  localparam integer FENCE_W = $clog2(NUM_FENCE);
+
+  input wire clk;
+  input wire rst_n;
+
+  // Reservation and new requests of apl_ingress
+  input wire ig_take_i;
+  input wire [PART_W-1:0] ig_take_part_i;
+  input wire [HART_W-1:0] ig_take_hart_i;
+  input wire ig_req_valid_i;
+  input wire [OP_W-1:0] ig_req_i;
+
+  // Writeback buffer
+  input wire mem_wbb_look_hit_s2_i;
+  input wire mem_wbb_free_i;
+  input wire mem_wbb_free2_i;
+  input wire [WBB_W-1:0] mem_wbb_free_id_i;
+
+  // Ports and completions of the trackers
+  input wire ig_rspo_ready_i;
+  input wire ig_rsp_valid_i;
+  input wire [REVT_W-1:0] ig_rsp_i;
+  input wire hm_trk_snp_ready_i;
+  input wire hm_sdone_valid_i;
+  input wire [SDONE_W-1:0] hm_sdone_i;
+  input wire dt_trk_djob_ready_i;
+  input wire dt_ddone_valid_i;
+  input wire [DDONE_W-1:0] dt_ddone_i;
+  input wire mem_trk_mjob_ready_i;
+  input wire mem_mdone_valid_i;
+  input wire [MDONE_W-1:0] mem_mdone_i;
+  input wire ev_edone_valid_i;
+  input wire [EDONE_W-1:0] ev_edone_i;
+  input wire mem_wbb_freed_i;
+
+  // Tracker and tag pipeline links
+  wire trk_free;
+  wire [TRK_W-1:0] trk_free_id;
+  wire tp_cam_valid_s1;
+  wire [LINE_W-1:0] tp_cam_line_s1;
+  wire [TRK_W-1:0] tp_cam_trk_s1;
+  wire tp_cam_replay_s1;
+  wire trk_cam_hit_s2;
+  wire [TRK_W-1:0] trk_cam_tail_s2;
+  wire [NUM_WAYS-1:0] trk_cam_busy_s2;
+  wire tp_start_valid;
+  wire [START_W-1:0] tp_start;
+  wire trk_op_valid;
+  wire tp_trk_op_ready;
+  wire [OP_W-1:0] trk_op;
+  wire tp_req_ready;
+
+  reg init_q = 1'b1;
+
+  // Trackers out of the free pool, the offered one included
+  localparam integer IN_USE_MAX = 4;
+  reg [TRK_W:0] in_use;
+  wire room;
+
+  apl_trk #(
+      .NUM_SLICES(NUM_SLICES),
+      .SETS      (SETS),
+      .QUOTA_EN  (0)
+  ) u_trk (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_quota_i         ({(NUM_PARTS * TRK_W) {1'b0}}),
+      .trk_free_o          (trk_free),
+      .trk_free_any_o      (),
+      .trk_free_id_o       (trk_free_id),
+      .trk_part_full_o     (),
+      .trk_hart_owed_o     (),
+      .ig_take_i           (ig_take_i && trk_free && room),
+      .ig_take_granted_i   (1'b0),
+      .ig_take_part_i      (ig_take_part_i),
+      .ig_take_hart_i      (ig_take_hart_i),
+      .ig_refuse_i         (1'b0),
+      .ig_refuse_hart_i    ({HART_W{1'b0}}),
+      .ig_refuse_part_i    ({PART_W{1'b0}}),
+      .mt_rsv_req_i        (1'b0),
+      .mt_rsv_part_i       ({PART_W{1'b0}}),
+      .trk_mt_take_o       (),
+      .trk_mt_done_o       (),
+      .tp_cam_valid_s1_i   (tp_cam_valid_s1),
+      .tp_cam_line_s1_i    (tp_cam_line_s1),
+      .tp_cam_trk_s1_i     (tp_cam_trk_s1),
+      .tp_cam_replay_s1_i  (tp_cam_replay_s1),
+      .trk_cam_hit_s2_o    (trk_cam_hit_s2),
+      .trk_cam_tail_s2_o   (trk_cam_tail_s2),
+      .trk_cam_busy_s2_o   (trk_cam_busy_s2),
+      .tp_start_valid_i    (tp_start_valid),
+      .tp_start_i          (tp_start),
+      .trk_op_valid_o      (trk_op_valid),
+      .tp_trk_op_ready_i   (tp_trk_op_ready),
+      .trk_op_o            (trk_op),
+      .trk_rspo_valid_o    (),
+      .ig_rspo_ready_i     (ig_rspo_ready_i),
+      .trk_rspo_flit_o     (),
+      .ig_rsp_valid_i      (ig_rsp_valid_i),
+      .ig_rsp_i            (ig_rsp_i),
+      .trk_snp_valid_o     (),
+      .hm_trk_snp_ready_i  (hm_trk_snp_ready_i),
+      .trk_snp_o           (),
+      .hm_sdone_valid_i    (hm_sdone_valid_i),
+      .hm_sdone_i          (hm_sdone_i),
+      .trk_djob_valid_o    (),
+      .dt_trk_djob_ready_i (dt_trk_djob_ready_i),
+      .trk_djob_o          (),
+      .dt_ddone_valid_i    (dt_ddone_valid_i),
+      .dt_ddone_i          (dt_ddone_i),
+      .trk_mjob_valid_o    (),
+      .mem_trk_mjob_ready_i(mem_trk_mjob_ready_i),
+      .trk_mjob_o          (),
+      .mem_mdone_valid_i   (mem_mdone_valid_i),
+      .mem_mdone_i         (mem_mdone_i),
+      .ev_edone_valid_i    (ev_edone_valid_i),
+      .ev_edone_i          (ev_edone_i),
+      .mem_wbb_freed_i     (mem_wbb_freed_i)
+  );
+
+  apl_tagpipe #(
+      .NUM_SLICES(NUM_SLICES),
+      .SETS      (SETS),
+      .SLICE_ID  (SLICE_ID),
+      .ECC_EN    (ECC_EN)
+  ) u_tp (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .trk_op_valid_i        (trk_op_valid),
+      .tp_trk_op_ready_o     (tp_trk_op_ready),
+      .trk_op_i              (trk_op),
+      .ig_req_valid_i        (ig_req_valid_i),
+      .tp_req_ready_o        (tp_req_ready),
+      .ig_req_i              (ig_req_i),
+      .mt_op_valid_i         (1'b0),
+      .tp_mt_op_ready_o      (),
+      .mt_op_i               ({OP_W{1'b0}}),
+      .tp_cam_valid_s1_o     (tp_cam_valid_s1),
+      .tp_cam_line_s1_o      (tp_cam_line_s1),
+      .tp_cam_trk_s1_o       (tp_cam_trk_s1),
+      .tp_cam_replay_s1_o    (tp_cam_replay_s1),
+      .trk_cam_hit_s2_i      (trk_cam_hit_s2),
+      .trk_cam_tail_s2_i     (trk_cam_tail_s2),
+      .trk_cam_busy_s2_i     (trk_cam_busy_s2),
+      .tp_wbb_look_valid_s1_o(),
+      .tp_wbb_look_line_s1_o (),
+      .mem_wbb_look_hit_s2_i (mem_wbb_look_hit_s2_i),
+      .mem_wbb_free_i        (mem_wbb_free_i),
+      .mem_wbb_free2_i       (mem_wbb_free2_i),
+      .mem_wbb_free_id_i     (mem_wbb_free_id_i),
+      .tp_wbb_claim_o        (),
+      .tp_wbb_claim_line_o   (),
+      .tp_start_valid_o      (tp_start_valid),
+      .tp_start_o            (tp_start),
+      .tp_init_ack_o         (),
+      .tp_walk_valid_o       (),
+      .tp_walk_ways_o        (),
+      .tp_walk_dirty_o       (),
+      .tp_walk_tags_o        (),
+      .tp_walk_parts_o       (),
+      .tp_evt_valid_o        (),
+      .tp_evt_hit_o          (),
+      .tp_evt_part_o         (),
+      .tp_evt_fill_o         (),
+      .tp_evt_fill_part_o    (),
+      .tp_evt_drop_o         (),
+      .tp_evt_drop_part_o    (),
+      .tp_evt_move_o         (),
+      .tp_evt_move_part_o    (),
+      .tp_evt_lost_o         (),
+      .tp_evt_lost_part_o    (),
+      .tp_ecc_valid_o        (),
+      .tp_ecc_double_o       (),
+      .tp_ecc_set_o          (),
+      .tp_ecc_way_o          (),
+      .tp_ecc_unfenced_o     (),
+      .tp_ecc_syndrome_o     (),
+      .tp_fence_valid_o      (),
+      .tp_fence_set_o        (),
+      .tp_fence_way_o        (),
+      .tp_fence_clear_i      (1'b0),
+      .tp_fence_clear_index_i({FENCE_W{1'b0}}),
+      .tp_inject_i           (1'b0),
+      .tp_inject_way_i       ({WAY_W{1'b0}}),
+      .tp_inject_bit_a_i     ({INJ_BIT_W{1'b0}}),
+      .tp_inject_bit_b_i     ({INJ_BIT_W{1'b0}})
+  );
+
+  // Keep the proof to four trackers in use, enough for a holder, a waiter on its line and two
+  // allocations in its set
+  integer slot;
+  always @* begin
+    in_use = {(TRK_W + 1) {1'b0}};
+    for (slot = 0; slot < NUM_TRK; slot = slot + 1) begin
+      in_use = in_use + {{TRK_W{1'b0}}, !u_trk.u_alloc.al_free_q[slot]};
+    end
+  end
+
+  assign room = in_use < IN_USE_MAX;
+
+  // Hold reset for the first cycle only
+  always @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  always @* begin
+    assume (rst_n == !init_q);
+  end
+
+  // Start from any directory in which a set holds each tag at most once, a superset of what the
+  // init walk leaves
+  wire [DIR_BANKS*BANK_ROWS*ROW_STORE_W-1:0] dir_rows;
+  genvar bank;
+  genvar bank_row;
+  generate
+    for (bank = 0; bank < DIR_BANKS; bank = bank + 1) begin : g_bank
+      for (bank_row = 0; bank_row < BANK_ROWS; bank_row = bank_row + 1) begin : g_row
+        assign dir_rows[(bank*BANK_ROWS+bank_row)*ROW_STORE_W+:ROW_STORE_W] =
+            u_tp.u_dir.g_bank[bank].u_ram.g_flop.ram_store_q[bank_row];
+      end
+    end
+  endgenerate
+
+  integer row;
+  integer way;
+  integer twin;
+  always @* begin
+    if (init_q) begin
+      for (row = 0; row < DIR_BANKS * BANK_ROWS; row = row + 1) begin
+        for (way = 0; way < NUM_WAYS; way = way + 1) begin
+          for (twin = way + 1; twin < NUM_WAYS; twin = twin + 1) begin
+            assume (dir_rows[row*ROW_STORE_W+way*WAY_STORE_W+WYF_STATE_LSB+:HST_W] == HST_I ||
+                    dir_rows[row*ROW_STORE_W+twin*WAY_STORE_W+WYF_STATE_LSB+:HST_W] == HST_I ||
+                    dir_rows[row*ROW_STORE_W+way*WAY_STORE_W+WYF_TAG_LSB+:TAG_W] !=
+                    dir_rows[row*ROW_STORE_W+twin*WAY_STORE_W+WYF_TAG_LSB+:TAG_W]);
+          end
+        end
+      end
+    end
+  end
+
+  // Lines that hash to this slice
+  function automatic in_slice;
+    input [LINE_W-1:0] line;
+    reg [SLICE_W-1:0] fold;
+    integer position;
+    begin
+      fold = SLICE_ID[SLICE_W-1:0];
+      for (position = 0; position < UPPER_W; position = position + 1) begin
+        fold[position%SLICE_W] = fold[position%SLICE_W] ^ line[SLICE_W+position];
+      end
+      in_slice = line[SLICE_W-1:0] == fold;
+    end
+  endfunction
+
+  // Trackers reserved by apl_ingress whose request is not sent yet
+  reg [NUM_TRK-1:0] reserved_q;
+  reg req_wait_q;
+  reg [OP_W-1:0] req_q;
+  wire [TRK_W-1:0] req_trk = ig_req_i[OPF_TRK_LSB+:TRK_W];
+  wire req_sent = ig_req_valid_i && tp_req_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved_q <= {NUM_TRK{1'b0}};
+    end else begin
+      if (req_sent) begin
+        reserved_q[req_trk] <= 1'b0;
+      end
+      if (ig_take_i && trk_free && room) begin
+        reserved_q[trk_free_id] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    req_wait_q <= rst_n && ig_req_valid_i && !tp_req_ready;
+    req_q <= ig_req_i;
+  end
+
+  always @* begin
+    if (rst_n) begin
+      // Valid/ready handshake of the request port
+      if (req_wait_q) assume (ig_req_valid_i && ig_req_i == req_q);
+
+      // A request is a new one for a reserved tracker, on a line of this slice, formed as
+      // apl_ingress forms it
+      if (ig_req_valid_i) begin
+        assume (ig_req_i[OPF_KIND_LSB+:OPK_W] == OPK_NEW);
+        assume (ig_req_i[OPF_OP_LSB+:REQ_OP_W] <= REQ_MASK_UPDATE);
+        assume (req_trk < NUM_TRK && reserved_q[req_trk]);
+        assume (in_slice(ig_req_i[OPF_LINE_LSB+:LINE_W]));
+        assume (ig_req_i[OPF_WAY_LSB+:WAY_W] == {WAY_W{1'b0}});
+        assume (ig_req_i[OPF_DSTATE_LSB+:HST_W] == HST_I);
+        assume (ig_req_i[OPF_DSHARERS_LSB+:NUM_HARTS] == {NUM_HARTS{1'b0}});
+      end
+    end
+  end
+
+  // Decode the start
+  wire [STM_W-1:0] start_mode = tp_start[STF_MODE_LSB+:STM_W];
+  wire [LINE_W-1:0] start_line = tp_start[STF_LINE_LSB+:LINE_W];
+  wire [TRK_W-1:0] start_trk = tp_start[STF_TRK_LSB+:TRK_W];
+  wire [LINE_W-1:0] start_vic_line = tp_start[STF_VIC_LINE_LSB+:LINE_W];
+  wire start_vic = tp_start_valid && start_mode == STM_ACTIVE && tp_start[STF_VIC_VALID_LSB] &&
+      tp_start[STF_VIC_STATE_LSB+:HST_W] != HST_I;
+
+  // The victim of an active start is another line of the request's set, is no holding
+  // tracker's line and is no other tracker's victim
+  reg vic_clash;
+  integer other;
+  always @* begin
+    vic_clash = 1'b0;
+    if (start_vic) begin
+      if (start_vic_line[SLICE_W+:SET_W] != start_line[SLICE_W+:SET_W]) vic_clash = 1'b1;
+      if (start_vic_line == start_line) vic_clash = 1'b1;
+      for (other = 0; other < NUM_TRK; other = other + 1) begin
+        if (u_trk.trk_hold[other] && u_trk.u_cam.cm_req_valid_q[other] &&
+            u_trk.u_cam.cm_req_line_q[other*LINE_W+:LINE_W] == start_vic_line) begin
+          vic_clash = 1'b1;
+        end
+        if (u_trk.u_cam.cm_vic_valid_q[other] &&
+            u_trk.u_cam.cm_vic_line_q[other*LINE_W+:LINE_W] == start_vic_line) begin
+          vic_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  // No two trackers hold one line, as a request or as a victim
+  reg two_hold;
+  integer first;
+  integer second;
+  always @* begin
+    two_hold = 1'b0;
+    for (first = 0; first < NUM_TRK; first = first + 1) begin
+      for (second = 0; second < NUM_TRK; second = second + 1) begin
+        if (first != second && u_trk.trk_hold[first] && u_trk.u_cam.cm_req_valid_q[first]) begin
+          if (u_trk.trk_hold[second] && u_trk.u_cam.cm_req_valid_q[second] &&
+              u_trk.u_cam.cm_req_line_q[first*LINE_W+:LINE_W] ==
+              u_trk.u_cam.cm_req_line_q[second*LINE_W+:LINE_W]) begin
+            two_hold = 1'b1;
+          end
+          if (u_trk.u_cam.cm_vic_valid_q[second] &&
+              u_trk.u_cam.cm_req_line_q[first*LINE_W+:LINE_W] ==
+              u_trk.u_cam.cm_vic_line_q[second*LINE_W+:LINE_W]) begin
+            two_hold = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      p_victim_free : assert (!vic_clash);
+      p_one_holder : assert (!two_hold);
+    end
+  end
+
+  // Reach an active start that evicts a valid line
+  always @(posedge clk) begin
+    if (rst_n) begin
+      c_victim : cover (start_vic);
+    end
+  end
+
+endmodule
