@@ -173,20 +173,23 @@ from the consumer's ways.
 Formal
 ======
 
-Three properties that random simulation reaches only rarely are proven with
-SymbiYosys on the unit that owns each of them. A harness in ``dv/formal/``
-instantiates the unit, drives its inputs as freely as its interface allows,
-and states the property as immediate assertions, because the proof flow reads
-only immediate assertions and single-expression ``assert property``. The same
-properties are concurrent assertions in the bound checkers, so every ``make
-test`` run checks them in simulation as well.
+Properties that random simulation reaches only rarely are checked with
+SymbiYosys, each on the unit that owns it, and the victim relation that the
+tracker proof assumes is checked on the trackers and the tag pipeline
+together. A harness in ``dv/formal/`` instantiates the units, drives their
+inputs as freely as their interfaces allow, and states each property as
+immediate assertions, because the proof flow reads only immediate assertions
+and single-expression ``assert property``. The same properties are
+concurrent assertions in the bound checkers, so every ``make test`` run
+checks them in simulation as well.
 
-You run every proof with ``make formal``. It runs the proofs at once,
-prints each one's result and wall time, and fails when a proof fails, ends
-undecided, or runs past its limit (540 seconds for ``trk_holder`` and 300 for
-the others). Each proof writes its log and, on a failure, its trace under
-``build/formal/NAME/``. To run one proof, or to run against a copy of the
-RTL, call ``dv/formal/run`` with the proof's name and ``--rtl DIR``.
+You run every proof with ``make formal``. It runs three proofs at a time,
+prints each one's kind, depth, result and wall time, and fails when a proof
+fails, ends undecided, or runs past its limit (540 seconds for
+``trk_holder`` and ``trk_victim``, 300 for the others). Each proof writes its
+log and, on a failure, its trace under ``build/formal/NAME/``. To run one
+proof, or to run against a copy of the RTL, call ``dv/formal/run`` with the
+proof's name and ``--rtl DIR``. ``-j N`` sets how many proofs run at once.
 
 Proofs
 ------
@@ -206,6 +209,14 @@ Proofs
      - 8 trackers with at most 4 in use, 4 harts, 2 slices, 4 sets, 16 line
        addresses
      - Bounded, 20 cycles from reset (SAT-based BMC)
+   * - ``trk_victim`` (``apl_trk`` and ``apl_tagpipe``)
+     - An active start's victim is another line of the request's set, is
+       not the request line of a holding tracker and is not another
+       tracker's victim. No two trackers hold one line, as in
+       ``trk_holder``
+     - 8 trackers with at most 4 in use, 4 harts, 2 slices, 8 sets of 4
+       ways, 4 tags, ECC off
+     - Bounded, 14 cycles from reset (SAT-based BMC)
    * - ``home_snoop`` (``apl_home``)
      - Every snoop goes out once, to a target of its job. A job completes
        exactly once, and only after every target has answered. An answer
@@ -214,8 +225,10 @@ Proofs
      - 2 trackers, 2 harts
      - Full proof (PDR)
    * - ``tagpipe_mask`` (``apl_tagpipe``)
-     - A request's row write never gives a way outside its mask a new line,
-       and a start that allocates names a way inside the mask
+     - A request's row write never gives a new line to a way outside its
+       mask or to a way that the CAM marked busy at its lookup. A start that
+       allocates names a way inside the mask, and an active one a way that
+       was not busy
      - 2 slices, 8 sets of 16 ways, 16 tags, 4 harts, ECC off
      - Full proof (k-induction, depth 10)
    * - ``tagpipe_mask_ecc`` (``apl_tagpipe``)
@@ -230,33 +243,140 @@ Proofs
    * - Proof
      - Wall time
    * - ``trk_holder``
-     - 69 s
+     - 138 s
    * - ``trk_holder_cover``
-     - 62 s
+     - 115 s
+   * - ``trk_victim``
+     - 112 s
+   * - ``trk_victim_cover``
+     - 122 s
    * - ``home_snoop``
-     - 44 s
+     - 90 s
    * - ``tagpipe_mask``
-     - 19 s
+     - 38 s
    * - ``tagpipe_mask_ecc``
-     - 36 s
-   * - ``make formal``, all at once
-     - 70 s
+     - 65 s
+   * - ``make formal``, three at a time
+     - 241 s
+
+The times were taken with a load average of about 35 from other jobs on
+the machine, and are about twice those of a lightly loaded run
+(``trk_holder`` took 71 seconds at a load of about 4).
 
 The sizes are set in a copy of the configuration that ``dv/formal/run``
 writes into the build folder, so the RTL is proven as it is. The tracker
-harness keeps eight trackers because the tracker issue arbiters take groups
+harnesses keep eight trackers because the tracker issue arbiters take groups
 of eight. Four trackers in use is enough for two requests on one line and a
-third request whose victim is that line. With all eight trackers in use,
-the bounded check did not reach 20 cycles within its limit, and PDR had not
-closed after ten minutes.
+third request whose victim is that line. The joint harness takes four ways
+instead of sixteen, so that a set fills after a few requests, and eight sets,
+the fewest that the directory's four set-banks allow.
+
+``trk_holder_cover`` and ``trk_victim_cover`` run the same harnesses in
+cover mode and fail unless every cover point is reached within their depth,
+so neither bounded check passes only because its assumptions shut out the
+case that it is meant to see.
+
+.. list-table:: Cover points of the bounded proofs
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Run
+     - Cover point
+     - First reached
+   * - ``trk_holder_cover``, 20 cycles
+     - A start that waits behind a holder of its line
+     - Cycle 12
+   * - ``trk_holder_cover``, 20 cycles
+     - A re-entry that starts active and holds its line
+     - Cycle 15
+   * - ``trk_victim_cover``, 12 cycles
+     - An active start that evicts a valid line
+     - Cycle 8
+
+Longer sequences, such as several waits on one line in a row, are left to
+simulation, where ``a_one_holder`` and ``a_victim_free`` run in every test.
+
+Unbounded tracker proof
+~~~~~~~~~~~~~~~~~~~~~~~
 
 The tracker proof does not close by induction or by PDR within the budget,
-so it is a bounded check. A second run of the same harness
-(``trk_holder_cover``) fails unless two cover points are reached within the
-same 20 cycles: a start that waits behind a holder of its line (first reached
-at cycle 12) and a re-entry that starts active and holds its line (cycle 15).
-Longer sequences, such as several waits on one line in a row, are left to
-simulation, where ``a_one_holder`` runs in every test.
+so it stays a bounded check. For the attempt, the harness was given all eight
+trackers, and helper assertions were added for the state that induction
+leaves free:
+
+* A tracker has a CAM entry exactly while it is past its start, only a
+  holding tracker has a victim, and only a tracker in the CAM is a tail.
+* Every line in the CAM has one tail. A tracker that waits on a request
+  waits on an older request of its line that is not the tail, and no two
+  trackers wait on the same request.
+* At most one request of a line is not waiting on another, and no holding
+  tracker's line is another tracker's victim.
+* Re-entries and releases in the issue registers, and operations in the
+  pipeline model, name a tracker in the matching state, once each, and the
+  operations in S2 to S4 are on different sets.
+* What a lookup found still holds when its operation starts, and a tail
+  that was released since the lookup has not started again.
+
+Circular waits were ruled out with an order of arrival that the harness
+keeps for the trackers in the CAM. k-induction with smtbmc gave
+counterexamples to induction that led to these assertions. With all of them
+in place, yices and boolector at depth 3 each stayed in one solver call for
+seven to ten minutes without an answer. PDR on the same harness had not closed after
+15 minutes. None of these runs finished, so the helper assertions are not in
+the harness, and ``trk_holder`` keeps at most four trackers in use.
+
+The depth stays at 20 cycles. With the machine under a load of about 30, a
+run to 25 cycles spent 205 seconds of solver time to pass cycle 19 and 411
+seconds to pass cycle 20, and was stopped there, so a deeper check does not
+fit the limit. With all eight trackers in use, an earlier bounded run did
+not reach 20 cycles within its limit.
+
+Joint proof of the victim relation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``trk_holder`` assumes that an active start's victim is in the request's
+set, is another line, is not the line of a holding tracker and is not
+another tracker's victim. ``trk_victim`` connects the tracker unit to the
+tag pipeline as the slice does, with the CAM, the directory, the starts and
+the re-entries all real, and asserts that relation at every start together
+with the one-holder property. It is bounded to 14 cycles from reset, one
+more than the planted busy-way fault below needs to show, with at most
+four trackers in use. The directory starts with any contents in which a set
+holds each valid tag at most once, so a victim can already be chosen at the
+first start. With all eight trackers usable, the same check passed
+cycle 13 and was stopped after three more minutes in cycle 14. No unbounded
+proof of the joint harness was tried.
+
+The relation rests on two halves. The tag pipeline half, that a way busy
+with another tracker at the lookup never takes a new line and is never an
+active start's victim, is a full proof in ``tagpipe_mask``. The tracker
+half, that the CAM marks the way of every holding tracker and of every
+victim in the set and that the directory holds those lines in those ways,
+is checked only within the 14 cycles of ``trk_victim`` and in simulation.
+
+Internal signals
+~~~~~~~~~~~~~~~~
+
+Besides the ports, the harnesses read these internal signals, so a rename
+fails the elaboration of the harness and with it the proof.
+
+.. list-table:: Internal signals read by the harnesses
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Harness
+     - Signals
+   * - ``trk_holder``
+     - ``trk_hold``, ``trk_startable``, ``u_alloc.al_free_q`` and the
+       ``u_cam`` entries ``cm_req_valid_q``, ``cm_req_line_q``,
+       ``cm_vic_valid_q`` and ``cm_vic_line_q`` of ``apl_trk``
+   * - ``trk_victim``
+     - The same ``apl_trk`` signals but ``trk_startable``, and the directory
+       RAM of ``apl_tagpipe``
+       (``u_dir.g_bank[B].u_ram.g_flop.ram_store_q``)
+   * - ``tagpipe_mask``
+     - ``tp_op_s4_q``, ``tp_valid_s4_q``, ``tp_push``, ``tp_push_row`` and
+       ``tp_row_s4`` of ``apl_tagpipe``
 
 Assumptions
 -----------
@@ -299,7 +419,34 @@ every cycle.
        victim
      - The directory holds a line in one way, a holding tracker's line is
        either not resident or in a busy way, and a victim's way already holds
-       the new line
+       the new line. ``trk_victim`` checks this relation on the real tag
+       pipeline to its depth
+
+.. list-table:: Joint harness of the trackers and the tag pipeline
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Assumption
+     - Reason
+   * - A tracker is taken only while one is offered, at most four trackers
+       are out of the free pool, and quotas are off
+     - As in the tracker harness
+   * - A new request names a tracker that was reserved and whose request
+       was not sent yet, has a known opcode, carries a line that hashes to
+       this slice and no way, state or sharers, and is held until taken
+     - This is how the ingress forms and sends a request
+   * - The walk sends no operation and reserves no tracker
+     - Keeps the proof small, so the walk's initialization, flush and
+       clean operations are not covered here
+   * - The directory starts with any contents in which a set holds each
+       valid tag at most once
+     - The directory never holds one line twice, and the all-invalid rows
+       that the walk writes after reset are included
+   * - ECC is off, and there is no error injection and no fence clear
+     - Keeps the proof small, and damaged ways are left to the tag pipeline
+       proofs
+   * - Tracker completions and answers and the writeback buffer are free
+     - As in the tracker harness
 
 .. list-table:: Home harness
    :header-rows: 1
@@ -360,12 +507,19 @@ Assertions in simulation
      - ``a_row_in_mask`` in ``apl_tagpipe_chk``
    * - ``p_fill_way_in_mask``
      - ``a_fill_in_mask`` in ``apl_tagpipe_chk``
+   * - ``p_row_not_busy``
+     - ``a_row_not_busy`` in ``apl_tagpipe_chk``
+   * - ``p_victim_not_busy``
+     - ``a_victim_not_busy`` in ``apl_tagpipe_chk``
+   * - ``p_victim_free``
+     - ``a_victim_free`` in ``apl_trk_chk``
 
 Planted faults
 --------------
 
 Each proof was run once against a copy of the RTL with one planted fault,
-and each failed with a trace.
+and each failed with a trace. The copies were made in the build folder and
+are not part of the repository.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -385,6 +539,14 @@ and each failed with a trace.
      - The victim candidates ignore the mask (``tp_cand`` without
        ``tp_mask_s3_i``)
      - ``p_row_in_mask`` and ``p_fill_way_in_mask``
+   * - ``trk_victim``
+     - The victim candidates keep way 0 when the CAM marks it busy
+       (``tp_cand`` ignores bit 0 of ``tp_busy_s3_i``)
+     - ``p_victim_free`` at cycle 12, where a second request of the set
+       evicts the line that a holding tracker has in way 0
+   * - ``tagpipe_mask``
+     - The same fault
+     - ``p_row_not_busy`` at cycle 6
 
 The tag pipeline fault was also run in simulation, where ``a_row_in_mask``
 and ``a_fill_in_mask`` failed in the tag pipeline unit test, together with
