@@ -1,12 +1,12 @@
 [options]
-mode bmc
-depth 20
+mode prove
+depth 2
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -I include -I rtl/include -f rtl/trk.f rtl/common/apl_prio_enc.v rtl/common/apl_rr_arb.v rtl/common/apl_fifo.v trk_holder.sv --top trk_holder
+read_slang -I include -I rtl/include -f rtl/trk.f rtl/common/apl_prio_enc.v rtl/common/apl_rr_arb.v rtl/common/apl_fifo.v trk_holder.sv --top trk_holder -G IN_USE_MAX=9
 prep -top trk_holder
 flatten
 memory_map

@@ -143,8 +143,9 @@ module trk_holder (
 
   reg init_q = 1'b1;
 
-  // Trackers out of the free pool, the offered one included
-  localparam integer IN_USE_MAX = 4;
+  // Trackers out of the free pool, the offered one included. The full proof sets the limit above
+  // NUM_TRK, so every tracker is usable.
+  parameter integer IN_USE_MAX = 4;
   reg [TRK_W:0] in_use;
   wire room;
 
@@ -216,8 +217,8 @@ module trk_holder (
       .mem_wbb_freed_i     (mem_wbb_freed_i)
   );
 
-  // Keep the proof to four trackers in use, which is enough for two requests on one line and
-  // a third whose victim is that line
+  // Keep the bounded proof to four trackers in use, which is enough for two requests on one line
+  // and a third whose victim is that line
   integer slot;
   always @* begin
     in_use = {(TRK_W + 1) {1'b0}};
@@ -390,6 +391,308 @@ module trk_holder (
   always @(posedge clk) begin
     if (rst_n) begin
       p_one_holder : assert (!two_hold);
+    end
+  end
+
+  // Helper properties that make the one-holder property inductive. They are asserted and proven
+  // with it, never assumed.
+
+  // Tracker states, as apl_trk_entry encodes them
+  localparam integer STATE_W = 4;
+  localparam [STATE_W-1:0] ST_FREE = 4'd0;
+  localparam [STATE_W-1:0] ST_RSV = 4'd1;
+  localparam [STATE_W-1:0] ST_PIPE = 4'd2;
+  localparam [STATE_W-1:0] ST_WAIT_LINE = 4'd3;
+  localparam [STATE_W-1:0] ST_ACTIVE = 4'd7;
+  localparam [STATE_W-1:0] ST_REL_SENT = 4'd10;
+
+  // Collect the per-tracker state
+  wire [NUM_TRK*STATE_W-1:0] state;
+  wire [NUM_TRK-1:0] member = dut.u_cam.cm_req_valid_q;
+  wire [NUM_TRK-1:0] tail = dut.u_cam.cm_tail_q;
+  wire [NUM_TRK-1:0] vic_valid = dut.u_cam.cm_vic_valid_q;
+  wire [NUM_TRK-1:0] holder_vic = dut.u_cam.cm_holder_vic_q;
+  wire [NUM_TRK-1:0] gone_line = dut.u_cam.cm_gone_line_q;
+  wire [NUM_TRK*LINE_W-1:0] req_line = dut.u_cam.cm_req_line_q;
+  wire [NUM_TRK*LINE_W-1:0] vic_line = dut.u_cam.cm_vic_line_q;
+  wire [NUM_TRK*TRK_W-1:0] holder = dut.u_cam.cm_holder_q;
+  wire [NUM_TRK-1:0] holding;
+  wire [NUM_TRK-1:0] blocked;
+
+  genvar index;
+  generate
+    for (index = 0; index < NUM_TRK; index = index + 1) begin : g_state
+      assign state[index*STATE_W+:STATE_W] = dut.g_entry[index].u_entry.en_state_q;
+      assign holding[index] = state[index*STATE_W+:STATE_W] >= ST_ACTIVE;
+      assign blocked[index] = state[index*STATE_W+:STATE_W] == ST_WAIT_LINE &&
+          !holder_vic[index] && !gone_line[index];
+    end
+  endgenerate
+
+  // Re-entries in the issue registers
+  wire op_cand_valid = dut.u_op_issue.is_cand_valid_q[0];
+  wire [TRK_W-1:0] op_cand_trk = dut.u_op_issue.is_cand_index_q;
+  wire [OP_W-1:0] op_cand = dut.u_op_issue.is_cand_data_q;
+  wire op_out_valid = dut.u_op_issue.is_out_valid_q;
+  wire [TRK_W-1:0] op_out_trk = dut.u_op_issue.is_out_index_q;
+  wire [OP_W-1:0] op_out = dut.u_op_issue.is_out_data_q;
+  wire op_cand_replay = op_cand_valid && op_cand[OPF_KIND_LSB+:OPK_W] != OPK_DIRUPD;
+  wire op_out_replay = op_out_valid && op_out[OPF_KIND_LSB+:OPK_W] != OPK_DIRUPD;
+
+  // Releases in the issue registers
+  wire rel_cand_valid = dut.u_rel_issue.is_cand_valid_q[0];
+  wire [TRK_W-1:0] rel_cand_trk = dut.u_rel_issue.is_cand_index_q;
+  wire rel_out_valid = dut.u_rel_issue.is_out_valid_q;
+  wire [TRK_W-1:0] rel_out_trk = dut.u_rel_issue.is_out_index_q;
+
+  // Operations of the pipeline model that looked up the CAM, and what they found
+  wire [3:0] stage_valid = {s4_valid_q, s3_valid_q, s2_valid_q, s1_valid_q};
+  wire [4*KIND_W-1:0] stage_kind = {s4_kind_q, s3_kind_q, s2_kind_q, s1_kind_q};
+  wire [4*TRK_W-1:0] stage_trk = {s4_trk_q, s3_trk_q, s2_trk_q, s1_trk_q};
+  wire [4*LINE_W-1:0] stage_line = {s4_line_q, s3_line_q, s2_line_q, s1_line_q};
+  wire [3:0] stage_hit = {s4_hit_q, s3_hit_q, dut.u_cam.trk_cam_hit_s2_o, 1'b0};
+  wire [4*TRK_W-1:0] stage_tail = {s4_tail_q, s3_tail_q, dut.u_cam.trk_cam_tail_s2_o, {TRK_W{1'b0}}};
+
+
+  // Order of arrival on the CAM, kept by the harness. Row t holds the trackers that were already
+  // in the CAM when t first started.
+  reg [NUM_TRK*NUM_TRK-1:0] before_q;
+  wire first_start = start_valid && start_mode != STM_UPDATED && !member[s4_trk_q];
+  wire [NUM_TRK-1:0] released = dut.trk_rel_valid ? ({{(NUM_TRK - 1) {1'b0}}, 1'b1} << dut.trk_rel_id) :
+      {NUM_TRK{1'b0}};
+
+  integer row;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      before_q <= {(NUM_TRK * NUM_TRK) {1'b0}};
+    end else begin
+      for (row = 0; row < NUM_TRK; row = row + 1) begin
+        if (released[row]) begin
+          before_q[row*NUM_TRK+:NUM_TRK] <= {NUM_TRK{1'b0}};
+        end else if (first_start && s4_trk_q == row) begin
+          before_q[row*NUM_TRK+:NUM_TRK] <= member & ~released;
+        end else begin
+          before_q[row*NUM_TRK+:NUM_TRK] <= before_q[row*NUM_TRK+:NUM_TRK] & ~released;
+        end
+      end
+    end
+  end
+
+  reg inv_state;
+  reg inv_before;
+  reg inv_tail;
+  reg inv_block;
+  reg inv_order;
+  reg inv_vic;
+  reg inv_issue;
+  reg inv_stage;
+  reg inv_look;
+
+  integer one;
+  integer two;
+  integer stage;
+  integer later;
+  reg found;
+  reg [TRK_W-1:0] trk_a;
+  reg [LINE_W-1:0] line_a;
+  reg look_hit;
+  reg look_vic;
+  reg look_gone;
+  reg [TRK_W-1:0] look_tail;
+
+  always @* begin
+    inv_state = 1'b1;
+    inv_before = 1'b1;
+    inv_tail = 1'b1;
+    inv_block = 1'b1;
+    inv_order = 1'b1;
+    inv_vic = 1'b1;
+    inv_issue = 1'b1;
+    inv_stage = 1'b1;
+    inv_look = 1'b1;
+
+    for (one = 0; one < NUM_TRK; one = one + 1) begin
+      // CAM entries follow the tracker states
+      if (state[one*STATE_W+:STATE_W] > ST_REL_SENT) inv_state = 1'b0;
+      if (member[one] != (state[one*STATE_W+:STATE_W] >= ST_PIPE)) inv_state = 1'b0;
+      if (vic_valid[one] && !holding[one]) inv_state = 1'b0;
+      if (tail[one] && !member[one]) inv_state = 1'b0;
+
+
+      // Arrival order is a strict order on the trackers in the CAM, and a waiter arrived later
+      for (two = 0; two < NUM_TRK; two = two + 1) begin
+        if (before_q[one*NUM_TRK+two] && (!member[one] || !member[two] || one == two ||
+            before_q[two*NUM_TRK+one])) begin
+          inv_before = 1'b0;
+        end
+        for (later = 0; later < NUM_TRK; later = later + 1) begin
+          if (before_q[one*NUM_TRK+two] && before_q[two*NUM_TRK+later] &&
+              !before_q[one*NUM_TRK+later]) begin
+            inv_before = 1'b0;
+          end
+        end
+      end
+      if (blocked[one] && !before_q[one*NUM_TRK+holder[one*TRK_W+:TRK_W]]) inv_before = 1'b0;
+
+      // Every line in the CAM has one tail
+      if (member[one]) begin
+        found = 1'b0;
+        for (two = 0; two < NUM_TRK; two = two + 1) begin
+          if (member[two] && tail[two] &&
+              req_line[two*LINE_W+:LINE_W] == req_line[one*LINE_W+:LINE_W]) begin
+            found = 1'b1;
+          end
+        end
+        if (!found) inv_tail = 1'b0;
+      end
+
+      // A tracker waiting on a request waits on another request of its line that is not the tail
+      if (blocked[one]) begin
+        trk_a = holder[one*TRK_W+:TRK_W];
+        if (trk_a == one || !member[trk_a] || tail[trk_a] ||
+            req_line[trk_a*LINE_W+:LINE_W] != req_line[one*LINE_W+:LINE_W]) begin
+          inv_block = 1'b0;
+        end
+      end
+
+      for (two = 0; two < NUM_TRK; two = two + 1) begin
+        if (one != two) begin
+          if (member[one] && member[two] &&
+              req_line[one*LINE_W+:LINE_W] == req_line[two*LINE_W+:LINE_W]) begin
+            if (tail[one] && tail[two]) inv_tail = 1'b0;
+            // At most one request of a line is not waiting on another
+            if (!blocked[one] && !blocked[two]) inv_order = 1'b0;
+          end
+          // Two waiters never wait on the same request
+          if (blocked[one] && blocked[two] &&
+              holder[one*TRK_W+:TRK_W] == holder[two*TRK_W+:TRK_W]) begin
+            inv_block = 1'b0;
+          end
+          if (holding[one] && vic_valid[two] &&
+              req_line[one*LINE_W+:LINE_W] == vic_line[two*LINE_W+:LINE_W]) begin
+            inv_vic = 1'b0;
+          end
+        end
+      end
+    end
+
+    // Re-entries in the issue registers name a tracker in the pipe on its own line
+    if (op_cand_valid && op_cand[OPF_TRK_LSB+:TRK_W] != op_cand_trk) inv_issue = 1'b0;
+    if (op_out_valid && op_out[OPF_TRK_LSB+:TRK_W] != op_out_trk) inv_issue = 1'b0;
+    if (op_cand_replay && (state[op_cand_trk*STATE_W+:STATE_W] != ST_PIPE ||
+        op_cand[OPF_LINE_LSB+:LINE_W] != req_line[op_cand_trk*LINE_W+:LINE_W])) begin
+      inv_issue = 1'b0;
+    end
+    if (op_out_replay && (state[op_out_trk*STATE_W+:STATE_W] != ST_PIPE ||
+        op_out[OPF_LINE_LSB+:LINE_W] != req_line[op_out_trk*LINE_W+:LINE_W])) begin
+      inv_issue = 1'b0;
+    end
+    if (op_cand_replay && op_out_replay && op_cand_trk == op_out_trk) inv_issue = 1'b0;
+
+    // Releases in the issue registers name a tracker that sent its release
+    if (rel_cand_valid && state[rel_cand_trk*STATE_W+:STATE_W] != ST_REL_SENT) inv_issue = 1'b0;
+    if (rel_out_valid && state[rel_out_trk*STATE_W+:STATE_W] != ST_REL_SENT) inv_issue = 1'b0;
+    if (rel_cand_valid && rel_out_valid && rel_cand_trk == rel_out_trk) inv_issue = 1'b0;
+
+    // The CAM answer at S2 belongs to the S2 operation
+    if (dut.u_cam.cm_valid_s2_q != (s2_valid_q && s2_kind_q != KIND_DIRUPD)) inv_stage = 1'b0;
+    if (dut.u_cam.cm_valid_s2_q && dut.u_cam.cm_trk_s2_q != s2_trk_q) inv_stage = 1'b0;
+
+    for (stage = 0; stage < 4; stage = stage + 1) begin
+      if (stage_valid[stage] && stage_kind[stage*KIND_W+:KIND_W] != KIND_DIRUPD) begin
+        trk_a = stage_trk[stage*TRK_W+:TRK_W];
+        line_a = stage_line[stage*LINE_W+:LINE_W];
+        if (stage_kind[stage*KIND_W+:KIND_W] == KIND_NEW) begin
+          if (state[trk_a*STATE_W+:STATE_W] != ST_RSV) inv_stage = 1'b0;
+        end else if (stage_kind[stage*KIND_W+:KIND_W] == KIND_REPLAY) begin
+          if (state[trk_a*STATE_W+:STATE_W] != ST_PIPE ||
+              line_a != req_line[trk_a*LINE_W+:LINE_W]) begin
+            inv_stage = 1'b0;
+          end
+        end else begin
+          inv_stage = 1'b0;
+        end
+
+        // A tracker has one operation in flight
+        if ((op_cand_replay && op_cand_trk == trk_a) || (op_out_replay && op_out_trk == trk_a)) begin
+          inv_stage = 1'b0;
+        end
+        for (later = stage + 1; later < 4; later = later + 1) begin
+          if (stage_valid[later] && stage_kind[later*KIND_W+:KIND_W] != KIND_DIRUPD &&
+              stage_trk[later*TRK_W+:TRK_W] == trk_a) begin
+            inv_stage = 1'b0;
+          end
+        end
+
+        // What the lookup found still holds at the start
+        if (stage >= 1) begin
+          look_hit = stage_hit[stage];
+          look_tail = stage_tail[stage*TRK_W+:TRK_W];
+          if (stage == 1) begin
+            look_vic = dut.u_cam.cm_tail_vic_s2_q;
+            look_gone = dut.u_cam.cm_rel_d_q && dut.u_cam.cm_rel_id_d_q == look_tail;
+          end else begin
+            look_vic = holder_vic[trk_a];
+            look_gone = gone_line[trk_a];
+            if (look_hit && holder[trk_a*TRK_W+:TRK_W] != look_tail) inv_look = 1'b0;
+          end
+          if (stage_kind[stage*KIND_W+:KIND_W] == KIND_REPLAY && look_hit && !look_vic) begin
+            inv_look = 1'b0;
+          end
+          for (two = 0; two < NUM_TRK; two = two + 1) begin
+            if (!look_hit && vic_valid[two] && vic_line[two*LINE_W+:LINE_W] == line_a) begin
+              inv_look = 1'b0;
+            end
+            if (stage_kind[stage*KIND_W+:KIND_W] == KIND_NEW && member[two] &&
+                req_line[two*LINE_W+:LINE_W] == line_a) begin
+              if (!look_hit || look_vic) inv_look = 1'b0;
+              if (look_hit && !look_vic && look_gone && !blocked[two]) inv_look = 1'b0;
+            end
+          end
+          if (stage_kind[stage*KIND_W+:KIND_W] == KIND_NEW && look_hit && !look_vic &&
+              !look_gone && (look_tail == trk_a || !member[look_tail] || !tail[look_tail] ||
+              req_line[look_tail*LINE_W+:LINE_W] != line_a)) begin
+            inv_look = 1'b0;
+          end
+
+          // A tail released since the lookup cannot have started again before this start
+          if (stage_kind[stage*KIND_W+:KIND_W] == KIND_NEW && look_hit && !look_vic && look_gone) begin
+            if (state[look_tail*STATE_W+:STATE_W] != ST_FREE &&
+                (stage == 1 || state[look_tail*STATE_W+:STATE_W] != ST_RSV)) begin
+              inv_look = 1'b0;
+            end
+            for (later = 0; later < 4; later = later + 1) begin
+              if (later != stage && !(later == 0 && stage == 3) && stage_valid[later] &&
+                  stage_kind[later*KIND_W+:KIND_W] != KIND_DIRUPD &&
+                  stage_trk[later*TRK_W+:TRK_W] == look_tail) begin
+                inv_look = 1'b0;
+              end
+            end
+          end
+        end
+      end
+
+      // Operations from S2 to S4 are on different sets
+      for (later = stage + 1; later < 4; later = later + 1) begin
+        if (stage >= 1 && stage_valid[stage] && stage_valid[later] &&
+            set_of(stage_line[stage*LINE_W+:LINE_W]) == set_of(stage_line[later*LINE_W+:LINE_W])) begin
+          inv_stage = 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      p_inv_state : assert (inv_state);
+      p_inv_before : assert (inv_before);
+      p_inv_tail : assert (inv_tail);
+      p_inv_block : assert (inv_block);
+      p_inv_order : assert (inv_order);
+      p_inv_vic : assert (inv_vic);
+      p_inv_issue : assert (inv_issue);
+      p_inv_stage : assert (inv_stage);
+      p_inv_look : assert (inv_look);
     end
   end
 
