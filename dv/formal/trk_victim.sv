@@ -100,11 +100,6 @@ module trk_victim (
 
   reg init_q = 1'b1;
 
-  // Trackers out of the free pool, the offered one included
-  localparam integer IN_USE_MAX = 4;
-  reg [TRK_W:0] in_use;
-  wire room;
-
   apl_trk #(
       .NUM_SLICES(NUM_SLICES),
       .SETS      (SETS),
@@ -118,7 +113,7 @@ module trk_victim (
       .trk_free_id_o       (trk_free_id),
       .trk_part_full_o     (),
       .trk_hart_owed_o     (),
-      .ig_take_i           (ig_take_i && trk_free && room),
+      .ig_take_i           (ig_take_i && trk_free),
       .ig_take_granted_i   (1'b0),
       .ig_take_part_i      (ig_take_part_i),
       .ig_take_hart_i      (ig_take_hart_i),
@@ -234,18 +229,6 @@ module trk_victim (
       .tp_inject_bit_b_i     ({INJ_BIT_W{1'b0}})
   );
 
-  // Keep the proof to four trackers in use, enough for a holder, a waiter on its line and two
-  // allocations in its set
-  integer slot;
-  always @* begin
-    in_use = {(TRK_W + 1) {1'b0}};
-    for (slot = 0; slot < NUM_TRK; slot = slot + 1) begin
-      in_use = in_use + {{TRK_W{1'b0}}, !u_trk.u_alloc.al_free_q[slot]};
-    end
-  end
-
-  assign room = in_use < IN_USE_MAX;
-
   // Hold reset for the first cycle only
   always @(posedge clk) begin
     init_q <= 1'b0;
@@ -315,7 +298,7 @@ module trk_victim (
       if (req_sent) begin
         reserved_q[req_trk] <= 1'b0;
       end
-      if (ig_take_i && trk_free && room) begin
+      if (ig_take_i && trk_free) begin
         reserved_q[trk_free_id] <= 1'b1;
       end
     end
