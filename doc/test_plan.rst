@@ -185,11 +185,12 @@ checks them in simulation as well.
 
 You run every proof with ``make formal``. It runs three proofs at a time,
 prints each one's kind, depth, result and wall time, and fails when a proof
-fails, ends undecided, or runs past its limit (540 seconds for
-``trk_holder`` and ``trk_victim``, 300 for the others). Each proof writes its
-log and, on a failure, its trace under ``build/formal/NAME/``. To run one
-proof, or to run against a copy of the RTL, call ``dv/formal/run`` with the
-proof's name and ``--rtl DIR``. ``-j N`` sets how many proofs run at once.
+fails, ends undecided, or runs past its limit (1,500 seconds for
+``trk_holder``, 540 for ``trk_victim`` and 300 for the others). Each proof
+writes its log and, on a failure, its trace under ``build/formal/NAME/``. To
+run one proof, or to run against a copy of the RTL, call ``dv/formal/run``
+with the proof's name and ``--rtl DIR``. ``-j N`` sets how many proofs run
+at once.
 
 Proofs
 ------
@@ -206,16 +207,15 @@ Proofs
      - No two trackers that hold a line (active, done or releasing) have
        the same request line, and no holding tracker's request line is
        another tracker's victim line
-     - 8 trackers with at most 4 in use, 4 harts, 2 slices, 4 sets, 16 line
-       addresses
-     - Bounded, 20 cycles from reset (SAT-based BMC)
+     - 8 trackers, all usable, 4 harts, 2 slices, 4 sets, 16 line addresses
+     - Full proof (k-induction, depth 2, with helper assertions)
    * - ``trk_victim`` (``apl_trk`` and ``apl_tagpipe``)
      - An active start's victim is another line of the request's set, is
        not the request line of a holding tracker and is not another
        tracker's victim. No two trackers hold one line, as in
        ``trk_holder``
-     - 8 trackers with at most 4 in use, 4 harts, 2 slices, 8 sets of 4
-       ways, 4 tags, ECC off
+     - 8 trackers, all usable, 4 harts, 2 slices, 8 sets of 4 ways, 4 tags,
+       ECC off
      - Bounded, 14 cycles from reset (SAT-based BMC)
    * - ``home_snoop`` (``apl_home``)
      - Every snoop goes out once, to a target of its job. A job completes
@@ -243,38 +243,42 @@ Proofs
    * - Proof
      - Wall time
    * - ``trk_holder``
-     - 138 s
+     - 177 s
    * - ``trk_holder_cover``
-     - 115 s
+     - 49 s
    * - ``trk_victim``
-     - 112 s
+     - 42 s
    * - ``trk_victim_cover``
-     - 122 s
+     - 47 s
    * - ``home_snoop``
-     - 90 s
+     - 18 s
    * - ``tagpipe_mask``
-     - 38 s
+     - 15 s
    * - ``tagpipe_mask_ecc``
-     - 65 s
+     - 24 s
    * - ``make formal``, three at a time
-     - 241 s
+     - 177 s
 
-The times were taken with a load average of about 35 from other jobs on
-the machine, and are about twice those of a lightly loaded run
-(``trk_holder`` took 71 seconds at a load of about 4).
+The times were taken with a load average of about 15 from other jobs on
+the machine. ``make formal`` lasts as long as ``trk_holder``, because the
+other proofs run beside it. At a load of about 35 each proof took two to
+three times as long, and ``trk_holder`` took 951 seconds in one run.
 
 The sizes are set in a copy of the configuration that ``dv/formal/run``
 writes into the build folder, so the RTL is proven as it is. The tracker
 harnesses keep eight trackers because the tracker issue arbiters take groups
-of eight. Four trackers in use is enough for two requests on one line and a
-third request whose victim is that line. The joint harness takes four ways
-instead of sixteen, so that a set fills after a few requests, and eight sets,
-the fewest that the directory's four set-banks allow.
+of eight. ``trk_holder`` and ``trk_victim`` let every tracker be used.
+``trk_holder_cover`` keeps at most four in use, which is enough for two
+requests on one line and a third request whose victim is that line. The
+joint harness takes four ways instead of sixteen, so that a set fills after
+a few requests, and eight sets, the fewest that the directory's four
+set-banks allow.
 
 ``trk_holder_cover`` and ``trk_victim_cover`` run the same harnesses in
 cover mode and fail unless every cover point is reached within their depth,
-so neither bounded check passes only because its assumptions shut out the
-case that it is meant to see.
+so neither proof passes only because its assumptions shut out the case that
+it is meant to see. A trace with four trackers in use is also a trace of
+the tracker harness with all eight usable.
 
 .. list-table:: Cover points of the bounded proofs
    :header-rows: 1
@@ -283,10 +287,10 @@ case that it is meant to see.
    * - Run
      - Cover point
      - First reached
-   * - ``trk_holder_cover``, 20 cycles
+   * - ``trk_holder_cover``, 20 cycles, at most 4 trackers in use
      - A start that waits behind a holder of its line
      - Cycle 12
-   * - ``trk_holder_cover``, 20 cycles
+   * - ``trk_holder_cover``, 20 cycles, at most 4 trackers in use
      - A re-entry that starts active and holds its line
      - Cycle 15
    * - ``trk_victim_cover``, 12 cycles
@@ -299,10 +303,10 @@ simulation, where ``a_one_holder`` and ``a_victim_free`` run in every test.
 Unbounded tracker proof
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The tracker proof does not close by induction or by PDR within the budget,
-so it stays a bounded check. For the attempt, the harness was given all eight
-trackers, and helper assertions were added for the state that induction
-leaves free:
+``trk_holder`` is a full proof by k-induction at depth 2 (one step), with
+smtbmc and bitwuzla. The one-holder property alone is not inductive, so the
+harness asserts helper properties on the state that induction leaves free.
+They are proven together with the property, never assumed:
 
 * A tracker has a CAM entry exactly while it is past its start, only a
   holding tracker has a victim, and only a tracker in the CAM is a tail.
@@ -317,19 +321,20 @@ leaves free:
 * What a lookup found still holds when its operation starts, and a tail
   that was released since the lookup has not started again.
 
-Circular waits were ruled out with an order of arrival that the harness
-keeps for the trackers in the CAM. k-induction with smtbmc gave
-counterexamples to induction that led to these assertions. With all of them
-in place, yices and boolector at depth 3 each stayed in one solver call for
-seven to ten minutes without an answer. PDR on the same harness had not closed after
-15 minutes. None of these runs finished, so the helper assertions are not in
-the harness, and ``trk_holder`` keeps at most four trackers in use.
+Circular waits are ruled out with an order of arrival that the harness keeps
+for the trackers in the CAM. The helper properties speak of the harness's
+own pipeline model and arrival order, so they have no twin in the checkers.
+``p_one_holder`` has its twin, ``a_one_holder``.
 
-The depth stays at 20 cycles. With the machine under a load of about 30, a
-run to 25 cycles spent 205 seconds of solver time to pass cycle 19 and 411
-seconds to pass cycle 20, and was stopped there, so a deeper check does not
-fit the limit. With all eight trackers in use, an earlier bounded run did
-not reach 20 cycles within its limit.
+The proof took 177 seconds of wall time in ``make formal`` (178 seconds of
+processor time), and 951 seconds in an earlier run under a load of about
+30. Other runs on this harness, or on an earlier set of its helper
+properties, did not finish and were stopped: yices at depth 2 after 25
+minutes, at depth 3 after 10 minutes and at depth 8 after 7 minutes,
+boolector at depth 3 after 7 minutes, and PDR after 15 minutes. Before the
+full proof, the bounded check with at most four trackers in use was run
+towards 25 cycles, passed cycle 20 after 411 seconds of solver time and was
+stopped.
 
 Joint proof of the victim relation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -340,12 +345,12 @@ another tracker's victim. ``trk_victim`` connects the tracker unit to the
 tag pipeline as the slice does, with the CAM, the directory, the starts and
 the re-entries all real, and asserts that relation at every start together
 with the one-holder property. It is bounded to 14 cycles from reset, one
-more than the planted busy-way fault below needs to show, with at most
-four trackers in use. The directory starts with any contents in which a set
-holds each valid tag at most once, so a victim can already be chosen at the
-first start. With all eight trackers usable, the same check passed
-cycle 13 and was stopped after three more minutes in cycle 14. No unbounded
-proof of the joint harness was tried.
+more than the planted busy-way fault below needs to show, with every
+tracker usable. The directory starts with any contents in which a set holds
+each valid tag at most once, so a victim can already be chosen at the first
+start. A deeper run, towards 24 cycles, was stopped after three minutes in
+cycle 14 (the 15th) under a load of about 30. No unbounded proof of the
+joint harness was tried.
 
 The relation rests on two halves. The tag pipeline half, that a way busy
 with another tracker at the lookup never takes a new line and is never an
@@ -358,7 +363,9 @@ Internal signals
 ~~~~~~~~~~~~~~~~
 
 Besides the ports, the harnesses read these internal signals, so a rename
-fails the elaboration of the harness and with it the proof.
+fails the elaboration of the harness and with it the proof. A change to the
+trackers' states, lookup records or issue registers can also break a helper
+property of ``trk_holder``, which then fails and has to follow the RTL.
 
 .. list-table:: Internal signals read by the harnesses
    :header-rows: 1
@@ -367,12 +374,20 @@ fails the elaboration of the harness and with it the proof.
    * - Harness
      - Signals
    * - ``trk_holder``
-     - ``trk_hold``, ``trk_startable``, ``u_alloc.al_free_q`` and the
-       ``u_cam`` entries ``cm_req_valid_q``, ``cm_req_line_q``,
-       ``cm_vic_valid_q`` and ``cm_vic_line_q`` of ``apl_trk``
+     - ``trk_hold``, ``trk_startable``, ``trk_rel_valid``, ``trk_rel_id``,
+       ``u_alloc.al_free_q``, the state register ``en_state_q`` of every
+       ``g_entry[N].u_entry`` with its encoding, the candidate and output
+       registers of ``u_op_issue`` and ``u_rel_issue``, and in ``u_cam``
+       the entries (``cm_req_valid_q``, ``cm_req_line_q``,
+       ``cm_vic_valid_q``, ``cm_vic_line_q``, ``cm_tail_q``), the lookup
+       records (``cm_holder_q``, ``cm_holder_vic_q``, ``cm_gone_line_q``)
+       and the S2 answer (``trk_cam_hit_s2_o``, ``trk_cam_tail_s2_o``,
+       ``cm_valid_s2_q``, ``cm_trk_s2_q``, ``cm_tail_vic_s2_q``,
+       ``cm_rel_d_q``, ``cm_rel_id_d_q``)
    * - ``trk_victim``
-     - The same ``apl_trk`` signals but ``trk_startable``, and the directory
-       RAM of ``apl_tagpipe``
+     - ``trk_hold`` and the ``u_cam`` entries ``cm_req_valid_q``,
+       ``cm_req_line_q``, ``cm_vic_valid_q`` and ``cm_vic_line_q`` of
+       ``apl_trk``, and the directory RAM of ``apl_tagpipe``
        (``u_dir.g_bank[B].u_ram.g_flop.ram_store_q``)
    * - ``tagpipe_mask``
      - ``tp_op_s4_q``, ``tp_valid_s4_q``, ``tp_push``, ``tp_push_row`` and
@@ -428,8 +443,7 @@ every cycle.
 
    * - Assumption
      - Reason
-   * - A tracker is taken only while one is offered, at most four trackers
-       are out of the free pool, and quotas are off
+   * - A tracker is taken only while one is offered, and quotas are off
      - As in the tracker harness
    * - A new request names a tracker that was reserved and whose request
        was not sent yet, has a known opcode, carries a line that hashes to
@@ -518,7 +532,7 @@ Planted faults
 --------------
 
 Each proof was run once against a copy of the RTL with one planted fault,
-and each failed with a trace. The copies were made in the build folder and
+and none passed. The copies were made in the build folder and
 are not part of the repository.
 
 .. list-table:: Planted faults
@@ -528,9 +542,14 @@ are not part of the repository.
    * - Proof
      - Fault
      - Failed assertion
-   * - ``trk_holder``
+   * - ``trk_holder``, bounded to 20 cycles before it became a full proof
      - The CAM ignores victim holds (``cm_hit_d`` without ``cm_match_vic``)
      - ``p_one_holder``
+   * - ``trk_holder``
+     - A release wakes every tracker that waits on a line, whatever its
+       holder (``line_now`` without the compare with ``holder``)
+     - Induction fails on ``p_inv_order``. The run ends in an error, not a
+       pass, because smtbmc fails while it writes the induction trace
    * - ``home_snoop``
      - A collection row completes without waiting for its answers
        (``hm_ready`` without ``hm_zero_q``)

@@ -96,8 +96,8 @@ Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every s
 | Line coverage of the RTL, at least 90% | 99.5% (2,470 of 2,483), every unit at 96.7% or more | `make coverage` |
 | Branch coverage of the RTL, at least 90% | 98.1% (855 of 872), every unit but the shared pieces (85.7%, see the known issues) at 90.9% or more | `make coverage` |
 | Cover points of the test plan | 73 of 73 hit | `make coverage` |
-| No two trackers hold one line | bounded proof, 20 cycles, 8 trackers with at most 4 in use | `make formal` (`trk_holder`) |
-| A victim is never a held line or another tracker's victim, on the trackers and the tag pipeline together | bounded proof, 14 cycles, 8 sets of 4 ways, 8 trackers with at most 4 in use | `make formal` (`trk_victim`) |
+| No two trackers hold one line | full proof, 8 trackers, 4 sets, assuming the victim relation of the next row | `make formal` (`trk_holder`) |
+| A victim is never a held line or another tracker's victim, on the trackers and the tag pipeline together | bounded proof, 14 cycles, 8 trackers, 8 sets of 4 ways | `make formal` (`trk_victim`) |
 | Every snoop gets exactly one response | full proof, 2 trackers, 2 harts | `make formal` (`home_snoop`) |
 | No fill or stash writes a way outside the mask or a way busy with another tracker | full proof, 8 sets of 16 ways, with and without ECC | `make formal` (`tagpipe_mask`, `tagpipe_mask_ecc`) |
 | Mutation rows caught | 28 of 30 killed, 2 waived (see the known issues) | `make mutants` |
@@ -131,7 +131,7 @@ Features not built yet:
 
 Weaknesses found and not yet mended:
 
-* The one-holder proof (`make formal`, `trk_holder`) is bounded to 20 cycles from reset with at most 4 of 8 trackers in use, and assumes that a victim is never a held line or another tracker's victim. An unbounded proof with all eight trackers in use, by k-induction with helper assertions and by PDR, did not finish (see [Test plan](doc/test_plan.rst), Formal). The assumed relation is checked on the trackers and the tag pipeline together only to 14 cycles from reset (`trk_victim`), at 8 sets of 4 ways with at most 4 trackers in use, and without walk operations or ECC. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`).
+* The one-holder proof (`make formal`, `trk_holder`) is a full proof at 8 trackers, but assumes that a victim is never a held line or another tracker's victim. That relation is checked on the trackers and the tag pipeline together only to 14 cycles from reset (`trk_victim`), at 8 trackers and 8 sets of 4 ways, and without walk operations or ECC. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`). The tracker proof reads internal state of `apl_trk` through helper properties, which must follow changes to the trackers (see [Test plan](doc/test_plan.rst), Formal).
 * A hart that holds a line when a double-bit directory error empties the line's way keeps its copy, and the slice no longer lists it. The specification states this (Errors). A double-bit error on a second way of the same row is not taken off the occupancy counter, because only the first damaged way raises the lost-line event.
 * A double-bit data error on a read leaves the requester listed without a copy, because the directory entry was written as for a successful read. The specification states this, so inclusion holds (a listed hart without a copy is allowed), but the sharer vector is wider than needed until the hart is next snooped.
 * The reference model checks stash and fill placement under random traffic only where a victim's back-invalidation names a tracker, so victims without holders (M{} and S{}) are not checked, and a hit on such a line widens its allowed ways. Where a walk's operation and a hart's own clean of the same kind meet on a line, the model accepts either reading of the snoops and writes, and in one such case keeps the line as S{} where it is invalid. `test_flush_under_traffic` settles a few reads of clean lines with the MISS counter, which is itself under test.
