@@ -395,20 +395,24 @@ decode to their data write.
 Formal
 ======
 
-Three properties that random simulation reaches only rarely are proven with
-SymbiYosys on the unit that owns each of them. A harness in ``dv/formal/``
-instantiates the unit, drives its inputs as freely as its interface allows,
-and states the property as immediate assertions, because the proof flow reads
-only immediate assertions and single-expression ``assert property``. The same
-properties are concurrent assertions in the bound checkers, so every ``make
-test`` run checks them in simulation as well.
+Properties that random simulation reaches only rarely are checked with
+SymbiYosys, each on the unit that owns it, and the victim relation that the
+tracker proof assumes is checked on the trackers and the tag pipeline
+together. A harness in ``dv/formal/`` instantiates the units, drives their
+inputs as freely as their interfaces allow, and states each property as
+immediate assertions, because the proof flow reads only immediate assertions
+and single-expression ``assert property``. The same properties are
+concurrent assertions in the bound checkers, so every ``make test`` run
+checks them in simulation as well.
 
-You run every proof with ``make formal``. It runs the proofs at once,
-prints each one's result and wall time, and fails when a proof fails, ends
-undecided, or runs past its limit (540 seconds for ``trk_holder`` and 300 for
-the others). Each proof writes its log and, on a failure, its trace under
-``build/formal/NAME/``. To run one proof, or to run against a copy of the
-RTL, call ``dv/formal/run`` with the proof's name and ``--rtl DIR``.
+You run every proof with ``make formal``. It runs three proofs at a time,
+prints each one's kind, depth, result and wall time, and fails when a proof
+fails, ends undecided, or runs past its limit (1,500 seconds for
+``trk_holder``, 540 for ``trk_victim`` and 300 for the others). Each proof
+writes its log and, on a failure, its trace under ``build/formal/NAME/``. To
+run one proof, or to run against a copy of the RTL, call ``dv/formal/run``
+with the proof's name and ``--rtl DIR``. ``-j N`` sets how many proofs run
+at once.
 
 Proofs
 ------
@@ -425,9 +429,16 @@ Proofs
      - No two trackers that hold a line (active, done or releasing) have
        the same request line, and no holding tracker's request line is
        another tracker's victim line
-     - 8 trackers with at most 4 in use, 4 harts, 2 slices, 4 sets, 16 line
-       addresses
-     - Bounded, 20 cycles from reset (SAT-based BMC)
+     - 8 trackers, all usable, 4 harts, 2 slices, 4 sets, 16 line addresses
+     - Full proof (k-induction, depth 2, with helper assertions)
+   * - ``trk_victim`` (``apl_trk`` and ``apl_tagpipe``)
+     - An active start's victim is another line of the request's set, is
+       not the request line of a holding tracker and is not another
+       tracker's victim. No two trackers hold one line, as in
+       ``trk_holder``
+     - 8 trackers, all usable, 4 harts, 2 slices, 8 sets of 4 ways, 4 tags,
+       ECC off
+     - Bounded, 14 cycles from reset (SAT-based BMC)
    * - ``home_snoop`` (``apl_home``)
      - Every snoop goes out once, to a target of its job. A job completes
        exactly once, and only after every target has answered. An answer
@@ -436,8 +447,10 @@ Proofs
      - 2 trackers, 2 harts
      - Full proof (PDR)
    * - ``tagpipe_mask`` (``apl_tagpipe``)
-     - A request's row write never gives a way outside its mask a new line,
-       and a start that allocates names a way inside the mask
+     - A request's row write never gives a new line to a way outside its
+       mask or to a way that the CAM marked busy at its lookup. A start that
+       allocates names a way inside the mask, and an active one a way that
+       was not busy
      - 2 slices, 8 sets of 16 ways, 16 tags, 4 harts, ECC off
      - Full proof (k-induction, depth 10)
    * - ``tagpipe_mask_ecc`` (``apl_tagpipe``)
@@ -452,33 +465,155 @@ Proofs
    * - Proof
      - Wall time
    * - ``trk_holder``
-     - 69 s
+     - 177 s
    * - ``trk_holder_cover``
-     - 62 s
+     - 49 s
+   * - ``trk_victim``
+     - 42 s
+   * - ``trk_victim_cover``
+     - 47 s
    * - ``home_snoop``
-     - 44 s
+     - 18 s
    * - ``tagpipe_mask``
-     - 19 s
+     - 15 s
    * - ``tagpipe_mask_ecc``
-     - 36 s
-   * - ``make formal``, all at once
-     - 70 s
+     - 24 s
+   * - ``make formal``, three at a time
+     - 177 s
+
+The times were taken with a load average of about 15 from other jobs on
+the machine. ``make formal`` lasts as long as ``trk_holder``, because the
+other proofs run beside it. At a load of about 35 each proof took two to
+three times as long, and ``trk_holder`` took 951 seconds in one run.
 
 The sizes are set in a copy of the configuration that ``dv/formal/run``
 writes into the build folder, so the RTL is proven as it is. The tracker
-harness keeps eight trackers because the tracker issue arbiters take groups
-of eight. Four trackers in use is enough for two requests on one line and a
-third request whose victim is that line. With all eight trackers in use,
-the bounded check did not reach 20 cycles within its limit, and PDR had not
-closed after ten minutes.
+harnesses keep eight trackers because the tracker issue arbiters take groups
+of eight. ``trk_holder`` and ``trk_victim`` let every tracker be used.
+``trk_holder_cover`` keeps at most four in use, which is enough for two
+requests on one line and a third request whose victim is that line. The
+joint harness takes four ways instead of sixteen, so that a set fills after
+a few requests, and eight sets, the fewest that the directory's four
+set-banks allow.
 
-The tracker proof does not close by induction or by PDR within the budget,
-so it is a bounded check. A second run of the same harness
-(``trk_holder_cover``) fails unless two cover points are reached within the
-same 20 cycles: a start that waits behind a holder of its line (first reached
-at cycle 12) and a re-entry that starts active and holds its line (cycle 15).
+``trk_holder_cover`` and ``trk_victim_cover`` run the same harnesses in
+cover mode and fail unless every cover point is reached within their depth,
+so neither proof passes only because its assumptions shut out the case that
+it is meant to see. A trace with four trackers in use is also a trace of
+the tracker harness with all eight usable.
+
+.. list-table:: Cover points of the bounded proofs
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - Run
+     - Cover point
+     - First reached
+   * - ``trk_holder_cover``, 20 cycles, at most 4 trackers in use
+     - A start that waits behind a holder of its line
+     - Cycle 12
+   * - ``trk_holder_cover``, 20 cycles, at most 4 trackers in use
+     - A re-entry that starts active and holds its line
+     - Cycle 15
+   * - ``trk_victim_cover``, 12 cycles
+     - An active start that evicts a valid line
+     - Cycle 8
+
 Longer sequences, such as several waits on one line in a row, are left to
-simulation, where ``a_one_holder`` runs in every test.
+simulation, where ``a_one_holder`` and ``a_victim_free`` run in every test.
+
+Unbounded tracker proof
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``trk_holder`` is a full proof by k-induction at depth 2 (one step), with
+smtbmc and bitwuzla. The one-holder property alone is not inductive, so the
+harness asserts helper properties on the state that induction leaves free.
+They are proven together with the property, never assumed:
+
+* A tracker has a CAM entry exactly while it is past its start, only a
+  holding tracker has a victim, and only a tracker in the CAM is a tail.
+* Every line in the CAM has one tail. A tracker that waits on a request
+  waits on an older request of its line that is not the tail, and no two
+  trackers wait on the same request.
+* At most one request of a line is not waiting on another, and no holding
+  tracker's line is another tracker's victim.
+* Re-entries and releases in the issue registers, and operations in the
+  pipeline model, name a tracker in the matching state, once each, and the
+  operations in S2 to S4 are on different sets.
+* What a lookup found still holds when its operation starts, and a tail
+  that was released since the lookup has not started again.
+
+Circular waits are ruled out with an order of arrival that the harness keeps
+for the trackers in the CAM. The helper properties speak of the harness's
+own pipeline model and arrival order, so they have no twin in the checkers.
+``p_one_holder`` has its twin, ``a_one_holder``.
+
+The proof took 177 seconds of wall time in ``make formal`` (178 seconds of
+processor time), and 951 seconds in an earlier run under a load of about
+30. Other runs on this harness, or on an earlier set of its helper
+properties, did not finish and were stopped: yices at depth 2 after 25
+minutes, at depth 3 after 10 minutes and at depth 8 after 7 minutes,
+boolector at depth 3 after 7 minutes, and PDR after 15 minutes. Before the
+full proof, the bounded check with at most four trackers in use was run
+towards 25 cycles, passed cycle 20 after 411 seconds of solver time and was
+stopped.
+
+Joint proof of the victim relation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``trk_holder`` assumes that an active start's victim is in the request's
+set, is another line, is not the line of a holding tracker and is not
+another tracker's victim. ``trk_victim`` connects the tracker unit to the
+tag pipeline as the slice does, with the CAM, the directory, the starts and
+the re-entries all real, and asserts that relation at every start together
+with the one-holder property. It is bounded to 14 cycles from reset, one
+more than the planted busy-way fault below needs to show, with every
+tracker usable. The directory starts with any contents in which a set holds
+each valid tag at most once, so a victim can already be chosen at the first
+start. A deeper run, towards 24 cycles, was stopped after three minutes in
+cycle 14 (the 15th) under a load of about 30. No unbounded proof of the
+joint harness was tried.
+
+The relation rests on two halves. The tag pipeline half, that a way busy
+with another tracker at the lookup never takes a new line and is never an
+active start's victim, is a full proof in ``tagpipe_mask``. The tracker
+half, that the CAM marks the way of every holding tracker and of every
+victim in the set and that the directory holds those lines in those ways,
+is checked only within the 14 cycles of ``trk_victim`` and in simulation.
+
+Internal signals
+~~~~~~~~~~~~~~~~
+
+Besides the ports, the harnesses read these internal signals, so a rename
+fails the elaboration of the harness and with it the proof. A change to the
+trackers' states, lookup records or issue registers can also break a helper
+property of ``trk_holder``, which then fails and has to follow the RTL.
+
+.. list-table:: Internal signals read by the harnesses
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Harness
+     - Signals
+   * - ``trk_holder``
+     - ``trk_hold``, ``trk_startable``, ``trk_rel_valid``, ``trk_rel_id``,
+       ``u_alloc.al_free_q``, the state register ``en_state_q`` of every
+       ``g_entry[N].u_entry`` with its encoding, the candidate and output
+       registers of ``u_op_issue`` and ``u_rel_issue``, and in ``u_cam``
+       the entries (``cm_req_valid_q``, ``cm_req_line_q``,
+       ``cm_vic_valid_q``, ``cm_vic_line_q``, ``cm_tail_q``), the lookup
+       records (``cm_holder_q``, ``cm_holder_vic_q``, ``cm_gone_line_q``)
+       and the S2 answer (``trk_cam_hit_s2_o``, ``trk_cam_tail_s2_o``,
+       ``cm_valid_s2_q``, ``cm_trk_s2_q``, ``cm_tail_vic_s2_q``,
+       ``cm_rel_d_q``, ``cm_rel_id_d_q``)
+   * - ``trk_victim``
+     - ``trk_hold`` and the ``u_cam`` entries ``cm_req_valid_q``,
+       ``cm_req_line_q``, ``cm_vic_valid_q`` and ``cm_vic_line_q`` of
+       ``apl_trk``, and the directory RAM of ``apl_tagpipe``
+       (``u_dir.g_bank[B].u_ram.g_flop.ram_store_q``)
+   * - ``tagpipe_mask``
+     - ``tp_op_s4_q``, ``tp_valid_s4_q``, ``tp_push``, ``tp_push_row`` and
+       ``tp_row_s4`` of ``apl_tagpipe``
 
 Assumptions
 -----------
@@ -521,7 +656,33 @@ every cycle.
        victim
      - The directory holds a line in one way, a holding tracker's line is
        either not resident or in a busy way, and a victim's way already holds
-       the new line
+       the new line. ``trk_victim`` checks this relation on the real tag
+       pipeline to its depth
+
+.. list-table:: Joint harness of the trackers and the tag pipeline
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Assumption
+     - Reason
+   * - A tracker is taken only while one is offered, and quotas are off
+     - As in the tracker harness
+   * - A new request names a tracker that was reserved and whose request
+       was not sent yet, has a known opcode, carries a line that hashes to
+       this slice and no way, state or sharers, and is held until taken
+     - This is how the ingress forms and sends a request
+   * - The walk sends no operation and reserves no tracker
+     - Keeps the proof small, so the walk's initialization, flush and
+       clean operations are not covered here
+   * - The directory starts with any contents in which a set holds each
+       valid tag at most once
+     - The directory never holds one line twice, and the all-invalid rows
+       that the walk writes after reset are included
+   * - ECC is off, and there is no error injection and no fence clear
+     - Keeps the proof small, and damaged ways are left to the tag pipeline
+       proofs
+   * - Tracker completions and answers and the writeback buffer are free
+     - As in the tracker harness
 
 .. list-table:: Home harness
    :header-rows: 1
@@ -582,12 +743,19 @@ Assertions in simulation
      - ``a_row_in_mask`` in ``apl_tagpipe_chk``
    * - ``p_fill_way_in_mask``
      - ``a_fill_in_mask`` in ``apl_tagpipe_chk``
+   * - ``p_row_not_busy``
+     - ``a_row_not_busy`` in ``apl_tagpipe_chk``
+   * - ``p_victim_not_busy``
+     - ``a_victim_not_busy`` in ``apl_tagpipe_chk``
+   * - ``p_victim_free``
+     - ``a_victim_free`` in ``apl_trk_chk``
 
 Planted faults
 --------------
 
 Each proof was run once against a copy of the RTL with one planted fault,
-and each failed with a trace.
+and none passed. The copies were made in the build folder and
+are not part of the repository.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -596,9 +764,14 @@ and each failed with a trace.
    * - Proof
      - Fault
      - Failed assertion
-   * - ``trk_holder``
+   * - ``trk_holder``, bounded to 20 cycles before it became a full proof
      - The CAM ignores victim holds (``cm_hit_d`` without ``cm_match_vic``)
      - ``p_one_holder``
+   * - ``trk_holder``
+     - A release wakes every tracker that waits on a line, whatever its
+       holder (``line_now`` without the compare with ``holder``)
+     - Induction fails on ``p_inv_order``. The run ends in an error, not a
+       pass, because smtbmc fails while it writes the induction trace
    * - ``home_snoop``
      - A collection row completes without waiting for its answers
        (``hm_ready`` without ``hm_zero_q``)
@@ -607,6 +780,14 @@ and each failed with a trace.
      - The victim candidates ignore the mask (``tp_cand`` without
        ``tp_mask_s3_i``)
      - ``p_row_in_mask`` and ``p_fill_way_in_mask``
+   * - ``trk_victim``
+     - The victim candidates keep way 0 when the CAM marks it busy
+       (``tp_cand`` ignores bit 0 of ``tp_busy_s3_i``)
+     - ``p_victim_free`` at cycle 12, where a second request of the set
+       evicts the line that a holding tracker has in way 0
+   * - ``tagpipe_mask``
+     - The same fault
+     - ``p_row_not_busy`` at cycle 6
 
 The tag pipeline fault was also run in simulation, where ``a_row_in_mask``
 and ``a_fill_in_mask`` failed in the tag pipeline unit test, together with
