@@ -48,6 +48,16 @@ class Suite:
 # which are.
 SUITES = [
     Suite(
+        name="fifo",
+        toplevel="apl_fifo",
+        module="test_apl_fifo",
+        file_lists=["rtl/common.f"],
+        # 4,320 bits, over the flop limit, so the entries go through the RAM
+        parameters={"WIDTH": 72, "DEPTH": 60},
+        unit="dv/units/fifo",
+        timeout=600,
+    ),
+    Suite(
         name="mem",
         toplevel="apl_mem",
         module="test_apl_mem",
