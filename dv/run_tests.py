@@ -288,6 +288,7 @@ VERILATOR_OPTIONS = [
     "--vpi",
     "--coverage-line",
     "--coverage-user",
+    "--coverage-per-instance",
     "--assert",
     "--x-assign",
     "unique",
@@ -372,9 +373,12 @@ def run_on_verilator(suite, run_dir, args_file, seed, env, config, log, make_job
     if status != 0:
         return status
 
-    # Keep running past failed assertions, and list them as the wrapper does
+    # Keep running past failed assertions, and list them as the wrapper does.
+    # The harness collapses the counters of repeated instances into one record
+    # unless it is asked at run time to keep them apart.
     run = [
         obj_dir / suite.toplevel,
+        "--coverage-per-instance",
         f"+verilator+seed+{seed}",
         "+verilator+rand+reset+2",
         "+verilator+error+limit+1000000",

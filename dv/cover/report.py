@@ -21,7 +21,14 @@ KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 TARGET = 90.0
 MEASURED = ("line", "branch")
 
+# Builds of the top-level testbench, and the module whose instances are the slices
+TOP_BENCH = "apl_tb_top"
+BUILDS = ("default", "reduced")
+UNIT_BENCHES = "units"
+SLICE_MODULE = "apl_slice"
+
 sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import REDUCED_BUILD, SUITES  # noqa: E402
 from tb.coverage import OUTCOMES, ROWS  # noqa: E402
 
 
@@ -37,6 +44,16 @@ class Point:
     comment: str
     lines: list[int]
     count: int = 0
+
+
+@dataclass
+class Record:
+    key: tuple
+    point: Point
+    module: str
+    hierarchy: str
+    build: str
+    count: int
 
 
 @dataclass
@@ -107,7 +124,7 @@ def merge(data_files, merged):
     if tool is None:
         fail_now("verilator_coverage is not on PATH")
     merged.parent.mkdir(parents=True, exist_ok=True)
-    say(f"coverage: merging {len(data_files)} data files into {merged}")
+    say(f"coverage: merging {len(data_files)} data files into {merged.name}")
     status = subprocess.run([tool, "--write", str(merged)] + [str(f) for f in data_files],
                             stdin=subprocess.DEVNULL, capture_output=True, text=True)
     if status.returncode != 0 or not merged.is_file():
@@ -122,16 +139,16 @@ def span_lines(span, line):
     return lines
 
 
-def read_points(merged):
-    # Sum each point of the design over its instances and builds
-    points = {}
+def read_records(data, build):
+    # One record per point and instance of the design
+    records = []
     record = re.compile(r"^C '(.*)' (\d+)$")
-    for number, text in enumerate(merged.read_text(errors="replace").splitlines(), 1):
+    for number, text in enumerate(data.read_text(errors="replace").splitlines(), 1):
         if not text or text.startswith("#"):
             continue
         match = record.match(text)
         if not match:
-            fail_now(f"{merged.name}:{number}: unparsed line: {text[:120]}")
+            fail_now(f"{data.name}:{number}: unparsed line: {text[:120]}")
         fields = {}
         for item in match.group(1).split("\x01"):
             if item:
@@ -142,21 +159,68 @@ def read_points(merged):
             path = Path(fields["f"]).resolve()
             line = int(fields["l"])
             column = fields.get("n", "")
+            module = fields["page"].partition("/")[2].split("__")[0]
+            hierarchy = fields["h"]
         except (KeyError, ValueError):
-            fail_now(f"{merged.name}:{number}: point without a file, line or type: {text[:120]}")
+            fail_now(f"{data.name}:{number}: point without a file, line, type, page or hierarchy: {text[:120]}")
         if kind not in MEASURED:
             continue
         try:
             relative = path.relative_to(ROOT / "rtl").as_posix()
         except ValueError:
-            continue
+            relative = None
         key = (relative, line, column, kind, fields.get("o", ""))
-        point = points.get(key)
+        point = Point("rtl/" + relative if relative else str(path), line, kind, fields.get("o", ""),
+                      span_lines(fields.get("S"), line))
+        records.append(Record(key, point, module, hierarchy, build, int(match.group(2))))
+    return records
+
+
+def sum_points(records):
+    # Sum each point of the design over the given instances and builds
+    points = {}
+    for record in records:
+        if record.key[0] is None:
+            continue
+        point = points.get(record.key)
         if point is None:
-            point = Point("rtl/" + relative, line, kind, fields.get("o", ""), span_lines(fields.get("S"), line))
-            points[key] = point
-        point.count += int(match.group(2))
+            point = Point(**{**record.point.__dict__, "count": 0})
+            points[record.key] = point
+        point.count += record.count
     return list(points.values())
+
+
+def find_slices(records):
+    # A slice is an instance of the slice module, named by its index
+    slices = {}
+    for record in records:
+        if record.build not in BUILDS or record.module != SLICE_MODULE:
+            continue
+        if "*" in record.hierarchy:
+            fail_now(f"slice instances were merged into {record.hierarchy}, so the counters are not per instance")
+        index = re.findall(r"\[(\d+)\]", record.hierarchy)
+        name = f"slice{index[-1]}" if index else record.hierarchy
+        if slices.setdefault(name, record.hierarchy) != record.hierarchy:
+            fail_now(f"slice instances {slices[name]} and {record.hierarchy} share the name {name}")
+    return slices
+
+
+def check_merged_instances(records, slices):
+    # Verilator writes one record for repeated instances, with * in the
+    # hierarchy, unless the model keeps its counters per instance. Such a
+    # record cannot be given to one slice when the * stands for part of a
+    # slice's own path.
+    for record in records:
+        if record.build not in BUILDS or record.key[0] is None or "*" not in record.hierarchy:
+            continue
+        fixed = record.hierarchy[:record.hierarchy.index("*")]
+        if any(prefix.startswith(fixed) for prefix in slices.values()):
+            fail_now(f"instances were merged into {record.hierarchy} ({record.point.path}), "
+                     "so the figures per slice cannot be told apart")
+
+
+def in_instance(hierarchy, prefix):
+    return hierarchy == prefix or hierarchy.startswith(prefix + ".")
 
 
 def read_sources(points):
@@ -175,7 +239,7 @@ def unit_of(path):
     return parts[1] if len(parts) > 2 else "rtl"
 
 
-def tally(points, exclusions, source):
+def tally(points, exclusions, source, record=False):
     # Lines are the source lines that Verilator puts in a point's span, and a
     # line is hit when any point that spans it was reached
     lines = defaultdict(bool)
@@ -185,9 +249,10 @@ def tally(points, exclusions, source):
         owner = next((e for e in exclusions if e.matches(point, source)), None)
         if owner is not None:
             for line in point.lines:
-                owner.lines.add((point.path, line))
                 excluded_lines.add((point.path, line))
-            if point.kind == "branch":
+                if record:
+                    owner.lines.add((point.path, line))
+            if point.kind == "branch" and record:
                 owner.branches += 1
             continue
         for line in point.lines:
@@ -248,6 +313,57 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
+def build_of(name):
+    suite = next((s for s in SUITES if s.name == name), None)
+    if suite is None:
+        fail_now(f"suite {name} is not one of the runner's suites")
+    if suite.toplevel != TOP_BENCH:
+        return UNIT_BENCHES
+    if not suite.parameters:
+        return "default"
+    if suite.parameters == REDUCED_BUILD:
+        return "reduced"
+    fail_now(f"suite {name} runs {TOP_BENCH} with the parameters of no shipped build")
+
+
+@dataclass
+class Scope:
+    name: str
+    title: str
+    label: str
+    judged: bool
+    points: list
+    units: dict = field(default_factory=dict)
+    lines: dict = field(default_factory=dict)
+    branches: dict = field(default_factory=dict)
+
+
+def print_table(scope):
+    say()
+    say(f"{scope.title}{'' if scope.judged else ', not judged'}")
+    say(f"  {'Unit':<10} {'Lines':>16} {'':>7} {'Branches':>16} {'':>7}")
+    for name in unit_order(scope.units):
+        row = f"  {name:<10}"
+        for kind in MEASURED:
+            hit, total = scope.units[name][kind]
+            row += f" {hit:>7} of {total:<6} {percent(hit, total):>6.1f}%"
+        say(row)
+
+
+def unit_order(units):
+    return sorted(name for name in units if name != "all") + ["all"]
+
+
+def write_uncovered(path, scope, source):
+    with open(path, "w") as out:
+        for file, line in sorted(key for key, hit in scope.lines.items() if not hit):
+            out.write(f"{file}:{line}: line: {source.get((file, line), '').strip()}\n")
+        for point in sorted(scope.branches.values(), key=lambda p: (p.path, p.line)):
+            if point.count == 0:
+                out.write(f"{point.path}:{point.line}: branch {point.comment}: "
+                          f"{source.get((point.path, point.line), '').strip()}\n")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Merge Verilator coverage and report it against the targets.")
     parser.add_argument("--runs", type=Path, required=True, help="folder of the suites' Verilator runs")
@@ -260,25 +376,55 @@ def main():
     used = set()
     problems = []
 
-    # Collect the data files
+    # Collect the data files of each build
     run_dirs = [args.runs / suite for suite in args.suites]
-    data_files = []
+    by_build = defaultdict(list)
     for run_dir in run_dirs:
         data = run_dir / "coverage.dat"
         if not data.is_file() or data.stat().st_size == 0:
             fail_now(f"{data} is missing or empty, so suite {run_dir.name} did not finish")
-        data_files.append(data)
-    merged = args.out / "merged.dat"
-    merge(data_files, merged)
+        by_build[build_of(run_dir.name)].append(data)
+    for build in BUILDS:
+        if not by_build[build]:
+            fail_now(f"no suite of the {build} build was run, so its figures cannot be reported")
 
-    # Tally the design's points
-    points = read_points(merged)
-    if not points:
-        fail_now("the merged data holds no line or branch point of rtl/")
-    source = read_sources(points)
-    units, lines, branches = tally(points, exclusions, source)
-    if not units["all"]["line"][1] or not units["all"]["branch"][1]:
-        fail_now("no line or branch is left to measure")
+    # Merge each build, and all of them for annotation
+    records = []
+    for build, data_files in sorted(by_build.items()):
+        merged = args.out / f"{build}.dat"
+        merge(data_files, merged)
+        build_records = read_records(merged, build)
+        if not any(r.key[0] for r in build_records):
+            fail_now(f"the {build} build holds no line or branch point of rtl/")
+        records.extend(build_records)
+    merge([f for files in by_build.values() for f in files], args.out / "merged.dat")
+
+    # Find the slice instances
+    slices = find_slices(records)
+    if not slices:
+        fail_now(f"no point lies in an instance of {SLICE_MODULE}, so no slice can be reported")
+    check_merged_instances(records, slices)
+    say(f"coverage: slice instances {', '.join(f'{n} ({h})' for n, h in sorted(slices.items()))}")
+
+    # Tally every scope
+    scopes = [Scope("merged", "Merged over every suite, build and instance", "", True, sum_points(records))]
+    for build in BUILDS:
+        scopes.append(Scope(build, f"The {build} build, both slices and the rest of the design", f"{build}/", True,
+                            sum_points(r for r in records if r.build == build)))
+    for name, prefix in sorted(slices.items()):
+        scopes.append(Scope(name, f"Instance {prefix}, both builds", f"{name}/", True,
+                            sum_points(r for r in records if r.build in BUILDS and in_instance(r.hierarchy, prefix))))
+    if by_build[UNIT_BENCHES]:
+        scopes.append(Scope(UNIT_BENCHES, "The unit testbenches", f"{UNIT_BENCHES}/", False,
+                            sum_points(r for r in records if r.build == UNIT_BENCHES)))
+    source = read_sources(scopes[0].points)
+    for scope in scopes:
+        if not scope.points:
+            fail_now(f"scope {scope.name} holds no line or branch point of rtl/")
+        scope.units, scope.lines, scope.branches = tally(scope.points, exclusions, source,
+                                                         record=scope is scopes[0])
+        if not scope.units["all"]["line"][1] or not scope.units["all"]["branch"][1]:
+            fail_now(f"no line or branch is left to measure in scope {scope.name}")
 
     say()
     say("Exclusions")
@@ -288,27 +434,33 @@ def main():
         if not entry.lines and not entry.branches:
             problems.append(f"exclusion {EXCLUSIONS.name}:{entry.number} matches no point")
 
+    # Report and judge each scope
+    summary = args.out / "summary.tsv"
+    with open(summary, "w") as out:
+        out.write("scope\tunit\tkind\thit\ttotal\tpercent\n")
+        for scope in scopes:
+            print_table(scope)
+            for name in unit_order(scope.units):
+                for kind in MEASURED:
+                    hit, total = scope.units[name][kind]
+                    out.write(f"{scope.name}\t{name}\t{kind}\t{hit}\t{total}\t{percent(hit, total):.1f}\n")
     say()
-    say(f"{'Unit':<10} {'Lines':>16} {'':>7} {'Branches':>16} {'':>7}")
-    order = sorted(name for name in units if name != "all") + ["all"]
-    for name in order:
-        row = f"{name:<10}"
-        for kind in MEASURED:
-            hit, total = units[name][kind]
-            row += f" {hit:>7} of {total:<6} {percent(hit, total):>6.1f}%"
-        say(row)
-    for name in order:
-        for kind in MEASURED:
-            hit, total = units[name][kind]
-            figure = percent(hit, total)
-            if figure >= TARGET:
-                continue
-            label = f"coverage/{kind}/{name}"
-            if label in known:
-                used.add(label)
-                say(f"known shortfall: {label} {figure:.1f}% against {TARGET:.0f}% ({known[label]})")
-            else:
-                problems.append(f"{kind} coverage of {name} is {figure:.1f}%, below {TARGET:.0f}%")
+    for scope in scopes:
+        if not scope.judged:
+            continue
+        for name in unit_order(scope.units):
+            for kind in MEASURED:
+                hit, total = scope.units[name][kind]
+                figure = percent(hit, total)
+                if figure >= TARGET:
+                    continue
+                label = f"coverage/{kind}/{scope.label}{name}"
+                if label in known:
+                    used.add(label)
+                    say(f"known shortfall: {label} {figure:.1f}% against {TARGET:.0f}% ({known[label]})")
+                else:
+                    problems.append(f"{kind} coverage of {name} in scope {scope.name} is {figure:.1f}% "
+                                    f"({hit} of {total}), below {TARGET:.0f}%, as {label}")
 
     # Cover points of the test plan
     bins, files = read_cover_points(run_dirs)
@@ -331,15 +483,10 @@ def main():
     say(f"  {hit_bins} of {len(bins)} cover points hit")
 
     # Write the uncovered lines and branches for reading
-    uncovered = args.out / "uncovered.txt"
-    with open(uncovered, "w") as out:
-        for path, line in sorted(key for key, hit in lines.items() if not hit):
-            out.write(f"{path}:{line}: line: {source.get((path, line), '').strip()}\n")
-        for point in sorted(branches.values(), key=lambda p: (p.path, p.line)):
-            if point.count == 0:
-                out.write(f"{point.path}:{point.line}: branch {point.comment}: "
-                          f"{source.get((point.path, point.line), '').strip()}\n")
-    say(f"coverage: uncovered lines and branches listed in {uncovered}")
+    for scope in scopes:
+        name = "uncovered.txt" if scope is scopes[0] else f"uncovered_{scope.name}.txt"
+        write_uncovered(args.out / name, scope, source)
+    say(f"coverage: figures in {summary}, uncovered lines and branches in {args.out}/uncovered*.txt")
 
     for label in sorted(set(known) - used):
         say(f"listed as a known shortfall but met, take it off the list: {label}")
