@@ -6,22 +6,29 @@ VERILATOR_COVERAGE ?= verilator_coverage
 COVER_JOBS ?= 4
 COVER_BUILD := $(BUILD)/coverage
 
-# Suites run on Verilator for coverage, with one suite of each top-level
-# build at the head so that both models compile at once. Together they reach
-# every line, branch and cover point that all of the top-level, tag pipeline,
-# memory and tracker suites reach, in about a third of their time.
+# Suites run on Verilator for coverage, longest first, with one suite of each
+# top-level build at the head so that both models compile at once. The
+# reduced suites are there for the figures of the reduced build. The random
+# and model-check suites are left out, because each would add more time than
+# CI has to spare.
 COVER_SUITES := \
 	evictions \
-	integrity_reduced \
+	evictions_reduced \
 	mem \
 	tagpipe_noecc \
 	flush \
+	flush_reduced \
+	fifo \
 	integrity \
+	integrity_reduced \
 	transitions \
+	transitions_reduced \
 	quota \
 	reset \
 	counters \
-	registers
+	counters_reduced \
+	registers \
+	registers_reduced
 
 # Run the suites, then report even when a test failed, so that the figures
 # are seen, and fail if either step did
