@@ -399,8 +399,9 @@ runs there with assertions on and the bound checkers in place, and each test
 also exports the cover points of the test plan (see Cover points below).
 You run it with ``make coverage``. It runs the chosen suites on Verilator,
 merges their data with ``verilator_coverage``, and reports the lines and
-branches of ``rtl/`` for each unit and in all, and every cover point with its
-hits. ``COVER_JOBS`` sets how many suites run at once (4 by default).
+branches of ``rtl/`` by unit for each shipped build, for each slice instance
+and merged over everything, and every cover point with its hits.
+``COVER_JOBS`` sets how many suites run at once (4 by default).
 
 What is measured
 ----------------
@@ -409,24 +410,65 @@ Verilator places a line point on every block of procedural statements and a
 branch point on each arm of every ``if``, ``case`` and ``?:``. A source line
 is counted when it lies in the span of such a point, and it is covered when a
 point whose span holds it was reached. Each branch point counts as one
-branch. Points are summed over every instance, both slices and both builds,
-so a line covered in any of them counts. The unit is the folder under
-``rtl/`` (``rtl/trk`` is apl_trk, ``rtl/common`` the shared pieces).
+branch. The unit is the folder under ``rtl/`` (``rtl/trk`` is apl_trk,
+``rtl/common`` the shared pieces, ``rtl/top`` apl_llc and apl_slice).
+
+The models are built and run with ``--coverage-per-instance``. Without it,
+Verilator keeps one counter for all instances of a module with the same
+parameters, so the two slices of a test could not be told apart. The cocotb
+harness keeps the counters apart only when the model is also started with
+that option, which the runner does. The report
+sums the points of each scope below over its instances, so a line covered in
+any instance of the scope counts for it.
+
+.. list-table:: Scopes of the report
+   :header-rows: 1
+   :widths: 18 50 32
+
+   * - Scope
+     - Points summed
+     - Name of a shortfall
+   * - merged
+     - Every suite, build and instance, the unit testbenches included
+     - ``coverage/KIND/UNIT``
+   * - ``default``, ``reduced``
+     - The top-level suites of that build, every instance
+     - ``coverage/KIND/BUILD/UNIT``
+   * - ``slice0``, ``slice1``
+     - The instance of apl_slice with that index and everything below it,
+       in the top-level suites of both builds
+     - ``coverage/KIND/SLICE/UNIT``
+   * - ``units``
+     - The unit testbenches alone. Reported, but not held to the target,
+       because a unit testbench drives its unit alone and does not place it
+       in a build
+     - none
+
+A slice is found as an instance of module apl_slice in the data, and it is
+named by the last index in its path (``apl_tb_top.u_llc.g_slice[1].u_slice``
+is ``slice1``), so a renamed instance or generate block still reports. The
+report fails when it finds no slice, or when Verilator merged instances into a
+record whose path has a ``*`` in place of part of a slice's path.
 
 Note that only elaborated code has points. A generate branch that no chosen
 suite elaborates, and a continuous assignment without ``?:``, is not counted
-at all, neither as hit nor as missed. The testbench, the harness and the
+at all, neither as hit nor as missed. The reduced build therefore has fewer
+lines than the default build, and units outside apl_slice (apl_regs and
+apl_llc) are not in the slice scopes. The testbench, the harness and the
 checkers in ``dv/`` are not measured.
 
 The target is 90% of the lines and 90% of the branches, in all and for each
-unit, and at least one hit on every cover point. ``make coverage`` fails
-when a tool or a data file is missing, a data file does not parse, a suite
-crashes or a test fails, an exclusion matches nothing, or a figure or cover
-point misses its target. A shortfall listed in ``dv/known_failures.txt``
-prints a ``known shortfall`` line instead of failing. Its name is
-``coverage/line/UNIT`` or ``coverage/branch/UNIT`` (``all`` for the total),
-or ``coverage/cover/`` followed by the cover point's fields joined by ``/``
-with spaces written as ``_`` (``coverage/cover/StashOffer/declined``).
+unit, in every judged scope, and at least one hit on every cover point.
+``make coverage`` fails when a tool or a data file is missing, a data file
+has a line it cannot parse, a suite crashes or a test fails, no suite of a
+shipped build was run, a scope holds no point, an exclusion matches nothing,
+or a figure or cover point misses its target. A shortfall listed in
+``dv/known_failures.txt`` prints a ``known shortfall`` line instead of
+failing. Its name is the one in the table above, with ``line`` or ``branch``
+for KIND and ``all`` for the total of a scope
+(``coverage/branch/reduced/trk``), or ``coverage/cover/`` followed by the
+cover point's fields joined by ``/`` with spaces written as ``_``
+(``coverage/cover/StashOffer/declined``).
 
 Exclusions
 ----------
@@ -434,7 +476,8 @@ Exclusions
 Lines are excluded in ``dv/cover/exclusions.txt``, one entry a line with a
 path, the lines and a reason. The behavioral RAM models inside the RAM
 wrappers are excluded, because synthesis replaces them with the macros. The
-report gives the number of lines and branches that each entry removes.
+report gives the number of lines and branches that each entry removes, and
+every exclusion applies to every scope.
 
 Outputs
 -------
@@ -448,10 +491,35 @@ Outputs
    * - ``merged.dat``
      - Verilator's data merged over the suites. ``verilator_coverage
        --annotate DIR merged.dat`` writes each source file with its counts
+   * - ``default.dat``, ``reduced.dat``, ``units.dat``
+     - The data of each build and of the unit testbenches, with a record per
+       instance
+   * - ``summary.tsv``
+     - Every figure of the report, one line per scope, unit and kind
    * - ``uncovered.txt``
      - Every line and branch of ``rtl/`` that no suite reached
+   * - ``uncovered_SCOPE.txt``
+     - The same for one scope
    * - ``verilator/SUITE/``
      - Each suite's log, results, ``coverage.dat`` and cover point exports
+
+FIFO RAM path
+-------------
+
+A FIFO over 4,096 bits keeps its entries in a RAM wrapper behind a two-entry
+output stage. The design's only such FIFO, the DAT in buffer of apl_ingress,
+never holds more than two flits in the top-level suites, so its RAM is never
+written there. The unit testbench in ``dv/units/fifo``
+(suite ``fifo``) builds apl_fifo with 60 entries of 72 bits (4,320 bits) and
+binds its checker. Its reference is a queue of the pushed entries. Every pop
+is compared with the head of the queue, and in every cycle the count must
+equal the queue's length, the input must be ready exactly while fewer than 60
+entries are held, and the output must be valid whenever the head was pushed
+two or more cycles earlier and the entry ahead of it has left. The tests are
+a fill to capacity and drain, three times over, and random pushes and pops
+with backpressure on the seeds of ``dv/tests/cases/fifo.txt``, two of which
+assert reset between clock edges while the RAM holds entries. The suite runs
+in ``make test`` too.
 
 Suites
 ------
@@ -460,30 +528,58 @@ Suites
 
 * on the default build ``evictions``, ``flush``, ``integrity``,
   ``transitions``, ``quota``, ``reset``, ``counters`` and ``registers``,
-* on the reduced build ``integrity_reduced``,
-* the unit suites ``mem`` and ``tagpipe_noecc``.
+* on the reduced build ``evictions_reduced``, ``flush_reduced``,
+  ``integrity_reduced``, ``transitions_reduced``, ``counters_reduced`` and
+  ``registers_reduced``,
+* the unit suites ``mem``, ``tagpipe_noecc`` and ``fifo``.
 
-They were chosen from a run of 21 suites, these 11 and ``stash``, ``races``,
-``errors``, ``tagpipe``, ``trk``, ``stash_reduced``, ``evictions_reduced``,
-``transitions_reduced``, ``errors_reduced`` and ``registers_reduced``. The 11
-reach the same lines, branches and cover points as the 21 in less than half of
-their time. The random traffic, the model-check cases and the measured targets
-(``perf``, ``isolation``, ``stash_grid``) are the longest suites and were not
-run on Verilator. Suites of one build share one Verilator model. The model is
-compiled without optimization, because at ``-O1`` the model of the whole block
-took about three times as long to compile. To run other suites, give
-``COVER_SUITES`` on the command line.
+The eight default-build suites and the unit suites reach the same merged
+lines, branches and cover points as a run of 21 suites that also held
+``stash``, ``races``, ``errors``, ``tagpipe``, ``trk`` and five reduced
+suites. With ``integrity_reduced`` alone, whose tests mostly need ECC and are
+skipped, the reduced build reached 86.0% of its lines and 81.0% of its
+branches, so the five other reduced suites were added for its figures.
+Suites of one build share one Verilator model. The model is compiled without
+optimization, because at ``-O1`` the model of the whole block took about
+three times as long to compile. To run other suites, give ``COVER_SUITES`` on
+the command line.
+
+The figures leave out the random traffic (``random``, ``random_reduced``),
+the model-check cases (``model_cases``, ``model_cases_reduced``), the
+measured targets (``perf``, ``isolation``, ``stash_grid``) and ``stash``,
+``races``, ``errors``, ``tagpipe``, ``trk``, ``trk_noquota`` and the other
+reduced suites. The random and model-check suites were tried in
+``make coverage`` and stopped after 14 minutes of simulation, when
+``random`` had finished 3 of its 8 tests and ``model_cases`` 6 of its 16.
+Each would therefore take about half an hour on Verilator, as long as the
+whole CI run may take. That trial, like the runs below, was made on a
+machine whose 8 cores were shared with other jobs (load average 20 to 38).
+
+.. list-table:: Cost of make coverage, with three suites at once
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Suites
+     - Wall time
+     - CPU time
+     - Load average
+   * - The 11 suites of the previous list
+     - 1,236 s
+     - 2,289 s
+     - about 20
+   * - The 17 suites above
+     - 2,310 s
+     - 3,209 s
+     - 30 to 38
 
 Results
 -------
 
-The table gives the figures of ``make coverage`` over the suites above, after
-the exclusions. The exclusions remove 49 lines and 14 branches. The branches
-of the shared pieces miss the target, because no chosen suite pushes an entry
-into the RAM of a FIFO over 4,096 bits, and ``dv/known_failures.txt`` lists
-that shortfall. Every cover point was reached.
+The tables give the figures of ``make coverage`` over the suites above, after
+the exclusions. The exclusions remove 49 lines and 14 branches. Every cover
+point was reached (73 of 73).
 
-.. list-table:: Line and branch coverage, make coverage
+.. list-table:: Line and branch coverage merged over every suite, make coverage
    :header-rows: 1
    :widths: 16 21 21 21 21
 
@@ -493,39 +589,44 @@ that shortfall. Every cover point was reached.
      - Branches hit
      - Branch coverage
    * - common
-     - 58 of 60
-     - 96.7%
-     - 36 of 42
-     - 85.7%
+     - 60 of 60
+     - 100.0%
+     - 42 of 42
+     - 100.0%
    * - data
      - 218 of 218
      - 100.0%
      - 122 of 126
      - 96.8%
    * - evict
-     - 180 of 182
+     - 177 of 179
      - 98.9%
-     - 58 of 60
-     - 96.7%
+     - 57 of 58
+     - 98.3%
    * - home
-     - 273 of 275
+     - 270 of 272
      - 99.3%
-     - 53 of 54
+     - 51 of 52
      - 98.1%
+   * - include
+     - 3 of 3
+     - 100.0%
+     - 2 of 2
+     - 100.0%
    * - ingress
      - 119 of 120
      - 99.2%
      - 36 of 36
      - 100.0%
    * - maint
-     - 80 of 80
+     - 107 of 107
      - 100.0%
-     - 24 of 24
+     - 30 of 30
      - 100.0%
    * - mem
-     - 382 of 382
+     - 383 of 383
      - 100.0%
-     - 146 of 146
+     - 160 of 160
      - 100.0%
    * - regs
      - 265 of 267
@@ -533,14 +634,14 @@ that shortfall. Every cover point was reached.
      - 79 of 80
      - 98.8%
    * - stash
-     - 86 of 88
-     - 97.7%
-     - 22 of 24
-     - 91.7%
+     - 83 of 85
+     - 97.6%
+     - 20 of 22
+     - 90.9%
    * - tagpipe
-     - 274 of 274
+     - 266 of 266
      - 100.0%
-     - 96 of 96
+     - 94 of 94
      - 100.0%
    * - top
      - 5 of 5
@@ -548,22 +649,71 @@ that shortfall. Every cover point was reached.
      - 6 of 6
      - 100.0%
    * - trk
-     - 510 of 512
+     - 516 of 518
      - 99.6%
-     - 152 of 154
-     - 98.7%
+     - 162 of 164
+     - 98.8%
    * - all
-     - 2,450 of 2,463
-     - 99.5%
-     - 830 of 848
-     - 97.9%
+     - 2,472 of 2,483
+     - 99.6%
+     - 861 of 872
+     - 98.7%
 
-The lines and branches that no chosen suite reaches are these, by unit:
+.. list-table:: Coverage of each scope, make coverage
+   :header-rows: 1
+   :widths: 16 21 21 42
 
-* shared pieces: the RAM path of the FIFOs over 4,096 bits,
+   * - Scope
+     - Line coverage
+     - Branch coverage
+     - Units below 90%
+   * - merged
+     - 99.6% (2,472 of 2,483)
+     - 98.7% (861 of 872)
+     - none
+   * - default
+     - 99.3% (2,465 of 2,483)
+     - 97.8% (853 of 872)
+     - common branches 85.7%
+   * - reduced
+     - 96.5% (2,241 of 2,322)
+     - 92.9% (764 of 822)
+     - common branches 85.7%, regs branches 78.8%, trk branches 89.0%
+   * - slice0
+     - 99.5% (2,237 of 2,249)
+     - 97.3% (782 of 804)
+     - common branches 85.0%
+   * - slice1
+     - 98.7% (2,219 of 2,249)
+     - 96.3% (774 of 804)
+     - common branches 85.0%, regs lines 84.2%, regs branches 64.3%
+   * - units
+     - 99.8% (943 of 945)
+     - 99.7% (335 of 336)
+     - not judged
+
+Every shortfall of a scope is listed in ``dv/known_failures.txt`` with its
+reason:
+
+* shared pieces, in both builds and both slices: the design's only FIFO over
+  4,096 bits is the DAT in buffer of apl_ingress, and no top-level suite holds
+  more than two flits in it, so its RAM path is never taken. Suite ``fifo``
+  takes that path, so the merged figure meets the target,
+* apl_regs in the reduced build: error injection, fence clearing and the ECC
+  error records are built but need ECC to be reached, and the error count is
+  never driven to its limit,
+* apl_trk in the reduced build: RetryAck and CreditGrant need the quotas, and
+  stash offers need the stash engine, both of which the reduced build leaves
+  out while their logic is still built,
+* apl_regs in slice 1: no chosen suite makes an AXI error or a protocol error
+  in slice 1, so the error reporter of that slice never builds those records.
+
+The lines and branches that no chosen suite reaches in the merged data are
+these, by unit:
+
 * apl_data: the starvation arms and two selections of the bank scheduler,
-* apl_evict: the start of an owned victim with no hart left to snoop, and
-  both jobs held by a ready that stays low,
+* apl_evict: the start of an owned victim with no hart left to snoop, and a
+  snoop held by a ready that stays low,
 * apl_home: a snoop data response that no tracker expects,
 * apl_ingress: the credit count of an inbound buffer when an entry leaves
   and no credit is sent in that cycle,
