@@ -526,19 +526,23 @@ Suites
 
 ``make coverage`` runs these suites, with four at once:
 
-* on the default build ``evictions``, ``flush``, ``integrity``,
+* on the default build ``evictions``, ``flush``, ``integrity``, ``errors``,
   ``transitions``, ``quota``, ``reset``, ``counters`` and ``registers``,
 * on the reduced build ``evictions_reduced``, ``flush_reduced``,
   ``integrity_reduced``, ``transitions_reduced``, ``counters_reduced`` and
   ``registers_reduced``,
 * the unit suites ``mem``, ``tagpipe_noecc`` and ``fifo``.
 
-The eight default-build suites and the unit suites reach the same merged
-lines, branches and cover points as a run of 21 suites that also held
-``stash``, ``races``, ``errors``, ``tagpipe``, ``trk`` and five reduced
-suites. With ``integrity_reduced`` alone, whose tests mostly need ECC and are
-skipped, the reduced build reached 86.0% of its lines and 81.0% of its
-branches, so the five other reduced suites were added for its figures.
+The default-build suites other than ``errors``, with ``integrity_reduced``,
+``mem`` and ``tagpipe_noecc``, reach the same merged lines, branches and cover
+points as a run of 21 suites that also held ``stash``, ``races``, ``errors``,
+``tagpipe``, ``trk`` and five reduced suites. With ``integrity_reduced``
+alone, whose tests mostly need ECC and are skipped, the reduced build reached
+86.0% of its lines and 81.0% of its branches, so the five other reduced suites
+were added for its figures. ``errors`` was added because it is the suite that
+makes AXI errors in slice 1, which brought the lines of apl_regs in that slice
+from 84.2% to 92.1%.
+
 Suites of one build share one Verilator model. The model is compiled without
 optimization, because at ``-O1`` the model of the whole block took about
 three times as long to compile. To run other suites, give ``COVER_SUITES`` on
@@ -547,12 +551,12 @@ the command line.
 The figures leave out the random traffic (``random``, ``random_reduced``),
 the model-check cases (``model_cases``, ``model_cases_reduced``), the
 measured targets (``perf``, ``isolation``, ``stash_grid``) and ``stash``,
-``races``, ``errors``, ``tagpipe``, ``trk``, ``trk_noquota`` and the other
-reduced suites. The random and model-check suites were tried in
+``races``, ``tagpipe``, ``trk``, ``trk_noquota`` and the other reduced
+suites. The random and model-check suites were tried in
 ``make coverage`` and stopped after 14 minutes of simulation, when
 ``random`` had finished 3 of its 8 tests and ``model_cases`` 6 of its 16.
-Each would therefore take about half an hour on Verilator, as long as the
-whole CI run may take. That trial, like the runs below, was made on a
+Each would therefore take about half an hour on Verilator, which is the aim
+for the whole CI run. That trial, like the runs below, was made on a
 machine whose 8 cores were shared with other jobs (load average 20 to 38).
 
 .. list-table:: Cost of make coverage, with three suites at once
@@ -567,10 +571,17 @@ machine whose 8 cores were shared with other jobs (load average 20 to 38).
      - 1,236 s
      - 2,289 s
      - about 20
-   * - The 17 suites above
+   * - The suites above but ``errors``
      - 2,310 s
      - 3,209 s
      - 30 to 38
+   * - The suites above, with the four models already built
+     - 802 s
+     - 1,934 s
+     - about 20
+
+The first two runs include the build of the models, which takes about ten
+minutes for each top-level build on a loaded machine.
 
 Results
 -------
@@ -684,9 +695,9 @@ point was reached (73 of 73).
      - 97.3% (782 of 804)
      - common branches 85.0%
    * - slice1
-     - 98.7% (2,219 of 2,249)
-     - 96.3% (774 of 804)
-     - common branches 85.0%, regs lines 84.2%, regs branches 64.3%
+     - 99.2% (2,230 of 2,249)
+     - 97.3% (782 of 804)
+     - common branches 85.0%, regs branches 78.6%
    * - units
      - 99.8% (943 of 945)
      - 99.7% (335 of 336)
@@ -705,8 +716,9 @@ reason:
 * apl_trk in the reduced build: RetryAck and CreditGrant need the quotas, and
   stash offers need the stash engine, both of which the reduced build leaves
   out while their logic is still built,
-* apl_regs in slice 1: no chosen suite makes an AXI error or a protocol error
-  in slice 1, so the error reporter of that slice never builds those records.
+* apl_regs in slice 1: no chosen suite makes a protocol error, a double-bit
+  data error or a full poisoned-line table in slice 1, so the error reporter
+  of that slice never builds those records.
 
 The lines and branches that no chosen suite reaches in the merged data are
 these, by unit:

@@ -8,9 +8,9 @@ COVER_BUILD := $(BUILD)/coverage
 
 # Suites run on Verilator for coverage, longest first, with one suite of each
 # top-level build at the head so that both models compile at once. The
-# reduced suites are there for the figures of the reduced build. The random
-# and model-check suites are left out, because each would add more time than
-# CI has to spare.
+# reduced suites are there for the figures of the reduced build, and errors
+# for the AXI errors of slice 1. The random and model-check suites are left
+# out, because each would add more time than CI has to spare.
 COVER_SUITES := \
 	evictions \
 	evictions_reduced \
@@ -21,6 +21,7 @@ COVER_SUITES := \
 	fifo \
 	integrity \
 	integrity_reduced \
+	errors \
 	transitions \
 	transitions_reduced \
 	quota \

@@ -89,12 +89,12 @@ Each figure below names the make target that measured it. Tests run two slices o
 | Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.04 / 15.01 cycles = 1.002 | `make test` (`test_isolation.test_isolation`) |
 | Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads over 8 grids | `make test` (`test_stash_grid.test_stash_grid`) |
 
-Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The last `make test` run, on the RTL of this landing, passed 253 tests, skipped 7 that do not apply to the reduced build (each with its reason) and listed 2 known failures. The FIFO unit suite (`fifo`, 8 tests) was added after that run and passed on its own on the simulator, and the whole of `make test` was not run again. `.ci/run` on a clean clone with an empty HOME took 1,071 s on this 8-core machine, against an aim of half an hour for the six CI targets. That run had the coverage list of the landing before the per-build and per-slice report. The present list of 17 suites was not run under `.ci/run`. On its own, `make coverage` took 2,310 s with three suites at once on this machine shared with other jobs, against 1,236 s for the previous list (see [Test plan](doc/test_plan.rst), Coverage).
+Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The last `make test` run, on the RTL of this landing, passed 253 tests, skipped 7 that do not apply to the reduced build (each with its reason) and listed 2 known failures. The FIFO unit suite (`fifo`, 8 tests) was added after that run and passed on its own on the simulator, and the whole of `make test` was not run again. `.ci/run` on a clean clone with an empty HOME took 1,071 s on this 8-core machine, against an aim of half an hour for the six CI targets. That run had the coverage list of the landing before the per-build and per-slice report. The present list of 18 suites was not run under `.ci/run`. On its own, with three suites at once on this machine shared with other jobs, `make coverage` took 2,310 s without `errors` against 1,236 s for the previous list, both with the build of the models, and 802 s for the present list with the models already built (see [Test plan](doc/test_plan.rst), Coverage).
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
-| Line coverage of the RTL, at least 90% | 99.6% merged (2,472 of 2,483), 99.3% in the default build, 96.5% in the reduced build, 99.5% in slice 0 and 98.7% in slice 1; every unit at 90.3% or more in each of them but `apl_regs` in slice 1 (84.2%, see the known issues) | `make coverage` |
-| Branch coverage of the RTL, at least 90% | 98.7% merged (861 of 872) with every unit at 90.9% or more, 97.8% in the default build, 92.9% in the reduced build, 97.3% in slice 0 and 96.3% in slice 1; the shared pieces in both builds and both slices, `apl_regs` and `apl_trk` in the reduced build and `apl_regs` in slice 1 miss 90% (see the known issues) | `make coverage` |
+| Line coverage of the RTL, at least 90% | 99.6% merged (2,472 of 2,483), 99.3% in the default build, 96.5% in the reduced build, 99.5% in slice 0 and 99.2% in slice 1, every unit at 90.3% or more in each of them | `make coverage` |
+| Branch coverage of the RTL, at least 90% | 98.7% merged (861 of 872) with every unit at 90.9% or more, 97.8% in the default build, 92.9% in the reduced build, 97.3% in slice 0 and 97.3% in slice 1; the shared pieces in both builds and both slices, `apl_regs` and `apl_trk` in the reduced build and `apl_regs` in slice 1 miss 90% (see the known issues) | `make coverage` |
 | Cover points of the test plan | 73 of 73 hit | `make coverage` |
 | No two trackers hold one line | bounded proof, 20 cycles, 8 trackers with at most 4 in use | `make formal` (`trk_holder`) |
 | Every snoop gets exactly one response | full proof, 2 trackers, 2 harts | `make formal` (`home_snoop`) |
@@ -123,7 +123,7 @@ Missed targets (second attempt, so each stands with its best figure):
   * Branches of the shared pieces in `rtl/common`: 85.7% in each build and 85.0% in each slice. The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, never holds more than two flits in the top-level suites, so its RAM path is not taken there. The FIFO unit suite takes it, which brings the merged figure to 100%.
   * Branches of `apl_regs` in the reduced build: 78.8%. Error injection, fence clearing and the ECC error records are built without ECC but cannot be reached, and the error count is never driven to its limit.
   * Branches of `apl_trk` in the reduced build: 89.0%. RetryAck and CreditGrant need the quotas and stash offers need the stash engine, which that build leaves out while their logic is still built.
-  * Lines and branches of `apl_regs` in slice 1: 84.2% and 64.3%. No suite of the coverage run makes an AXI error or a protocol error in slice 1, so the error reporter of that slice never builds those records.
+  * Branches of `apl_regs` in slice 1: 78.6%. No suite of the coverage run makes a protocol error, a double-bit data error or a full poisoned-line table in slice 1, so the error reporter of that slice never builds those records.
 * Timing with ideal clocks and wires by fan-out: the full design misses 480 MHz by 263.6 ps (`make synth`), on the path from the S4 operation register of the tag pipeline (a writeback buffer claim) to the free-entry pick of the memory port (`mem_free_id_q` in `apl_mem_wbb`). The layout estimate and the corner timing meet the clock. Inside one slice (`make synth-unit UNIT=apl_slice`), apart from the quota input port's budget, the worst such paths also end in the memory port, at the same pick (-152.4 ps from the claim and -96.5 ps from the write-data forwarding queue) and at the poisoned-line table's insert.
 
 The hit target is met on the landed RTL (91.4% and 92.9%), but by a small margin in slice 0, which measured between 89.4% and 92.3% on the RTL states of this work.
@@ -140,7 +140,7 @@ Weaknesses found and not yet mended:
 * The reference model checks stash and fill placement under random traffic only where a victim's back-invalidation names a tracker, so victims without holders (M{} and S{}) are not checked, and a hit on such a line widens its allowed ways. Where a walk's operation and a hart's own clean of the same kind meet on a line, the model accepts either reading of the snoops and writes, and in one such case keeps the line as S{} where it is invalid. `test_flush_under_traffic` settles a few reads of clean lines with the MISS counter, which is itself under test.
 * ERR_COUNT saturation at 0xFFFF is not tested.
 * Mutation rows M14 and M27 are waived by argument (`dv/mutants/waivers.tsv`), which uses both waivers allowed. M14 changes only snoop fields that the specification lets the sender drive freely, so no test can catch it and the ports are not strictly equal. An equivalence proof of M27 was tried on `apl_evict` alone and did not finish.
-* Line coverage counts Verilator's statement blocks. The random, model-check, performance, isolation and grid suites do not run in `make coverage`, nor do `stash`, `races`, `errors`, `tagpipe`, `trk` and some reduced suites, so the coverage figures leave them out. The random and model-check suites were tried under `make coverage` and would each take about half an hour on Verilator, as long as the whole CI run may take.
+* Line coverage counts Verilator's statement blocks. The random, model-check, performance, isolation and grid suites do not run in `make coverage`, nor do `stash`, `races`, `tagpipe`, `trk` and some reduced suites, so the coverage figures leave them out. The random and model-check suites were tried under `make coverage` and would each take about half an hour on Verilator, which is the aim for the whole CI run.
 * A REQ credit can trail the decode of the request that it frees by more cycles than the credit logic seems to allow by reading (a port measurement saw up to 171 cycles after the request's first response). The specification sets no bound, and the credit-grant check of the testbench relies only on what the ports prove.
 * Verilator reports SYNCASYNCNET once per reset net, at one synchronous use, and drops the report when that use is waived. The waivers for the checkers' `disable iff` and for the reset synchronizer can therefore hide a synchronous use of a reset in the design from the two full-build runs of `make lint`. The slice run reads no checkers and covers every unit, but not the logic of `apl_llc` itself.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
