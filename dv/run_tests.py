@@ -48,6 +48,16 @@ class Suite:
 # which are.
 SUITES = [
     Suite(
+        name="fifo",
+        toplevel="apl_fifo",
+        module="test_apl_fifo",
+        file_lists=["rtl/common.f"],
+        # 4,320 bits, over the flop limit, so the entries go through the RAM
+        parameters={"WIDTH": 72, "DEPTH": 60},
+        unit="dv/units/fifo",
+        timeout=600,
+    ),
+    Suite(
         name="mem",
         toplevel="apl_mem",
         module="test_apl_mem",
@@ -278,6 +288,7 @@ VERILATOR_OPTIONS = [
     "--vpi",
     "--coverage-line",
     "--coverage-user",
+    "--coverage-per-instance",
     "--assert",
     "--x-assign",
     "unique",
@@ -362,9 +373,12 @@ def run_on_verilator(suite, run_dir, args_file, seed, env, config, log, make_job
     if status != 0:
         return status
 
-    # Keep running past failed assertions, and list them as the wrapper does
+    # Keep running past failed assertions, and list them as the wrapper does.
+    # The harness collapses the counters of repeated instances into one record
+    # unless it is asked at run time to keep them apart.
     run = [
         obj_dir / suite.toplevel,
+        "--coverage-per-instance",
         f"+verilator+seed+{seed}",
         "+verilator+rand+reset+2",
         "+verilator+error+limit+1000000",

@@ -68,7 +68,7 @@ You need the programs listed in [Tools](tools/README.rst), which also says which
 | `make elab` | Synthesis lint of the whole design, refusing latches, loops and undriven or multiply driven nets |
 | `make mutants` | The mutation check: each row of `dv/mutants/mutants.tsv` planted in a copy of the RTL and run against its test |
 | `make formal` | The SymbiYosys proofs of `dv/formal/` (see [Test plan](doc/test_plan.rst), Formal) |
-| `make coverage` | Chosen suites on Verilator with line and branch coverage, merged and reported per unit with the cover points of the test plan (see [Test plan](doc/test_plan.rst), Coverage) |
+| `make coverage` | Chosen suites on Verilator with line and branch coverage, reported per unit for each build, each slice and merged, with the cover points of the test plan (see [Test plan](doc/test_plan.rst), Coverage) |
 | `make model` | The Murphi models of the protocol and the tag pipeline (outside CI, see [Model checks](doc/model_check.rst)) |
 | `make synth`, `make synth-units`, `make pnr` | Synthesis of the full design, synthesis of each unit, and layout of one slice (outside CI, see [Synthesis and layout](tools/syn.rst)) |
 
@@ -93,8 +93,8 @@ Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every s
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
-| Line coverage of the RTL, at least 90% | 99.5% (2,470 of 2,483), every unit at 96.7% or more | `make coverage` |
-| Branch coverage of the RTL, at least 90% | 98.1% (855 of 872), every unit but the shared pieces (85.7%, see the known issues) at 90.9% or more | `make coverage` |
+| Line coverage of the RTL, at least 90% | 99.6% merged (2,472 of 2,483), 99.3% in the default build, 96.5% in the reduced build, 99.5% in slice 0 and 99.2% in slice 1, every unit at 90.3% or more in each of them | `make coverage` |
+| Branch coverage of the RTL, at least 90% | 98.7% merged (861 of 872) with every unit at 90.9% or more, 97.8% in the default build, 92.9% in the reduced build, 97.3% in slice 0 and 97.3% in slice 1; the shared pieces in both builds and both slices, `apl_regs` and `apl_trk` in the reduced build and `apl_regs` in slice 1 miss 90% (see the known issues) | `make coverage` |
 | Cover points of the test plan | 73 of 73 hit | `make coverage` |
 | No two trackers hold one line | full proof, 8 trackers, 4 sets, assuming the victim relation of the next row | `make formal` (`trk_holder`) |
 | A victim is never a held line or another tracker's victim, on the trackers and the tag pipeline together | bounded proof, 14 cycles, 8 trackers, 8 sets of 4 ways | `make formal` (`trk_victim`) |
@@ -122,7 +122,11 @@ Missed targets (third attempt, so each stands with its best figure):
 * `test_perf.test_stream`: AXI R busy 89.2% and 89.3% (`make test`), against at least 90%. The best figure, 92.2% and 92.0%, came with the AR cut described below, which was taken out again. A read miss holds its tracker for about 93 cycles against the budget of 88: S4 to AR takes 4 cycles against 3, because the read still passes the memory port's job stages and a read waiter, and beat 0 leaves DAT out 4 cycles after its R beat rather than 2. A CompAck release that meets another waiting release goes through the release arbiter, so the tracker is reservable 2.5 cycles after the CompAck on average rather than 2. EvictCleans hold about 4.9 trackers until their Comp.
 * Two cuts were built and taken out again because random runs changed under them. A read that waits for no write sent straight to the AR register (S4 to AR in 3 cycles, `test_stream` 92.2% and 92.0%) left `test_random.test_random_placement` on the reduced build matching only 4 victims to the request that evicted them, under its guard of 10 (11 to 19 without it). A pass around the memory port's fill queue (R beat to DAT out in 3 cycles) came with a failed memory-write check in `test_random` case `mixed_b` (the reference model expected a CleanShared's write of line 0x1f4c0b, decoded first, to carry the data of a ReadUnique and a Stash whose messages on the line reached the ports before the CleanShared's Comp), which passed again with any one of the three read-path changes taken out. Neither was traced to its cause, so it is not known whether the design or the reference model is at fault.
 * With the reset quota of 48, a partition whose trackers are all held has its reads refused with RetryAck rather than queued, so some REQ slots in the stream tests carry refused reads and resends, and grant reservations hold trackers for a round trip.
-* Coverage of the branches of the shared pieces in `rtl/common`: 85.7% against 90% (`make coverage`), because no suite of the coverage run pushes an entry into the RAM of a FIFO over 4,096 bits. Every other unit, and the RTL as a whole, meets both coverage figures.
+* Coverage shortfalls of single builds and slices (`make coverage`), against 90% for each. Every merged figure meets the target.
+  * Branches of the shared pieces in `rtl/common`: 85.7% in each build and 85.0% in each slice. The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, never holds more than two flits in the top-level suites, so its RAM path is not taken there. The FIFO unit suite takes it, which brings the merged figure to 100%.
+  * Branches of `apl_regs` in the reduced build: 78.8%. Error injection, fence clearing and the ECC error records are built without ECC but cannot be reached, and the error count is never driven to its limit.
+  * Branches of `apl_trk` in the reduced build: 89.0%. RetryAck and CreditGrant need the quotas and stash offers need the stash engine, which that build leaves out while their logic is still built.
+  * Branches of `apl_regs` in slice 1: 78.6%. No suite of the coverage run makes a protocol error, a double-bit data error or a full poisoned-line table in slice 1, so the error reporter of that slice never builds those records.
 * Timing with ideal clocks and wires by fan-out: the full design misses 480 MHz by 263.6 ps (`make synth`), on the path from the S4 operation register of the tag pipeline (a writeback buffer claim) to the free-entry pick of the memory port (`mem_free_id_q` in `apl_mem_wbb`). The layout estimate and the corner timing meet the clock. Inside one slice (`make synth-unit UNIT=apl_slice`), apart from the quota input port's budget, the worst such paths also end in the memory port, at the same pick (-152.4 ps from the claim and -96.5 ps from the write-data forwarding queue) and at the poisoned-line table's insert.
 
 The hit target is met on the landed RTL (91.5% and 91.0%), but by a small margin, and slice 0 measured between 89.3% and 92.3% on the RTL states of this and the previous work (89.3% with the AR cut described above, which does not touch hits).
@@ -148,7 +152,7 @@ Weaknesses found and not yet mended:
 * A read of a clean line without holders whose last memory write went through a writeback buffer entry that no later write has used may be a hit or a miss filled from that entry, and the ports do not tell which. The model then widens the line's ways, and the counter check accepts either outcome for that read and either partition for the line. The slice does fill such misses from the buffer after the write's response (a flushed line read after the walk and its write responses made no AXI read, and the MISS counter counted a miss). The specification (Memory port) does not say how long a written line may still be taken from the buffer, so this is allowed as written.
 * After a flush walk, the model takes a clean line without holders as invalid only if the line was placed before the walk started and its stored partition is the walk's. Other such lines stay S{} in the model until a later read settles them, or stay unsettled as above.
 * Mutation rows M14 and M27 are waived by argument (`dv/mutants/waivers.tsv`), which uses both waivers allowed. M14 changes only snoop fields that the specification lets the sender drive freely, so no test can catch it and the ports are not strictly equal. An equivalence proof of M27 was tried on `apl_evict` alone and did not finish.
-* Line coverage counts Verilator's statement blocks, and the figures are merged over instances and over both builds, so a gap in one slice or one build alone does not show. The random, model-check, performance, isolation and grid suites do not run in `make coverage`.
+* Line coverage counts Verilator's statement blocks. The random, model-check, performance, isolation and grid suites do not run in `make coverage`, nor do `stash`, `races`, `tagpipe`, `trk` and some reduced suites, so the coverage figures leave them out. The random and model-check suites were tried under `make coverage` and would each take about half an hour on Verilator, which is the aim for the whole CI run.
 * Verilator reports SYNCASYNCNET once per reset net, at one synchronous use, and drops the report when that use is waived. The waivers for the checkers' `disable iff` and for the reset synchronizer can therefore hide a synchronous use of a reset in the design from the two full-build runs of `make lint`. The slice run reads no checkers and covers every unit, but not the logic of `apl_llc` itself.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
 * `apl_regs.v` holds about 480 lines of logic, near the split guideline.
