@@ -5,7 +5,9 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 only faults that they could show with a failing case. A second reading of the
-plan later found six more cases, and all six held. The table gives each case,
+plan later found six more cases, and all six held. Two later changes to the
+credit rules and to tracker release were reviewed the same way by a reviewer
+who had no part in them (cases 19 and 20). The table gives each case,
 its severity, the fix now in the design and the test or run that covers it.
 A test named here was not run for this table.
 
@@ -185,3 +187,26 @@ A test named here was not run for this table.
        Both ends hold no credits after reset, and the slice returns its
        credits only after its directory walk.
      - ``test_reset_link`` (``dv/tests/test_reset.py``)
+   * - 19
+     - A bound of 16 cycles from a request's decode to the return of its REQ
+       credit contradicted the rule that no REQ credit is returned while the
+       head request waits for a tracker. With about 12 credits owed at one
+       decode a cycle and every tracker then taken by long misses, the last
+       decoded request's credit would trail its decode by about 190 cycles.
+     - Moderate
+     - While the head request waits, no further credit is earned, but credits
+       already owed still go out at one a cycle. The bound of 16 cycles holds.
+     - ``a_req_credit_lag`` and ``a_req_credit_due`` in the ingress checker,
+       in every top-level test
+   * - 20
+     - A proposed early release of the trackers of requests answered with
+       Comp alone let a CleanShared of a line whose victim write still waited
+       for its response complete before the data was in memory. A CleanUnique
+       on S{R} also read as answered with Comp alone, so a later read could
+       take its tracker and forward from R while R was still upgrading, and
+       R's CompAck would name the reused tracker.
+     - Moderate
+     - The early release was withdrawn from the specification and not built.
+       A later attempt must leave out CleanUnique and every clean that waits
+       for a write of its line.
+     - None, because the change was not built
