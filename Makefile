@@ -72,6 +72,8 @@ lint-slice: lint-waivers
 	$(VERILATOR_LINT) --top-module $(SLICE)
 
 test:
+	@echo "test: placement check of the reference model"
+	$(PYTHON) dv/units/model/test_placement.py
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/test --wrapper $(SIM_COCOTB)
 
 elab: $(ELAB_BUILDS)

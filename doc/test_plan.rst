@@ -145,9 +145,9 @@ placements, which shows that it can fire: a third line placed within a
 two-way mask while both older lines are shown present, and five lines within
 the union of a two-way and a four-way mask, must each be reported. The same
 placements with only one older line shown present, or with lines of other
-sets and slices, must not be. You run it with ``python
-dv/units/model/test_placement.py`` or with pytest. It is not part of ``make
-test``. No fault was planted in the RTL for this check.
+sets and slices, must not be. ``make test`` runs it before the suites, and
+fails if any of its cases fails. No fault was planted in the RTL for this
+check.
 
 Partition walks
 ---------------
