@@ -201,15 +201,14 @@ module apl_home (
       (hm_new_offer ? SJS_STASH : SJS_TRK);
 
   // Pick the lowest target left
-  apl_prio_enc #(
+  apl_low_one_hot #(
       .WIDTH(NUM_HARTS)
   ) u_pick (
-      .in_i   (hm_fo_left_q),
-      .valid_o(hm_fo_hart_valid),
-      .index_o(hm_fo_hart)
+      .in_i     (hm_fo_left_q),
+      .valid_o  (hm_fo_hart_valid),
+      .one_hot_o(hm_fo_pick),
+      .index_o  (hm_fo_hart)
   );
-
-  assign hm_fo_pick = {{(NUM_HARTS - 1) {1'b0}}, 1'b1} << hm_fo_hart;
   assign hm_fo_left_next = hm_fo_left_q & ~hm_fo_pick;
   assign hm_fo_final = ~|hm_fo_left_next;
   assign hm_out_free = !hm_snp_valid_q || ig_snp_ready_i;

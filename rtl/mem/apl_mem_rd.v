@@ -171,7 +171,8 @@ module apl_mem_rd (
   wire [NUM_PWT-1:0] mem_j2_err_dep;
   wire mem_j2_err;
   wire [NUM_WAITERS-1:0] mem_w_free;
-  wire [WAITER_W-1:0] mem_w_free_id;
+  wire [WAITER_W-1:0] mem_w_free_id_unused;
+  wire [NUM_WAITERS-1:0] mem_w_free_oh;
   wire mem_w_alloc;
   wire [NUM_WAITERS-1:0] mem_w_alloc_oh;
   wire [NUM_WAITERS-1:0] mem_w_ready;
@@ -296,16 +297,16 @@ module apl_mem_rd (
   // Allocate the lowest free waiter
   assign mem_w_free = ~mem_w_valid_q;
 
-  apl_prio_enc #(
+  apl_low_one_hot #(
       .WIDTH(NUM_WAITERS)
-  ) u_w_free_enc (
-      .in_i   (mem_w_free),
-      .valid_o(mem_w_free_any),
-      .index_o(mem_w_free_id)
+  ) u_w_free_pick (
+      .in_i     (mem_w_free),
+      .valid_o  (mem_w_free_any),
+      .one_hot_o(mem_w_free_oh),
+      .index_o  (mem_w_free_id_unused)
   );
 
-  assign mem_w_alloc_oh = mem_w_alloc ?
-      ({{(NUM_WAITERS - 1) {1'b0}}, 1'b1} << mem_w_free_id) : {NUM_WAITERS{1'b0}};
+  assign mem_w_alloc_oh = mem_w_free_oh & {NUM_WAITERS{mem_w_alloc}};
 
   // Release a waiter whose writes have all answered
   assign mem_ar_free = !mem_ar_valid_q || m_axi_arready;

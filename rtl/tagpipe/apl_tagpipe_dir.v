@@ -89,8 +89,8 @@ module apl_tagpipe_dir #(
   wire [DIR_WQ_DEPTH-1:0] tp_blocked;
   wire [DIR_WQ_DEPTH-1:0] tp_free_oh;
   wire [DIR_WQ_DEPTH-1:0] tp_push_oh;
-  wire tp_free_found;
-  wire [DIR_WQ_W-1:0] tp_free_index;
+  wire tp_free_found_unused;
+  wire [DIR_WQ_W-1:0] tp_free_index_unused;
   reg [DIR_WQ_DEPTH-1:0] tp_drain_oh;
   wire [ROW_STORE_W-1:0] tp_flip;
   wire [DIR_BANKS-1:0] tp_bank_wr;
@@ -117,15 +117,15 @@ module apl_tagpipe_dir #(
   endgenerate
 
   // Merge a push into the entry of its set, else take the lowest free one
-  apl_prio_enc #(
+  apl_low_one_hot #(
       .WIDTH(DIR_WQ_DEPTH)
-  ) u_free_enc (
-      .in_i   (~tp_wq_valid_q),
-      .valid_o(tp_free_found),
-      .index_o(tp_free_index)
+  ) u_free_pick (
+      .in_i     (~tp_wq_valid_q),
+      .valid_o  (tp_free_found_unused),
+      .one_hot_o(tp_free_oh),
+      .index_o  (tp_free_index_unused)
   );
 
-  assign tp_free_oh = {{(DIR_WQ_DEPTH - 1) {1'b0}}, tp_free_found} << tp_free_index;
   assign tp_push_oh = (|tp_push_match) ? tp_push_match : tp_free_oh;
 
   // Drain the lowest eligible entry of every bank that is not read
@@ -135,6 +135,7 @@ module apl_tagpipe_dir #(
 
       wire [DIR_WQ_DEPTH-1:0] bank_ready;
       wire bank_found;
+      wire [DIR_WQ_DEPTH-1:0] bank_pick;
       wire [DIR_WQ_W-1:0] bank_index;
       wire bank_read;
       wire bank_en;
@@ -146,18 +147,18 @@ module apl_tagpipe_dir #(
             (tp_wq_sets_q[entry*SET_W+:DIR_BANK_W] == BANK_ID);
       end
 
-      apl_prio_enc #(
+      apl_low_one_hot #(
           .WIDTH(DIR_WQ_DEPTH)
-      ) u_drain_enc (
-          .in_i   (bank_ready),
-          .valid_o(bank_found),
-          .index_o(bank_index)
+      ) u_drain_pick (
+          .in_i     (bank_ready),
+          .valid_o  (bank_found),
+          .one_hot_o(bank_pick),
+          .index_o  (bank_index)
       );
 
       assign bank_read = tp_rd_en_i && (tp_rd_set_i[DIR_BANK_W-1:0] == BANK_ID);
       assign tp_bank_wr[bank] = bank_found && !bank_read;
-      assign tp_bank_drain[bank*DIR_WQ_DEPTH+:DIR_WQ_DEPTH] =
-          {{(DIR_WQ_DEPTH - 1) {1'b0}}, tp_bank_wr[bank]} << bank_index;
+      assign tp_bank_drain[bank*DIR_WQ_DEPTH+:DIR_WQ_DEPTH] = bank_pick & {DIR_WQ_DEPTH{tp_bank_wr[bank]}};
       assign bank_addr = tp_bank_wr[bank] ? tp_wq_sets_q[bank_index*SET_W+DIR_BANK_W+:BANK_ADDR_W] :
           tp_rd_set_i[SET_W-1:DIR_BANK_W];
       assign bank_en = bank_read || tp_bank_wr[bank];

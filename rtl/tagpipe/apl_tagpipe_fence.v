@@ -50,7 +50,8 @@ module apl_tagpipe_fence #(
   reg [NUM_FENCE*SET_W-1:0] tp_set_q;
   reg [NUM_FENCE*WAY_W-1:0] tp_way_q;
   wire tp_free_found;
-  wire [FENCE_W-1:0] tp_free_index;
+  wire [NUM_FENCE-1:0] tp_free_oh;
+  wire [FENCE_W-1:0] tp_free_index_unused;
   wire [NUM_FENCE-1:0] tp_insert_oh;
   wire [NUM_FENCE-1:0] tp_clear_oh;
 
@@ -67,16 +68,17 @@ module apl_tagpipe_fence #(
   end
 
   // Insert into the lowest free entry
-  apl_prio_enc #(
+  apl_low_one_hot #(
       .WIDTH(NUM_FENCE)
-  ) u_free_enc (
-      .in_i   (~tp_valid_q),
-      .valid_o(tp_free_found),
-      .index_o(tp_free_index)
+  ) u_free_pick (
+      .in_i     (~tp_valid_q),
+      .valid_o  (tp_free_found),
+      .one_hot_o(tp_free_oh),
+      .index_o  (tp_free_index_unused)
   );
 
   assign tp_room_o = tp_free_found;
-  assign tp_insert_oh = {{(NUM_FENCE - 1) {1'b0}}, tp_insert_i && tp_free_found} << tp_free_index;
+  assign tp_insert_oh = tp_free_oh & {NUM_FENCE{tp_insert_i}};
   assign tp_clear_oh = {{(NUM_FENCE - 1) {1'b0}}, tp_fence_clear_i} << tp_fence_clear_index_i;
 
   always @(posedge clk or negedge rst_n) begin

@@ -32,12 +32,12 @@ module apl_tagpipe_victim (
   wire [NUM_WAYS-1:0] tp_empty;
   wire tp_empty_found;
   wire [WAY_W-1:0] tp_empty_way;
+  wire [NUM_WAYS-1:0] tp_empty_oh;
   wire [LEVELS*NUM_WAYS-1:0] tp_at_level;
   reg [NUM_WAYS-1:0] tp_oldest;
   wire tp_oldest_found;
   wire [WAY_W-1:0] tp_oldest_way;
-  wire [NUM_WAYS-1:0] tp_empty_below;
-  wire [NUM_WAYS-1:0] tp_oldest_below;
+  wire [NUM_WAYS-1:0] tp_oldest_oh;
 
   genvar way;
   genvar level;
@@ -46,12 +46,13 @@ module apl_tagpipe_victim (
   // Invalid candidates first
   assign tp_empty = tp_cand_i & ~tp_valid_i;
 
-  apl_prio_enc #(
+  apl_low_one_hot #(
       .WIDTH(NUM_WAYS)
-  ) u_empty_enc (
-      .in_i   (tp_empty),
-      .valid_o(tp_empty_found),
-      .index_o(tp_empty_way)
+  ) u_empty_pick (
+      .in_i     (tp_empty),
+      .valid_o  (tp_empty_found),
+      .one_hot_o(tp_empty_oh),
+      .index_o  (tp_empty_way)
   );
 
   // Candidates at each RRPV
@@ -80,34 +81,18 @@ module apl_tagpipe_victim (
     end
   end
 
-  apl_prio_enc #(
+  apl_low_one_hot #(
       .WIDTH(NUM_WAYS)
-  ) u_oldest_enc (
-      .in_i   (tp_oldest),
-      .valid_o(tp_oldest_found),
-      .index_o(tp_oldest_way)
+  ) u_oldest_pick (
+      .in_i     (tp_oldest),
+      .valid_o  (tp_oldest_found),
+      .one_hot_o(tp_oldest_oh),
+      .index_o  (tp_oldest_way)
   );
 
   assign tp_found_o = tp_oldest_found;
   assign tp_invalid_o = tp_empty_found;
   assign tp_way_o = tp_empty_found ? tp_empty_way : tp_oldest_way;
-
-  // Build the one-hot from the lowest set bits, not from the way number
-  // The one-hot selects the victim's entry in the same cycle, so it must not
-  // wait for the encoders.
-  generate
-    for (way = 0; way < NUM_WAYS; way = way + 1) begin : g_below
-      if (way == 0) begin : g_low
-        assign tp_empty_below[way]  = 1'b0;
-        assign tp_oldest_below[way] = 1'b0;
-      end else begin : g_high
-        assign tp_empty_below[way]  = tp_empty_below[way-1] || tp_empty[way-1];
-        assign tp_oldest_below[way] = tp_oldest_below[way-1] || tp_oldest[way-1];
-      end
-    end
-  endgenerate
-
-  assign tp_oh_o = tp_empty_found ? (tp_empty & ~tp_empty_below & {NUM_WAYS{tp_oldest_found}}) :
-      (tp_oldest & ~tp_oldest_below);
+  assign tp_oh_o = tp_empty_found ? (tp_empty_oh & {NUM_WAYS{tp_oldest_found}}) : tp_oldest_oh;
 
 endmodule

@@ -155,15 +155,14 @@ module apl_trk_alloc #(
   // Only the grant queue's ready is used
   wire [CG_COUNT_W-1:0] al_cg_count;
 
-  function automatic [NUM_PARTS-1:0] lowest_part;
-    input [NUM_PARTS-1:0] bits;
+  function automatic [HART_W-1:0] picked_hart;
+    input [NUM_PARTS-1:0] pick;
+    input [NUM_PARTS*HART_W-1:0] harts;
     integer index;
-    reg seen;
     begin
-      seen = 1'b0;
+      picked_hart = {HART_W{1'b0}};
       for (index = 0; index < NUM_PARTS; index = index + 1) begin
-        lowest_part[index] = bits[index] && !seen;
-        seen = seen || bits[index];
+        picked_hart = picked_hart | (harts[index*HART_W+:HART_W] & {HART_W{pick[index]}});
       end
     end
   endfunction
@@ -452,27 +451,27 @@ module apl_trk_alloc #(
   // registers and the take only selects between them.
   assign al_first_masked = al_part_ok & al_part_above;
 
-  apl_prio_enc #(
+  apl_low_one_hot #(
       .WIDTH(NUM_PARTS)
-  ) u_first_masked_enc (
-      .in_i   (al_first_masked),
-      .valid_o(al_first_masked_valid),
-      .index_o(al_first_masked_index)
+  ) u_first_masked_pick (
+      .in_i     (al_first_masked),
+      .valid_o  (al_first_masked_valid),
+      .one_hot_o(al_first_low_masked),
+      .index_o  (al_first_masked_index)
   );
 
-  apl_prio_enc #(
+  apl_low_one_hot #(
       .WIDTH(NUM_PARTS)
-  ) u_first_any_enc (
-      .in_i   (al_part_ok),
-      .valid_o(al_first_valid),
-      .index_o(al_first_any_index)
+  ) u_first_any_pick (
+      .in_i     (al_part_ok),
+      .valid_o  (al_first_valid),
+      .one_hot_o(al_first_low_any),
+      .index_o  (al_first_any_index)
   );
 
-  assign al_first_part = al_first_masked_valid ? al_first_masked_index : al_first_any_index;
-  assign al_first_hart = al_cand_hart_q[al_first_part*HART_W+:HART_W];
-  assign al_first_low_masked = lowest_part(al_first_masked);
-  assign al_first_low_any = lowest_part(al_part_ok);
   assign al_first_oh = al_first_masked_valid ? al_first_low_masked : al_first_low_any;
+  assign al_first_part = al_first_masked_valid ? al_first_masked_index : al_first_any_index;
+  assign al_first_hart = picked_hart(al_first_oh, al_cand_hart_q);
 
   // Pick again with each partition left out, and keep the pick without the first
   generate
@@ -488,28 +487,28 @@ module apl_trk_alloc #(
       assign rest_ok = al_part_ok & ~({{(NUM_PARTS - 1) {1'b0}}, 1'b1} << part);
       assign rest_masked = rest_ok & al_part_above;
 
-      apl_prio_enc #(
+      apl_low_one_hot #(
           .WIDTH(NUM_PARTS)
-      ) u_masked_enc (
-          .in_i   (rest_masked),
-          .valid_o(rest_masked_valid),
-          .index_o(rest_masked_index)
+      ) u_masked_pick (
+          .in_i     (rest_masked),
+          .valid_o  (rest_masked_valid),
+          .one_hot_o(rest_low_masked),
+          .index_o  (rest_masked_index)
       );
 
-      apl_prio_enc #(
+      apl_low_one_hot #(
           .WIDTH(NUM_PARTS)
-      ) u_any_enc (
-          .in_i   (rest_ok),
-          .valid_o(al_rest_valid[part]),
-          .index_o(rest_any_index)
+      ) u_any_pick (
+          .in_i     (rest_ok),
+          .valid_o  (al_rest_valid[part]),
+          .one_hot_o(rest_low_any),
+          .index_o  (rest_any_index)
       );
 
+      assign al_rest_oh[part*NUM_PARTS+:NUM_PARTS] = rest_masked_valid ? rest_low_masked : rest_low_any;
       assign al_rest_part[part*PART_W+:PART_W] = rest_masked_valid ? rest_masked_index : rest_any_index;
       assign al_rest_hart[part*HART_W+:HART_W] =
-          al_cand_hart_q[al_rest_part[part*PART_W+:PART_W]*HART_W+:HART_W];
-      assign rest_low_masked = lowest_part(rest_masked);
-      assign rest_low_any = lowest_part(rest_ok);
-      assign al_rest_oh[part*NUM_PARTS+:NUM_PARTS] = rest_masked_valid ? rest_low_masked : rest_low_any;
+          picked_hart(al_rest_oh[part*NUM_PARTS+:NUM_PARTS], al_cand_hart_q);
     end
   endgenerate
 
