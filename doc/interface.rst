@@ -2443,8 +2443,9 @@ fails with an AXI read error is taken off again when its way is written
 invalid. A way lost to a double-bit directory error is taken off the count
 of the partition in its entry as read, when the state in its entry as read
 is not I. Flips of the state or partition field can therefore make the count
-wrong, so inject into other fields when you need exact counts. The counter
-stops at 0 and never wraps.
+wrong, so inject into other fields when you need exact counts. Every damaged
+way of a row is counted, so a read that finds double-bit errors in two ways
+takes both lines off at once. The counter stops at 0 and never wraps.
 
 Every counter shows an event no later than 8 cycles after the slice decides
 it. When no transaction is in progress at slice s and 16 cycles have passed,

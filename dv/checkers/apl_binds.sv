@@ -7,7 +7,7 @@ bind apl_fifo apl_fifo_chk #(.WIDTH(WIDTH), .DEPTH(DEPTH), .COUNT_W(COUNT_W)) u_
 bind apl_mem apl_mem_chk u_mem_chk (.*, .wbb_claimed(u_wbb.mem_claimed_q), .wbb_fwd(u_wbb.mem_fwd_q), .wbb_pin(u_wbb.mem_pin_q), .wbb_pin_set(u_wbb.mem_pin_oh), .wbb_line(u_wbb.mem_line_q), .pwt_valid(u_pwt.mem_valid_q), .pwt_issued(u_pwt.mem_issued_q), .pwt_issue(u_pwt.mem_issue), .pwt_line(u_pwt.mem_line_q), .pwt_b2_valid(u_pwt.mem_b2_valid_q), .pwt_b2_match(u_pwt.mem_b2_match_q), .waiter_alloc(u_rd.mem_w_alloc), .waiter_free(u_rd.mem_w_free_any), .pz_ins(mem_pz_ins), .pz_full(mem_pz_full));
 bind apl_data apl_data_chk #(.ECC_EN(ECC_EN)) u_apl_data_chk (.*);
 bind apl_tagpipe apl_tagpipe_chk #(.NUM_SLICES(NUM_SLICES), .SETS(SETS), .ECC_EN(ECC_EN)) u_tagpipe_chk (.*, .wq_valid(u_dir.tp_wq_valid_q), .wq_sets(u_dir.tp_wq_sets_q), .hit_match(u_hit.tp_match));
-bind apl_regs apl_regs_chk #(.NUM_SLICES(NUM_SLICES)) u_regs_chk (.*, .log_valid(rg_log_valid), .log_rec(rg_log_rec), .log_count(rg_log_count), .log_clear(rg_log_clear), .irq_enable(rg_irq_enable_q), .flush_busy(rg_flush_busy_q), .flush_ctrl(rg_flush_ctrl_q));
+bind apl_regs apl_regs_chk #(.NUM_SLICES(NUM_SLICES), .SETS(SETS)) u_regs_chk (.*, .occ(rg_occ), .log_valid(rg_log_valid), .log_rec(rg_log_rec), .log_count(rg_log_count), .log_clear(rg_log_clear), .irq_enable(rg_irq_enable_q), .flush_busy(rg_flush_busy_q), .flush_ctrl(rg_flush_ctrl_q));
 bind apl_evict apl_evict_chk u_evict_chk (.*);
 bind apl_home apl_home_chk u_home_chk (.*);
 bind apl_slice apl_stash_chk #(.STASH_EN(STASH_EN)) u_stash_chk (.*);

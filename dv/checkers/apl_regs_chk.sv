@@ -1,7 +1,8 @@
 // APB register block checker
 
 module apl_regs_chk #(
-    parameter integer NUM_SLICES = 8
+    parameter integer NUM_SLICES = 8,
+    parameter integer SETS = 2048
 ) (
     clk,
     rst_n,
@@ -17,6 +18,7 @@ module apl_regs_chk #(
     cfg_hart_part_o,
     cfg_quota_o,
     rp_err_valid_i,
+    rp_cnt_evt_i,
     rg_inj_dir_o,
     rg_inj_data_o,
     rg_fence_clear_o,
@@ -31,13 +33,15 @@ module apl_regs_chk #(
     log_clear,
     irq_enable,
     flush_busy,
-    flush_ctrl
+    flush_ctrl,
+    occ
 );
 
   `include "apl_cfg.vh"
   `include "apl_regs.vh"
 
   localparam integer COUNT_W = 16;
+  localparam integer OCC_W = $clog2(SETS * NUM_WAYS + 1);
 
   localparam integer APB_STRB_W = APB_DATA_W / 8;
 
@@ -55,6 +59,7 @@ module apl_regs_chk #(
   input wire [NUM_HARTS*PART_W-1:0] cfg_hart_part_o;
   input wire [NUM_PARTS*TRK_W-1:0] cfg_quota_o;
   input wire [NUM_SLICES-1:0] rp_err_valid_i;
+  input wire [NUM_SLICES*CNT_EVT_W-1:0] rp_cnt_evt_i;
   input wire [NUM_SLICES-1:0] rg_inj_dir_o;
   input wire [NUM_SLICES-1:0] rg_inj_data_o;
   input wire [NUM_SLICES-1:0] rg_fence_clear_o;
@@ -70,6 +75,7 @@ module apl_regs_chk #(
   input wire [NUM_SLICES-1:0] irq_enable;
   input wire [NUM_SLICES-1:0] flush_busy;
   input wire [NUM_SLICES*APB_DATA_W-1:0] flush_ctrl;
+  input wire [NUM_SLICES*NUM_PARTS*OCC_W-1:0] occ;
 
   wire apb_setup = s_apb_psel && !s_apb_penable;
   wire apb_access = s_apb_psel && s_apb_penable;
@@ -217,6 +223,40 @@ module apl_regs_chk #(
 
       c_log_count :
       cover property (@(posedge clk) disable iff (!rst_n) log_valid[slice] && rp_err_valid_i[slice]);
+
+      // Recount each occupancy from the events of the cycle before, every lost line included
+      for (genvar part_index = 0; part_index < NUM_PARTS; part_index++) begin : g_occ
+        logic [CNT_EVT_W-1:0] events;
+        int count;
+        int filled;
+        int left;
+        int next_count;
+        int next_count_q;
+        logic recounted_q;
+
+        assign events = rp_cnt_evt_i[slice*CNT_EVT_W+:CNT_EVT_W];
+        assign count = int'(occ[(slice*NUM_PARTS+part_index)*OCC_W+:OCC_W]);
+        assign filled = int'(events[CEF_FILL_LSB] && int'(events[CEF_FILL_PART_LSB+:PART_W]) == part_index);
+        assign left = int'(events[CEF_DROP_LSB] && int'(events[CEF_DROP_PART_LSB+:PART_W]) == part_index) +
+            int'(events[CEF_MOVE_LSB] && int'(events[CEF_MOVE_PART_LSB+:PART_W]) == part_index) +
+            int'(events[CEF_LOST_LSB+part_index*WAY_COUNT_W+:WAY_COUNT_W]);
+        assign next_count = (count + filled > left) ? count + filled - left : 0;
+
+        always_ff @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            recounted_q  <= 1'b0;
+            next_count_q <= 0;
+          end else begin
+            recounted_q  <= 1'b1;
+            next_count_q <= next_count;
+          end
+        end
+
+        a_occ_recount :
+        assert property (@(posedge clk) disable iff (!rst_n) recounted_q |-> count == next_count_q)
+        else $error("occupancy of slice %0d partition %0d is %0d, recounted %0d", slice, part_index,
+                    count, next_count_q);
+      end
     end
   endgenerate
 

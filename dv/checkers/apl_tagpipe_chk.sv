@@ -44,6 +44,7 @@ module apl_tagpipe_chk #(
     tp_evt_drop_part_o,
     tp_evt_move_o,
     tp_evt_move_part_o,
+    tp_evt_lost_o,
     wq_valid,
     wq_sets,
     hit_match
@@ -103,6 +104,7 @@ module apl_tagpipe_chk #(
   input logic [PART_W-1:0] tp_evt_drop_part_o;
   input logic tp_evt_move_o;
   input logic [PART_W-1:0] tp_evt_move_part_o;
+  input logic [NUM_PARTS*WAY_COUNT_W-1:0] tp_evt_lost_o;
   input logic [DIR_WQ_DEPTH-1:0] wq_valid;
   input logic [DIR_WQ_DEPTH*SET_W-1:0] wq_sets;
   input logic [NUM_WAYS-1:0] hit_match;
@@ -211,10 +213,10 @@ module apl_tagpipe_chk #(
         new_part = tp_push_row[way_index*WAY_STORE_W+WYF_APART_LSB+:PART_W];
         changed = (old_state == HST_I) || (new_state == HST_I) || (old_tag != new_tag) ||
             (old_part != new_part);
-        // A damaged way leaves through the lost-line event, except when an update empties it
+        // Every damaged way leaves, through the drop event when an update empties it and
+        // through the lost-line count otherwise
         if (tp_push && kind_s4 != OPK_INIT && changed) begin
-          if (old_state != HST_I && int'(old_part) == part && (!tp_double_s4[way_index] ||
-              (kind_s4 == OPK_DIRUPD && int'(upd_way) == way_index && upd_state == HST_I))) begin
+          if (old_state != HST_I && int'(old_part) == part) begin
             left++;
           end
           if (new_state != HST_I && int'(new_part) == part) begin
@@ -224,7 +226,8 @@ module apl_tagpipe_chk #(
       end
 
       dropped = int'(tp_evt_drop_o && int'(tp_evt_drop_part_o) == part) +
-          int'(tp_evt_move_o && int'(tp_evt_move_part_o) == part);
+          int'(tp_evt_move_o && int'(tp_evt_move_part_o) == part) +
+          int'(tp_evt_lost_o[part*WAY_COUNT_W+:WAY_COUNT_W]);
       filled = int'(tp_evt_fill_o && int'(tp_evt_fill_part_o) == part);
       if (left != dropped) begin
         drops_match = 1'b0;

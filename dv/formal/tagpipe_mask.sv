@@ -115,7 +115,6 @@ module tagpipe_mask (
       .tp_evt_drop_o         (),
       .tp_evt_drop_part_o    (),
       .tp_evt_lost_o         (),
-      .tp_evt_lost_part_o    (),
       .tp_ecc_valid_o        (),
       .tp_ecc_double_o       (),
       .tp_ecc_set_o          (),

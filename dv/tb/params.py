@@ -8,6 +8,7 @@ INCLUDE_FILES = ("apl_cfg.vh", "apl_state.vh", "apl_msg.vh")
 
 _DECL = re.compile(r"^\s*localparam\s+(?:integer\s+)?(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);")
 _SIZED = re.compile(r"(\d+)'([bdh])([0-9a-fA-F_]+)")
+_CHOICE = re.compile(r"^\s*\(([^?]*)\)\s*\?([^:?]*):([^:?]*)$")
 
 
 def _to_python(expr):
@@ -18,11 +19,16 @@ def _to_python(expr):
 
     expr = _SIZED.sub(literal, expr)
     expr = expr.replace("/", "//")
+    # One conditional, as in (A != 0) ? B : C
+    match = _CHOICE.match(expr)
+    if match:
+        expr = f"({match.group(2)}) if ({match.group(1)}) else ({match.group(3)})"
     return expr
 
 
-def load(include_dir=INCLUDE_DIR, files=INCLUDE_FILES):
-    values = {}
+def load(include_dir=INCLUDE_DIR, files=INCLUDE_FILES, known=None):
+    # Known values stand in for the parameters that a file needs from its module
+    values = dict(known or {})
     for name in files:
         path = os.path.join(include_dir, name)
         with open(path) as handle:

@@ -23,6 +23,7 @@ localparam integer MASK_W = 16;
 // Ways and directory
 localparam integer NUM_WAYS = 16;
 localparam integer WAY_W = 4;
+localparam integer WAY_COUNT_W = WAY_W + 1;
 localparam integer RRPV_W = 2;
 localparam integer RRPV_MAX = 3;
 localparam integer RRPV_INSERT = 2;

@@ -31,7 +31,7 @@ localparam integer ERF_HART_LSB = ERF_LINE_LSB + LINE_W;
 localparam integer ERF_TRK_LSB = ERF_HART_LSB + HART_W;
 localparam integer ERR_REC_W = ERF_TRK_LSB + TRK_W;
 
-// Counter events of one slice and cycle
+// Counter events of one slice and cycle, with the number of lines lost in each partition
 localparam integer CEF_READ_LSB = 0;
 localparam integer CEF_HIT_LSB = CEF_READ_LSB + 1;
 localparam integer CEF_PART_LSB = CEF_HIT_LSB + 1;
@@ -39,11 +39,10 @@ localparam integer CEF_FILL_LSB = CEF_PART_LSB + PART_W;
 localparam integer CEF_FILL_PART_LSB = CEF_FILL_LSB + 1;
 localparam integer CEF_DROP_LSB = CEF_FILL_PART_LSB + PART_W;
 localparam integer CEF_DROP_PART_LSB = CEF_DROP_LSB + 1;
-localparam integer CEF_LOST_LSB = CEF_DROP_PART_LSB + PART_W;
-localparam integer CEF_LOST_PART_LSB = CEF_LOST_LSB + 1;
-localparam integer CEF_MOVE_LSB = CEF_LOST_PART_LSB + PART_W;
+localparam integer CEF_MOVE_LSB = CEF_DROP_PART_LSB + PART_W;
 localparam integer CEF_MOVE_PART_LSB = CEF_MOVE_LSB + 1;
-localparam integer CNT_EVT_W = CEF_MOVE_PART_LSB + PART_W;
+localparam integer CEF_LOST_LSB = CEF_MOVE_PART_LSB + PART_W;
+localparam integer CNT_EVT_W = CEF_LOST_LSB + NUM_PARTS * WAY_COUNT_W;
 
 // Error injection request, shared by both structures
 localparam integer INJ_SEL_W = 9;

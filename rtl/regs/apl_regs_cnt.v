@@ -20,6 +20,7 @@ module apl_regs_cnt #(
   localparam integer CNT_W = 32;
   localparam integer OCC_W = $clog2(SETS * NUM_WAYS + 1);
   localparam [CNT_W-1:0] CNT_ONE = 1;
+  localparam integer DOWN_W = WAY_COUNT_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -43,8 +44,6 @@ module apl_regs_cnt #(
   wire [PART_W-1:0] ct_fill_part;
   wire ct_drop;
   wire [PART_W-1:0] ct_drop_part;
-  wire ct_lost;
-  wire [PART_W-1:0] ct_lost_part;
   wire ct_move;
   wire [PART_W-1:0] ct_move_part;
 
@@ -58,8 +57,6 @@ module apl_regs_cnt #(
   assign ct_fill_part = rp_cnt_evt_i[CEF_FILL_PART_LSB+:PART_W];
   assign ct_drop = rp_cnt_evt_i[CEF_DROP_LSB];
   assign ct_drop_part = rp_cnt_evt_i[CEF_DROP_PART_LSB+:PART_W];
-  assign ct_lost = rp_cnt_evt_i[CEF_LOST_LSB];
-  assign ct_lost_part = rp_cnt_evt_i[CEF_LOST_PART_LSB+:PART_W];
   assign ct_move = rp_cnt_evt_i[CEF_MOVE_LSB];
   assign ct_move_part = rp_cnt_evt_i[CEF_MOVE_PART_LSB+:PART_W];
 
@@ -72,13 +69,17 @@ module apl_regs_cnt #(
       reg [OCC_W-1:0] occ_q;
       wire read_here;
       wire up;
-      wire [1:0] down;
+      wire [WAY_COUNT_W-1:0] lost;
+      wire [DOWN_W-1:0] down;
       wire [OCC_W:0] occ_up;
 
       assign read_here = ct_read && (ct_part == PART_ID);
       assign up = ct_fill && (ct_fill_part == PART_ID);
-      assign down = {1'b0, ct_drop && (ct_drop_part == PART_ID)} +
-          {1'b0, ct_lost && (ct_lost_part == PART_ID)} + {1'b0, ct_move && (ct_move_part == PART_ID)};
+
+      // Lines leaving the partition, every lost one included
+      assign lost = rp_cnt_evt_i[CEF_LOST_LSB+part*WAY_COUNT_W+:WAY_COUNT_W];
+      assign down = {{(DOWN_W - 1) {1'b0}}, ct_drop && (ct_drop_part == PART_ID)} +
+          {{(DOWN_W - 1) {1'b0}}, ct_move && (ct_move_part == PART_ID)} + {1'b0, lost};
       assign occ_up = {1'b0, occ_q} + {{OCC_W{1'b0}}, up};
 
       // Count reads, a write replacing the value
@@ -104,10 +105,10 @@ module apl_regs_cnt #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           occ_q <= {OCC_W{1'b0}};
-        end else if (occ_up < {{(OCC_W - 1) {1'b0}}, down}) begin
+        end else if (occ_up < {{(OCC_W + 1 - DOWN_W) {1'b0}}, down}) begin
           occ_q <= {OCC_W{1'b0}};
         end else begin
-          occ_q <= occ_up[OCC_W-1:0] - {{(OCC_W - 2) {1'b0}}, down};
+          occ_q <= occ_up[OCC_W-1:0] - {{(OCC_W - DOWN_W) {1'b0}}, down};
         end
       end
 

@@ -37,7 +37,6 @@ module apl_regs_report #(
     tp_evt_move_i,
     tp_evt_move_part_i,
     tp_evt_lost_i,
-    tp_evt_lost_part_i,
     rp_err_valid_o,
     rp_err_o,
     rp_cnt_evt_o
@@ -97,8 +96,7 @@ module apl_regs_report #(
   input wire [PART_W-1:0] tp_evt_drop_part_i;
   input wire tp_evt_move_i;
   input wire [PART_W-1:0] tp_evt_move_part_i;
-  input wire tp_evt_lost_i;
-  input wire [PART_W-1:0] tp_evt_lost_part_i;
+  input wire [NUM_PARTS*WAY_COUNT_W-1:0] tp_evt_lost_i;
 
   // To the register block
   output reg rp_err_valid_o;
@@ -166,10 +164,9 @@ module apl_regs_report #(
   assign rp_cnt[CEF_FILL_PART_LSB+:PART_W] = tp_evt_fill_part_i;
   assign rp_cnt[CEF_DROP_LSB] = tp_evt_drop_i;
   assign rp_cnt[CEF_DROP_PART_LSB+:PART_W] = tp_evt_drop_part_i;
-  assign rp_cnt[CEF_LOST_LSB] = tp_evt_lost_i;
-  assign rp_cnt[CEF_LOST_PART_LSB+:PART_W] = tp_evt_lost_part_i;
   assign rp_cnt[CEF_MOVE_LSB] = tp_evt_move_i;
   assign rp_cnt[CEF_MOVE_PART_LSB+:PART_W] = tp_evt_move_part_i;
+  assign rp_cnt[CEF_LOST_LSB+:NUM_PARTS*WAY_COUNT_W] = tp_evt_lost_i;
 
   // Register both toward the top level
   always @(posedge clk or negedge rst_n) begin

@@ -50,7 +50,6 @@ module apl_tagpipe #(
     tp_evt_move_o,
     tp_evt_move_part_o,
     tp_evt_lost_o,
-    tp_evt_lost_part_o,
     tp_ecc_valid_o,
     tp_ecc_double_o,
     tp_ecc_set_o,
@@ -144,8 +143,7 @@ module apl_tagpipe #(
   output wire [PART_W-1:0] tp_evt_drop_part_o;
   output wire tp_evt_move_o;
   output wire [PART_W-1:0] tp_evt_move_part_o;
-  output wire tp_evt_lost_o;
-  output wire [PART_W-1:0] tp_evt_lost_part_o;
+  output wire [NUM_PARTS*WAY_COUNT_W-1:0] tp_evt_lost_o;
 
   // Directory errors, fences and injection
   output wire tp_ecc_valid_o;
@@ -237,9 +235,8 @@ module apl_tagpipe #(
   wire [ECC_CHECK_W-1:0] tp_err_syndrome_s4;
   wire [NUM_WAYS*ECC_CHECK_W-1:0] tp_syndrome_s3;
   wire [OPK_W-1:0] tp_kind_s4;
-  wire [HST_W-1:0] tp_err_state_s4;
-  wire [PART_W-1:0] tp_err_apart_s4;
-  wire tp_lost_by_update;
+  wire tp_lost_checked;
+  wire [NUM_WAYS-1:0] tp_lost_ways;
 
   wire tp_push;
   wire [SET_W-1:0] tp_push_set;
@@ -250,6 +247,7 @@ module apl_tagpipe #(
   wire tp_free2_unused;
 
   genvar way;
+  genvar part;
 
   // Two-entry look-ahead is not needed because S4 claims against the current flag
   assign tp_free2_unused = mem_wbb_free2_i;
@@ -532,18 +530,43 @@ module apl_tagpipe #(
       .tp_ecc_unfenced_o    (tp_ecc_unfenced_o)
   );
 
-  // A damaged way is written invalid, so its line leaves the count of the partition read from
-  // it. An update that writes the way invalid already reports that drop.
+  // Every damaged way is written invalid, so its line leaves the count of the partition read
+  // from it. An update that writes its own way invalid already reports that drop.
   assign tp_kind_s4 = tp_op_s4_q[OPF_KIND_LSB+:OPK_W];
-  assign tp_err_state_s4 = tp_row_s4[tp_err_way_s4*WAY_DATA_W+WYF_STATE_LSB+:HST_W];
-  assign tp_err_apart_s4 = tp_row_s4[tp_err_way_s4*WAY_DATA_W+WYF_APART_LSB+:PART_W];
-  assign tp_lost_by_update = (tp_kind_s4 == OPK_DIRUPD) &&
-      (tp_op_s4_q[OPF_WAY_LSB+:WAY_W] == tp_err_way_s4) &&
-      (tp_op_s4_q[OPF_DSTATE_LSB+:HST_W] == HST_I);
-  assign tp_evt_lost_o = tp_valid_s4_q && tp_err_double_s4 &&
-      ((tp_kind_s4 == OPK_NEW) || (tp_kind_s4 == OPK_REPLAY) || (tp_kind_s4 == OPK_DIRUPD)) &&
-      (tp_err_state_s4 != HST_I) && !tp_lost_by_update;
-  assign tp_evt_lost_part_o = tp_err_apart_s4;
+  assign tp_lost_checked = tp_valid_s4_q &&
+      ((tp_kind_s4 == OPK_NEW) || (tp_kind_s4 == OPK_REPLAY) || (tp_kind_s4 == OPK_DIRUPD));
+
+  generate
+    for (way = 0; way < NUM_WAYS; way = way + 1) begin : g_lost
+      localparam [WAY_W-1:0] WAY_ID = way;
+      wire emptied_by_update;
+
+      assign emptied_by_update = (tp_kind_s4 == OPK_DIRUPD) &&
+          (tp_op_s4_q[OPF_WAY_LSB+:WAY_W] == WAY_ID) && (tp_op_s4_q[OPF_DSTATE_LSB+:HST_W] == HST_I);
+      assign tp_lost_ways[way] = tp_lost_checked && tp_double_s4[way] &&
+          (tp_row_s4[way*WAY_DATA_W+WYF_STATE_LSB+:HST_W] != HST_I) && !emptied_by_update;
+    end
+  endgenerate
+
+  // Count the lost lines of each partition
+  generate
+    for (part = 0; part < NUM_PARTS; part = part + 1) begin : g_lost_part
+      localparam [PART_W-1:0] PART_ID = part;
+      reg [WAY_COUNT_W-1:0] count;
+      integer way_index;
+
+      always @* begin
+        count = {WAY_COUNT_W{1'b0}};
+        for (way_index = 0; way_index < NUM_WAYS; way_index = way_index + 1) begin
+          count = count + {{(WAY_COUNT_W - 1) {1'b0}}, tp_lost_ways[way_index] &&
+              (tp_row_s4[way_index*WAY_DATA_W+WYF_APART_LSB+:PART_W] == PART_ID)};
+        end
+      end
+
+      assign tp_evt_lost_o[part*WAY_COUNT_W+:WAY_COUNT_W] = count;
+    end
+  endgenerate
+
   assign tp_ecc_syndrome_o = tp_err_syndrome_s4;
 
   // Report a visited row, leaving out ways with an uncorrectable error

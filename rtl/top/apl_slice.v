@@ -326,8 +326,7 @@ module apl_slice #(
   wire [PART_W-1:0] tp_evt_drop_part;
   wire tp_evt_move;
   wire [PART_W-1:0] tp_evt_move_part;
-  wire tp_evt_lost;
-  wire [PART_W-1:0] tp_evt_lost_part;
+  wire [NUM_PARTS*WAY_COUNT_W-1:0] tp_evt_lost;
   wire tp_ecc_valid;
   wire tp_ecc_double;
   wire [SET_W-1:0] tp_ecc_set;
@@ -492,7 +491,6 @@ module apl_slice #(
       .tp_evt_move_o         (tp_evt_move),
       .tp_evt_move_part_o    (tp_evt_move_part),
       .tp_evt_lost_o         (tp_evt_lost),
-      .tp_evt_lost_part_o    (tp_evt_lost_part),
       .tp_ecc_valid_o        (tp_ecc_valid),
       .tp_ecc_double_o       (tp_ecc_double),
       .tp_ecc_set_o          (tp_ecc_set),
@@ -835,7 +833,6 @@ module apl_slice #(
       .tp_evt_move_i     (tp_evt_move),
       .tp_evt_move_part_i(tp_evt_move_part),
       .tp_evt_lost_i     (tp_evt_lost),
-      .tp_evt_lost_part_i(tp_evt_lost_part),
       .rp_err_valid_o    (err_valid_o),
       .rp_err_o          (err_o),
       .rp_cnt_evt_o      (cnt_evt_o)

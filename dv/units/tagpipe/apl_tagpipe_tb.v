@@ -40,6 +40,7 @@ module apl_tagpipe_tb #(
     tp_evt_drop_part_o,
     tp_evt_move_o,
     tp_evt_move_part_o,
+    tp_evt_lost_o,
     tp_ecc_valid_o,
     tp_ecc_double_o,
     tp_ecc_set_o,
@@ -123,6 +124,7 @@ module apl_tagpipe_tb #(
   output wire [PART_W-1:0] tp_evt_drop_part_o;
   output wire tp_evt_move_o;
   output wire [PART_W-1:0] tp_evt_move_part_o;
+  output wire [NUM_PARTS*WAY_COUNT_W-1:0] tp_evt_lost_o;
   output wire tp_ecc_valid_o;
   output wire tp_ecc_double_o;
   output wire [SET_W-1:0] tp_ecc_set_o;
@@ -251,6 +253,7 @@ module apl_tagpipe_tb #(
       .tp_evt_drop_part_o    (tp_evt_drop_part_o),
       .tp_evt_move_o         (tp_evt_move_o),
       .tp_evt_move_part_o    (tp_evt_move_part_o),
+      .tp_evt_lost_o         (tp_evt_lost_o),
       .tp_ecc_valid_o        (tp_ecc_valid_o),
       .tp_ecc_double_o       (tp_ecc_double_o),
       .tp_ecc_set_o          (tp_ecc_set_o),

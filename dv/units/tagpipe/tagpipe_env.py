@@ -210,10 +210,35 @@ class TagpipeEnv:
 
         self.sample = None
         self.pokes = {}
+        self.flips = []
 
     def poke(self, **values):
         # Drive test inputs in the next cycle
         self.pokes.update(values)
+
+    def flip_stored(self, set_index, way, bits):
+        # Flip bits of one way in the stored row of a set in the next cycle, as a fault in the RAM would
+        self.flips.append((set_index, way, tuple(bits)))
+
+    def _apply_flips(self):
+        # A write lands only at the end of the time step, so flips of one row go in one write
+        layout = self.model.layout
+        directory = self.dut.u_tagpipe.u_dir
+        rows = {}
+        for set_index, way, bits in self.flips:
+            for position in set(bits):
+                rows[set_index] = rows.get(set_index, 0) ^ (1 << (way * layout.WAY_STORE_W + position))
+            self.log.info("flipping bits %s of way %d in the stored row of set %d", sorted(set(bits)), way, set_index)
+        for set_index, flips in rows.items():
+            assert int(directory.tp_wq_valid_q.value) == 0, "a row flipped in the RAM while the write queue held rows"
+            ram = directory.g_bank[set_index % layout.DIR_BANKS].u_ram
+            try:
+                store = ram.g_macro.ram_store_q
+            except AttributeError:
+                store = ram.g_flop.ram_store_q
+            word = store[set_index // layout.DIR_BANKS]
+            word.value = int(word.value) ^ flips
+        self.flips = []
 
     # Clock, reset and the cycle loop
 
@@ -245,7 +270,8 @@ class TagpipeEnv:
             "tp_wbb_look_valid_s1_o", "tp_wbb_look_line_s1_o", "tp_wbb_claim_o", "tp_wbb_claim_line_o",
             "tp_start_valid_o", "tp_init_ack_o", "mt_init_done_o", "mem_wbb_free_i", "mem_wbb_free_id_i",
             "tp_evt_valid_o", "tp_evt_hit_o", "tp_evt_part_o", "tp_evt_fill_o", "tp_evt_fill_part_o",
-            "tp_evt_drop_o", "tp_evt_drop_part_o", "tp_evt_move_o", "tp_evt_move_part_o", "tp_ecc_valid_o",
+            "tp_evt_drop_o", "tp_evt_drop_part_o", "tp_evt_move_o", "tp_evt_move_part_o", "tp_evt_lost_o",
+            "tp_ecc_valid_o",
             "tp_ecc_double_o", "tp_ecc_set_o", "tp_ecc_way_o", "tp_ecc_unfenced_o", "tp_fence_valid_o",
             "mt_flush_busy_o", "mt_flush_done_o",
             "mt_op_valid_o", "tp_mt_op_ready_o", "tp_walk_valid_o", "mt_rsv_req_o",
@@ -286,6 +312,7 @@ class TagpipeEnv:
         for name, value in self.pokes.items():
             getattr(self.dut, name).value = value
         self.pokes = {}
+        self._apply_flips()
         sample = self.sample
         if sample["hold"]:
             self.stats.add("hold_cycles")
@@ -425,7 +452,8 @@ class TagpipeEnv:
             self.inits_acked += 1
             self.last_progress = self.cycle
         if not sample["tp_start_valid_o"]:
-            for name in ("tp_wbb_claim_o", "tp_evt_valid_o", "tp_evt_fill_o", "tp_evt_drop_o", "tp_evt_move_o"):
+            for name in ("tp_wbb_claim_o", "tp_evt_valid_o", "tp_evt_fill_o", "tp_evt_drop_o", "tp_evt_move_o",
+                         "tp_evt_lost_o"):
                 assert not sample[name], f"{name} without a start"
             if not sample["tp_init_ack_o"]:
                 assert not sample["tp_ecc_valid_o"], "directory error report without an operation"
@@ -476,6 +504,10 @@ class TagpipeEnv:
         if outcome.move is not None:
             assert sample["tp_evt_move_part_o"] == outcome.move, f"{where}: relocation drop partition"
             self.stats.add("relocations with an eviction" if outcome.drop is not None else "relocations")
+        lost = self._lost_counts(sample["tp_evt_lost_o"])
+        assert lost == outcome.lost, f"{where}: lost lines by partition {lost}, expected {outcome.lost}"
+        if lost:
+            self.stats.add("lost_lines", sum(lost.values()))
         if outcome.ecc is None:
             assert not sample["tp_ecc_valid_o"], f"{where}: unexpected directory error report"
         else:
@@ -497,6 +529,13 @@ class TagpipeEnv:
             if start["err"]:
                 self.stats.add("errors")
         self._tracker_start(record, start, outcome)
+
+    @staticmethod
+    def _lost_counts(word):
+        # Non-zero counts of the lost-line port by partition
+        mask = (1 << P.WAY_COUNT_W) - 1
+        counts = {part: (word >> (part * P.WAY_COUNT_W)) & mask for part in range(P.NUM_PARTS)}
+        return {part: count for part, count in counts.items() if count}
 
     @staticmethod
     def _describe(kind, op):

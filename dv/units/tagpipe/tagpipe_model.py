@@ -6,6 +6,12 @@ from tb.params import Params, load
 
 P = Params(load(files=("apl_cfg.vh", "apl_state.vh", "apl_msg.vh", "apl_job.vh")))
 
+
+def row_layout(tag_w, ecc_en):
+    # Directory row fields and banks of one build
+    known = {"TAG_W": tag_w, "ECC_EN": ecc_en}
+    return Params(load(files=("apl_cfg.vh", "apl_state.vh", "apl_dir.vh"), known=known))
+
 I, S, E, O, M = P.HST_I, P.HST_S, P.HST_E, P.HST_O, P.HST_M
 RS, RU, CU = P.REQ_READ_SHARED, P.REQ_READ_UNIQUE, P.REQ_CLEAN_UNIQUE
 WB, EC = P.REQ_WRITE_BACK, P.REQ_EVICT_CLEAN
@@ -243,6 +249,8 @@ class Outcome:
     ecc: tuple | None = None
     # A relocation drops its old way on a port of its own, beside a victim's drop
     move: int | None = None
+    # Lines lost to double errors, counted by the partition read from each damaged way
+    lost: dict = field(default_factory=dict)
 
 
 class DirectoryModel:
@@ -252,6 +260,7 @@ class DirectoryModel:
         self.amap = amap
         self.slice_id = slice_id
         self.ecc_en = ecc_en
+        self.layout = row_layout(amap.tag_w, ecc_en)
         self.rows = [None] * amap.sets
         self.fences = [None] * P.NUM_FENCE
         self.damage = {}
@@ -267,9 +276,20 @@ class DirectoryModel:
     def clear_fence(self, index):
         self.fences[index] = None
 
-    def damage_way(self, set_index, way, double):
-        # An injected error that the next read of the row finds
-        self.damage[set_index] = (way, double)
+    def damage_way(self, set_index, way, double, bits=()):
+        # An error that the next read of the row finds, with the entry bits it flips
+        self.damage.setdefault(set_index, {})[way] = (double, tuple(bits))
+
+    def as_read(self, entry, bits):
+        # State and partition of a damaged entry as the pipeline decodes them
+        state, apart = entry.state, entry.apart
+        state_lsb, apart_lsb = self.layout.WYF_STATE_LSB, self.layout.WYF_APART_LSB
+        for position in set(bits):
+            if state_lsb <= position < state_lsb + P.HST_W:
+                state ^= 1 << (position - state_lsb)
+            elif apart_lsb <= position < apart_lsb + P.PART_W:
+                apart ^= 1 << (position - apart_lsb)
+        return state, apart
 
     def row(self, set_index):
         row = self.rows[set_index]
@@ -289,15 +309,21 @@ class DirectoryModel:
         # Errors found on the read
         double_ways = set()
         fenced = self.fenced_ways(set_index)
-        if set_index in self.damage:
-            way, double = self.damage.pop(set_index)
-            unfenced = False
-            if double:
-                double_ways.add(way)
-                room = any(f is None for f in self.fences)
-                unfenced = not room and way not in fenced
-            out.ecc = (int(double), set_index, way, int(unfenced))
         room = any(f is None for f in self.fences)
+        if set_index in self.damage:
+            damaged = self.damage.pop(set_index)
+            double_ways = {w for w, (double, _) in damaged.items() if double}
+            # The lowest way with a double error is reported, else the lowest with a single one
+            way = min(double_ways) if double_ways else min(damaged)
+            unfenced = bool(double_ways) and not room and way not in fenced
+            out.ecc = (int(bool(double_ways)), set_index, way, int(unfenced))
+            # Every damaged way that reads as valid is lost, unless its own update empties it
+            for w in sorted(double_ways):
+                if kind == P.OPK_DIRUPD and op["way"] == w and op["dstate"] == I:
+                    continue
+                state, apart = self.as_read(row[w], damaged[w][1])
+                if state != I:
+                    out.lost[apart] = out.lost.get(apart, 0) + 1
 
         if kind == P.OPK_DIRUPD:
             way = op["way"]

@@ -1,6 +1,7 @@
 # Tag pipeline unit tests
 
 import cocotb
+import pytest
 
 from tagpipe_env import HARTS, TagpipeEnv
 from tagpipe_model import CI, EC, E, I, M, O, RS, RU, WB, P
@@ -245,7 +246,7 @@ async def test_directory_ecc(dut):
     await inject(env, way, 5, 5)
     await quiet_write(env, 3, reader)
     if env.ecc_en:
-        env.model.damage_way(3, way, double=False)
+        env.model.damage_way(3, way, double=False, bits=(5,))
     env.request(HARTS[6], env.amap.line_of(env.slice_id, 3, 300 + way), RS)
     await env.drain()
     if env.ecc_en:
@@ -259,7 +260,7 @@ async def test_directory_ecc(dut):
     await inject(env, way, 0, way_bits - 1)
     await quiet_write(env, 8, reader)
     if env.ecc_en:
-        env.model.damage_way(8, way, double=True)
+        env.model.damage_way(8, way, double=True, bits=(0, way_bits - 1))
     env.request(HARTS[2], env.amap.line_of(env.slice_id, 8, 300 + way), RS)
     env.request(HARTS[3], env.amap.line_of(env.slice_id, 8, 300 + 3), RS)
     env.request(HARTS[3], env.amap.line_of(env.slice_id, 8, 999), RU)
@@ -278,7 +279,7 @@ async def test_directory_ecc(dut):
         await inject(env, index, 1, 2)
         await quiet_write(env, set_index, reader)
         if env.ecc_en:
-            env.model.damage_way(set_index, index, double=True)
+            env.model.damage_way(set_index, index, double=True, bits=(1, 2))
         env.request(HARTS[0], env.amap.line_of(env.slice_id, set_index, 777), RS)
         await env.drain()
     if env.ecc_en:
@@ -333,7 +334,7 @@ async def test_fence_exact_way(dut):
         await inject(env, damaged, 0, way_bits - 1)
         await quiet_write(env, set_index, reader)
         if env.ecc_en:
-            env.model.damage_way(set_index, damaged, double=True)
+            env.model.damage_way(set_index, damaged, double=True, bits=(0, way_bits - 1))
 
         # Every line in a good way hits, the damaged line misses with an error
         for way, line in lines.items():
@@ -345,6 +346,74 @@ async def test_fence_exact_way(dut):
         assert env.stats.get("ecc_double", 0) == 2
         assert env.stats.get("errors", 0) >= 2, "the damaged lines were served"
     report(env, "hits")
+
+
+async def damage_in_ram(env, set_index, ways, bits):
+    # Flip the same two bits of several ways of one stored row, which injection through the
+    # port cannot do because it reaches one way per row write
+    await env.drain()
+    for way in ways:
+        env.flip_stored(set_index, way, bits)
+        env.model.damage_way(set_index, way, double=True, bits=bits)
+    await env.step()
+
+
+async def fill_fence_table(env, reader, way_bits):
+    # Four double errors in other sets, so later ones are neither fenced nor matched by fences
+    for index, set_index in enumerate((10, 12, 14, 15)):
+        await fill_set(env, set_index, 4)
+        await inject(env, index, 1, way_bits - 1)
+        await quiet_write(env, set_index, reader)
+        env.model.damage_way(set_index, index, double=True, bits=(1, way_bits - 1))
+        env.request(HARTS[0], env.amap.line_of(env.slice_id, set_index, 777), RS)
+        await env.drain()
+    assert env.sample["tp_fence_valid_o"] == 0b1111, "the fence table is not full"
+
+
+@cocotb.test()
+async def test_double_errors_one_row(dut):
+    """Double errors in two ways of one row take both lines off their partitions"""
+    env = await start(dut, 15, generate=False)
+    if not env.ecc_en:
+        pytest.skip("ECC_EN is 0 in this build, so a flipped directory bit is not detected")
+    env.p_dirupd = 0.0
+    layout = env.model.layout
+    await fill_fence_table(env, HARTS[7], layout.WAY_STORE_W)
+
+    # Flip two sharer bits, so the state and partition read from each way are exact
+    bits = (layout.WYF_SHARERS_LSB + 1, layout.WYF_SHARERS_LSB + 4)
+    set_index = 6
+    await fill_set(env, set_index, 8)
+
+    def pair(same_part):
+        # Two resident ways whose partitions are equal, or differ
+        row = env.model.row(set_index)
+        resident = [way for way, entry in enumerate(row) if entry.state != I]
+        return next((a, b) for a in resident for b in resident
+                    if a < b and (row[a].apart == row[b].apart) == same_part)
+
+    for name, same_part in (("one partition", True), ("two partitions", False)):
+        ways = pair(same_part)
+        row = env.model.row(set_index)
+        parts = sorted(row[way].apart for way in ways)
+        lines = [env.amap.line_of(env.slice_id, set_index, row[way].tag) for way in ways]
+        env.log.info("%s: ways %s of partitions %s", name, list(ways), parts)
+        lost_before = env.stats.get("lost_lines", 0)
+        await damage_in_ram(env, set_index, ways, bits)
+
+        # A miss reads the row, and both damaged ways leave in that cycle
+        env.request(HARTS[1], env.amap.line_of(env.slice_id, set_index, 900 + len(parts) + int(same_part)), RS)
+        await env.drain()
+        lost = env.stats.get("lost_lines", 0) - lost_before
+        assert lost == 2, f"{name}: {lost} lost lines reported, expected 2"
+        assert all(env.model.row(set_index)[way].state == I for way in ways), f"{name}: a damaged way stayed valid"
+
+        # The lost lines miss and are filled again
+        for line in lines:
+            env.request(HARTS[2], line, RS)
+            await env.drain()
+    assert env.sample["tp_fence_valid_o"] == 0b1111
+    report(env, "lost_lines", "allocs")
 
 
 def walk_lines(env, chosen):

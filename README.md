@@ -131,7 +131,8 @@ Features not built yet:
 Weaknesses found and not yet mended:
 
 * The one-holder proof (`make formal`, `trk_holder`) is bounded to 20 cycles from reset with at most 4 of 8 trackers in use, and assumes that a victim is never a held line or another tracker's victim. That relation between the tag pipeline and the trackers is checked in simulation (`a_line_owner`, `a_way_owner`), not proven, and no proof covers the two units together.
-* A hart that holds a line when a double-bit directory error empties the line's way keeps its copy, and the slice no longer lists it. The specification states this (Errors). A double-bit error on a second way of the same row is not taken off the occupancy counter, because only the first damaged way raises the lost-line event.
+* A hart that holds a line when a double-bit directory error empties the line's way keeps its copy, and the slice no longer lists it. The specification states this (Errors).
+* When one read finds double-bit errors in two or more ways of a row, every damaged way is written invalid and taken off the occupancy counters, but only the lowest of them is fenced and reported to the error log. The specification fences every damaged way while the fence table has room and logs every error. Injection through the ports reaches one way per row write, so only a flip in the RAM itself (`test_double_errors_one_row` in the tag pipeline unit) can show this. That test fills the fence table first, so it checks the counters and the written row but not the fencing.
 * A double-bit data error on a read leaves the requester listed without a copy, because the directory entry was written as for a successful read. The specification states this, so inclusion holds (a listed hart without a copy is allowed), but the sharer vector is wider than needed until the hart is next snooped.
 * The reference model checks stash and fill placement under random traffic only where a victim's back-invalidation names a tracker, so victims without holders (M{} and S{}) are not checked, and a hit on such a line widens its allowed ways. Where a walk's operation and a hart's own clean of the same kind meet on a line, the model accepts either reading of the snoops and writes, and in one such case keeps the line as S{} where it is invalid. `test_flush_under_traffic` settles a few reads of clean lines with the MISS counter, which is itself under test.
 * ERR_COUNT saturation at 0xFFFF is not tested.
