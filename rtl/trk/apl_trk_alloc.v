@@ -512,7 +512,7 @@ module apl_trk_alloc #(
     end
   endgenerate
 
-  assign al_second_valid = al_rest_valid[al_first_part];
+  assign al_second_valid = |(al_first_oh & al_rest_valid);
   assign al_second_part  = al_rest_part[al_first_part*PART_W+:PART_W];
   assign al_second_hart  = al_rest_hart[al_first_part*HART_W+:HART_W];
 

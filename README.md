@@ -109,7 +109,7 @@ Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthes
 | One slice at 256 KiB | setup met by the layout estimate (+8 ps), +211.4 ps (slow) and +798.1 ps (fast) in corner timing; worst ideal-clock slack -157.6 ps, on the quota input port's budget into the tracker allocation, a path that is register to register in the full design | `make synth-unit UNIT=apl_slice` |
 | Tag pipeline at 256 KiB | worst ideal-clock slack -65.6 ps, in the write-queue bypass of the directory | `make synth-unit UNIT=apl_tagpipe` |
 
-`make synth` ran on the RTL of this landing. The two unit runs were made on it without two of its changes: the holder's directory update that a damaged way now drops (a few gates in `apl_tagpipe_decide`) and the separate drop event of a relocation's old way (one more port from the tag pipeline to the occupancy counters). `make synth-units` was not run on all units for this landing. `make pnr` was not run on this RTL. Its last run, on the RTL of an earlier landing, routed one slice of 256 KiB with every net routed, 0 router DRC violations, setup slack +130 ps (slow) and +732 ps (fast) and hold slack +41 ps (slow) and +6.8 ps (fast).
+`make synth` ran on the RTL of this landing. The two unit runs were made on it without two of its changes: the holder's directory update that a damaged way now drops (a few gates in `apl_tagpipe_decide`) and the separate drop event of a relocation's old way (one more port from the tag pipeline to the occupancy counters). `make synth-units` was not run on all units for this landing. The lost-line counts per partition and the picks built from `apl_low_one_hot` came after these runs, and no synthesis has run on them yet. `make pnr` was not run on this RTL. Its last run, on the RTL of an earlier landing, routed one slice of 256 KiB with every net routed, 0 router DRC violations, setup slack +130 ps (slow) and +732 ps (fast) and hold slack +41 ps (slow) and +6.8 ps (fast).
 
 ## Known issues
 
