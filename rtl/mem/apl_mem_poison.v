@@ -55,7 +55,8 @@ module apl_mem_poison (
   wire [NUM_POISON-1:0] mem_pz_clear_oh;
   wire [NUM_POISON-1:0] mem_pz_ins_oh;
   wire mem_pz_free_found;
-  wire [POISON_W-1:0] mem_pz_free_index;
+  wire [NUM_POISON-1:0] mem_pz_free_oh;
+  wire [POISON_W-1:0] mem_pz_free_index_unused;
   wire mem_pz_present;
 
   genvar entry;
@@ -77,18 +78,18 @@ module apl_mem_poison (
   assign mem_pz_clear_line_o = mem_pz_line_q[mem_pz_clear_index_i*LINE_W+:LINE_W];
 
   // Insert into the lowest free entry unless the line is already there
-  apl_prio_enc #(
+  apl_low_one_hot #(
       .WIDTH(NUM_POISON)
-  ) u_free_enc (
-      .in_i   (~mem_pz_valid_q),
-      .valid_o(mem_pz_free_found),
-      .index_o(mem_pz_free_index)
+  ) u_free_pick (
+      .in_i     (~mem_pz_valid_q),
+      .valid_o  (mem_pz_free_found),
+      .one_hot_o(mem_pz_free_oh),
+      .index_o  (mem_pz_free_index_unused)
   );
 
   assign mem_pz_present = |mem_pz_ins_eq;
   assign mem_pz_full_o = mem_pz_ins_i && !mem_pz_present && !mem_pz_free_found;
-  assign mem_pz_ins_oh = {{(NUM_POISON - 1) {1'b0}}, mem_pz_ins_i && !mem_pz_present && mem_pz_free_found} <<
-      mem_pz_free_index;
+  assign mem_pz_ins_oh = mem_pz_free_oh & {NUM_POISON{mem_pz_ins_i && !mem_pz_present}};
   assign mem_pz_clear_oh = {{(NUM_POISON - 1) {1'b0}}, mem_pz_clear_i} << mem_pz_clear_index_i;
 
   // Removals apply to the old entries, so an insert in the same cycle stays
