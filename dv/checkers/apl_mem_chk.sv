@@ -13,6 +13,9 @@ module apl_mem_chk (
     mem_wbb_free2_o,
     mem_wbb_free_id_o,
     mem_pwt_free_id,
+    mem_pwt_free,
+    mem_pwt_free2,
+    mem_unpin,
     tp_wbb_claim_i,
     dt_wbb_valid_i,
     dt_wbb_i,
@@ -85,6 +88,9 @@ module apl_mem_chk (
   input wire mem_wbb_free2_o;
   input wire [WBB_W-1:0] mem_wbb_free_id_o;
   input wire [$clog2(NUM_PWT)-1:0] mem_pwt_free_id;
+  input wire mem_pwt_free;
+  input wire mem_pwt_free2;
+  input wire mem_unpin;
   input wire tp_wbb_claim_i;
   input wire dt_wbb_valid_i;
   // Only the entry field of buffer writes is checked here
@@ -345,6 +351,22 @@ module apl_mem_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_wbb_claim_i |-> !wbb_pin[mem_wbb_free_id_o] && !wbb_pin_set[mem_wbb_free_id_o])
   else $error("pinned writeback buffer entry claimed");
+
+  // The registered offer counts every entry that is free and unpinned after the events of the
+  // cycle before, so an entry freed or claimed then is neither lost nor offered twice
+  a_offer_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_wbb_free_o == (mem_pwt_free && $past(mem_en_q) && ($countones(~wbb_claimed & ~wbb_pin) >= 2)))
+  else $error("writeback buffer offer disagrees with %0d free entries", $countones(~wbb_claimed & ~wbb_pin));
+  a_offer_count2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_wbb_free2_o == (mem_pwt_free2 && $past(mem_en_q) && ($countones(~wbb_claimed & ~wbb_pin) >= 3)))
+  else $error("second writeback buffer offer disagrees with %0d free entries",
+      $countones(~wbb_claimed & ~wbb_pin));
+
+  // A claim and an unpin in one cycle select the last of the four offers worked out
+  c_claim_with_unpin :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_wbb_claim_i && mem_unpin ##1 mem_wbb_free_o);
   a_pin_once :
   assert property (@(posedge clk) disable iff (!rst_n) (wbb_pin_set & wbb_pin) == '0)
   else $error("writeback buffer entry pinned twice");

@@ -240,6 +240,8 @@ module apl_mem #(
   reg [RID_SPACE-1:0] mem_rd_poison_q;
   wire [LINE_W-1:0] mem_wr_line;
   wire mem_wr_new_poison;
+  reg mem_pz_ins_q;
+  reg [LINE_W-1:0] mem_pz_ins_line_q;
   wire mem_pz_ins;
   wire mem_pz_full;
   wire [LINE_W-1:0] mem_pz_clear_line;
@@ -457,13 +459,28 @@ module apl_mem #(
   );
 
   // Enter a line when its buffer entry is first poisoned
-  assign mem_pz_ins = (ECC_EN != 0) && mem_wr && mem_wr_new_poison;
+  // The insert is registered first to keep the entry's line select and the table compare in
+  // separate cycles. A read of the line cannot issue before the write's response, so the
+  // lookup never misses the cycle of delay.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_pz_ins_q <= 1'b0;
+      mem_pz_ins_line_q <= {LINE_W{1'b0}};
+    end else begin
+      mem_pz_ins_q <= (ECC_EN != 0) && mem_wr && mem_wr_new_poison;
+      if (mem_wr) begin
+        mem_pz_ins_line_q <= mem_wr_line;
+      end
+    end
+  end
+
+  assign mem_pz_ins = mem_pz_ins_q;
 
   apl_mem_poison u_poison (
       .clk                 (clk),
       .rst_n               (rst_n),
       .mem_pz_ins_i        (mem_pz_ins),
-      .mem_pz_ins_line_i   (mem_wr_line),
+      .mem_pz_ins_line_i   (mem_pz_ins_line_q),
       .mem_pz_full_o       (mem_pz_full),
       .mem_pz_kill_i       (tp_pz_kill_i && mem_en_q),
       .mem_pz_kill_line_i  (tp_pz_kill_line_i),
@@ -485,7 +502,7 @@ module apl_mem #(
       mem_pz_evt_valid_q <= mem_pz_ins;
       if (mem_pz_ins) begin
         mem_pz_evt_full_q <= mem_pz_full;
-        mem_pz_evt_line_q <= mem_wr_line;
+        mem_pz_evt_line_q <= mem_pz_ins_line_q;
       end
     end
   end

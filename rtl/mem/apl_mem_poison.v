@@ -57,6 +57,7 @@ module apl_mem_poison (
   wire mem_pz_free_found;
   wire [POISON_W-1:0] mem_pz_free_index;
   wire mem_pz_present;
+  wire mem_pz_ins_killed;
 
   genvar entry;
   integer index;
@@ -85,10 +86,13 @@ module apl_mem_poison (
       .index_o(mem_pz_free_index)
   );
 
+  // The insert comes a cycle after its buffer write, so a removal of the same line in this
+  // cycle was issued after it and drops it.
   assign mem_pz_present = |mem_pz_ins_eq;
+  assign mem_pz_ins_killed = mem_pz_kill_i && (mem_pz_ins_line_i == mem_pz_kill_line_i);
   assign mem_pz_full_o = mem_pz_ins_i && !mem_pz_present && !mem_pz_free_found;
-  assign mem_pz_ins_oh = {{(NUM_POISON - 1) {1'b0}}, mem_pz_ins_i && !mem_pz_present && mem_pz_free_found} <<
-      mem_pz_free_index;
+  assign mem_pz_ins_oh = {{(NUM_POISON - 1) {1'b0}},
+      mem_pz_ins_i && !mem_pz_present && !mem_pz_ins_killed && mem_pz_free_found} << mem_pz_free_index;
   assign mem_pz_clear_oh = {{(NUM_POISON - 1) {1'b0}}, mem_pz_clear_i} << mem_pz_clear_index_i;
 
   // Removals apply to the old entries, so an insert in the same cycle stays

@@ -118,8 +118,15 @@ module apl_mem_pwt (
   wire [NUM_PWT-1:0] mem_cancel;
   wire [NUM_PWT-1:0] mem_retire;
   wire [NUM_PWT-1:0] mem_valid_d;
-  wire [NUM_PWT-1:0] mem_free_d;
+  wire [NUM_PWT-1:0] mem_offer_oh;
+  wire [NUM_PWT-1:0] mem_free_base;
+  wire [NUM_PWT-1:0] mem_free_claimed;
+  wire mem_free_base_any;
+  wire mem_free_claimed_any;
+  wire [PWT_W-1:0] mem_free_base_id;
+  wire [PWT_W-1:0] mem_free_claimed_id;
   wire mem_free_any;
+  wire mem_free2_any;
   wire [PWT_W-1:0] mem_free_id_d;
   wire [NUM_PWT-1:0] mem_b1_match;
   wire mem_b_accept;
@@ -228,15 +235,32 @@ module apl_mem_pwt (
   endgenerate
 
   // Offer the lowest free entry
-  assign mem_free_d = ~mem_valid_d;
+  // The claim arrives late, so the offer is worked out both without it and with the entry on
+  // offer taken, and the claim selects.
+  assign mem_offer_oh = {{(NUM_PWT - 1) {1'b0}}, 1'b1} << mem_free_id_q;
+  assign mem_free_base = ~(mem_valid_q & ~mem_retire);
+  assign mem_free_claimed = mem_free_base & ~(mem_offer_oh & ~mem_retire);
 
   apl_prio_enc #(
       .WIDTH(NUM_PWT)
   ) u_free_enc (
-      .in_i   (mem_free_d),
-      .valid_o(mem_free_any),
-      .index_o(mem_free_id_d)
+      .in_i   (mem_free_base),
+      .valid_o(mem_free_base_any),
+      .index_o(mem_free_base_id)
   );
+
+  apl_prio_enc #(
+      .WIDTH(NUM_PWT)
+  ) u_free_claimed_enc (
+      .in_i   (mem_free_claimed),
+      .valid_o(mem_free_claimed_any),
+      .index_o(mem_free_claimed_id)
+  );
+
+  assign mem_free_any = mem_claim_i ? mem_free_claimed_any : mem_free_base_any;
+  assign mem_free_id_d = mem_claim_i ? mem_free_claimed_id : mem_free_base_id;
+  assign mem_free2_any = mem_claim_i ? (count_ones(mem_free_claimed) >= PWT_TWO) :
+      (count_ones(mem_free_base) >= PWT_TWO);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -246,7 +270,7 @@ module apl_mem_pwt (
     end else begin
       mem_free_id_q <= mem_free_id_d;
       mem_free_q <= mem_en_i && mem_free_any;
-      mem_free2_q <= mem_en_i && (count_ones(mem_free_d) >= PWT_TWO);
+      mem_free2_q <= mem_en_i && mem_free2_any;
     end
   end
 

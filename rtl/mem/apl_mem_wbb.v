@@ -65,6 +65,8 @@ module apl_mem_wbb (
   localparam [WBB_COUNT_W-1:0] WBB_THREE = 3;
   localparam integer WRITTEN_W = NUM_WBB * BEATS_PER_LINE;
   localparam integer UNPOISON_SRCS = 2;
+  localparam integer OFFER_SEL_W = 2;
+  localparam integer OFFER_VARIANTS = 1 << OFFER_SEL_W;
 
   input wire clk;
   input wire rst_n;
@@ -149,7 +151,8 @@ module apl_mem_wbb (
 
   // Cancel stage
   reg mem_cancel_q;
-  reg [WBB_W-1:0] mem_cancel_wbb_q;
+  reg [NUM_WBB-1:0] mem_cancel_wbb_q;
+  reg [PWT_W-1:0] mem_cancel_pwt;
 
   // Offer
   reg [WBB_W-1:0] mem_last_claim_q;
@@ -183,9 +186,14 @@ module apl_mem_wbb (
 
   wire [NUM_WBB-1:0] mem_above;
   wire [NUM_WBB-1:0] mem_unpin_any;
-  wire [2*WBB_W-1:0] mem_offer_ids;
-  wire [1:0] mem_offer_free;
-  wire [1:0] mem_offer_free2;
+  wire [NUM_WBB-1:0] mem_offer_oh;
+  wire [NUM_WBB-1:0] mem_claimed_base;
+  wire [NUM_WBB-1:0] mem_claim_take;
+  wire [NUM_WBB-1:0] mem_fwd_base;
+  wire [OFFER_VARIANTS*WBB_W-1:0] mem_offer_ids;
+  wire [OFFER_VARIANTS-1:0] mem_offer_free;
+  wire [OFFER_VARIANTS-1:0] mem_offer_free2;
+  wire [OFFER_SEL_W-1:0] mem_offer_sel;
   wire [WBB_W-1:0] mem_offer_id;
   wire mem_aw_any;
   wire [WBB_W-1:0] mem_aw_pick;
@@ -198,6 +206,7 @@ module apl_mem_wbb (
 
   genvar entry;
   genvar variant;
+  integer cancel_entry;
 
   function automatic [WBB_COUNT_W-1:0] count_ones;
     input [NUM_WBB-1:0] bits;
@@ -221,8 +230,11 @@ module apl_mem_wbb (
   // Decode this cycle's events
   assign mem_claim = mem_en_i && tp_wbb_claim_i;
   assign mem_claim_oh = one_hot(mem_claim, mem_free_id_q);
-  assign mem_cancel = mem_cancel_q && !mem_aw_done_q[mem_cancel_wbb_q];
-  assign mem_cancel_oh = one_hot(mem_cancel, mem_cancel_wbb_q);
+
+  // A cancel that finds the write address already issued leaves the write to finish
+  assign mem_cancel_oh = (mem_cancel_q ? mem_cancel_wbb_q : {NUM_WBB{1'b0}}) & ~mem_aw_done_q;
+  assign mem_cancel = |mem_cancel_oh;
+
   assign mem_wdone_oh = one_hot(mem_wdone_i, mem_wdone_wbb_i);
   assign mem_pin_oh = one_hot(mem_pin_i, mem_pin_wbb_i);
   assign mem_unpin_oh = one_hot(mem_unpin_i, mem_unpin_wbb_i);
@@ -268,7 +280,8 @@ module apl_mem_wbb (
       // Ready for its write address once beat 0 is in and older writes of the line are done
       assign mem_aw_cand[entry] = mem_claimed_q[entry] &&
           mem_written_q[entry*BEATS_PER_LINE] && !mem_aw_done_q[entry] &&
-          (entry_dep == {NUM_PWT{1'b0}}) && !mem_c2_set[entry] && !mem_cancel_oh[entry];
+          (entry_dep == {NUM_PWT{1'b0}}) && !mem_c2_set[entry] &&
+          !(mem_cancel_q && mem_cancel_wbb_q[entry]);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -341,33 +354,48 @@ module apl_mem_wbb (
     end
   end
 
-  // Register cancels
+  // Register cancels, the entry one-hot
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mem_cancel_q <= 1'b0;
-      mem_cancel_wbb_q <= {WBB_W{1'b0}};
+      mem_cancel_wbb_q <= {NUM_WBB{1'b0}};
     end else begin
       mem_cancel_q <= mem_cancel_req_i;
       if (mem_cancel_req_i) begin
-        mem_cancel_wbb_q <= mem_cancel_req_wbb_i;
+        mem_cancel_wbb_q <= one_hot(1'b1, mem_cancel_req_wbb_i);
       end
     end
   end
 
-  // A cancel that finds the write address already issued leaves the write to finish
+  // Select the record of the cancelled entry
+  always @(*) begin
+    mem_cancel_pwt = {PWT_W{1'b0}};
+    for (cancel_entry = 0; cancel_entry < NUM_WBB; cancel_entry = cancel_entry + 1) begin
+      mem_cancel_pwt = mem_cancel_pwt |
+          ({PWT_W{mem_cancel_wbb_q[cancel_entry]}} & mem_pwt_q[cancel_entry*PWT_W+:PWT_W]);
+    end
+  end
+
   assign mem_cancel_o = mem_cancel;
-  assign mem_cancel_pwt_o = mem_pwt_q[mem_cancel_wbb_q*PWT_W+:PWT_W];
+  assign mem_cancel_pwt_o = mem_cancel_pwt;
 
   // Offer entries without forwarding data first, then go round from the last claim so
   // that forwarding data is given up oldest first
-  // The unpin arrives late from the forwarding read, so the offer is worked out both without
-  // and with it, and the unpin selects.
+  // The claim and the unpin arrive late, so the offer is worked out for each of their four
+  // outcomes from the other events of the cycle, and the two of them only select. A claim
+  // can only take the entry on offer, which a register names, so no variant reads the claim.
   assign mem_above = ({NUM_WBB{1'b1}} << mem_last_claim_q) << 1;
   assign mem_unpin_any = one_hot(1'b1, mem_unpin_wbb_i);
+  assign mem_offer_oh = one_hot(1'b1, mem_free_id_q);
+  assign mem_claimed_base = mem_claimed_q & ~mem_wdone_oh & ~mem_cancel_oh;
+  assign mem_claim_take = mem_offer_oh & ~mem_wdone_oh & ~mem_cancel_oh;
+  assign mem_fwd_base = ((mem_fwd_q & ~mem_c2_clear) | mem_c2_set) & ~mem_cancel_oh;
 
   generate
-    for (variant = 0; variant < 2; variant = variant + 1) begin : g_offer
+    for (variant = 0; variant < OFFER_VARIANTS; variant = variant + 1) begin : g_offer
+      wire [NUM_WBB-1:0] pinned;
       wire [NUM_WBB-1:0] claimable;
+      wire [NUM_WBB-1:0] forwarding;
       wire [NUM_WBB-1:0] prefer;
       wire prefer_above_any;
       wire [WBB_W-1:0] prefer_above_id;
@@ -380,12 +408,22 @@ module apl_mem_wbb (
       wire [WBB_W-1:0] claimable_id;
       wire [WBB_COUNT_W-1:0] claimable_count;
 
-      if (variant == 0) begin : g_pinned
-        assign claimable = ~mem_claimed_d & ~(mem_pin_q | mem_pin_oh);
+      // Apply the unpin
+      if (variant % 2 == 0) begin : g_pinned
+        assign pinned = mem_pin_q | mem_pin_oh;
       end else begin : g_unpinned
-        assign claimable = ~mem_claimed_d & ~((mem_pin_q | mem_pin_oh) & ~mem_unpin_any);
+        assign pinned = (mem_pin_q | mem_pin_oh) & ~mem_unpin_any;
       end
-      assign prefer = claimable & ~mem_fwd_d;
+
+      // Apply the claim
+      if (variant / 2 == 0) begin : g_unclaimed
+        assign claimable = ~mem_claimed_base & ~pinned;
+        assign forwarding = mem_fwd_base;
+      end else begin : g_claimed
+        assign claimable = ~mem_claimed_base & ~pinned & ~mem_claim_take;
+        assign forwarding = mem_fwd_base & ~mem_offer_oh;
+      end
+      assign prefer = claimable & ~forwarding;
 
       apl_prio_enc #(
           .WIDTH(NUM_WBB)
@@ -429,7 +467,8 @@ module apl_mem_wbb (
     end
   endgenerate
 
-  assign mem_offer_id = mem_unpin_i ? mem_offer_ids[WBB_W+:WBB_W] : mem_offer_ids[0+:WBB_W];
+  assign mem_offer_sel = {mem_claim, mem_unpin_i};
+  assign mem_offer_id = mem_offer_ids[mem_offer_sel*WBB_W+:WBB_W];
 
   // Remember the last claim
   always @(posedge clk or negedge rst_n) begin
@@ -449,8 +488,8 @@ module apl_mem_wbb (
       mem_freed_q <= 1'b0;
     end else begin
       mem_free_id_q <= mem_offer_id;
-      mem_free_q <= mem_en_i && mem_offer_free[mem_unpin_i];
-      mem_free2_q <= mem_en_i && mem_offer_free2[mem_unpin_i];
+      mem_free_q <= mem_en_i && mem_offer_free[mem_offer_sel];
+      mem_free2_q <= mem_en_i && mem_offer_free2[mem_offer_sel];
       mem_freed_q <= mem_en_i && ((|(mem_claimable_d & ~mem_claimable_q)) || (|mem_pwt_retire_i));
     end
   end

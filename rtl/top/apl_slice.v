@@ -187,6 +187,9 @@ module apl_slice #(
   input wire m_axi_rvalid;
   output wire m_axi_rready;
 
+  // Quota as the trackers see it
+  reg [NUM_PARTS*TRK_W-1:0] cfg_quota_q;
+
   // Ingress and tag pipeline
   wire ig_req_valid;
   wire tp_req_ready;
@@ -382,6 +385,17 @@ module apl_slice #(
       ((tp_start_mode == STM_ACTIVE) || (tp_start_mode == STM_DONE)) &&
       ((tp_start_op == REQ_MAKE_INVALID) || ((STASH_EN != 0) && (tp_start_op == REQ_STASH)));
 
+  // Register the quota at the slice boundary
+  // The quota reaches the slices from the register block, so it is registered here and a
+  // write takes effect in the tracker allocation one cycle later.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_quota_q <= {NUM_PARTS{NUM_TRK[TRK_W-1:0]}};
+    end else begin
+      cfg_quota_q <= cfg_quota_i;
+    end
+  end
+
   // Mesh endpoint
   apl_ingress #(
       .STASH_EN(STASH_EN),
@@ -548,7 +562,7 @@ module apl_slice #(
   ) u_trk (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .cfg_quota_i         (cfg_quota_i),
+      .cfg_quota_i         (cfg_quota_q),
       .trk_free_o          (trk_free),
       .trk_free_any_o      (trk_free_any),
       .trk_free_id_o       (trk_free_id),

@@ -154,6 +154,8 @@ class MemModel:
         # Poisoned-line table: per entry the line and the cycles in which it is valid
         self.poison_slots = [None] * NUM_POISON
         self.poison_events = []
+        self.poison_pending = []
+        self.poison_kills = {}
 
     def fail(self, cycle, text):
         message = f"cycle {cycle}: {text}"
@@ -346,18 +348,25 @@ class MemModel:
         return line in self.poison_table(cycle)
 
     def poison_insert(self, cycle, line):
-        # The table takes the line in the cycle after the buffer write, into the lowest
-        # entry that is free in the write's own cycle, and reports the entry a cycle later
+        # The insert reaches the table in the cycle after the buffer write
+        self.poison_pending.append({"cycle": cycle + 1, "line": line})
+
+    def _poison_enter(self, cycle, line):
+        # The table takes the line a cycle after the insert reaches it, into the lowest entry
+        # free in the insert's cycle, and reports it in the same cycle. A removal of the line
+        # in the insert's cycle drops it, but the report still stands.
         table = self.poison_table(cycle)
         full = False
         if line not in table:
             free = [index for index, value in enumerate(table) if value is None]
-            if free:
-                self.poison_slots[free[0]] = {"line": line, "from": cycle + 1, "until": None}
-                self.stats["poison_entries"] += 1
-            else:
+            if not free:
                 full = True
                 self.stats["poison_full"] += 1
+            elif line in self.poison_kills.get(cycle, ()):
+                self.stats["poison_inserts_killed"] += 1
+            else:
+                self.poison_slots[free[0]] = {"line": line, "from": cycle + 1, "until": None}
+                self.stats["poison_entries"] += 1
         self.poison_events.append({"cycle": cycle + 1, "full": full, "line": line})
 
     def _poison_drop(self, cycle, index):
@@ -374,6 +383,7 @@ class MemModel:
 
     def poison_kill(self, cycle, line):
         self.stats["poison_kills"] += 1
+        self.poison_kills.setdefault(cycle, []).append(line)
         for index, slot in enumerate(self.poison_slots):
             if self._slot_valid(slot, cycle) and slot["line"] == line:
                 self._poison_drop(cycle, index)
@@ -385,6 +395,10 @@ class MemModel:
         self._poison_drop(cycle, index)
 
     def poison_check(self, cycle, evt_valid, evt_full, evt_line, valid, lines):
+        for insert in [insert for insert in self.poison_pending if insert["cycle"] == cycle]:
+            self._poison_enter(cycle, insert["line"])
+        self.poison_pending = [insert for insert in self.poison_pending if insert["cycle"] > cycle]
+        self.poison_kills.pop(cycle, None)
         due = [event for event in self.poison_events if event["cycle"] == cycle]
         self.poison_events = [event for event in self.poison_events if event["cycle"] > cycle]
         if len(due) > 1:
@@ -546,4 +560,4 @@ class MemModel:
                 self.freed_expected.remove(item)
 
     def idle(self):
-        return not self.reads and not self.flushes
+        return not self.reads and not self.flushes and not self.poison_pending and not self.poison_events
