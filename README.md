@@ -111,6 +111,8 @@ Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthes
 
 `make synth` ran on the RTL of this landing. The two unit runs were made on it without two of its changes: the holder's directory update that a damaged way now drops (a few gates in `apl_tagpipe_decide`) and the separate drop event of a relocation's old way (one more port from the tag pipeline to the occupancy counters). `make synth-units` was not run on all units for this landing. `make pnr` was not run on this RTL. Its last run, on the RTL of an earlier landing, routed one slice of 256 KiB with every net routed, 0 router DRC violations, setup slack +130 ps (slow) and +732 ps (fast) and hold slack +41 ps (slow) and +6.8 ps (fast).
 
+The rows above were measured on the landed RTL before the timing changes to the memory port and the slice boundary. These changes select the writeback buffer's and the pending-write table's next offers by the late claim, keep the buffer's cancel stage one-hot, enter a poisoned line into its table a cycle after the buffer write, and register the quota configuration at the slice boundary, so a quota write takes effect in the tracker allocation one cycle later (within the four cycles that the specification allows). `make synth-unit UNIT=apl_slice` on the landed RTL just before them gave -161.6 ps with ideal clocks, on the quota input port's budget, and the other negative paths ended at the poisoned-line insert (-72.4 ps), at the pending-write table's issue order from the buffer's cancel stage (-29.3 ps), in the memory read queue (-18.1 ps) and at the write data of the data array (-15.5 ps). The free-entry pick was not negative in that run. `make synth` and `make synth-units` have not been run on the RTL with these changes yet, so the table does not show their effect.
+
 ## Known issues
 
 The list below holds every failing test, missed target, feature not yet built and weakness known so far. Failing tests and coverage shortfalls are listed in `dv/known_failures.txt` too, so `make test` and `make coverage` run and report them without failing.
@@ -120,7 +122,7 @@ Missed targets (second attempt, so each stands with its best figure):
 * `test_perf.test_stream`: AXI R busy 86.0% and 85.6% on the landed RTL, against at least 90%. The best figure, 87.9% and 88.0%, came with requests handed to S0 in their decode cycle. That hand-off was tried again in this work (87.0% and 87.2%) but brought slice 0's hit figure down to 90.7%, so the one-cycle decode queue stays. Trackers are the limit: a streaming read holds its tracker for 96 to 101 cycles from decode to the next reservation, against the plan's budget of about 88, and each clean eviction from a hart holds a reservation until its Comp. About 3 cycles remain from S4 to the memory job and 3 to 5 from CompAck to the next reservation.
 * `test_perf.test_stream_dirty`: AXI R busy 74.9% and 75.0% on the landed RTL, against at least 80%, with a best figure of 77.0% and 76.9% (76.5% and 76.6% with the hand-off in this work). The victim read-out runs alongside the memory read, and the tracker does not wait for the victim's write response. The rest is the same tracker limit, plus the trackers that WriteBacks hold through their DataPull and write data.
 * Coverage of the branches of the shared pieces in `rtl/common`: 85.7% against 90% (`make coverage`), because no suite of the coverage run pushes an entry into the RAM of a FIFO over 4,096 bits. Every other unit, and the RTL as a whole, meets both coverage figures.
-* Timing with ideal clocks and wires by fan-out: the full design misses 480 MHz by 263.6 ps (`make synth`), on the path from the S4 operation register of the tag pipeline (a writeback buffer claim) to the free-entry pick of the memory port (`mem_free_id_q` in `apl_mem_wbb`). The layout estimate and the corner timing meet the clock. Inside one slice (`make synth-unit UNIT=apl_slice`), apart from the quota input port's budget, the worst such paths also end in the memory port, at the same pick (-152.4 ps from the claim and -96.5 ps from the write-data forwarding queue) and at the poisoned-line table's insert.
+* Timing with ideal clocks and wires by fan-out: on the landed RTL the full design misses 480 MHz by 263.6 ps (`make synth`), on the path from the S4 operation register of the tag pipeline (a writeback buffer claim) to the free-entry pick of the memory port (`mem_free_id_q` in `apl_mem_wbb`). The layout estimate and the corner timing meet the clock. The changes to the memory port and the slice boundary described under the synthesis table take the claim, the poisoned-line insert and the quota off these paths, but they have not been measured by `make synth` or `make synth-units` yet. The negative paths in the memory read queue and the data array (`make synth-unit UNIT=apl_slice`, -18.1 ps and -15.5 ps) lie outside these changes.
 
 The hit target is met on the landed RTL (91.4% and 92.9%), but by a small margin in slice 0, which measured between 89.4% and 92.3% on the RTL states of this work.
 
