@@ -465,24 +465,24 @@ Proofs
    * - Proof
      - Wall time
    * - ``trk_holder``
-     - 177 s
+     - 145 s
    * - ``trk_holder_cover``
      - 49 s
    * - ``trk_victim``
-     - 42 s
+     - 37 s
    * - ``trk_victim_cover``
-     - 47 s
+     - 37 s
    * - ``home_snoop``
-     - 18 s
+     - 21 s
    * - ``tagpipe_mask``
-     - 15 s
+     - 12 s
    * - ``tagpipe_mask_ecc``
-     - 24 s
+     - 23 s
    * - ``make formal``, three at a time
-     - 177 s
+     - 145 s
 
-The times were taken with a load average of about 15 from other jobs on
-the machine. ``make formal`` lasts as long as ``trk_holder``, because the
+The times were taken with a load average of about 4 from other jobs on the
+machine. ``make formal`` lasts as long as ``trk_holder``, because the
 other proofs run beside it. At a load of about 35 each proof took two to
 three times as long, and ``trk_holder`` took 951 seconds in one run.
 
@@ -515,6 +515,10 @@ the tracker harness with all eight usable.
    * - ``trk_holder_cover``, 20 cycles, at most 4 trackers in use
      - A re-entry that starts active and holds its line
      - Cycle 15
+   * - ``trk_holder_cover``, 20 cycles, at most 4 trackers in use
+     - A release sent from the fast register, in the cycle after the
+       tracker's last CompAck
+     - Cycle 10
    * - ``trk_victim_cover``, 12 cycles
      - An active start that evicts a valid line
      - Cycle 8
@@ -537,21 +541,33 @@ They are proven together with the property, never assumed:
   trackers wait on the same request.
 * At most one request of a line is not waiting on another, and no holding
   tracker's line is another tracker's victim.
-* Re-entries and releases in the issue registers, and operations in the
-  pipeline model, name a tracker in the matching state, once each, and the
-  operations in S2 to S4 are on different sets.
+* Re-entries and releases in the issue registers, the release in the fast
+  register, and operations in the pipeline model name a tracker in the
+  matching state, once each, and the operations in S2 to S4 are on
+  different sets.
 * What a lookup found still holds when its operation starts, and a tail
   that was released since the lookup has not started again.
+
+A tracker whose last step is its CompAck is released in the cycle after
+the CompAck, from a fast release register beside the release issue port.
+When this timing came in, induction failed on ``p_inv_state``,
+``p_inv_before`` and ``p_inv_order``. The induction trace began with the
+fast register holding a tracker that still waited on its line, a state that
+cannot be reached from reset, and the unchanged harness passed a bounded
+run of 21 cycles from reset (steps 0 to 20) with every tracker usable. The
+release helper property was then extended to the fast register, and the
+full proof passes again.
 
 Circular waits are ruled out with an order of arrival that the harness keeps
 for the trackers in the CAM. The helper properties speak of the harness's
 own pipeline model and arrival order, so they have no twin in the checkers.
 ``p_one_holder`` has its twin, ``a_one_holder``.
 
-The proof took 177 seconds of wall time in ``make formal`` (178 seconds of
-processor time), and 951 seconds in an earlier run under a load of about
-30. Other runs on this harness, or on an earlier set of its helper
-properties, did not finish and were stopped: yices at depth 2 after 25
+The proof took 145 seconds of wall time in ``make formal`` (151 seconds of
+processor time) at a load of about 4, and 246 seconds when run alone at a
+load of about 20. Its earlier helper properties took 951 seconds in one run
+under a load of about 30. Other runs on this harness, or on an earlier set
+of its helper properties, did not finish and were stopped: yices at depth 2 after 25
 minutes, at depth 3 after 10 minutes and at depth 8 after 7 minutes,
 boolector at depth 3 after 7 minutes, and PDR after 15 minutes. Before the
 full proof, the bounded check with at most four trackers in use was run
@@ -599,7 +615,9 @@ property of ``trk_holder``, which then fails and has to follow the RTL.
      - ``trk_hold``, ``trk_startable``, ``trk_rel_valid``, ``trk_rel_id``,
        ``u_alloc.al_free_q``, the state register ``en_state_q`` of every
        ``g_entry[N].u_entry`` with its encoding, the candidate and output
-       registers of ``u_op_issue`` and ``u_rel_issue``, and in ``u_cam``
+       registers of ``u_op_issue`` and ``u_rel_issue``, the fast release
+       register (``trk_fast_valid_q``, ``trk_fast_id_q``, ``trk_fast_pick``),
+       and in ``u_cam``
        the entries (``cm_req_valid_q``, ``cm_req_line_q``,
        ``cm_vic_valid_q``, ``cm_vic_line_q``, ``cm_tail_q``), the lookup
        records (``cm_holder_q``, ``cm_holder_vic_q``, ``cm_gone_line_q``)

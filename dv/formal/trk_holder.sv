@@ -24,6 +24,7 @@ module trk_holder (
     dt_ddone_valid_i,
     dt_ddone_i,
     mem_trk_mjob_ready_i,
+    mem_rd_ready_i,
     mem_mdone_valid_i,
     mem_mdone_i,
     ev_edone_valid_i,
@@ -70,6 +71,7 @@ module trk_holder (
   input wire dt_ddone_valid_i;
   input wire [DDONE_W-1:0] dt_ddone_i;
   input wire mem_trk_mjob_ready_i;
+  input wire mem_rd_ready_i;
   input wire mem_mdone_valid_i;
   input wire [MDONE_W-1:0] mem_mdone_i;
   input wire ev_edone_valid_i;
@@ -209,6 +211,7 @@ module trk_holder (
       .dt_ddone_i          (dt_ddone_i),
       .trk_mjob_valid_o    (trk_mjob_valid),
       .mem_trk_mjob_ready_i(mem_trk_mjob_ready_i),
+      .mem_rd_ready_i      (mem_rd_ready_i),
       .trk_mjob_o          (trk_mjob),
       .mem_mdone_valid_i   (mem_mdone_valid_i),
       .mem_mdone_i         (mem_mdone_i),
@@ -444,6 +447,8 @@ module trk_holder (
   wire [TRK_W-1:0] rel_cand_trk = dut.u_rel_issue.is_cand_index_q;
   wire rel_out_valid = dut.u_rel_issue.is_out_valid_q;
   wire [TRK_W-1:0] rel_out_trk = dut.u_rel_issue.is_out_index_q;
+  wire rel_fast_valid = dut.trk_fast_valid_q;
+  wire [TRK_W-1:0] rel_fast_trk = dut.trk_fast_id_q;
 
   // Operations of the pipeline model that looked up the CAM, and what they found
   wire [3:0] stage_valid = {s4_valid_q, s3_valid_q, s2_valid_q, s1_valid_q};
@@ -589,10 +594,13 @@ module trk_holder (
     end
     if (op_cand_replay && op_out_replay && op_cand_trk == op_out_trk) inv_issue = 1'b0;
 
-    // Releases in the issue registers name a tracker that sent its release
+    // Releases in the issue and fast registers name a tracker that sent its release, once
     if (rel_cand_valid && state[rel_cand_trk*STATE_W+:STATE_W] != ST_REL_SENT) inv_issue = 1'b0;
     if (rel_out_valid && state[rel_out_trk*STATE_W+:STATE_W] != ST_REL_SENT) inv_issue = 1'b0;
+    if (rel_fast_valid && state[rel_fast_trk*STATE_W+:STATE_W] != ST_REL_SENT) inv_issue = 1'b0;
     if (rel_cand_valid && rel_out_valid && rel_cand_trk == rel_out_trk) inv_issue = 1'b0;
+    if (rel_fast_valid && rel_cand_valid && rel_fast_trk == rel_cand_trk) inv_issue = 1'b0;
+    if (rel_fast_valid && rel_out_valid && rel_fast_trk == rel_out_trk) inv_issue = 1'b0;
 
     // The CAM answer at S2 belongs to the S2 operation
     if (dut.u_cam.cm_valid_s2_q != (s2_valid_q && s2_kind_q != KIND_DIRUPD)) inv_stage = 1'b0;
@@ -696,11 +704,13 @@ module trk_holder (
     end
   end
 
-  // Reach a wait behind a holder, and a replay that then holds its line
+  // Reach a wait behind a holder, a replay that then holds its line, and a release sent the cycle
+  // after its CompAck
   always @(posedge clk) begin
     if (rst_n) begin
       c_wait_line : cover (start_valid && start_mode == STM_WAIT_LINE);
       c_replay_holds : cover (start_valid && s4_kind_q == KIND_REPLAY && start_mode == STM_ACTIVE);
+      c_fast_release : cover (dut.trk_fast_pick);
     end
   end
 

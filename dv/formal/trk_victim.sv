@@ -22,6 +22,7 @@ module trk_victim (
     dt_ddone_valid_i,
     dt_ddone_i,
     mem_trk_mjob_ready_i,
+    mem_rd_ready_i,
     mem_mdone_valid_i,
     mem_mdone_i,
     ev_edone_valid_i,
@@ -75,6 +76,7 @@ module trk_victim (
   input wire dt_ddone_valid_i;
   input wire [DDONE_W-1:0] dt_ddone_i;
   input wire mem_trk_mjob_ready_i;
+  input wire mem_rd_ready_i;
   input wire mem_mdone_valid_i;
   input wire [MDONE_W-1:0] mem_mdone_i;
   input wire ev_edone_valid_i;
@@ -153,6 +155,7 @@ module trk_victim (
       .dt_ddone_i          (dt_ddone_i),
       .trk_mjob_valid_o    (),
       .mem_trk_mjob_ready_i(mem_trk_mjob_ready_i),
+      .mem_rd_ready_i      (mem_rd_ready_i),
       .trk_mjob_o          (),
       .mem_mdone_valid_i   (mem_mdone_valid_i),
       .mem_mdone_i         (mem_mdone_i),
