@@ -13,7 +13,7 @@ import threading
 import time
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -134,9 +134,13 @@ def say(text):
         print(text, flush=True)
 
 
+def shown(path):
+    return path.relative_to(ROOT) if path.is_relative_to(ROOT) else path
+
+
 def read_file_list(path, sources, incdirs, defines):
     if not path.is_file():
-        raise FileNotFoundError(f"file list {path.relative_to(ROOT)} is missing")
+        raise FileNotFoundError(f"file list {shown(path)} is missing")
     words = []
     for line in path.read_text().splitlines():
         line = re.split(r"//|#", line, maxsplit=1)[0]
@@ -154,7 +158,7 @@ def read_file_list(path, sources, incdirs, defines):
             index += 1
             read_file_list(ROOT / words[index], sources, incdirs, defines)
         elif word.startswith("-") or word.startswith("+"):
-            raise ValueError(f"{path.relative_to(ROOT)}: option {word} is not understood")
+            raise ValueError(f"{shown(path)}: option {word} is not understood")
         else:
             sources.append(ROOT / word)
         index += 1
@@ -201,7 +205,7 @@ def write_args(suite, run_dir):
     defines.update(suite.defines)
     for source in sources:
         if not source.is_file():
-            raise FileNotFoundError(f"source {source.relative_to(ROOT)} is missing")
+            raise FileNotFoundError(f"source {shown(source)} is missing")
     if suite.checkers:
         sources.extend(bind_checkers(sources, run_dir))
 
@@ -527,6 +531,19 @@ def read_known_failures():
     return known
 
 
+def netlist_suites(selected, netlist_list):
+    # Put the netlist under the top-level testbench
+    # The bound checkers name RTL modules and signals, which a netlist lacks,
+    # so they are left out. APL_GATES drops the parameters of the apl_llc
+    # instance, because the netlist was built at the testbench's values.
+    unfit = [suite.name for suite in selected if suite.toplevel != "apl_tb_top" or suite.parameters]
+    if unfit:
+        sys.exit(f"a netlist runs only in the top-level suites of the default build, not in {' '.join(unfit)}")
+    return [replace(suite, file_lists=[str(netlist_list)], checkers=False,
+                    defines={**suite.defines, "APL_GATES": 1}, verilator_public=None)
+            for suite in selected]
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the cocotb suites and check their results.")
     parser.add_argument("suites", nargs="*", help="suites to run (all if none)")
@@ -537,6 +554,10 @@ def main():
     parser.add_argument("--filter", help="run only tests whose name matches this regular expression")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1, help="suites run at once")
     parser.add_argument("--list", action="store_true", help="list the suites and stop")
+    parser.add_argument("--netlist", type=Path,
+                        help="file list of a netlist of apl_llc with its cell and macro models, to run in place of "
+                             "the RTL in the top-level suites of the default build")
+    parser.add_argument("--timeout", type=int, help="seconds each suite may take instead of its own limit")
     args = parser.parse_args()
 
     if args.list:
@@ -549,6 +570,10 @@ def main():
     if unknown:
         sys.exit(f"unknown suite: {' '.join(unknown)}")
     selected = [by_name[name] for name in args.suites] or SUITES
+    if args.netlist:
+        selected = netlist_suites(selected, args.netlist.resolve())
+    if args.timeout is not None:
+        selected = [replace(suite, timeout=args.timeout) for suite in selected]
     if args.seed is not None and args.seed < 1:
         sys.exit("the seed must be 1 or more")
 

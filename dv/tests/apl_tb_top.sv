@@ -555,6 +555,10 @@ module apl_tb_top (
   assign s1_axi_rready = m_axi_rready[1];
 
   // Design under test
+  // A netlist has no parameters, and was built at these values.
+`ifdef APL_GATES
+  apl_llc u_llc (
+`else
   apl_llc #(
       .NUM_SLICES(NUM_SLICES),
       .SETS(SETS),
@@ -562,6 +566,7 @@ module apl_tb_top (
       .ECC_EN(ECC_EN),
       .QUOTA_EN(QUOTA_EN)
   ) u_llc (
+`endif
       .clk(clk),
       .rst_n(rst_n),
       .req_valid_i(req_valid),
