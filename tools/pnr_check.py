@@ -1,67 +1,228 @@
 #!/usr/bin/env python3
-"""Layout sign-off verdict from the flow's metrics and laypnr's sign-off report."""
+"""Layout sign-off verdict from the flow's metrics and the reports of make pnr."""
 
 import json
 import re
 import sys
+import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
+STEPS = ("synth", "layout", "signoff", "equiv", "gates", "reset-x")
+TIMEOUT_STATUS = 124
 
-def load_metrics(log_dir):
+
+class Verdict:
+    def __init__(self):
+        self.lines = []
+        self.failed = False
+
+    def record(self, passes, label, detail):
+        self.failed |= not passes
+        self.lines.append(f"{'pass' if passes else 'FAIL'} {label}: {detail}")
+
+    def judge(self, label, value, passes):
+        if value is None:
+            self.record(False, label, "not reported")
+        else:
+            self.record(passes(value), label, f"{value:g}")
+
+    def note(self, text):
+        self.lines.append(f"note {text}")
+
+
+def read_keys(verdict, path, keys):
+    # Read a report of "key value" lines, refusing any other line
+    if not path.is_file():
+        verdict.record(False, str(path), "missing")
+        return None
+    values = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        match = re.fullmatch(r"(\w+) (\S.*)", line)
+        if not match or match.group(1) not in keys or match.group(1) in values:
+            verdict.record(False, f"{path}:{number}", f"line not understood: {line!r}")
+            return None
+        values[match.group(1)] = match.group(2)
+    missing = [key for key in keys if key not in values]
+    if missing:
+        verdict.record(False, str(path), f"no {', '.join(missing)}")
+        return None
+    return values
+
+
+def step_status(verdict, label, values):
+    # A step that crashed or ran out of time fails whatever its log says
+    status = values["status"]
+    if status == str(TIMEOUT_STATUS):
+        verdict.record(False, label, f"timed out after {values['seconds']} s")
+        return False
+    if status != "0":
+        verdict.record(False, label, f"ended with status {status} after {values['seconds']} s")
+        return False
+    return True
+
+
+def load_metrics(verdict, log_dir):
     metrics = {}
     for path in sorted(log_dir.glob("*.json")):
         try:
             data = json.loads(path.read_text())
         except json.JSONDecodeError as error:
-            raise SystemExit(f"pnr: {path} is not readable: {error}")
+            verdict.record(False, str(path), f"not readable: {error}")
+            continue
         if isinstance(data, dict):
             metrics.update(data)
     return metrics
 
 
-def main():
-    if len(sys.argv) != 3:
-        print("usage: pnr_check.py FLOW_LOG_DIR SIGNOFF_REPORT", file=sys.stderr)
-        return 2
-    log_dir = Path(sys.argv[1])
-    signoff_path = Path(sys.argv[2])
-    lines = []
-    failed = False
-
-    def judge(label, value, passes):
-        nonlocal failed
-        if value is None:
-            lines.append(f"FAIL {label}: not reported")
-            failed = True
-            return
-        verdict = "pass" if passes(value) else "FAIL"
-        failed |= verdict == "FAIL"
-        lines.append(f"{verdict} {label}: {value:g}")
-
+def check_layout(verdict, build, log_dir):
     # Router violations
-    metrics = load_metrics(log_dir)
+    metrics = load_metrics(verdict, log_dir)
     drc = metrics.get("detailedroute__route__drc_errors")
-    judge("router DRC violations", None if drc is None else float(drc), lambda value: value == 0)
+    verdict.judge("router DRC violations", None if drc is None else float(drc), lambda value: value == 0)
 
     # Opens and slack at each corner
-    text = signoff_path.read_text() if signoff_path.is_file() else ""
-    counts = re.findall(r"^wiring_faults (\d+)$", text, re.M)
-    judge("wiring faults (opens, dead ends, rings)", max(map(float, counts)) if counts else None, lambda value: value == 0)
-    for check in ("setup", "hold"):
-        for corner in ("WC", "BC"):
-            match = re.search(rf"^{check}_slack {corner} (\S+)$", text, re.M)
-            value = float(match.group(1)) if match else None
-            if value is not None and abs(value) >= 1e29:
+    for corner in ("WC", "BC"):
+        values = read_keys(verdict, build / f"signoff_{corner}.rpt", ("wiring_faults", "setup_slack", "hold_slack"))
+        if values is None:
+            continue
+        try:
+            faults = float(values["wiring_faults"])
+            slacks = {check: values[f"{check}_slack"].split() for check in ("setup", "hold")}
+            for check, words in slacks.items():
+                if len(words) != 2 or words[0] != corner:
+                    raise ValueError(f"{check} slack is not for {corner}")
+            slacks = {check: float(words[1]) for check, words in slacks.items()}
+        except ValueError as error:
+            verdict.record(False, f"sign-off at {corner}", f"not understood: {error}")
+            continue
+        verdict.judge(f"wiring faults at {corner} (opens, dead ends, rings)", faults, lambda value: value == 0)
+        for check, value in slacks.items():
+            if abs(value) >= 1e29:
                 value = None
-            judge(f"{check} slack at {corner} (ps)", value, lambda slack: slack >= 0)
+            verdict.judge(f"{check} slack at {corner} (ps)", value, lambda slack: slack >= 0)
 
-    report = signoff_path.with_name("pnr_check.txt")
-    report.write_text("\n".join(lines) + "\n")
-    for line in lines:
+
+def check_equivalence(verdict, build):
+    folder = build / "equiv"
+    values = read_keys(verdict, folder / "result.txt", ("step", "top", "stage", "status", "seconds"))
+    if values is None:
+        return
+    label = f"equivalence of the routed {values['top']} and its RTL"
+    if values["stage"] != "proof":
+        verdict.record(False, label, f"stopped at the {values['stage']} with status {values['status']}")
+        return
+    if not step_status(verdict, label, values):
+        return
+    report = folder / "report.json"
+    try:
+        data = json.loads(report.read_text())
+    except (OSError, json.JSONDecodeError) as error:
+        verdict.record(False, label, f"report {report} not readable: {error}")
+        return
+    result = str(data.get("result", data.get("verdict", ""))).lower() if isinstance(data, dict) else ""
+    if result not in ("equivalent", "pass", "passed"):
+        verdict.record(False, label, f"report gives {result or 'no result'}")
+        return
+    verdict.record(True, label, f"equivalent, {values['seconds']} s")
+
+
+def check_gate_test(verdict, build, test):
+    folder = build / "gates"
+    values = read_keys(verdict, folder / "result.txt", ("step", "test", "synthesis_status", "status", "seconds"))
+    if values is None:
+        return
+    label = f"gate-level test {test}"
+    if values["test"] != test:
+        verdict.record(False, label, f"the run was of {values['test']}")
+        return
+    if values["synthesis_status"] not in ("0", "3"):
+        verdict.record(False, label, f"synthesis of the netlist ended with status {values['synthesis_status']}")
+        return
+    if not step_status(verdict, label, values):
+        return
+
+    # The simulator exits 0 on a failed cocotb test, so read the results
+    suite, name = test.split(".", 1)
+    results = folder / "test" / "sim" / suite / "results.xml"
+    try:
+        cases = list(ElementTree.parse(results).iter("testcase"))
+    except (OSError, ElementTree.ParseError) as error:
+        verdict.record(False, label, f"results {results} not readable: {error}")
+        return
+    names = [case.get("name") for case in cases]
+    if names != [name]:
+        verdict.record(False, label, f"results list {', '.join(names) or 'no test'}")
+        return
+    if cases[0].find("failure") is not None or cases[0].find("error") is not None or \
+            cases[0].find("skipped") is not None:
+        verdict.record(False, label, "failed or skipped in results.xml")
+        return
+    log = (folder / "test.log").read_text(errors="replace").splitlines() if (folder / "test.log").is_file() else []
+    closing = log[-1] if log else ""
+    if closing != "1 passed, 0 failed":
+        verdict.record(False, label, f"the runner closed with {closing!r}")
+        return
+    verdict.record(True, label, f"passed on the netlist, {values['seconds']} s with synthesis")
+
+
+def check_reset_x(verdict, build):
+    for design in ("slice", "llc"):
+        folder = build / "reset_x" / design
+        values = read_keys(verdict, folder / "result.txt", ("step", "top", "status", "seconds"))
+        if values is None:
+            continue
+        label = f"reset from X of {values['top']}"
+        if not step_status(verdict, label, values):
+            continue
+        log = (folder / "sim.log").read_text(errors="replace") if (folder / "sim.log").is_file() else ""
+        passes = re.findall(r"^reset_x: PASS (.*)$", log, re.M)
+        if len(passes) != 1 or re.search(r"^(ERROR|FATAL)|^reset_x: FAIL", log, re.M):
+            verdict.record(False, label, "no single PASS line, or an error, in the simulation log")
+            continue
+        verdict.record(True, label, f"{passes[0]}, {values['seconds']} s")
+
+
+def check_steps(verdict, build):
+    path = build / "steps.txt"
+    if not path.is_file():
+        verdict.note(f"{path} is missing, so the steps were run one by one")
+        return
+    seen = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split()
+        if len(words) != 3 or words[0] not in STEPS or not words[1].isdigit():
+            verdict.record(False, f"{path}:{number}", f"line not understood: {line!r}")
+            continue
+        seen.append(words[0])
+        verdict.note(f"step {words[0]} took {words[1]} s, status {words[2]}")
+    if seen != list(STEPS):
+        verdict.record(False, str(path), f"steps run: {' '.join(seen)}")
+
+
+def main():
+    if len(sys.argv) != 4:
+        print("usage: pnr_check.py PNR_BUILD FLOW_LOG_DIR GATE_TEST", file=sys.stderr)
+        return 2
+    build = Path(sys.argv[1])
+    verdict = Verdict()
+
+    check_layout(verdict, build, Path(sys.argv[2]))
+    check_equivalence(verdict, build)
+    check_gate_test(verdict, build, sys.argv[3])
+    check_reset_x(verdict, build)
+    check_steps(verdict, build)
+
+    report = build / "pnr_check.txt"
+    report.write_text("\n".join(verdict.lines) + "\n")
+    for line in verdict.lines:
         print(f"pnr: {line}")
-    print(f"pnr: {'FAILED' if failed else 'passed'}, see {report}")
-    return 1 if failed else 0
+    print(f"pnr: {'FAILED' if verdict.failed else 'passed'}, see {report}")
+    return 1 if verdict.failed else 0
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    try:
+        sys.exit(main())
+    except Exception as error:  # noqa: BLE001
+        print(f"pnr: the check itself failed: {error!r}", file=sys.stderr)
+        sys.exit(1)

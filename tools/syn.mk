@@ -70,15 +70,55 @@ synth-units: $(SYN_PLATFORM_ENV)
 	python3 tools/syn_summary.py --table $(addprefix $(SYN_BUILD)/unit/,$(SYN_UNITS)) | tee $(SYN_BUILD)/units.txt; \
 	if [ -n "$$failed" ]; then echo "synth-units: failed:$$failed" >&2; exit 1; fi
 
-# One slice through synthesis, then the stock flow on laypnr
-# A hook has laypnr keep the virtual port clock aligned with the clock tree.
-pnr: $(PNR_PLATFORM_ENV)
+# Layout sign-off settings
+# The gate-level test is one top-level test of make test, run on a netlist of
+# apl_llc at the testbench's size, because the slice number is a parameter
+# that the slice netlist has built in.
+PNR_GATES_SUITE := transitions
+PNR_GATES_TEST := test_read_unique_rows
+PNR_EQUIV_BUDGET ?= 2400
+PNR_SIM_TIMEOUT ?= 2400
+PNR_STEPS := synth layout signoff equiv gates reset-x
+ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: $(addprefix pnr-,$(PNR_STEPS)) pnr-check
+
+# File list of a netlist with its cell and macro models
+# $(call pnr_netlist_list,netlist,list file)
+pnr_netlist_list = \
+	mkdir -p $(dir $(2)); \
+	{ echo "+incdir+$(abspath rtl/include)"; \
+	  echo "$(abspath $(1))"; \
+	  for model in $(ASAP7_CELL_MODELS) $(abspath $(SYN_MODELS)); do echo "$$model"; done; } >$(2)
+
+# One slice through synthesis, layout and every sign-off check
+# Each step runs even when an earlier check fails, so that one run reports
+# them all; only a failed synthesis or layout stops it.
+pnr:
+	@mkdir -p $(PNR_BUILD); rm -f $(PNR_BUILD)/steps.txt; \
+	for step in $(PNR_STEPS); do \
+	  start=$$(date +%s); status=0; \
+	  $(MAKE) --no-print-directory pnr-$$step || status=$$?; \
+	  echo "$$step $$(($$(date +%s) - start)) $$status" >>$(PNR_BUILD)/steps.txt; \
+	  if [ $$status -ne 0 ] && { [ $$step = synth ] || [ $$step = layout ]; }; then \
+	    echo "pnr: $$step failed with status $$status" >&2; exit $$status; \
+	  fi; \
+	done; \
+	$(MAKE) --no-print-directory pnr-check
+
+# Synthesis of the slice, keeping the stages for the equivalence check
+pnr-synth: $(PNR_PLATFORM_ENV)
 	@source $(PNR_PLATFORM_ENV); \
 	params=$$(echo $$VERILOG_TOP_PARAMS | xargs -n 2 | tr ' ' '=' | xargs); \
 	status=0; \
-	$(call SYN_RUN_WITH,$(PNR_PLATFORM_ENV)) $$DESIGN_NAME $(PNR_BUILD)/synth "rtl/apl_llc.f" "$$params" || status=$$?; \
+	SYN_STAGES=1 $(call SYN_RUN_WITH,$(PNR_PLATFORM_ENV)) $$DESIGN_NAME $(PNR_BUILD)/synth "rtl/apl_llc.f" "$$params" || status=$$?; \
 	if [ $$status -eq 3 ]; then echo "pnr: synthesis misses setup, layout goes on and decides"; \
 	elif [ $$status -ne 0 ]; then exit $$status; fi
+
+# The stock flow on laypnr
+# A hook has laypnr keep the virtual port clock aligned with the clock tree.
+pnr-layout: $(PNR_PLATFORM_ENV)
 	@set -o pipefail; source $(PNR_PLATFORM_ENV); \
 	rm -rf $(PNR_BUILD)/flow; mkdir -p $(PNR_BUILD)/flow; \
 	echo "pnr: stock flow on $$DESIGN_NAME, log in $(PNR_BUILD)/flow.log"; \
@@ -88,8 +128,12 @@ pnr: $(PNR_PLATFORM_ENV)
 	  PRE_FLOORPLAN_TCL=$(abspath tools/pnr_align.tcl) \
 	  NUM_CORES=$$(nproc) \
 	  finish 2>&1 | tee $(abspath $(PNR_BUILD))/flow.log | awk '/^(Running|\[ERROR)/ { print; fflush() }'
+
+# Wires and timing of the routed slice at both corners
+pnr-signoff: $(PNR_PLATFORM_ENV)
 	@source $(PNR_PLATFORM_ENV); \
 	echo "pnr: sign-off of the routed $$DESIGN_NAME"; \
+	rm -f $(PNR_BUILD)/signoff.rpt; \
 	for corner in WC BC; do \
 	  libs=WC_LIB_FILES; [ $$corner = BC ] && libs=BC_LIB_FILES; \
 	  PNR_ODB=$(PNR_BUILD)/flow/$$RESULTS_DIR/6_final.odb \
@@ -99,7 +143,44 @@ pnr: $(PNR_PLATFORM_ENV)
 	    $(LAYPNR) -exit tools/pnr_signoff.tcl >$(PNR_BUILD)/signoff_$$corner.log 2>&1 || \
 	    { echo "pnr: sign-off at $$corner could not run, see $(PNR_BUILD)/signoff_$$corner.log" >&2; exit 1; }; \
 	done; \
-	cat $(PNR_BUILD)/signoff_WC.rpt $(PNR_BUILD)/signoff_BC.rpt >$(PNR_BUILD)/signoff.rpt; \
-	python3 tools/pnr_check.py $(PNR_BUILD)/flow/$$LOG_DIR $(PNR_BUILD)/signoff.rpt
+	cat $(PNR_BUILD)/signoff_WC.rpt $(PNR_BUILD)/signoff_BC.rpt >$(PNR_BUILD)/signoff.rpt
+
+# Routed netlist against the RTL
+pnr-equiv: $(PNR_PLATFORM_ENV)
+	@source $(PNR_PLATFORM_ENV); \
+	params=$$(echo $$VERILOG_TOP_PARAMS | xargs -n 2 | tr ' ' '=' | xargs); \
+	tools/pnr_equiv $$DESIGN_NAME $(PNR_BUILD)/equiv $(PNR_BUILD)/flow/$$RESULTS_DIR/6_final.v \
+	  $(PNR_BUILD)/synth/stages "rtl/apl_llc.f" "$$params" "$${VERILOG_DEFINES//-D/}" "$$WC_LIB_FILES" \
+	  $(PNR_EQUIV_BUDGET)
+
+# apl_llc at the testbench's size, then one top-level test on its netlist
+pnr-gates: $(PNR_PLATFORM_ENV)
+	@rm -rf $(PNR_BUILD)/gates; mkdir -p $(PNR_BUILD)/gates; \
+	start=$$(date +%s); synth_status=0; test_status=not_run; \
+	$(call SYN_RUN_WITH,$(PNR_PLATFORM_ENV)) apl_llc $(PNR_BUILD)/gates/synth "rtl/apl_llc.f" "$(SYN_UNIT_PARAMS)" || synth_status=$$?; \
+	if [ $$synth_status -eq 0 ] || [ $$synth_status -eq 3 ]; then \
+	  $(call pnr_netlist_list,$(PNR_BUILD)/gates/synth/apl_llc.v,$(PNR_BUILD)/gates/netlist.f); \
+	  echo "pnr: $(PNR_GATES_SUITE).$(PNR_GATES_TEST) on the apl_llc netlist"; \
+	  test_status=0; \
+	  $(PYTHON) dv/run_tests.py $(PNR_GATES_SUITE) --netlist $(PNR_BUILD)/gates/netlist.f \
+	    --filter '\.$(PNR_GATES_TEST)$$' --timeout $(PNR_SIM_TIMEOUT) --jobs 1 \
+	    --build $(PNR_BUILD)/gates/test --wrapper tools/sim_cocotb_gates 2>&1 | tee $(PNR_BUILD)/gates/test.log || test_status=$$?; \
+	fi; \
+	{ echo "step gate_test"; echo "test $(PNR_GATES_SUITE).$(PNR_GATES_TEST)"; \
+	  echo "synthesis_status $$synth_status"; echo "status $$test_status"; \
+	  echo "seconds $$(($$(date +%s) - start))"; } >$(PNR_BUILD)/gates/result.txt
+
+# Reset from unknown state, on the routed slice and on the apl_llc netlist
+pnr-reset-x: $(PNR_PLATFORM_ENV)
+	@source $(PNR_PLATFORM_ENV); \
+	$(call pnr_netlist_list,$(PNR_BUILD)/flow/$$RESULTS_DIR/6_final.v,$(PNR_BUILD)/reset_x/slice.f); \
+	$(call pnr_netlist_list,$(PNR_BUILD)/gates/synth/apl_llc.v,$(PNR_BUILD)/reset_x/llc.f); \
+	tools/pnr_reset_x apl_reset_x_slice_tb $(PNR_BUILD)/reset_x/slice.f $(PNR_BUILD)/reset_x/slice $(PNR_SIM_TIMEOUT); \
+	tools/pnr_reset_x apl_reset_x_llc_tb $(PNR_BUILD)/reset_x/llc.f $(PNR_BUILD)/reset_x/llc $(PNR_SIM_TIMEOUT)
+
+# One verdict from every report
+pnr-check: $(PNR_PLATFORM_ENV)
+	@source $(PNR_PLATFORM_ENV); \
+	python3 tools/pnr_check.py $(PNR_BUILD) $(PNR_BUILD)/flow/$$LOG_DIR $(PNR_GATES_SUITE).$(PNR_GATES_TEST)
 
 .DEFAULT_GOAL := $(syn_default_goal)

@@ -93,8 +93,12 @@ foreach sdc_file [dict get $settings sdc] {
   read_sdc $sdc_file
 }
 
-# Synthesize
-synthesize -effort [dict get $settings effort]
+# Synthesize, keeping the inner stages for an equivalence check if asked
+set synth_words [list -effort [dict get $settings effort]]
+if {[dict exists $settings stages] && [dict get $settings stages] ne ""} {
+  lappend synth_words -stages [dict get $settings stages]
+}
+synthesize {*}$synth_words
 
 # Write the netlist and reports
 write_netlist $out/$top.v
