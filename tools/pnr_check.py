@@ -7,7 +7,7 @@ import sys
 import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
-STEPS = ("synth", "layout", "signoff", "equiv", "gates", "reset-x")
+STEPS = ("synth", "layout", "signoff", "gates", "reset-x", "equiv")
 TIMEOUT_STATUS = 124
 
 
@@ -113,17 +113,18 @@ def check_equivalence(verdict, build):
         return
     if not step_status(verdict, label, values):
         return
-    report = folder / "report.json"
-    try:
-        data = json.loads(report.read_text())
-    except (OSError, json.JSONDecodeError) as error:
-        verdict.record(False, label, f"report {report} not readable: {error}")
-        return
-    result = str(data.get("result", data.get("verdict", ""))).lower() if isinstance(data, dict) else ""
-    if result not in ("equivalent", "pass", "passed"):
-        verdict.record(False, label, f"report gives {result or 'no result'}")
-        return
-    verdict.record(True, label, f"equivalent, {values['seconds']} s")
+    for job in ("layout", "rtl"):
+        report = folder / job / "report.json"
+        try:
+            data = json.loads(report.read_text())
+        except (OSError, json.JSONDecodeError) as error:
+            verdict.record(False, label, f"report {report} not readable: {error}")
+            return
+        result = data.get("verdict") if isinstance(data, dict) else None
+        if result != "EQUIVALENT" or data.get("exit_code") != 0:
+            verdict.record(False, label, f"{report} gives {result or 'no verdict'}")
+            return
+    verdict.record(True, label, f"equivalent through the synthesized netlist, {values['seconds']} s")
 
 
 def check_gate_test(verdict, build, test):

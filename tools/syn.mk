@@ -78,7 +78,7 @@ PNR_GATES_SUITE := transitions
 PNR_GATES_TEST := test_read_unique_rows
 PNR_EQUIV_BUDGET ?= 2400
 PNR_SIM_TIMEOUT ?= 2400
-PNR_STEPS := synth layout signoff equiv gates reset-x
+PNR_STEPS := synth layout signoff gates reset-x equiv
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
@@ -149,8 +149,8 @@ pnr-signoff: $(PNR_PLATFORM_ENV)
 pnr-equiv: $(PNR_PLATFORM_ENV)
 	@source $(PNR_PLATFORM_ENV); \
 	params=$$(echo $$VERILOG_TOP_PARAMS | xargs -n 2 | tr ' ' '=' | xargs); \
-	tools/pnr_equiv $$DESIGN_NAME $(PNR_BUILD)/equiv $(PNR_BUILD)/flow/$$RESULTS_DIR/6_final.v \
-	  $(PNR_BUILD)/synth/stages "rtl/apl_llc.f" "$$params" "$${VERILOG_DEFINES//-D/}" "$$WC_LIB_FILES" \
+	tools/pnr_equiv $$DESIGN_NAME $(PNR_BUILD)/equiv $(PNR_BUILD)/synth/$$DESIGN_NAME.v $(PNR_BUILD)/synth/stages \
+	  $(PNR_BUILD)/flow/$$RESULTS_DIR/6_final.v "rtl/apl_llc.f" "$$params" "$${VERILOG_DEFINES//-D/}" "$$WC_LIB_FILES" \
 	  $(PNR_EQUIV_BUDGET)
 
 # apl_llc at the testbench's size, then one top-level test on its netlist
