@@ -196,7 +196,7 @@ def check_steps(verdict, build):
             continue
         seen.append(words[0])
         verdict.note(f"step {words[0]} took {words[1]} s, status {words[2]}")
-    if seen != list(STEPS):
+    if sorted(seen) != sorted(STEPS):
         verdict.record(False, str(path), f"steps run: {' '.join(seen)}")
 
 

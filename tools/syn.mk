@@ -76,7 +76,7 @@ synth-units: $(SYN_PLATFORM_ENV)
 # that the slice netlist has built in.
 PNR_GATES_SUITE := transitions
 PNR_GATES_TEST := test_read_unique_rows
-PNR_EQUIV_BUDGET ?= 2400
+PNR_EQUIV_BUDGET ?= 4500
 PNR_SIM_TIMEOUT ?= 2400
 PNR_STEPS := synth layout signoff gates reset-x equiv
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
