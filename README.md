@@ -70,7 +70,7 @@ You need the programs listed in [Tools](tools/README.rst), which also says which
 | `make formal` | The SymbiYosys proofs of `dv/formal/` (see [Test plan](doc/test_plan.rst), Formal) |
 | `make coverage` | Chosen suites on Verilator with line and branch coverage, merged and reported per unit with the cover points of the test plan (see [Test plan](doc/test_plan.rst), Coverage) |
 | `make model` | The Murphi models of the protocol and the tag pipeline (outside CI, see [Model checks](doc/model_check.rst)) |
-| `make synth`, `make synth-units`, `make pnr` | Synthesis of the full design, synthesis of each unit, and layout of one slice (outside CI, see [Synthesis and layout](tools/syn.rst)) |
+| `make synth`, `make synth-units`, `make pnr` | Synthesis of the full design, synthesis of each unit, and layout of one slice with its sign-off checks: timing at both corners, equivalence of the routed netlist and the RTL, one top-level test on a netlist and reset from an unknown state (outside CI, see [Synthesis and layout](tools/syn.rst)) |
 
 The file lists are `rtl/apl_llc.f` for the design and `rtl/sim.f` for the RAM macro models used in simulation. Define `APL_SYNTH_MACROS` to tile the ASAP7 SRAM macros in the RAM wrappers instead of behavioral arrays. [Test plan](doc/test_plan.rst) describes the stash tests, the grid workload, the proofs and the coverage run.
 
@@ -108,8 +108,12 @@ Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthes
 | Full default design, 8 slices of 2 MiB | 3.17 million cells (534,716 registers), no latch, setup met with 16 ps to spare by the layout estimate at the slow corner, and by +368.7 ps (slow) and +872.0 ps (fast) in the corner timing of the netlist, hold +31.2 ps (slow) and -21.4 ps (fast, left to layout to repair); -263.6 ps with ideal clocks and wires by fan-out alone (see the known issues) | `make synth` |
 | One slice at 256 KiB | setup met by the layout estimate (+8 ps), +211.4 ps (slow) and +798.1 ps (fast) in corner timing; worst ideal-clock slack -157.6 ps, on the quota input port's budget into the tracker allocation, a path that is register to register in the full design | `make synth-unit UNIT=apl_slice` |
 | Tag pipeline at 256 KiB | worst ideal-clock slack -65.6 ps, in the write-queue bypass of the directory | `make synth-unit UNIT=apl_tagpipe` |
+| One slice at 256 KiB, routed | every net routed (437,976), 0 router DRC violations, setup slack +126.4 ps (slow) and +751.4 ps (fast), hold slack +41.6 ps (slow) and +8.1 ps (fast) | `make pnr` |
+| Routed slice against its RTL | equivalent, through the synthesized netlist, with the 100 RAM macros compared at their pins | `make pnr` (`pnr-equiv`) |
+| Gate-level test on `apl_llc` at the test size | no result yet (see the known issues) | `make pnr` (`pnr-gates`) |
+| Reset from an unknown state, every register starting unknown | every control output known in the 1,200 cycles after reset, on the routed slice and on the `apl_llc` netlist | `make pnr` (`pnr-reset-x`) |
 
-`make synth` ran on the RTL of this landing. The two unit runs were made on it without two of its changes: the holder's directory update that a damaged way now drops (a few gates in `apl_tagpipe_decide`) and the separate drop event of a relocation's old way (one more port from the tag pipeline to the occupancy counters). `make synth-units` was not run on all units for this landing. `make pnr` was not run on this RTL. Its last run, on the RTL of an earlier landing, routed one slice of 256 KiB with every net routed, 0 router DRC violations, setup slack +130 ps (slow) and +732 ps (fast) and hold slack +41 ps (slow) and +6.8 ps (fast).
+`make synth` ran on the RTL of this landing. The two unit runs were made on it without two of its changes: the holder's directory update that a damaged way now drops (a few gates in `apl_tagpipe_decide`) and the separate drop event of a relocation's old way (one more port from the tag pipeline to the occupancy counters). `make synth-units` was not run on all units for this landing. `make pnr` ran on the RTL of this landing, on a machine that other runs kept busy, in about 2.5 hours, of which layout took 99 minutes. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
 
 ## Known issues
 
@@ -124,9 +128,9 @@ Missed targets (second attempt, so each stands with its best figure):
 
 The hit target is met on the landed RTL (91.4% and 92.9%), but by a small margin in slice 0, which measured between 89.4% and 92.3% on the RTL states of this work.
 
-Features not built yet:
+Checks without a result yet:
 
-* `make pnr` does not yet run the equivalence check, the gate-level test or the reset-from-unknown check.
+* The gate-level test of `make pnr` (`test_transitions.test_read_unique_rows` on the `apl_llc` netlist at the test size) was started in the run above, but had not finished when these figures were written, so `make pnr` has not yet given its verdict on this RTL. Every other check of that run passed. The runner and the netlist's file list were tried on the RTL beforehand and read a failed test as a failure.
 
 Weaknesses found and not yet mended:
 
