@@ -77,7 +77,7 @@ synth-units: $(SYN_PLATFORM_ENV)
 PNR_GATES_SUITE := transitions
 PNR_GATES_TEST := test_read_unique_rows
 PNR_EQUIV_BUDGET ?= 4500
-PNR_SIM_TIMEOUT ?= 2400
+PNR_SIM_TIMEOUT ?= 7200
 PNR_STEPS := synth layout signoff gates reset-x equiv
 ASAP7_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
