@@ -110,7 +110,7 @@ Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthes
 | Tag pipeline at 256 KiB | worst ideal-clock slack -65.6 ps, in the write-queue bypass of the directory | `make synth-unit UNIT=apl_tagpipe` |
 | One slice at 256 KiB, routed | every net routed (437,976), 0 router DRC violations, setup slack +126.4 ps (slow) and +751.4 ps (fast), hold slack +41.6 ps (slow) and +8.1 ps (fast) | `make pnr` |
 | Routed slice against its RTL | equivalent, through the synthesized netlist, with the 100 RAM macros compared at their pins | `make pnr` (`pnr-equiv`) |
-| Gate-level test on `apl_llc` at the test size | no result yet (see the known issues) | `make pnr` (`pnr-gates`) |
+| Gate-level test on `apl_llc` at the test size | no verdict, time limit reached (see the known issues) | `make pnr` (`pnr-gates`) |
 | Reset from an unknown state, every register starting unknown | every control output known in the 1,200 cycles after reset, on the routed slice and on the `apl_llc` netlist | `make pnr` (`pnr-reset-x`) |
 
 `make synth` ran on the RTL of this landing. The two unit runs were made on it without two of its changes: the holder's directory update that a damaged way now drops (a few gates in `apl_tagpipe_decide`) and the separate drop event of a relocation's old way (one more port from the tag pipeline to the occupancy counters). `make synth-units` was not run on all units for this landing. `make pnr` ran on the RTL of this landing, on a machine that other runs kept busy, in about 2.5 hours, of which layout took 99 minutes. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
@@ -130,7 +130,7 @@ The hit target is met on the landed RTL (91.4% and 92.9%), but by a small margin
 
 Checks without a result yet:
 
-* The gate-level test of `make pnr` (`test_transitions.test_read_unique_rows` on the `apl_llc` netlist at the test size) was started in the run above, but had not finished when these figures were written, so `make pnr` has not yet given its verdict on this RTL. Every other check of that run passed. The runner and the netlist's file list were tried on the RTL beforehand and read a failed test as a failure.
+* The gate-level test of `make pnr` (`test_transitions.test_read_unique_rows` on the `apl_llc` netlist at the test size) has no verdict on this RTL. Its run passed the rows I, S{} and S{X} in the first 19 minutes (3.8 of the 10.3 us that it simulates) but runs into its time limit of 2,400 s, which is now 7,200 s. Every other check of that run passed. The runner and the netlist's file list were tried on the RTL beforehand and read a failed test as a failure.
 
 Weaknesses found and not yet mended:
 
