@@ -102,21 +102,18 @@ Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every s
 | No fill or stash writes a way outside the mask or a way busy with another tracker | full proof, 8 sets of 16 ways, with and without ECC | `make formal` (`tagpipe_mask`, `tagpipe_mask_ecc`) |
 | Mutation rows caught | 28 of 30 killed, 2 waived (see the known issues) | `make mutants` |
 
-Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)).
+Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). The runs below were made on two RTL states: the slice run on the RTL of this landing, and the others on the RTL of the previous landing, before the changes to the trackers, the memory port, the slice boundary and the shared one-hot pick.
 
-| Run | Figure | Measured by |
-| --- | --- | --- |
-| Full default design, 8 slices of 2 MiB | 3.17 million cells (534,716 registers), no latch, setup met with 16 ps to spare by the layout estimate at the slow corner, and by +368.7 ps (slow) and +872.0 ps (fast) in the corner timing of the netlist, hold +31.2 ps (slow) and -21.4 ps (fast, left to layout to repair); -263.6 ps with ideal clocks and wires by fan-out alone (see the known issues) | `make synth` |
-| One slice at 256 KiB | setup met by the layout estimate (+8 ps), +211.4 ps (slow) and +798.1 ps (fast) in corner timing; worst ideal-clock slack -157.6 ps, on the quota input port's budget into the tracker allocation, a path that is register to register in the full design | `make synth-unit UNIT=apl_slice` |
-| Tag pipeline at 256 KiB | worst ideal-clock slack -65.6 ps, in the write-queue bypass of the directory | `make synth-unit UNIT=apl_tagpipe` |
-| One slice at 256 KiB, routed | every net routed (437,976), 0 router DRC violations, setup slack +126.4 ps (slow) and +751.4 ps (fast), hold slack +41.6 ps (slow) and +8.1 ps (fast) | `make pnr` |
-| Routed slice against its RTL | equivalent, through the synthesized netlist, with the 100 RAM macros compared at their pins | `make pnr` (`pnr-equiv`) |
-| Gate-level test on `apl_llc` at the test size | no verdict, time limit reached (see the known issues) | `make pnr` (`pnr-gates`) |
-| Reset from an unknown state, every register starting unknown | every control output known in the 1,200 cycles after reset, on the routed slice and on the `apl_llc` netlist | `make pnr` (`pnr-reset-x`) |
+| Run | RTL | Figure | Measured by |
+| --- | --- | --- | --- |
+| One slice at 256 KiB | this landing | 342,086 cells (66,545 registers), no latch, setup met by the layout estimate (+7.0 ps), +380.5 ps (slow) and +936.0 ps (fast) in corner timing, hold +31.7 ps (slow) and -21.0 ps (fast, left to layout to repair); worst ideal-clock slack -178.5 ps, from the partition counts to the grant wait registers of the tracker allocation (see the known issues) | `make synth-unit UNIT=apl_slice` |
+| Full default design, 8 slices of 2 MiB | previous landing | 3.17 million cells (534,716 registers), no latch, setup met with 16 ps to spare by the layout estimate at the slow corner, and by +368.7 ps (slow) and +872.0 ps (fast) in the corner timing of the netlist, hold +31.2 ps (slow) and -21.4 ps (fast, left to layout to repair); -263.6 ps with ideal clocks and wires by fan-out alone | `make synth` |
+| One slice at 256 KiB, routed | previous landing | every net routed (437,976), 0 router DRC violations, setup slack +126.4 ps (slow) and +751.4 ps (fast), hold slack +41.6 ps (slow) and +8.1 ps (fast) | `make pnr` |
+| Routed slice against its RTL | previous landing | equivalent, through the synthesized netlist, with the 100 RAM macros compared at their pins | `make pnr` (`pnr-equiv`) |
+| Gate-level test on `apl_llc` at the test size | previous landing | no verdict, time limit reached (see the known issues) | `make pnr` (`pnr-gates`) |
+| Reset from an unknown state, every register starting unknown | previous landing | every control output known in the 1,200 cycles after reset, on the routed slice and on the `apl_llc` netlist | `make pnr` (`pnr-reset-x`) |
 
-`make synth` ran on the RTL of this landing. The two unit runs were made on it without two of its changes: the holder's directory update that a damaged way now drops (a few gates in `apl_tagpipe_decide`) and the separate drop event of a relocation's old way (one more port from the tag pipeline to the occupancy counters). `make synth-units` was not run on all units for this landing. The lost-line counts per partition and the picks built from `apl_low_one_hot` came after these runs, and no synthesis has run on them yet. `make pnr` was not run on this RTL. Its last run, on the RTL of an earlier landing, routed one slice of 256 KiB with every net routed, 0 router DRC violations, setup slack +130 ps (slow) and +732 ps (fast) and hold slack +41 ps (slow) and +6.8 ps (fast).
-
-The rows above were measured on the landed RTL before the timing changes to the memory port and the slice boundary. These changes select the writeback buffer's and the pending-write table's next offers by the late claim, keep the buffer's cancel stage one-hot, enter a poisoned line into its table a cycle after the buffer write, and register the quota configuration at the slice boundary, so a quota write takes effect in the tracker allocation one cycle later (within the four cycles that the specification allows). `make synth-unit UNIT=apl_slice` on the landed RTL just before them gave -161.6 ps with ideal clocks, on the quota input port's budget, and the other negative paths ended at the poisoned-line insert (-72.4 ps), at the pending-write table's issue order from the buffer's cancel stage (-29.3 ps), in the memory read queue (-18.1 ps) and at the write data of the data array (-15.5 ps). The free-entry pick was not negative in that run. `make synth` and `make synth-units` have not been run on the RTL with these changes yet, so the table does not show their effect.
+`make synth`, `make synth-units` and `make pnr` were not run on the RTL of this landing. The layout run above took about 2.5 hours on a machine that other runs kept busy, of which layout took 99 minutes. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
 
 ## Known issues
 
@@ -133,7 +130,7 @@ Missed targets (third attempt, so each stands with its best figure):
   * Branches of `apl_regs` in the reduced build: 78.8%. Error injection, fence clearing and the ECC error records are built without ECC but cannot be reached, and the error count is never driven to its limit.
   * Branches of `apl_trk` in the reduced build: 89.0%. RetryAck and CreditGrant need the quotas and stash offers need the stash engine, which that build leaves out while their logic is still built.
   * Branches of `apl_regs` in slice 1: 78.6%. No suite of the coverage run makes a protocol error, a double-bit data error or a full poisoned-line table in slice 1, so the error reporter of that slice never builds those records.
-* Timing with ideal clocks and wires by fan-out: on the landed RTL the full design misses 480 MHz by 263.6 ps (`make synth`), on the path from the S4 operation register of the tag pipeline (a writeback buffer claim) to the free-entry pick of the memory port (`mem_free_id_q` in `apl_mem_wbb`). The layout estimate and the corner timing meet the clock. The changes to the memory port and the slice boundary described under the synthesis table take the claim, the poisoned-line insert and the quota off these paths, but they have not been measured by `make synth` or `make synth-units` yet. The negative paths in the memory read queue and the data array (`make synth-unit UNIT=apl_slice`, -18.1 ps and -15.5 ps) lie outside these changes.
+* Timing with ideal clocks and wires by fan-out: one slice of this landing misses 480 MHz by 178.5 ps (`make synth-unit UNIT=apl_slice`), on 22 register groups. The worst paths run from the partition counts of the tracker allocation to its grant wait and count registers (-178.5 ps and -167.0 ps), from the S4 operation register of the tag pipeline (a writeback buffer claim) to the buffer's free-entry pick (`mem_free_id_q` in `apl_mem_wbb`, -166.7 ps), from the read queue of the memory port to its read line table (-121.2 ps) and from the S1 operation register to the tracker CAM's tail result (-99.8 ps). The layout estimate and the corner timing meet the clock. This work selected the buffer's and the pending-write table's next offers by the late claim, delayed the poisoned-line insert by a cycle and registered the quota at the slice boundary, which took the quota port and the poisoned-line insert off the list, but the free-entry pick stays negative in this view, and the partition count logic now leads it. This is the second attempt at these paths. `make synth` and `make synth-units` were not run on this RTL, so the full design's ideal-clock figure on it is not known (-263.6 ps on the previous landing).
 
 The hit target is met on the landed RTL (91.5% and 91.0%), but by a small margin, and slice 0 measured between 89.3% and 92.3% on the RTL states of this and the previous work (89.3% with the AR cut described above, which does not touch hits).
 
@@ -147,7 +144,7 @@ The table below repeats the three `test_perf` figures on two more seeds (`APL_PE
 
 Checks without a result yet:
 
-* The gate-level test of `make pnr` (`test_transitions.test_read_unique_rows` on the `apl_llc` netlist at the test size) has no verdict on this RTL. Its run passed the rows I, S{} and S{X} in the first 19 minutes (3.8 of the 10.3 us that it simulates) but runs into its time limit of 2,400 s, which is now 7,200 s. Every other check of that run passed. The runner and the netlist's file list were tried on the RTL beforehand and read a failed test as a failure.
+* The gate-level test of `make pnr` (`test_transitions.test_read_unique_rows` on the `apl_llc` netlist at the test size) had no verdict on the RTL of the previous landing. Its run passed the rows I, S{} and S{X} in the first 19 minutes (3.8 of the 10.3 us that it simulates) but runs into its time limit of 2,400 s, which is now 7,200 s. Every other check of that run passed. The runner and the netlist's file list were tried on the RTL beforehand and read a failed test as a failure. `make pnr` has not run from start to end with its present order of steps, and its sign-off checks ran on the RTL of the previous landing only. On this machine the whole of `make pnr` takes about 1.5 to 2 hours when the machine is idle, so it was not run again on this landing.
 
 Weaknesses found and not yet mended:
 
