@@ -89,12 +89,12 @@ Each figure below names the make target that measured it. Tests run two slices o
 | Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.04 / 15.02 cycles = 1.002 | `make test` (`test_isolation.test_isolation`) |
 | Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads over 8 grids | `make test` (`test_stash_grid.test_stash_grid`) |
 
-Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The three `test_perf` figures, the two isolation figures and the grid figure above were measured on the RTL of this landing with the perf, isolation and stash_grid suites, not with a whole `make test` run. The last whole `make test` run, on the RTL of the previous landing, passed 253 tests, skipped 7 that do not apply to the reduced build (each with its reason) and listed 2 known failures. `.ci/run` on a clean clone with an empty HOME took 1,071 s on this 8-core machine, against an aim of half an hour for the six CI targets.
+Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above come from the last `make test` run, on the RTL of this landing, which passed 265 tests, skipped 9 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed 2 known failures. `make test` also runs the placement check of the reference model on hand-made placements before the suites. CI_TIME_SENTENCE
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
-| Line coverage of the RTL, at least 90% | 99.6% merged (2,472 of 2,483), 99.3% in the default build, 96.5% in the reduced build, 99.5% in slice 0 and 99.2% in slice 1, every unit at 90.3% or more in each of them | `make coverage` |
-| Branch coverage of the RTL, at least 90% | 98.7% merged (861 of 872) with every unit at 90.9% or more, 97.8% in the default build, 92.9% in the reduced build, 97.3% in slice 0 and 97.3% in slice 1; the shared pieces in both builds and both slices, `apl_regs` and `apl_trk` in the reduced build and `apl_regs` in slice 1 miss 90% (see the known issues) | `make coverage` |
+| Line coverage of the RTL, at least 90% | 99.6% merged (2,512 of 2,523), 99.3% in the default build, 96.6% in the reduced build, 99.5% in slice 0 and 99.0% in slice 1, every unit at 90.3% or more in each of them but `apl_regs` in slice 1 (86.8%, see the known issues) | `make coverage` |
+| Branch coverage of the RTL, at least 90% | 99.0% merged (887 of 896) with every unit at 95.5% or more, 98.1% in the default build, 93.5% in the reduced build, 97.3% in slice 0 and 97.3% in slice 1; the shared pieces in both builds and both slices, `apl_regs` in the reduced build and `apl_regs` in slice 1 miss 90% (see the known issues) | `make coverage` |
 | Cover points of the test plan | 73 of 73 hit | `make coverage` |
 | No two trackers hold one line | full proof, 8 trackers, 4 sets, assuming the victim relation of the next row | `make formal` (`trk_holder`) |
 | A victim is never a held line or another tracker's victim, on the trackers and the tag pipeline together | bounded proof, 14 cycles, 8 trackers, 8 sets of 4 ways | `make formal` (`trk_victim`) |
@@ -128,8 +128,8 @@ Missed targets (third attempt, so each stands with its best figure):
 * Coverage shortfalls of single builds and slices (`make coverage`), against 90% for each. Every merged figure meets the target.
   * Branches of the shared pieces in `rtl/common`: 85.7% in each build and 85.0% in each slice. The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, never holds more than two flits in the top-level suites, so its RAM path is not taken there. The FIFO unit suite takes it, which brings the merged figure to 100%.
   * Branches of `apl_regs` in the reduced build: 78.8%. Error injection, fence clearing and the ECC error records are built without ECC but cannot be reached, and the error count is never driven to its limit.
-  * Branches of `apl_trk` in the reduced build: 89.0%. RetryAck and CreditGrant need the quotas and stash offers need the stash engine, which that build leaves out while their logic is still built.
   * Branches of `apl_regs` in slice 1: 78.6%. No suite of the coverage run makes a protocol error, a double-bit data error or a full poisoned-line table in slice 1, so the error reporter of that slice never builds those records.
+  * Lines of `apl_regs` in slice 1: 86.8%. No suite of the coverage run makes a data ECC error in slice 1 on this RTL, so the data error record of that slice's error reporter is never built. A coverage run with the same suites on an RTL state of this work before the tracker and memory port changes were merged reached 92.1% there. The cause of the drop was not looked into.
 * Timing with ideal clocks and wires by fan-out: one slice of this landing misses 480 MHz by 178.5 ps (`make synth-unit UNIT=apl_slice`), on 22 register groups. The worst paths run from the partition counts of the tracker allocation to its grant wait and count registers (-178.5 ps and -167.0 ps), from the S4 operation register of the tag pipeline (a writeback buffer claim) to the buffer's free-entry pick (`mem_free_id_q` in `apl_mem_wbb`, -166.7 ps), from the read queue of the memory port to its read line table (-121.2 ps) and from the S1 operation register to the tracker CAM's tail result (-99.8 ps). The layout estimate and the corner timing meet the clock. This work selected the buffer's and the pending-write table's next offers by the late claim, delayed the poisoned-line insert by a cycle and registered the quota at the slice boundary, which took the quota port and the poisoned-line insert off the list, but the free-entry pick stays negative in this view, and the partition count logic now leads it. This is the second attempt at these paths. `make synth` and `make synth-units` were not run on this RTL, so the full design's ideal-clock figure on it is not known (-263.6 ps on the previous landing).
 
 The hit target is met on the landed RTL (91.5% and 91.0%), but by a small margin, and slice 0 measured between 89.3% and 92.3% on the RTL states of this and the previous work (89.3% with the AR cut described above, which does not touch hits).
