@@ -1008,8 +1008,8 @@ Results
 -------
 
 The tables give the figures of ``make coverage`` over the suites above, after
-the exclusions. The exclusions remove 49 lines and 14 branches. Every cover
-point was reached (73 of 73).
+the exclusions, from the ``make coverage`` run of ``.ci/run`` on the RTL of
+this landing. Every cover point was reached (73 of 73).
 
 .. list-table:: Line and branch coverage merged over every suite, make coverage
    :header-rows: 1
@@ -1056,40 +1056,40 @@ point was reached (73 of 73).
      - 30 of 30
      - 100.0%
    * - mem
-     - 383 of 383
+     - 396 of 396
      - 100.0%
-     - 160 of 160
+     - 166 of 166
      - 100.0%
    * - regs
      - 265 of 267
      - 99.3%
-     - 79 of 80
-     - 98.8%
+     - 80 of 80
+     - 100.0%
    * - stash
      - 83 of 85
      - 97.6%
-     - 20 of 22
-     - 90.9%
+     - 21 of 22
+     - 95.5%
    * - tagpipe
-     - 266 of 266
+     - 269 of 269
      - 100.0%
      - 94 of 94
      - 100.0%
    * - top
-     - 5 of 5
+     - 10 of 10
      - 100.0%
-     - 6 of 6
+     - 8 of 8
      - 100.0%
    * - trk
-     - 516 of 518
+     - 535 of 537
      - 99.6%
-     - 162 of 164
-     - 98.8%
+     - 178 of 180
+     - 98.9%
    * - all
-     - 2,472 of 2,483
+     - 2,512 of 2,523
      - 99.6%
-     - 861 of 872
-     - 98.7%
+     - 887 of 896
+     - 99.0%
 
 .. list-table:: Coverage of each scope, make coverage
    :header-rows: 1
@@ -1100,28 +1100,28 @@ point was reached (73 of 73).
      - Branch coverage
      - Units below 90%
    * - merged
-     - 99.6% (2,472 of 2,483)
-     - 98.7% (861 of 872)
+     - 99.6% (2,512 of 2,523)
+     - 99.0% (887 of 896)
      - none
    * - default
-     - 99.3% (2,465 of 2,483)
-     - 97.8% (853 of 872)
+     - 99.3% (2,505 of 2,523)
+     - 98.1% (879 of 896)
      - common branches 85.7%
    * - reduced
-     - 96.5% (2,241 of 2,322)
-     - 92.9% (764 of 822)
-     - common branches 85.7%, regs branches 78.8%, trk branches 89.0%
+     - 96.6% (2,281 of 2,362)
+     - 93.5% (791 of 846)
+     - common branches 85.7%, regs branches 78.8%
    * - slice0
-     - 99.5% (2,237 of 2,249)
-     - 97.3% (782 of 804)
+     - 99.5% (2,277 of 2,289)
+     - 97.3% (806 of 828)
      - common branches 85.0%
    * - slice1
-     - 99.2% (2,230 of 2,249)
-     - 97.3% (782 of 804)
-     - common branches 85.0%, regs branches 78.6%
+     - 99.0% (2,266 of 2,289)
+     - 97.3% (806 of 828)
+     - common branches 85.0%, regs branches 78.6%, regs lines 86.8%
    * - units
-     - 99.8% (943 of 945)
-     - 99.7% (335 of 336)
+     - 99.8% (959 of 961)
+     - 99.7% (341 of 342)
      - not judged
 
 Every shortfall of a scope is listed in ``dv/known_failures.txt`` with its
@@ -1134,12 +1134,12 @@ reason:
 * apl_regs in the reduced build: error injection, fence clearing and the ECC
   error records are built but need ECC to be reached, and the error count is
   never driven to its limit,
-* apl_trk in the reduced build: RetryAck and CreditGrant need the quotas, and
-  stash offers need the stash engine, both of which the reduced build leaves
-  out while their logic is still built,
 * apl_regs in slice 1: no chosen suite makes a protocol error, a double-bit
   data error or a full poisoned-line table in slice 1, so the error reporter
-  of that slice never builds those records.
+  of that slice never builds those records. On the RTL of this landing no
+  data ECC error of the coverage run lands in slice 1 either, so its lines
+  miss the target too (86.8%), where an earlier state of the same work
+  reached 92.1% with the same suites. The cause was not looked into.
 
 The lines and branches that no chosen suite reaches in the merged data are
 these, by unit:
