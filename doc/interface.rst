@@ -1904,7 +1904,10 @@ the tracker, so a slice has at most one read outstanding per ARID, and AWID is
 the writeback buffer entry.
 
 The slice reads memory only for a miss of ReadShared, ReadUnique or
-CleanUnique whose line it cannot take from the writeback buffer. It writes
+CleanUnique whose line it cannot take from the writeback buffer. A written
+line can be taken from its entry until a later write takes that entry, which
+shows at the port as an AW with the same AWID, so a miss of the line can be
+filled with no AXI read even after the write's B response. It writes
 memory only when it evicts a dirty line, and for a CleanShared or
 CleanInvalid of a line with dirty data, whether a hart sent it or a partition
 flush issued it. A WriteBack, a Stash or a forwarded read never writes memory
