@@ -94,17 +94,35 @@ pnr_netlist_list = \
 
 # One slice through synthesis, layout and every sign-off check
 # Each step runs even when an earlier check fails, so that one run reports
-# them all; only a failed synthesis or layout stops it.
-pnr:
+# them all; only a failed synthesis or layout stops it. The gate-level test
+# needs neither, so it runs beside them, with its output in gates.log, and
+# the reset and equivalence checks wait for it.
+pnr: $(PNR_PLATFORM_ENV)
 	@mkdir -p $(PNR_BUILD); rm -f $(PNR_BUILD)/steps.txt; \
-	for step in $(PNR_STEPS); do \
-	  start=$$(date +%s); status=0; \
-	  $(MAKE) --no-print-directory pnr-$$step || status=$$?; \
-	  echo "$$step $$(($$(date +%s) - start)) $$status" >>$(PNR_BUILD)/steps.txt; \
-	  if [ $$status -ne 0 ] && { [ $$step = synth ] || [ $$step = layout ]; }; then \
-	    echo "pnr: $$step failed with status $$status" >&2; exit $$status; \
+	pnr_step() { \
+	  local start=$$(date +%s) status=0; \
+	  $(MAKE) --no-print-directory pnr-$$1 || status=$$?; \
+	  echo "$$1 $$(($$(date +%s) - start)) $$status" >>$(PNR_BUILD)/steps.txt; \
+	  return $$status; \
+	}; \
+	pnr_stop() { \
+	  local child; \
+	  for child in $$(pgrep -P $$1); do pnr_stop $$child; done; \
+	  kill $$1 2>/dev/null || true; \
+	}; \
+	echo "pnr: gate-level test started beside layout, log in $(PNR_BUILD)/gates.log"; \
+	pnr_step gates >$(PNR_BUILD)/gates.log 2>&1 & gates_pid=$$!; \
+	for step in synth layout; do \
+	  status=0; pnr_step $$step || status=$$?; \
+	  if [ $$status -ne 0 ]; then \
+	    echo "pnr: $$step failed with status $$status, stopping the gate-level test" >&2; \
+	    pnr_stop $$gates_pid; wait $$gates_pid || true; exit $$status; \
 	  fi; \
 	done; \
+	pnr_step signoff || true; \
+	wait $$gates_pid || true; \
+	echo "pnr: gate-level test done"; \
+	for step in reset-x equiv; do pnr_step $$step || true; done; \
 	$(MAKE) --no-print-directory pnr-check
 
 # Synthesis of the slice, keeping the stages for the equivalence check
