@@ -1538,14 +1538,14 @@ can interleave.
 Completion
 ----------
 
-``flush_done_o`` pulses once every selected line has been served: its snoops
-are answered and every memory write that its operation made or waited for has
-received its write response. A line that was selected and that no hart
-requested between the start and ``flush_done_o`` is therefore clean in memory
-when ``flush_done_o`` pulses, and after a flush it is not resident in the
-slice and no hart holds it. A line that the slice evicts during the walk before
-its set is visited is written back by its eviction, and that write may still
-be waiting for its response when ``flush_done_o`` pulses.
+``flush_done_o`` pulses once every selected line has been served, which means
+that its snoops are answered and every memory write that its operation made or
+waited for has received its write response. A line that was selected and that
+no hart requested between the start and ``flush_done_o`` is therefore clean in
+memory when ``flush_done_o`` pulses, and after a flush it is not resident in
+the slice and no hart holds it. A line that the slice evicts during the walk
+before its set is visited is written back by its eviction, and that write may
+still be waiting for its response when ``flush_done_o`` pulses.
 
 An AXI write error on a write of the walk is logged as for any write (see
 `Errors`_), and the walk goes on and ends normally.
@@ -1650,7 +1650,7 @@ start never reaches the slice.
 
 A reset during a walk ends it. ``flush_busy_o`` is low from the reset on, and
 no ``flush_done_o`` follows for the walk that was running. Nothing that the
-walk did is undone: memory writes that received their response before the
+walk did is undone, so memory writes that received their response before the
 reset hold the data written. As for every reset, lines held in the slice are
 discarded and a write that was under way leaves its line unknown in memory
 (see `Reset and link-up`_).
@@ -1943,13 +1943,13 @@ Errors
 The error flag (``err``) of a response marks a request that could not be
 served. A read answered with an error leaves its requester without a copy
 and, except after a double-bit error in data (see the table), unlisted. The
-requester still sends CompAck. For a CompData the flag
-is set on both beats, except after an AXI read error or a double-bit error
-in the data read from the slice, when it is set from the first beat with the
-error on (beat 0 may have gone out clean when only beat 1 failed). A requester treats a line with the flag on either beat as failed.
-The grant of a CompData with err is none (0) when the fence rule below
-refuses the read, and otherwise the grant that the read would have had
-without the error. Its data is not specified.
+requester still sends CompAck. For a CompData the flag is set on both beats,
+except after an AXI read error or a double-bit error in the data read from
+the slice, when it is set from the first beat with the error on (beat 0 may
+have gone out clean when only beat 1 failed). A requester treats a line with
+the flag on either beat as failed. The grant of a CompData with err is none
+(0) when the fence rule below refuses the read, and otherwise the grant that
+the read would have had without the error. Its data is not specified.
 
 Every slice keeps an error log (see `Error log and interrupt`_). The kind
 column gives the ``KIND`` value that an event leaves in the log. Kinds 1 to 7
@@ -2048,7 +2048,7 @@ its buffer entry in the same way.
 A fenced way stays fenced until software clears its entry (``FENCE_CLEAR``).
 The entry is cleared in the cycle after the write completes, and requests
 decided from then on may match or allocate the way. Note that a line that was
-held in a fenced way is lost: harts that hold copies of it are not snooped,
+held in a fenced way is lost. Harts that hold copies of it are not snooped,
 so you must treat ``DIR_UE`` and ``DIR_UE_UNFENCED`` as uncontained errors.
 
 A transaction that already holds the damaged line when the error is found
@@ -2085,8 +2085,8 @@ next write of the chosen structure, after which the injection is disarmed.
   a double-bit error only when both are in one word, and otherwise give two
   single-bit errors.
 
-The error shows when the damaged way or word is next read: a directory way
-by the next request or update of its set, and a data word by the next read
+The error shows when the damaged way or word is next read. A directory way is
+read by the next request or update of its set, and a data word by the next read
 of its beat (a hit, a victim read-out or a clean). The requester whose fill
 wrote the damaged beat receives the clean data from memory.
 
@@ -2135,7 +2135,7 @@ Error log and interrupt
 -----------------------
 
 Each slice has its own log. The first error reported while the log is empty
-is kept in full: ``ERR_STATUS`` gets ``VALID`` and the kind, and the other
+is kept in full. ``ERR_STATUS`` gets ``VALID`` and the kind, and the other
 registers of the log get the fields that the table names for that kind.
 Fields that the kind does not use read as zero. Every later error of that
 slice only increments ``ERR_COUNT``, which saturates at 0xFFFF. When two
@@ -2228,9 +2228,9 @@ Per-slice ranges have room for 8 slices. The ranges of slices at or above
 register table does not list.
 
 In the register table, ``s`` is a slice, ``p`` a partition and ``e`` a table
-entry. Access RO is read-only. RW is read and write. W is write-only: it
-reads as zero, and the action of a write is taken from the merged word, so a
-write with ``PSTRB`` all zero does nothing.
+entry. Access RO is read-only. RW is read and write. W is write-only. A W
+register reads as zero, and the action of a write is taken from the merged
+word, so a write with ``PSTRB`` all zero does nothing.
 
 .. list-table:: Registers
    :header-rows: 1
