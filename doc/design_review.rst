@@ -2,14 +2,14 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. They worked concrete cases through it and reported
-only faults that they could show with a failing case. A second reading of the
-plan later found six more cases, and all six held. Two later changes to the
-credit rules and to tracker release were reviewed the same way by a reviewer
-who had no part in them (cases 19 and 20). The table gives each case,
-its severity, the fix now in the design and the test or run that covers it.
-A test named here was not run for this table.
+The plan was reviewed before design work against the requirements alone.
+Concrete cases were worked through it, and a fault was reported only when a
+failing case showed it. A second reading of the plan later found six more
+cases, and all six held. Two later changes to the credit rules and to tracker
+release were reviewed the same way, independently of their design (cases 19
+and 20). The table gives each case, its severity, the fix now in the design and
+the test or run that covers it. Every test named here runs in ``make test``,
+and ``make model`` runs outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -130,7 +130,7 @@ A test named here was not run for this table.
        escapes the S3 bypass, so the read at S1 also takes the newest queued
        row of its set.
      - ``test_same_set_back_to_back`` (``dv/tests/test_races.py``),
-       ``make model``, the synthesis timing of the tag pipeline
+       ``make model``, ``make synth-units`` (timing of apl_tagpipe)
    * - 13
      - A line evicted dirty twice left two writeback buffer entries matching
        it. When the newer one was reused first, the older one filled a later
@@ -207,6 +207,6 @@ A test named here was not run for this table.
        R's CompAck would name the reused tracker.
      - Moderate
      - The early release was withdrawn from the specification and not built.
-       A later attempt must leave out CleanUnique and every clean that waits
-       for a write of its line.
+       An early release built later must leave out CleanUnique and every
+       clean that waits for a write of its line.
      - None, because the change was not built

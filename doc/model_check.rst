@@ -90,11 +90,11 @@ Properties
 
 * One writer or many readers per line.
 * Every private copy holds the latest write, and every CompData carries it.
-* Every private copy is listed in the slice: its sharer bit is set in the
+* Every private copy is listed in the slice. Its sharer bit is set in the
   directory, or the tracker holding the line has a snoop to that hart
   outstanding.
 * A hart in E holds what memory holds.
-* The slice never drops the latest write: while no tracker holds a line, the
+* The slice never drops the latest write. While no tracker holds a line, the
   latest value is in memory (line not resident), in the slice (S, O or M, and
   in memory too for S), or with the E owner (in its copy or its writeback
   buffer).
@@ -155,7 +155,7 @@ Left out
 * Errors (ECC, AXI, fences, poison) and walks.
 * Requests from one slice only. Partitions are one partition with one quota.
 * A Stash is sent only by a hart holding the line in M, and never to itself.
-* The configurations above cut the combinations: no check has maintenance or
+* Combinations cut by the configurations above. No check has maintenance or
   CleanUnique together with two lines, and the retry and operations checks
   have one line. A hart has at most one request outstanding in every check,
   so the order of one hart's requests and the hold rule after a refusal,
@@ -169,15 +169,15 @@ Contents
 --------
 
 The model steps the slice one clock cycle at a time. In each cycle one new
-request may be offered and one tracker event may occur: a tracker finishes
-(its CompAck or last answer arrives), a tracker's victim is done, or a
-writeback buffer entry is freed.
+request may be offered and one tracker event may occur. The event is a
+tracker finishing (its CompAck or last answer arrives), a tracker's victim
+being done, or a writeback buffer entry being freed.
 
 * S0 picks the operation for S1: a woken tracker first, then the new request
   (which takes a free tracker as its reservation).
 * S1 holds an operation while an older one on the same set is in S2, S3 or
   S4, using the stage contents at the start of the cycle. When it leaves S1 it
-  reads the directory row and looks up the trackers: it records the last
+  reads the directory row and looks up the trackers, recording the last
   tracker on its line's chain and which lines of the set are held.
 * The directory is one single-port bank for both sets. S4 puts every written
   row into the write queue, and the queue writes its oldest row in every cycle
@@ -211,7 +211,7 @@ Properties
   live trackers).
 * The row used at S3 is the latest row written for its set.
 * A writeback buffer entry is never claimed twice, and the counts add up.
-* Every waiting tracker will be woken: a chained tracker has exactly one live
+* Every waiting tracker will be woken. A chained tracker has exactly one live
   predecessor on its line, a tracker waiting for a way has every allowed way
   of its set held by a tracker, and a tracker waiting for an entry has none
   free.
@@ -219,7 +219,7 @@ Properties
 * No deadlock.
 
 The property on waiting trackers is the check that every started request
-completes: every reason to wait has a tracker or an entry whose release will
+completes. Every reason to wait has a tracker or an entry whose release will
 end it, a woken tracker re-enters with priority, and an active tracker ends
 with its finish event.
 
@@ -318,9 +318,9 @@ The models had to settle these rules, which the architecture leaves open.
    decision is S1 to S4.
 #. The directory write queue writes a row only in a cycle in which its bank is
    not read, and S4 stalls while the queue is full.
-#. A waiting tracker keeps its place: later requests for its line chain behind
-   it and its line counts as busy. A tracker that holds a victim line has a
-   second successor for requests of that line.
+#. A waiting tracker keeps its place. Later requests for its line chain
+   behind it, and its line counts as busy. A tracker that holds a victim line
+   has a second successor for requests of that line.
 #. A miss that finds no free writeback buffer entry at S3 waits and is woken
    by every entry release, like a miss that finds no free way.
 
@@ -387,9 +387,8 @@ Each counterexample is the case of a top-level test in
      - A miss finds no free entry at S3. The entry is freed in the next
        cycle, before the miss is recorded as waiting at S4, and no later
        release wakes it.
-     - The same rule as for a way: a miss that would wait for an entry
-       re-enters at S0 when an entry was freed since its S3 check, that
-       cycle included.
+     - As for a way, a miss that would wait for an entry re-enters at S0
+       when an entry was freed since its S3 check, that cycle included.
 
 The protocol model also finds the faults of the first review when their fixes
 are taken out (a forward from a writeback buffer answered as a clean

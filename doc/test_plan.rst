@@ -141,9 +141,9 @@ known to be full, which guards only against a run in which the checks never
 applied. The reduced build has no stash, so there the test checks fills alone.
 
 ``dv/units/model/test_placement.py`` feeds the second check hand-made
-placements, which shows that it can fire: a third line placed within a
-two-way mask while both older lines are shown present, and five lines within
-the union of a two-way and a four-way mask, must each be reported. The same
+placements to show that it can fire. A third line placed within a two-way
+mask while both older lines are shown present must be reported, and so must
+five lines within the union of a two-way and a four-way mask. The same
 placements with only one older line shown present, or with lines of other
 sets and slices, must not be. ``make test`` runs it before the suites, and
 fails if any of its cases fails. No fault was planted in the RTL for this
@@ -237,7 +237,7 @@ cache, or when the slice issues no AXI read of its line between the read's
 issue and its completion. The test prints the share of such reads and fails
 below 98%.
 
-.. list-table:: Grid result
+.. list-table:: Grid result, make test
    :header-rows: 1
    :widths: 34 66
 
@@ -567,12 +567,12 @@ The proof took 145 seconds of wall time in ``make formal`` (151 seconds of
 processor time) at a load of about 4, and 246 seconds when run alone at a
 load of about 20. Its earlier helper properties took 951 seconds in one run
 under a load of about 30. Other runs on this harness, or on an earlier set
-of its helper properties, did not finish and were stopped: yices at depth 2 after 25
-minutes, at depth 3 after 10 minutes and at depth 8 after 7 minutes,
-boolector at depth 3 after 7 minutes, and PDR after 15 minutes. Before the
-full proof, the bounded check with at most four trackers in use was run
-towards 25 cycles, passed cycle 20 after 411 seconds of solver time and was
-stopped.
+of its helper properties, did not finish and were stopped. Yices was
+stopped at depth 2 after 25 minutes, at depth 3 after 10 minutes and at
+depth 8 after 7 minutes, boolector at depth 3 after 7 minutes, and PDR after
+15 minutes. Before the full proof, the bounded check with at most four
+trackers in use was run towards 25 cycles, passed cycle 20 after 411 seconds
+of solver time and was stopped.
 
 Joint proof of the victim relation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -717,7 +717,7 @@ every cycle.
    * - Only the stash engine sends offers, each to one target, one per
        tracker until it is sent, and offer completions name the stash source
      - Offer rules of the stash engine
-   * - SnpResp and SnpRespData are free: any tracker, hart and cycle
+   * - SnpResp and SnpRespData are free in tracker, hart and cycle
      - A stray answer is a protocol error that the home must report, so it
        is checked, not assumed away
 
@@ -771,9 +771,9 @@ Assertions in simulation
 Planted faults
 --------------
 
-Each proof was run once against a copy of the RTL with one planted fault,
-and none passed. The copies were made in the build folder and
-are not part of the repository.
+Each proof in the table below was run once against a copy of the RTL with
+one planted fault, and none passed. The copies were made in the build folder
+and are not part of the repository.
 
 .. list-table:: Planted faults
    :header-rows: 1
@@ -962,7 +962,7 @@ alone, whose tests mostly need ECC and are skipped, the reduced build reached
 86.0% of its lines and 81.0% of its branches, so the five other reduced suites
 were added for its figures. ``errors`` was added because it is the suite that
 makes AXI errors in slice 1, which brought the lines of apl_regs in that slice
-from 84.2% to 92.1%.
+from 84.2% to 92.1% on an earlier RTL state.
 
 Suites of one build share one Verilator model. The model is compiled without
 optimization, because at ``-O1`` the model of the whole block took about
@@ -979,6 +979,8 @@ suites. The random and model-check suites were tried in
 Each would therefore take about half an hour on Verilator, which is the aim
 for the whole CI run. That trial, like the runs below, was made on a
 machine whose 8 cores were shared with other jobs (load average 20 to 38).
+The runs below took three suites at once (``COVER_JOBS=3``), and the first
+two used earlier suite lists.
 
 .. list-table:: Cost of make coverage, with three suites at once
    :header-rows: 1
@@ -988,15 +990,16 @@ machine whose 8 cores were shared with other jobs (load average 20 to 38).
      - Wall time
      - CPU time
      - Load average
-   * - The 11 suites of the previous list
+   * - 11 suites, the default-build suites other than ``errors`` with
+       ``integrity_reduced``, ``mem`` and ``tagpipe_noecc``
      - 1,236 s
      - 2,289 s
      - about 20
-   * - The suites above but ``errors``
+   * - The 17 suites of the list above other than ``errors``
      - 2,310 s
      - 3,209 s
      - 30 to 38
-   * - The suites above, with the four models already built
+   * - The 18 suites of the list above, with the four models already built
      - 802 s
      - 1,934 s
      - about 20
@@ -1008,8 +1011,8 @@ Results
 -------
 
 The tables give the figures of ``make coverage`` over the suites above, after
-the exclusions, from the ``make coverage`` run of ``.ci/run`` on the RTL of
-this landing. Every cover point was reached (73 of 73).
+the exclusions, from the ``make coverage`` run of ``.ci/run`` on the present
+RTL. Every cover point was reached (73 of 73).
 
 .. list-table:: Line and branch coverage merged over every suite, make coverage
    :header-rows: 1
@@ -1125,21 +1128,23 @@ this landing. Every cover point was reached (73 of 73).
      - not judged
 
 Every shortfall of a scope is listed in ``dv/known_failures.txt`` with its
-reason:
+reason, as follows.
 
-* shared pieces, in both builds and both slices: the design's only FIFO over
-  4,096 bits is the DAT in buffer of apl_ingress, and no top-level suite holds
-  more than two flits in it, so its RAM path is never taken. Suite ``fifo``
-  takes that path, so the merged figure meets the target,
-* apl_regs in the reduced build: error injection, fence clearing and the ECC
-  error records are built but need ECC to be reached, and the error count is
-  never driven to its limit,
-* apl_regs in slice 1: no chosen suite makes a protocol error, a double-bit
-  data error or a full poisoned-line table in slice 1, so the error reporter
-  of that slice never builds those records. On the RTL of this landing no
-  data ECC error of the coverage run lands in slice 1 either, so its lines
-  miss the target too (86.8%), where an earlier state of the same work
-  reached 92.1% with the same suites. The cause was not looked into.
+* The branches of the shared pieces miss the target in both builds and both
+  slices. The design's only FIFO over 4,096 bits is the DAT in buffer of
+  apl_ingress, and no top-level suite holds more than two flits in it, so its
+  RAM path is never taken. Suite ``fifo`` takes that path, and the merged
+  figure meets the target.
+* The branches of apl_regs miss the target in the reduced build. Error
+  injection, fence clearing and the ECC error records are built there but
+  need ECC to be reached, and the error count is never driven to its limit.
+* The branches of apl_regs miss the target in slice 1, because no chosen
+  suite makes a protocol error, a double-bit data error or a full
+  poisoned-line table in that slice, so its error reporter never builds those
+  records. On the present RTL no data ECC error of the coverage run lands in
+  slice 1 either, so the lines of apl_regs in slice 1 miss the target too
+  (86.8%). An earlier RTL state reached 92.1% there with the same suites, and
+  the cause of the drop was not looked into.
 
 The lines and branches that no chosen suite reaches in the merged data are
 these, by unit:
