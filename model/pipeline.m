@@ -8,7 +8,7 @@ const
   ENTRY_COUNT: 1;
   UPDATES: false;
 
-  -- Set each to false to get the plan's behaviour back
+  -- Set one to false to get its counterexample back
   FIX_READ_BYPASS: true;
   FIX_RELEASE_RACE: true;
   FIX_ENTRY_CHECK: true;
@@ -441,7 +441,7 @@ begin
   return n = 1;
 end;
 
--- Someone will wake every waiting tracker
+-- Every waiting tracker will be woken
 function WillWake(t: Trk): boolean;
 var s: Set;
 begin

@@ -1,4 +1,4 @@
-# Mesh model: per-slice credit endpoints, latency and routing
+# Mesh model
 
 import heapq
 

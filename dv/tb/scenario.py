@@ -1,4 +1,4 @@
-# Helpers for directed tests: setup, home states and races
+# Directed test setup
 
 import os
 

@@ -1,4 +1,4 @@
-# Measured targets: data path busy on hits, AXI read busy on streaming misses
+# Throughput targets
 
 import os
 import sys

@@ -1,4 +1,4 @@
-# APB registers: header, reset values and access rules
+# APB register tests
 
 import os
 import sys

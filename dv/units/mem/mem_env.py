@@ -1,4 +1,4 @@
-# Memory port testbench: drivers, AXI memory shim and traffic
+# Memory port testbench
 
 import logging
 import random

@@ -1,5 +1,4 @@
-# Testbench environment of apl_trk: apl_ingress, the tag pipeline, apl_home,
-# apl_data, apl_mem and apl_evict played around the trackers
+# Tracker unit testbench
 
 import heapq
 import os

@@ -1,5 +1,4 @@
-# Reference model of the tracker rules: reservation, quotas and grants, the line
-# CAM with its chains and busy ways, wakeups, and the steps of every tracker
+# Tracker reference model
 
 from dataclasses import dataclass, field
 
