@@ -55,8 +55,6 @@ module home_snoop (
   wire [TRK_W-1:0] hm_err_trk;
   wire [HART_W-1:0] hm_err_hart;
 
-  reg init_q = 1'b1;
-
   apl_home dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -87,20 +85,14 @@ module home_snoop (
   );
 
   // Hold reset for the first cycle only
-  always @(posedge clk) begin
-    init_q <= 1'b0;
-  end
-
-  always @* begin
-    assume (rst_n == !init_q);
-  end
+  fv_reset u_reset (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .init_o()
+  );
 
   // Decode the interfaces
-  wire trk_take = trk_snp_valid_i && hm_trk_snp_ready;
-  wire ev_take = ev_snp_valid_i && hm_ev_snp_ready;
   wire st_take = st_snp_valid_i && hm_st_snp_ready;
-  wire [TRK_W-1:0] trk_job_trk = trk_snp_i[SJF_TRK_LSB+:TRK_W];
-  wire [TRK_W-1:0] ev_job_trk = ev_snp_i[SJF_TRK_LSB+:TRK_W];
   wire [TRK_W-1:0] st_job_trk = st_snp_i[SJF_TRK_LSB+:TRK_W];
   wire snp_sent = hm_snp_valid && ig_snp_ready_i;
   wire snp_offer = hm_snp_flit[SNPF_OP_LSB+:SNP_OP_W] == SNP_STASH_OFFER;
@@ -114,6 +106,13 @@ module home_snoop (
   wire [HART_W-1:0] drsp_hart = dt_drsp_i[DRF_HART_LSB+:HART_W];
   wire done_job = hm_sdone_valid && (hm_sdone[SDF_SRC_LSB+:SJS_W] != SJS_STASH);
   wire [TRK_W-1:0] done_trk = hm_sdone[SDF_TRK_LSB+:TRK_W];
+
+  // The trackers (source 0) and the eviction unit (source 1) send snoop jobs alike
+  localparam integer JOB_SRCS = 2;
+  wire [JOB_SRCS-1:0] job_valid = {ev_snp_valid_i, trk_snp_valid_i};
+  wire [JOB_SRCS-1:0] job_take = job_valid & {hm_ev_snp_ready, hm_trk_snp_ready};
+  wire [JOB_SRCS*SJOB_W-1:0] job = {ev_snp_i, trk_snp_i};
+  wire [JOB_SRCS*TRK_W-1:0] job_trk = {ev_snp_i[SJF_TRK_LSB+:TRK_W], trk_snp_i[SJF_TRK_LSB+:TRK_W]};
 
   // Own record of each tracker's job: its targets, what went out and what was answered
   reg [NUM_TRK-1:0] job_out_q;
@@ -130,6 +129,7 @@ module home_snoop (
       !drsp_twin;
   wire stray = (rsp_take && !rsp_due) || (dt_drsp_valid_i && !drsp_due);
   reg stray_q;
+  integer take_src;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,17 +156,14 @@ module home_snoop (
       if (dt_drsp_valid_i && drsp_due) begin
         answered_q[drsp_trk*NUM_HARTS+drsp_hart] <= 1'b1;
       end
-      if (trk_take) begin
-        job_out_q[trk_job_trk] <= 1'b1;
-        targets_q[trk_job_trk*NUM_HARTS+:NUM_HARTS] <= trk_snp_i[SJF_HARTS_LSB+:NUM_HARTS];
-        sent_q[trk_job_trk*NUM_HARTS+:NUM_HARTS] <= {NUM_HARTS{1'b0}};
-        answered_q[trk_job_trk*NUM_HARTS+:NUM_HARTS] <= {NUM_HARTS{1'b0}};
-      end
-      if (ev_take) begin
-        job_out_q[ev_job_trk] <= 1'b1;
-        targets_q[ev_job_trk*NUM_HARTS+:NUM_HARTS] <= ev_snp_i[SJF_HARTS_LSB+:NUM_HARTS];
-        sent_q[ev_job_trk*NUM_HARTS+:NUM_HARTS] <= {NUM_HARTS{1'b0}};
-        answered_q[ev_job_trk*NUM_HARTS+:NUM_HARTS] <= {NUM_HARTS{1'b0}};
+      for (take_src = 0; take_src < JOB_SRCS; take_src = take_src + 1) begin
+        if (job_take[take_src]) begin
+          job_out_q[job_trk[take_src*TRK_W+:TRK_W]] <= 1'b1;
+          targets_q[job_trk[take_src*TRK_W+:TRK_W]*NUM_HARTS+:NUM_HARTS] <=
+              job[take_src*SJOB_W+SJF_HARTS_LSB+:NUM_HARTS];
+          sent_q[job_trk[take_src*TRK_W+:TRK_W]*NUM_HARTS+:NUM_HARTS] <= {NUM_HARTS{1'b0}};
+          answered_q[job_trk[take_src*TRK_W+:TRK_W]*NUM_HARTS+:NUM_HARTS] <= {NUM_HARTS{1'b0}};
+        end
       end
       if (st_take) begin
         offer_out_q[st_job_trk] <= 1'b1;
@@ -174,43 +171,44 @@ module home_snoop (
     end
   end
 
-  // Sources hold a job and its payload until it is taken
-  reg trk_wait_q;
-  reg ev_wait_q;
-  reg st_wait_q;
-  reg xdone_wait_q;
-  reg [SJOB_W-1:0] trk_snp_q;
-  reg [SJOB_W-1:0] ev_snp_q;
-  reg [SJOB_W-1:0] st_snp_q;
-  reg [XDONE_W-1:0] st_xdone_q;
+  // Sources hold a job and its payload until it is taken, the valid/ready rule of the job and
+  // completion interfaces
+  fv_hold #(
+      .COUNT(3),
+      .WIDTH(SJOB_W)
+  ) u_job_hold (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid_i({st_snp_valid_i, job_valid}),
+      .ready_i({hm_st_snp_ready, hm_ev_snp_ready, hm_trk_snp_ready}),
+      .data_i ({st_snp_i, job})
+  );
 
-  always @(posedge clk) begin
-    trk_wait_q <= rst_n && trk_snp_valid_i && !hm_trk_snp_ready;
-    ev_wait_q <= rst_n && ev_snp_valid_i && !hm_ev_snp_ready;
-    st_wait_q <= rst_n && st_snp_valid_i && !hm_st_snp_ready;
-    xdone_wait_q <= rst_n && st_xdone_valid_i && !hm_xdone_ready;
-    trk_snp_q <= trk_snp_i;
-    ev_snp_q <= ev_snp_i;
-    st_snp_q <= st_snp_i;
-    st_xdone_q <= st_xdone_i;
-  end
+  fv_hold #(
+      .COUNT(1),
+      .WIDTH(XDONE_W)
+  ) u_xdone_hold (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid_i(st_xdone_valid_i),
+      .ready_i(hm_xdone_ready),
+      .data_i (st_xdone_i)
+  );
 
+  integer src;
   always @* begin
     if (rst_n) begin
-      // Valid/ready handshakes of the job and completion interfaces
-      if (trk_wait_q) assume (trk_snp_valid_i && trk_snp_i == trk_snp_q);
-      if (ev_wait_q) assume (ev_snp_valid_i && ev_snp_i == ev_snp_q);
-      if (st_wait_q) assume (st_snp_valid_i && st_snp_i == st_snp_q);
-      if (xdone_wait_q) assume (st_xdone_valid_i && st_xdone_i == st_xdone_q);
+      for (src = 0; src < JOB_SRCS; src = src + 1) begin
+        if (job_valid[src]) begin
+          // A tracker has one snoop job at a time, from itself or from its eviction
+          assume (job_trk[src*TRK_W+:TRK_W] < NUM_TRK && !job_out_q[job_trk[src*TRK_W+:TRK_W]]);
+          // Only the stash engine sends offers
+          assume (job[src*SJOB_W+SJF_OP_LSB+:SNP_OP_W] != SNP_STASH_OFFER);
+        end
+      end
+      if (&job_valid) assume (job_trk[0+:TRK_W] != job_trk[TRK_W+:TRK_W]);
 
-      // A tracker has one snoop job at a time, from itself or from its eviction
-      if (trk_snp_valid_i) assume (trk_job_trk < NUM_TRK && !job_out_q[trk_job_trk]);
-      if (ev_snp_valid_i) assume (ev_job_trk < NUM_TRK && !job_out_q[ev_job_trk]);
-      if (trk_snp_valid_i && ev_snp_valid_i) assume (trk_job_trk != ev_job_trk);
-
-      // Only the stash engine sends offers, each to its one target
-      if (trk_snp_valid_i) assume (trk_snp_i[SJF_OP_LSB+:SNP_OP_W] != SNP_STASH_OFFER);
-      if (ev_snp_valid_i) assume (ev_snp_i[SJF_OP_LSB+:SNP_OP_W] != SNP_STASH_OFFER);
+      // The stash engine's offers go each to its one target
       if (st_snp_valid_i) begin
         assume (st_snp_i[SJF_OP_LSB+:SNP_OP_W] == SNP_STASH_OFFER);
         assume (st_job_trk < NUM_TRK && !offer_out_q[st_job_trk]);

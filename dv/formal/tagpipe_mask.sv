@@ -1,5 +1,7 @@
 // Fills inside the mask, tag pipeline proof harness
 
+`include "tp_ports.vh"
+
 module tagpipe_mask (
     clk,
     rst_n,
@@ -65,8 +67,6 @@ module tagpipe_mask (
   wire tp_start_valid;
   wire [START_W-1:0] tp_start;
 
-  reg init_q = 1'b1;
-
   apl_tagpipe #(
       .NUM_SLICES(NUM_SLICES),
       .SETS      (SETS),
@@ -91,72 +91,35 @@ module tagpipe_mask (
       .trk_cam_hit_s2_i      (trk_cam_hit_s2_i),
       .trk_cam_tail_s2_i     (trk_cam_tail_s2_i),
       .trk_cam_busy_s2_i     (trk_cam_busy_s2_i),
-      .tp_wbb_look_valid_s1_o(),
-      .tp_wbb_look_line_s1_o (),
       .mem_wbb_look_hit_s2_i (mem_wbb_look_hit_s2_i),
       .mem_wbb_free_i        (mem_wbb_free_i),
       .mem_wbb_free2_i       (mem_wbb_free2_i),
       .mem_wbb_free_id_i     (mem_wbb_free_id_i),
-      .tp_wbb_claim_o        (),
-      .tp_wbb_claim_line_o   (),
       .tp_start_valid_o      (tp_start_valid),
       .tp_start_o            (tp_start),
-      .tp_init_ack_o         (),
-      .tp_walk_valid_o       (),
-      .tp_walk_ways_o        (),
-      .tp_walk_dirty_o       (),
-      .tp_walk_tags_o        (),
-      .tp_walk_parts_o       (),
-      .tp_evt_valid_o        (),
-      .tp_evt_hit_o          (),
-      .tp_evt_part_o         (),
-      .tp_evt_fill_o         (),
-      .tp_evt_fill_part_o    (),
-      .tp_evt_drop_o         (),
-      .tp_evt_drop_part_o    (),
-      .tp_evt_lost_o         (),
-      .tp_ecc_valid_o        (),
-      .tp_ecc_double_o       (),
-      .tp_ecc_set_o          (),
-      .tp_ecc_way_o          (),
-      .tp_ecc_unfenced_o     (),
-      .tp_ecc_syndrome_o     (),
-      .tp_fence_valid_o      (),
-      .tp_fence_set_o        (),
-      .tp_fence_way_o        (),
       .tp_fence_clear_i      (tp_fence_clear_i),
       .tp_fence_clear_index_i(tp_fence_clear_index_i),
-      .tp_inject_i           (1'b0),
-      .tp_inject_way_i       ({WAY_W{1'b0}}),
-      .tp_inject_bit_a_i     ({INJ_BIT_W{1'b0}}),
-      .tp_inject_bit_b_i     ({INJ_BIT_W{1'b0}})
+      `TP_UNWATCHED_CONNECT
   );
 
   // Hold reset for the first cycle only
-  always @(posedge clk) begin
-    init_q <= 1'b0;
-  end
+  fv_reset u_reset (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .init_o()
+  );
 
-  always @* begin
-    assume (rst_n == !init_q);
-  end
-
-  // Sources hold an operation until it is taken
-  reg trk_wait_q;
-  reg ig_wait_q;
-  reg mt_wait_q;
-  reg [OP_W-1:0] trk_op_q;
-  reg [OP_W-1:0] ig_req_q;
-  reg [OP_W-1:0] mt_op_q;
-
-  always @(posedge clk) begin
-    trk_wait_q <= rst_n && trk_op_valid_i && !tp_trk_op_ready;
-    ig_wait_q <= rst_n && ig_req_valid_i && !tp_req_ready;
-    mt_wait_q <= rst_n && mt_op_valid_i && !tp_mt_op_ready;
-    trk_op_q <= trk_op_i;
-    ig_req_q <= ig_req_i;
-    mt_op_q <= mt_op_i;
-  end
+  // The three sources hold an operation until it is taken
+  fv_hold #(
+      .COUNT(3),
+      .WIDTH(OP_W)
+  ) u_hold (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid_i({mt_op_valid_i, ig_req_valid_i, trk_op_valid_i}),
+      .ready_i({tp_mt_op_ready, tp_req_ready, tp_trk_op_ready}),
+      .data_i ({mt_op_i, ig_req_i, trk_op_i})
+  );
 
   wire [OPK_W-1:0] trk_kind = trk_op_i[OPF_KIND_LSB+:OPK_W];
   wire [OPK_W-1:0] ig_kind = ig_req_i[OPF_KIND_LSB+:OPK_W];
@@ -164,11 +127,6 @@ module tagpipe_mask (
 
   always @* begin
     if (rst_n) begin
-      // Valid/ready handshakes of the three sources
-      if (trk_wait_q) assume (trk_op_valid_i && trk_op_i == trk_op_q);
-      if (ig_wait_q) assume (ig_req_valid_i && ig_req_i == ig_req_q);
-      if (mt_wait_q) assume (mt_op_valid_i && mt_op_i == mt_op_q);
-
       // Each source sends only its own kinds of operation
       if (trk_op_valid_i) assume (trk_kind == OPK_REPLAY || trk_kind == OPK_DIRUPD);
       if (ig_req_valid_i) assume (ig_kind == OPK_NEW);

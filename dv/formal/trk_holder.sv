@@ -1,11 +1,11 @@
 // One holder per line, tracker proof harness
 
+`include "trk_ports.vh"
+
 module trk_holder (
     clk,
     rst_n,
     ig_take_i,
-    ig_take_part_i,
-    ig_take_hart_i,
     mt_rsv_req_i,
     mt_rsv_part_i,
     pick_op_i,
@@ -14,22 +14,7 @@ module trk_holder (
     new_line_i,
     pick_mode_i,
     start_free_i,
-    ig_rspo_ready_i,
-    ig_rsp_valid_i,
-    ig_rsp_i,
-    hm_trk_snp_ready_i,
-    hm_sdone_valid_i,
-    hm_sdone_i,
-    dt_trk_djob_ready_i,
-    dt_ddone_valid_i,
-    dt_ddone_i,
-    mem_trk_mjob_ready_i,
-    mem_rd_ready_i,
-    mem_mdone_valid_i,
-    mem_mdone_i,
-    ev_edone_valid_i,
-    ev_edone_i,
-    mem_wbb_freed_i
+    `TRK_FREE_PORTS
 );
 
   `include "apl_cfg.vh"
@@ -47,8 +32,6 @@ module trk_holder (
 
   // Reservation by apl_ingress and the walk
   input wire ig_take_i;
-  input wire [PART_W-1:0] ig_take_part_i;
-  input wire [HART_W-1:0] ig_take_hart_i;
   input wire mt_rsv_req_i;
   input wire [PART_W-1:0] mt_rsv_part_i;
 
@@ -60,23 +43,8 @@ module trk_holder (
   input wire [STM_W-1:0] pick_mode_i;
   input wire [START_W-1:0] start_free_i;
 
-  // Ports and completions
-  input wire ig_rspo_ready_i;
-  input wire ig_rsp_valid_i;
-  input wire [REVT_W-1:0] ig_rsp_i;
-  input wire hm_trk_snp_ready_i;
-  input wire hm_sdone_valid_i;
-  input wire [SDONE_W-1:0] hm_sdone_i;
-  input wire dt_trk_djob_ready_i;
-  input wire dt_ddone_valid_i;
-  input wire [DDONE_W-1:0] dt_ddone_i;
-  input wire mem_trk_mjob_ready_i;
-  input wire mem_rd_ready_i;
-  input wire mem_mdone_valid_i;
-  input wire [MDONE_W-1:0] mem_mdone_i;
-  input wire ev_edone_valid_i;
-  input wire [EDONE_W-1:0] ev_edone_i;
-  input wire mem_wbb_freed_i;
+  // Reservation partition and hart, job ports and completions
+  `TRK_FREE_INPUTS
 
   // Kinds of operation in the pipeline model
   localparam integer KIND_W = 2;
@@ -86,25 +54,12 @@ module trk_holder (
 
   // Tracker outputs
   wire trk_free;
-  wire trk_free_any;
   wire [TRK_W-1:0] trk_free_id;
-  wire [NUM_PARTS-1:0] trk_part_full;
-  wire [NUM_HARTS-1:0] trk_hart_owed;
-  wire trk_mt_take;
-  wire trk_mt_done;
   wire trk_cam_hit_s2;
   wire [TRK_W-1:0] trk_cam_tail_s2;
   wire [NUM_WAYS-1:0] trk_cam_busy_s2;
   wire trk_op_valid;
   wire [OP_W-1:0] trk_op;
-  wire trk_rspo_valid;
-  wire [RSPO_FLIT_W-1:0] trk_rspo_flit;
-  wire trk_snp_valid;
-  wire [SJOB_W-1:0] trk_snp;
-  wire trk_djob_valid;
-  wire [DJOB_W-1:0] trk_djob;
-  wire trk_mjob_valid;
-  wire [MJOB_W-1:0] trk_mjob;
 
   // Pipeline model, S1 to S4
   reg s1_valid_q;
@@ -143,8 +98,6 @@ module trk_holder (
   wire start_vic;
   wire [LINE_W-1:0] start_vic_line;
 
-  reg init_q = 1'b1;
-
   // Trackers out of the free pool, the offered one included. The full proof sets the limit above
   // NUM_TRK, so every tracker is usable.
   parameter integer IN_USE_MAX = 4;
@@ -163,61 +116,24 @@ module trk_holder (
       .SETS      (SETS),
       .QUOTA_EN  (0)
   ) dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .cfg_quota_i         ({(NUM_PARTS * TRK_W) {1'b0}}),
-      .trk_free_o          (trk_free),
-      .trk_free_any_o      (trk_free_any),
-      .trk_free_id_o       (trk_free_id),
-      .trk_part_full_o     (trk_part_full),
-      .trk_hart_owed_o     (trk_hart_owed),
-      .ig_take_i           (ig_take_i && trk_free && room),
-      .ig_take_granted_i   (1'b0),
-      .ig_take_part_i      (ig_take_part_i),
-      .ig_take_hart_i      (ig_take_hart_i),
-      .ig_refuse_i         (1'b0),
-      .ig_refuse_hart_i    ({HART_W{1'b0}}),
-      .ig_refuse_part_i    ({PART_W{1'b0}}),
-      .mt_rsv_req_i        (mt_rsv_req_i && room),
-      .mt_rsv_part_i       (mt_rsv_part_i),
-      .trk_mt_take_o       (trk_mt_take),
-      .trk_mt_done_o       (trk_mt_done),
-      .tp_cam_valid_s1_i   (look_valid),
-      .tp_cam_line_s1_i    (s1_line_q),
-      .tp_cam_trk_s1_i     (s1_trk_q),
-      .tp_cam_replay_s1_i  (s1_kind_q == KIND_REPLAY),
-      .trk_cam_hit_s2_o    (trk_cam_hit_s2),
-      .trk_cam_tail_s2_o   (trk_cam_tail_s2),
-      .trk_cam_busy_s2_o   (trk_cam_busy_s2),
-      .tp_start_valid_i    (start_valid),
-      .tp_start_i          (start),
-      .trk_op_valid_o      (trk_op_valid),
-      .tp_trk_op_ready_i   (op_take),
-      .trk_op_o            (trk_op),
-      .trk_rspo_valid_o    (trk_rspo_valid),
-      .ig_rspo_ready_i     (ig_rspo_ready_i),
-      .trk_rspo_flit_o     (trk_rspo_flit),
-      .ig_rsp_valid_i      (ig_rsp_valid_i),
-      .ig_rsp_i            (ig_rsp_i),
-      .trk_snp_valid_o     (trk_snp_valid),
-      .hm_trk_snp_ready_i  (hm_trk_snp_ready_i),
-      .trk_snp_o           (trk_snp),
-      .hm_sdone_valid_i    (hm_sdone_valid_i),
-      .hm_sdone_i          (hm_sdone_i),
-      .trk_djob_valid_o    (trk_djob_valid),
-      .dt_trk_djob_ready_i (dt_trk_djob_ready_i),
-      .trk_djob_o          (trk_djob),
-      .dt_ddone_valid_i    (dt_ddone_valid_i),
-      .dt_ddone_i          (dt_ddone_i),
-      .trk_mjob_valid_o    (trk_mjob_valid),
-      .mem_trk_mjob_ready_i(mem_trk_mjob_ready_i),
-      .mem_rd_ready_i      (mem_rd_ready_i),
-      .trk_mjob_o          (trk_mjob),
-      .mem_mdone_valid_i   (mem_mdone_valid_i),
-      .mem_mdone_i         (mem_mdone_i),
-      .ev_edone_valid_i    (ev_edone_valid_i),
-      .ev_edone_i          (ev_edone_i),
-      .mem_wbb_freed_i     (mem_wbb_freed_i)
+      .trk_free_o        (trk_free),
+      .trk_free_id_o     (trk_free_id),
+      .ig_take_i         (ig_take_i && trk_free && room),
+      .mt_rsv_req_i      (mt_rsv_req_i && room),
+      .mt_rsv_part_i     (mt_rsv_part_i),
+      .tp_cam_valid_s1_i (look_valid),
+      .tp_cam_line_s1_i  (s1_line_q),
+      .tp_cam_trk_s1_i   (s1_trk_q),
+      .tp_cam_replay_s1_i(s1_kind_q == KIND_REPLAY),
+      .trk_cam_hit_s2_o  (trk_cam_hit_s2),
+      .trk_cam_tail_s2_o (trk_cam_tail_s2),
+      .trk_cam_busy_s2_o (trk_cam_busy_s2),
+      .tp_start_valid_i  (start_valid),
+      .tp_start_i        (start),
+      .trk_op_valid_o    (trk_op_valid),
+      .tp_trk_op_ready_i (op_take),
+      .trk_op_o          (trk_op),
+      `TRK_FREE_CONNECT
   );
 
   // Keep the bounded proof to four trackers in use, which is enough for two requests on one line
@@ -233,13 +149,11 @@ module trk_holder (
   assign room = in_use < IN_USE_MAX;
 
   // Hold reset for the first cycle only
-  always @(posedge clk) begin
-    init_q <= 1'b0;
-  end
-
-  always @* begin
-    assume (rst_n == !init_q);
-  end
+  fv_reset u_reset (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .init_o()
+  );
 
   // Hold S1 behind an older operation on the same set, as the tag pipeline does
   assign s1_hold = s1_valid_q && ((s2_valid_q && (set_of(
@@ -350,45 +264,30 @@ module trk_holder (
       (start[STF_VIC_STATE_LSB+:HST_W] != HST_I);
   assign start_vic_line = start[STF_VIC_LINE_LSB+:LINE_W];
 
-  // Constrain the victim as the directory and the busy ways give it
-  integer other;
-  always @* begin
-    if (start_vic) begin
-      // A victim sits in the request's set and is another line
-      assume (set_of(start_vic_line) == set_of(s4_line_q));
-      assume (start_vic_line != s4_line_q);
-      for (other = 0; other < NUM_TRK; other = other + 1) begin
-        // A holding tracker's line is not resident or sits in a busy way, so it is never a victim
-        assume (!(dut.trk_hold[other] && dut.u_cam.cm_req_valid_q[other] &&
-                  dut.u_cam.cm_req_line_q[other*LINE_W+:LINE_W] == start_vic_line));
-        // A victim's way was written with the new line, so it is not resident any more
-        assume (!(dut.u_cam.cm_vic_valid_q[other] &&
-                  dut.u_cam.cm_vic_line_q[other*LINE_W+:LINE_W] == start_vic_line));
-      end
-    end
-  end
+  // The victim relation and the one-holder relation on the CAM entries
+  wire vic_clash;
+  wire two_hold;
 
-  // No two active trackers hold one line, as a request or as a victim
-  reg two_hold;
-  integer first;
-  integer second;
+  trk_lines #(
+      .NUM_SLICES(NUM_SLICES),
+      .SETS      (SETS)
+  ) u_lines (
+      .hold_i          (dut.trk_hold),
+      .req_valid_i     (dut.u_cam.cm_req_valid_q),
+      .req_line_i      (dut.u_cam.cm_req_line_q),
+      .vic_valid_i     (dut.u_cam.cm_vic_valid_q),
+      .vic_line_i      (dut.u_cam.cm_vic_line_q),
+      .start_vic_i     (start_vic),
+      .start_line_i    (s4_line_q),
+      .start_vic_line_i(start_vic_line),
+      .vic_clash_o     (vic_clash),
+      .two_hold_o      (two_hold)
+  );
+
+  // Constrain the victim as the directory and the busy ways give it, the relation that
+  // trk_victim proves on the real tag pipeline
   always @* begin
-    two_hold = 1'b0;
-    for (first = 0; first < NUM_TRK; first = first + 1) begin
-      for (second = 0; second < NUM_TRK; second = second + 1) begin
-        if (first != second && dut.trk_hold[first] && dut.u_cam.cm_req_valid_q[first]) begin
-          if (dut.trk_hold[second] && dut.u_cam.cm_req_valid_q[second] &&
-              dut.u_cam.cm_req_line_q[first*LINE_W+:LINE_W] ==
-              dut.u_cam.cm_req_line_q[second*LINE_W+:LINE_W]) begin
-            two_hold = 1'b1;
-          end
-          if (dut.u_cam.cm_vic_valid_q[second] && dut.u_cam.cm_req_line_q[first*LINE_W+:LINE_W] ==
-              dut.u_cam.cm_vic_line_q[second*LINE_W+:LINE_W]) begin
-            two_hold = 1'b1;
-          end
-        end
-      end
-    end
+    assume (!vic_clash);
   end
 
   always @(posedge clk) begin

@@ -1,33 +1,19 @@
 // Victims of the tag pipeline against the trackers, joint proof harness
 
+`include "trk_ports.vh"
+`include "tp_ports.vh"
+
 module trk_victim (
     clk,
     rst_n,
     ig_take_i,
-    ig_take_part_i,
-    ig_take_hart_i,
     ig_req_valid_i,
     ig_req_i,
     mem_wbb_look_hit_s2_i,
     mem_wbb_free_i,
     mem_wbb_free2_i,
     mem_wbb_free_id_i,
-    ig_rspo_ready_i,
-    ig_rsp_valid_i,
-    ig_rsp_i,
-    hm_trk_snp_ready_i,
-    hm_sdone_valid_i,
-    hm_sdone_i,
-    dt_trk_djob_ready_i,
-    dt_ddone_valid_i,
-    dt_ddone_i,
-    mem_trk_mjob_ready_i,
-    mem_rd_ready_i,
-    mem_mdone_valid_i,
-    mem_mdone_i,
-    ev_edone_valid_i,
-    ev_edone_i,
-    mem_wbb_freed_i
+    `TRK_FREE_PORTS
 );
 
   `include "apl_cfg.vh"
@@ -54,8 +40,6 @@ module trk_victim (
 
   // Reservation and new requests of apl_ingress
   input wire ig_take_i;
-  input wire [PART_W-1:0] ig_take_part_i;
-  input wire [HART_W-1:0] ig_take_hart_i;
   input wire ig_req_valid_i;
   input wire [OP_W-1:0] ig_req_i;
 
@@ -65,23 +49,8 @@ module trk_victim (
   input wire mem_wbb_free2_i;
   input wire [WBB_W-1:0] mem_wbb_free_id_i;
 
-  // Ports and completions of the trackers
-  input wire ig_rspo_ready_i;
-  input wire ig_rsp_valid_i;
-  input wire [REVT_W-1:0] ig_rsp_i;
-  input wire hm_trk_snp_ready_i;
-  input wire hm_sdone_valid_i;
-  input wire [SDONE_W-1:0] hm_sdone_i;
-  input wire dt_trk_djob_ready_i;
-  input wire dt_ddone_valid_i;
-  input wire [DDONE_W-1:0] dt_ddone_i;
-  input wire mem_trk_mjob_ready_i;
-  input wire mem_rd_ready_i;
-  input wire mem_mdone_valid_i;
-  input wire [MDONE_W-1:0] mem_mdone_i;
-  input wire ev_edone_valid_i;
-  input wire [EDONE_W-1:0] ev_edone_i;
-  input wire mem_wbb_freed_i;
+  // Reservation partition and hart, job ports and completions of the trackers
+  `TRK_FREE_INPUTS
 
   // Tracker and tag pipeline links
   wire trk_free;
@@ -100,68 +69,29 @@ module trk_victim (
   wire [OP_W-1:0] trk_op;
   wire tp_req_ready;
 
-  reg init_q = 1'b1;
-
   apl_trk #(
       .NUM_SLICES(NUM_SLICES),
       .SETS      (SETS),
       .QUOTA_EN  (0)
   ) u_trk (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .cfg_quota_i         ({(NUM_PARTS * TRK_W) {1'b0}}),
-      .trk_free_o          (trk_free),
-      .trk_free_any_o      (),
-      .trk_free_id_o       (trk_free_id),
-      .trk_part_full_o     (),
-      .trk_hart_owed_o     (),
-      .ig_take_i           (ig_take_i && trk_free),
-      .ig_take_granted_i   (1'b0),
-      .ig_take_part_i      (ig_take_part_i),
-      .ig_take_hart_i      (ig_take_hart_i),
-      .ig_refuse_i         (1'b0),
-      .ig_refuse_hart_i    ({HART_W{1'b0}}),
-      .ig_refuse_part_i    ({PART_W{1'b0}}),
-      .mt_rsv_req_i        (1'b0),
-      .mt_rsv_part_i       ({PART_W{1'b0}}),
-      .trk_mt_take_o       (),
-      .trk_mt_done_o       (),
-      .tp_cam_valid_s1_i   (tp_cam_valid_s1),
-      .tp_cam_line_s1_i    (tp_cam_line_s1),
-      .tp_cam_trk_s1_i     (tp_cam_trk_s1),
-      .tp_cam_replay_s1_i  (tp_cam_replay_s1),
-      .trk_cam_hit_s2_o    (trk_cam_hit_s2),
-      .trk_cam_tail_s2_o   (trk_cam_tail_s2),
-      .trk_cam_busy_s2_o   (trk_cam_busy_s2),
-      .tp_start_valid_i    (tp_start_valid),
-      .tp_start_i          (tp_start),
-      .trk_op_valid_o      (trk_op_valid),
-      .tp_trk_op_ready_i   (tp_trk_op_ready),
-      .trk_op_o            (trk_op),
-      .trk_rspo_valid_o    (),
-      .ig_rspo_ready_i     (ig_rspo_ready_i),
-      .trk_rspo_flit_o     (),
-      .ig_rsp_valid_i      (ig_rsp_valid_i),
-      .ig_rsp_i            (ig_rsp_i),
-      .trk_snp_valid_o     (),
-      .hm_trk_snp_ready_i  (hm_trk_snp_ready_i),
-      .trk_snp_o           (),
-      .hm_sdone_valid_i    (hm_sdone_valid_i),
-      .hm_sdone_i          (hm_sdone_i),
-      .trk_djob_valid_o    (),
-      .dt_trk_djob_ready_i (dt_trk_djob_ready_i),
-      .trk_djob_o          (),
-      .dt_ddone_valid_i    (dt_ddone_valid_i),
-      .dt_ddone_i          (dt_ddone_i),
-      .trk_mjob_valid_o    (),
-      .mem_trk_mjob_ready_i(mem_trk_mjob_ready_i),
-      .mem_rd_ready_i      (mem_rd_ready_i),
-      .trk_mjob_o          (),
-      .mem_mdone_valid_i   (mem_mdone_valid_i),
-      .mem_mdone_i         (mem_mdone_i),
-      .ev_edone_valid_i    (ev_edone_valid_i),
-      .ev_edone_i          (ev_edone_i),
-      .mem_wbb_freed_i     (mem_wbb_freed_i)
+      .trk_free_o        (trk_free),
+      .trk_free_id_o     (trk_free_id),
+      .ig_take_i         (ig_take_i && trk_free),
+      .mt_rsv_req_i      (1'b0),
+      .mt_rsv_part_i     ({PART_W{1'b0}}),
+      .tp_cam_valid_s1_i (tp_cam_valid_s1),
+      .tp_cam_line_s1_i  (tp_cam_line_s1),
+      .tp_cam_trk_s1_i   (tp_cam_trk_s1),
+      .tp_cam_replay_s1_i(tp_cam_replay_s1),
+      .trk_cam_hit_s2_o  (trk_cam_hit_s2),
+      .trk_cam_tail_s2_o (trk_cam_tail_s2),
+      .trk_cam_busy_s2_o (trk_cam_busy_s2),
+      .tp_start_valid_i  (tp_start_valid),
+      .tp_start_i        (tp_start),
+      .trk_op_valid_o    (trk_op_valid),
+      .tp_trk_op_ready_i (tp_trk_op_ready),
+      .trk_op_o          (trk_op),
+      `TRK_FREE_CONNECT
   );
 
   apl_tagpipe #(
@@ -188,57 +118,25 @@ module trk_victim (
       .trk_cam_hit_s2_i      (trk_cam_hit_s2),
       .trk_cam_tail_s2_i     (trk_cam_tail_s2),
       .trk_cam_busy_s2_i     (trk_cam_busy_s2),
-      .tp_wbb_look_valid_s1_o(),
-      .tp_wbb_look_line_s1_o (),
       .mem_wbb_look_hit_s2_i (mem_wbb_look_hit_s2_i),
       .mem_wbb_free_i        (mem_wbb_free_i),
       .mem_wbb_free2_i       (mem_wbb_free2_i),
       .mem_wbb_free_id_i     (mem_wbb_free_id_i),
-      .tp_wbb_claim_o        (),
-      .tp_wbb_claim_line_o   (),
       .tp_start_valid_o      (tp_start_valid),
       .tp_start_o            (tp_start),
-      .tp_init_ack_o         (),
-      .tp_walk_valid_o       (),
-      .tp_walk_ways_o        (),
-      .tp_walk_dirty_o       (),
-      .tp_walk_tags_o        (),
-      .tp_walk_parts_o       (),
-      .tp_evt_valid_o        (),
-      .tp_evt_hit_o          (),
-      .tp_evt_part_o         (),
-      .tp_evt_fill_o         (),
-      .tp_evt_fill_part_o    (),
-      .tp_evt_drop_o         (),
-      .tp_evt_drop_part_o    (),
-      .tp_evt_move_o         (),
-      .tp_evt_move_part_o    (),
-      .tp_evt_lost_o         (),
-      .tp_ecc_valid_o        (),
-      .tp_ecc_double_o       (),
-      .tp_ecc_set_o          (),
-      .tp_ecc_way_o          (),
-      .tp_ecc_unfenced_o     (),
-      .tp_ecc_syndrome_o     (),
-      .tp_fence_valid_o      (),
-      .tp_fence_set_o        (),
-      .tp_fence_way_o        (),
       .tp_fence_clear_i      (1'b0),
       .tp_fence_clear_index_i({FENCE_W{1'b0}}),
-      .tp_inject_i           (1'b0),
-      .tp_inject_way_i       ({WAY_W{1'b0}}),
-      .tp_inject_bit_a_i     ({INJ_BIT_W{1'b0}}),
-      .tp_inject_bit_b_i     ({INJ_BIT_W{1'b0}})
+      `TP_UNWATCHED_CONNECT
   );
 
   // Hold reset for the first cycle only
-  always @(posedge clk) begin
-    init_q <= 1'b0;
-  end
+  wire init;
 
-  always @* begin
-    assume (rst_n == !init_q);
-  end
+  fv_reset u_reset (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .init_o(init)
+  );
 
   // Start from any directory in which a set holds each tag at most once, a superset of what the
   // init walk leaves
@@ -258,7 +156,7 @@ module trk_victim (
   integer way;
   integer twin;
   always @* begin
-    if (init_q) begin
+    if (init) begin
       for (row = 0; row < DIR_BANKS * BANK_ROWS; row = row + 1) begin
         for (way = 0; way < NUM_WAYS; way = way + 1) begin
           for (twin = way + 1; twin < NUM_WAYS; twin = twin + 1) begin
@@ -288,8 +186,6 @@ module trk_victim (
 
   // Trackers reserved by apl_ingress whose request is not sent yet
   reg [NUM_TRK-1:0] reserved_q;
-  reg req_wait_q;
-  reg [OP_W-1:0] req_q;
   wire [TRK_W-1:0] req_trk = ig_req_i[OPF_TRK_LSB+:TRK_W];
   wire req_sent = ig_req_valid_i && tp_req_ready;
 
@@ -306,16 +202,19 @@ module trk_victim (
     end
   end
 
-  always @(posedge clk) begin
-    req_wait_q <= rst_n && ig_req_valid_i && !tp_req_ready;
-    req_q <= ig_req_i;
-  end
+  // Valid/ready handshake of the request port
+  fv_hold #(
+      .WIDTH(OP_W)
+  ) u_req_hold (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid_i(ig_req_valid_i),
+      .ready_i(tp_req_ready),
+      .data_i (ig_req_i)
+  );
 
   always @* begin
     if (rst_n) begin
-      // Valid/ready handshake of the request port
-      if (req_wait_q) assume (ig_req_valid_i && ig_req_i == req_q);
-
       // A request is a new one for a reserved tracker, on a line of this slice, formed as
       // apl_ingress forms it
       if (ig_req_valid_i) begin
@@ -338,51 +237,25 @@ module trk_victim (
   wire start_vic = tp_start_valid && start_mode == STM_ACTIVE && tp_start[STF_VIC_VALID_LSB] &&
       tp_start[STF_VIC_STATE_LSB+:HST_W] != HST_I;
 
-  // The victim of an active start is another line of the request's set, is no holding
-  // tracker's line and is no other tracker's victim
-  reg vic_clash;
-  integer other;
-  always @* begin
-    vic_clash = 1'b0;
-    if (start_vic) begin
-      if (start_vic_line[SLICE_W+:SET_W] != start_line[SLICE_W+:SET_W]) vic_clash = 1'b1;
-      if (start_vic_line == start_line) vic_clash = 1'b1;
-      for (other = 0; other < NUM_TRK; other = other + 1) begin
-        if (u_trk.trk_hold[other] && u_trk.u_cam.cm_req_valid_q[other] &&
-            u_trk.u_cam.cm_req_line_q[other*LINE_W+:LINE_W] == start_vic_line) begin
-          vic_clash = 1'b1;
-        end
-        if (u_trk.u_cam.cm_vic_valid_q[other] &&
-            u_trk.u_cam.cm_vic_line_q[other*LINE_W+:LINE_W] == start_vic_line) begin
-          vic_clash = 1'b1;
-        end
-      end
-    end
-  end
+  // The victim relation and the one-holder relation on the CAM entries
+  wire vic_clash;
+  wire two_hold;
 
-  // No two trackers hold one line, as a request or as a victim
-  reg two_hold;
-  integer first;
-  integer second;
-  always @* begin
-    two_hold = 1'b0;
-    for (first = 0; first < NUM_TRK; first = first + 1) begin
-      for (second = 0; second < NUM_TRK; second = second + 1) begin
-        if (first != second && u_trk.trk_hold[first] && u_trk.u_cam.cm_req_valid_q[first]) begin
-          if (u_trk.trk_hold[second] && u_trk.u_cam.cm_req_valid_q[second] &&
-              u_trk.u_cam.cm_req_line_q[first*LINE_W+:LINE_W] ==
-              u_trk.u_cam.cm_req_line_q[second*LINE_W+:LINE_W]) begin
-            two_hold = 1'b1;
-          end
-          if (u_trk.u_cam.cm_vic_valid_q[second] &&
-              u_trk.u_cam.cm_req_line_q[first*LINE_W+:LINE_W] ==
-              u_trk.u_cam.cm_vic_line_q[second*LINE_W+:LINE_W]) begin
-            two_hold = 1'b1;
-          end
-        end
-      end
-    end
-  end
+  trk_lines #(
+      .NUM_SLICES(NUM_SLICES),
+      .SETS      (SETS)
+  ) u_lines (
+      .hold_i          (u_trk.trk_hold),
+      .req_valid_i     (u_trk.u_cam.cm_req_valid_q),
+      .req_line_i      (u_trk.u_cam.cm_req_line_q),
+      .vic_valid_i     (u_trk.u_cam.cm_vic_valid_q),
+      .vic_line_i      (u_trk.u_cam.cm_vic_line_q),
+      .start_vic_i     (start_vic),
+      .start_line_i    (start_line),
+      .start_vic_line_i(start_vic_line),
+      .vic_clash_o     (vic_clash),
+      .two_hold_o      (two_hold)
+  );
 
   always @(posedge clk) begin
     if (rst_n) begin
