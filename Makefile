@@ -83,9 +83,11 @@ $(ELAB_BUILDS): elab-%:
 	@echo "elab: synthesis lint, $* build"
 	$(call SYN_LINT,$(TOP),$(PARAMS_$*),$(SYNTH_DEFINES),$(RTL_LIST),$(SIM_MODELS),$(BUILD)/elab/$*)
 
-# Formal proofs at small sizes
+# Formal proofs at small sizes, FORMAL_JOBS of them at once
+FORMAL_JOBS ?= 3
+
 formal:
-	$(PYTHON) dv/formal/run --build $(BUILD)/formal
+	$(PYTHON) dv/formal/run --build $(BUILD)/formal -j $(FORMAL_JOBS)
 
 # Murphi models, outside CI
 model:

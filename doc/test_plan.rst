@@ -405,14 +405,25 @@ and single-expression ``assert property``. The same properties are
 concurrent assertions in the bound checkers, so every ``make test`` run
 checks them in simulation as well.
 
-You run every proof with ``make formal``. It runs three proofs at a time,
-prints each one's kind, depth, result and wall time, and fails when a proof
-fails, ends undecided, or runs past its limit (1,500 seconds for
-``trk_holder``, 540 for ``trk_victim`` and 300 for the others). Each proof
-writes its log and, on a failure, its trace under ``build/formal/NAME/``. To
-run one proof, or to run against a copy of the RTL, call ``dv/formal/run``
-with the proof's name and ``--rtl DIR``. ``-j N`` sets how many proofs run
-at once.
+You run every proof with ``make formal``. It runs three proofs at a time
+(``FORMAL_JOBS`` sets how many, and each proof's solver uses one core), prints
+each one's kind, depth, result and wall time, and fails when a proof fails,
+ends undecided, or runs past its limit (1,500 seconds for ``trk_holder``,
+540 for ``trk_victim`` and 300 for the others). Each proof writes its log
+and, on a failure, its trace under ``build/formal/NAME/``. To run one proof,
+or to run against a copy of the RTL, call ``dv/formal/run`` with the proof's
+name and ``--rtl DIR``. ``-j N`` sets how many proofs run at once.
+
+The harnesses share what they have in common. ``fv_lib.sv`` holds the reset
+in the first cycle (``fv_reset``) and the valid/ready rule of the sources
+that a harness drives (``fv_hold``, which assumes that a source holds valid
+and payload until they are taken). ``trk_lines.sv`` computes the victim
+relation and the one-holder relation from the CAM entries of ``apl_trk``,
+so the relation that ``trk_victim`` asserts is the very one that
+``trk_holder`` assumes. ``trk_ports.vh`` lists, declares and connects the
+tracker ports that both tracker harnesses leave free, and ``tp_ports.vh``
+connects the tag pipeline outputs that no property reads and ties off error
+injection. ``dv/formal/run`` places these files beside every harness.
 
 Proofs
 ------
@@ -438,7 +449,7 @@ Proofs
        ``trk_holder``
      - 8 trackers, all usable, 4 harts, 2 slices, 8 sets of 4 ways, 4 tags,
        ECC off
-     - Bounded, 14 cycles from reset (SAT-based BMC)
+     - Bounded, 16 cycles from reset (SAT-based BMC)
    * - ``home_snoop`` (``apl_home``)
      - Every snoop goes out once, to a target of its job. A job completes
        exactly once, and only after every target has answered. An answer
@@ -465,26 +476,32 @@ Proofs
    * - Proof
      - Wall time
    * - ``trk_holder``
-     - 145 s
+     - 227 s
    * - ``trk_holder_cover``
-     - 49 s
+     - 54 s
    * - ``trk_victim``
-     - 37 s
+     - 181 s (44 s of elaboration, 137 s in the solver)
    * - ``trk_victim_cover``
-     - 37 s
+     - 59 s
    * - ``home_snoop``
-     - 21 s
+     - 30 s
    * - ``tagpipe_mask``
-     - 12 s
+     - 17 s
    * - ``tagpipe_mask_ecc``
-     - 23 s
-   * - ``make formal``, three at a time
-     - 145 s
+     - 34 s
+   * - ``make formal FORMAL_JOBS=2``, two at a time
+     - 317 s
 
-The times were taken with a load average of about 4 from other jobs on the
-machine. ``make formal`` lasts as long as ``trk_holder``, because the
-other proofs run beside it. At a load of about 35 each proof took two to
-three times as long, and ``trk_holder`` took 951 seconds in one run.
+The times were taken with two proofs at a time, beside a layout run that
+kept the load average at about 16 to 20. Two earlier runs of the same
+harnesses under the same load took 218 and 254 seconds for ``trk_holder``,
+156 and 202 for ``trk_victim``, and 328 seconds in all. With three at a time
+(the default) ``make formal`` lasts about as long as ``trk_holder``, because
+the other proofs run beside it. Before ``trk_victim`` went to 16 cycles,
+``make formal`` took 145 seconds at a load of about 4, with ``trk_holder``
+at 145 seconds and ``trk_victim`` at 37. At a load of about 35 each proof
+took two to three times as long, and ``trk_holder`` took 951 seconds in one
+run.
 
 The sizes are set in a copy of the configuration that ``dv/formal/run``
 writes into the build folder, so the RTL is proven as it is. The tracker
@@ -582,20 +599,50 @@ set, is another line, is not the line of a holding tracker and is not
 another tracker's victim. ``trk_victim`` connects the tracker unit to the
 tag pipeline as the slice does, with the CAM, the directory, the starts and
 the re-entries all real, and asserts that relation at every start together
-with the one-holder property. It is bounded to 14 cycles from reset, one
-more than the planted busy-way fault below needs to show, with every
-tracker usable. The directory starts with any contents in which a set holds
-each valid tag at most once, so a victim can already be chosen at the first
-start. A deeper run, towards 24 cycles, was stopped after three minutes in
-cycle 14 (the 15th) under a load of about 30. No unbounded proof of the
-joint harness was tried.
+with the one-holder property. It is bounded to 16 cycles from reset (steps 0
+to 15), three more than the planted busy-way faults below need to show, with
+every tracker usable, 8 trackers and 8 sets of 4 ways. The directory starts
+with any contents in which a set holds each valid tag at most once, so a
+victim can already be chosen at the first start. The assumptions that remain
+are those of the joint harness below: no walk operations and no tracker
+reserved by the walk, ECC off with no error injection and no fence clear,
+quotas off, and new requests formed as the ingress forms them.
+
+The depth is what a run of about three minutes allows. Each further cycle
+costs the solver about three to four times the one before. With abc
+``bmc3`` at a load of about 15 to 20, step 13 was done after 9 seconds of
+solver time, step 14 after 37 and step 15 after 125, and step 16 was not
+done after 240 more seconds. The run also spends about 33 seconds in
+elaboration. smtbmc with yices was slower, at 61 seconds for steps 0 to 13.
+Two ways and two harts instead of four each (``NUM_WAYS`` 2, ``NUM_HARTS``
+2) saved little, step 15 after 120 seconds, so the proof keeps the larger
+sizes. Eight trackers are the fewest the tracker issue arbiters allow, and
+eight sets the fewest the directory's four set-banks allow.
+
+An unbounded proof was tried with abc ``pdr`` and did not finish. At 8
+trackers and 8 sets of 4 ways it was stopped after 540 seconds (about 520
+of them in the solver), and with 2 ways and 2 harts after about 280 seconds
+in the solver. Both runs kept timing out on both properties in frames 7 to
+9 and starting new passes, without settling either.
+
+k-induction was not tried, because the relation alone is not inductive. It
+says nothing of the directory, so an induction step may start where the
+directory holds a holding tracker's line in a way that the CAM does not
+mark busy, or still holds a victim's line. Helper assertions would have to
+tie every holding tracker's line and way, and every victim line, to the
+directory as its write queue will leave it, tie the rows and busy ways
+carried in S2 to S4 to the CAM entries, and carry over the tracker helper
+properties of ``trk_holder``, which speak of that harness's pipeline model
+and not of the real tag pipeline. That was more than this change could
+write and prove within the run time that CI allows, so the relation is
+still bounded.
 
 The relation rests on two halves. The tag pipeline half, that a way busy
 with another tracker at the lookup never takes a new line and is never an
 active start's victim, is a full proof in ``tagpipe_mask``. The tracker
 half, that the CAM marks the way of every holding tracker and of every
 victim in the set and that the directory holds those lines in those ways,
-is checked only within the 14 cycles of ``trk_victim`` and in simulation.
+is checked only within the 16 cycles of ``trk_victim`` and in simulation.
 
 Internal signals
 ~~~~~~~~~~~~~~~~
@@ -674,8 +721,9 @@ every cycle.
        victim
      - The directory holds a line in one way, a holding tracker's line is
        either not resident or in a busy way, and a victim's way already holds
-       the new line. ``trk_victim`` checks this relation on the real tag
-       pipeline to its depth
+       the new line. ``trk_victim`` asserts the same relation, from the
+       same ``trk_lines`` module, on the real tag pipeline to its depth of
+       16 cycles
 
 .. list-table:: Joint harness of the trackers and the tag pipeline
    :header-rows: 1
@@ -798,7 +846,7 @@ are not part of the repository.
      - The victim candidates ignore the mask (``tp_cand`` without
        ``tp_mask_s3_i``)
      - ``p_row_in_mask`` and ``p_fill_way_in_mask``
-   * - ``trk_victim``
+   * - ``trk_victim``, bounded to 14 cycles
      - The victim candidates keep way 0 when the CAM marks it busy
        (``tp_cand`` ignores bit 0 of ``tp_busy_s3_i``)
      - ``p_victim_free`` at cycle 12, where a second request of the set
@@ -806,10 +854,24 @@ are not part of the repository.
    * - ``tagpipe_mask``
      - The same fault
      - ``p_row_not_busy`` at cycle 6
+   * - ``trk_victim``, bounded to 16 cycles, with the shared harness files
+     - The victim choice ignores the busy ways (``tp_cand`` without
+       ``~tp_busy_s3_i``, in ``apl_tagpipe_hit.v``)
+     - ``p_victim_free`` at step 12, after 48 seconds, where an active
+       start in set 6 evicts the line that holding tracker 0 has in its
+       busy way
 
 The tag pipeline fault was also run in simulation, where ``a_row_in_mask``
 and ``a_fill_in_mask`` failed in the tag pipeline unit test, together with
 the older ``a_victim_in_mask``.
+
+After the harnesses were folded onto the shared files of ``dv/formal/``, the
+faults of ``home_snoop``, ``tagpipe_mask`` and ``trk_holder`` were planted
+again and still failed. ``home_snoop`` failed on ``p_done_answered`` at step 7,
+``tagpipe_mask`` on ``p_row_in_mask`` and ``p_fill_way_in_mask`` at step 6,
+and ``trk_holder``, now a full proof, in induction, on ``p_inv_order`` for
+the wake fault and on ``p_inv_look`` for the fault that ignores victim
+holds. Both ``trk_holder`` runs end in an error, not a pass, as above.
 
 Coverage
 ========
