@@ -993,8 +993,17 @@ class HomeModel:
         self.trk_ops[key] = op
         # Snoops of this tracker on other lines were its victim's back-invalidation
         for rec in list(self.pending_by_trk.get(key, ())):
-            if rec is not op.rec and trk in rec.pending:
+            if rec is not op.rec and trk in rec.pending and self._victim_group(op, rec.pending[trk]):
                 self._pending_to_eviction(rec, trk, f"victim of tracker {trk}")
+
+    @staticmethod
+    def _victim_group(op, snoops):
+        # A tracker is released after its last inbound message, so it may serve a new request before the
+        # Comp of its clean leaves the slice. A victim is back-invalidated with SnpInvalid alone, after the
+        # request that evicts it arrived, so any other group belongs to the earlier clean.
+        if any(snoop.op != flits.SNP_INVALID for snoop in snoops):
+            return False
+        return not isinstance(op, Txn) or min(snoop.cycle for snoop in snoops) >= op.arrival
 
     def _resolve_pending(self, rec, txn, trk):
         """Give the waiting snoop groups of the line their owners
