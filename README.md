@@ -148,7 +148,6 @@ Checks without a result yet:
 
 Weaknesses found and not yet mended:
 
-* `test_random.test_random` cases `mixed_g` (seed 5003, both builds) and `quota_c` (seed 5021, reduced build) fail on the bound FIFO checker (`a_in_hold` of the fill queue in `apl_data`). While the queue is full, its writer changes the control bits of the waiting fill beat and keeps its data bits. The reference model found no wrong data in these runs, nor when every line of the pool was read back right after the event, so no corruption has been seen. The cause was not traced.
 * The one-holder proof (`make formal`, `trk_holder`) is a full proof at 8 trackers, but assumes that a victim is never a held line or another tracker's victim. That relation is checked on the trackers and the tag pipeline together only to 14 cycles from reset (`trk_victim`), at 8 trackers and 8 sets of 4 ways, and without walk operations or ECC. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`). The tracker proof reads internal state of `apl_trk` through helper properties, which must follow changes to the trackers (see [Test plan](doc/test_plan.rst), Formal).
 * A hart that holds a line when a double-bit directory error empties the line's way keeps its copy, and the slice no longer lists it. The specification states this (Errors).
 * When one read finds double-bit errors in two or more ways of a row, every damaged way is written invalid and taken off the occupancy counters, but only the lowest of them is fenced and reported to the error log. The specification fences every damaged way while the fence table has room and logs every error. Injection through the ports reaches one way per row write, so only a flip in the RAM itself (`test_double_errors_one_row` in the tag pipeline unit) can show this. That test fills the fence table first, so it checks the counters and the written row but not the fencing.
