@@ -13,8 +13,13 @@ module apl_trk_chk #(
     trk_part_full_o,
     ig_take_i,
     ig_take_granted_i,
+    ig_take_part_i,
     ig_take_hart_i,
     ig_refuse_i,
+    ig_refuse_hart_i,
+    ig_refuse_part_i,
+    mt_rsv_part_i,
+    trk_mt_take_o,
     tp_cam_valid_s1_i,
     tp_cam_line_s1_i,
     tp_cam_trk_s1_i,
@@ -39,6 +44,7 @@ module apl_trk_chk #(
     trk_mjob_o,
     trk_rel_valid,
     trk_rel_id,
+    trk_rel_data,
     trk_hold,
     trk_startable,
     trk_updating,
@@ -67,6 +73,11 @@ module apl_trk_chk #(
   localparam int OWED_W = TXN_W + 1;
   localparam int NUM_TRK_W = TRK_W + 1;
 
+  // Release word of apl_trk, with the set below the partition
+  localparam int REL_SET_LSB = 0;
+  localparam int REL_PART_LSB = REL_SET_LSB + SET_W;
+  localparam int REL_W = REL_PART_LSB + PART_W;
+
   input logic clk;
   input logic rst_n;
   input logic trk_free_o;
@@ -76,8 +87,13 @@ module apl_trk_chk #(
   input logic [NUM_PARTS-1:0] trk_part_full_o;
   input logic ig_take_i;
   input logic ig_take_granted_i;
+  input logic [PART_W-1:0] ig_take_part_i;
   input logic [HART_W-1:0] ig_take_hart_i;
   input logic ig_refuse_i;
+  input logic [HART_W-1:0] ig_refuse_hart_i;
+  input logic [PART_W-1:0] ig_refuse_part_i;
+  input logic [PART_W-1:0] mt_rsv_part_i;
+  input logic trk_mt_take_o;
   input logic tp_cam_valid_s1_i;
   input logic [LINE_W-1:0] tp_cam_line_s1_i;
   input logic [TRK_W-1:0] tp_cam_trk_s1_i;
@@ -103,6 +119,7 @@ module apl_trk_chk #(
   input logic [MJOB_W-1:0] trk_mjob_o;
   input logic trk_rel_valid;
   input logic [TRK_W-1:0] trk_rel_id;
+  input logic [REL_W-1:0] trk_rel_data;
   input logic [NUM_TRK-1:0] trk_hold;
   input logic [NUM_TRK-1:0] trk_startable;
   input logic [NUM_TRK-1:0] trk_updating;
@@ -142,6 +159,16 @@ module apl_trk_chk #(
   logic [WAY_W-1:0] owned_way[NUM_TRK];
   int unsigned arrival[NUM_TRK];
   int unsigned arrivals;
+  logic take;
+  logic [PART_W-1:0] take_part;
+  logic take_granted;
+  logic [NUM_TRK-1:0] allocated;
+  logic [PART_W-1:0] allocated_part[NUM_TRK];
+  logic [PART_W-1:0] refused_part[NUM_HARTS];
+  int reserved[NUM_PARTS];
+  int expected_count[NUM_PARTS];
+  logic [SET_W-1:0] rel_set;
+  logic [PART_W-1:0] rel_part;
 
   assign start_trk  = tp_start_i[STF_TRK_LSB+:TRK_W];
   assign start_mode = tp_start_i[STF_MODE_LSB+:STM_W];
@@ -249,6 +276,66 @@ module apl_trk_chk #(
     end
   end
 
+  // Record the partition that each tracker counts against, from its take to its release. A walk
+  // operation counts against the partition that the walk asks for.
+  assign take = ig_take_i || trk_mt_take_o;
+  assign take_part = trk_mt_take_o ? mt_rsv_part_i : ig_take_part_i;
+  assign take_granted = ig_take_i && ig_take_granted_i;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      allocated <= '0;
+      for (int t = 0; t < NUM_TRK; t++) begin
+        allocated_part[t] <= '0;
+      end
+    end else begin
+      if (trk_rel_valid) begin
+        allocated[trk_rel_id] <= 1'b0;
+      end
+      if (take) begin
+        allocated[trk_free_id_o] <= 1'b1;
+        allocated_part[trk_free_id_o] <= take_part;
+      end
+    end
+  end
+
+  // Count grant reservations per partition
+  // A hart keeps its partition while it owes a refused request, so its grants and its granted
+  // resends count against the partition of its last refusal.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int h = 0; h < NUM_HARTS; h++) begin
+        refused_part[h] <= '0;
+      end
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        reserved[p] <= 0;
+      end
+    end else begin
+      if (ig_refuse_i) begin
+        refused_part[ig_refuse_hart_i] <= ig_refuse_part_i;
+      end
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        reserved[p] <= reserved[p] + int'(cg_fire && (refused_part[cg_hart] == PART_W'(p))) -
+            int'(take_granted && (refused_part[ig_take_hart_i] == PART_W'(p)));
+      end
+    end
+  end
+
+  // Add up the held and reserved trackers of each partition
+  always_comb begin
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      expected_count[p] = reserved[p];
+    end
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (allocated[t]) begin
+        expected_count[allocated_part[t]] += 1;
+      end
+    end
+  end
+
+  assign rel_set  = trk_rel_data[REL_SET_LSB+:SET_W];
+  assign rel_part = trk_rel_data[REL_PART_LSB+:PART_W];
+
   assign same_set = start_new &&
       (tp_start_i[STF_LINE_LSB+SLICE_W+:SET_W] == tp_cam_line_s1_i[SLICE_W+:SET_W]);
 
@@ -302,6 +389,17 @@ module apl_trk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) trk_rel_valid |-> req_valid[trk_rel_id])
   else $error("release of a tracker that holds no line");
 
+  // Release fields, on the fast and the slow path alike
+  a_release_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_rel_valid |-> rel_set == held_line[trk_rel_id][SLICE_W+:SET_W])
+  else $error("release names another set than its tracker's line");
+
+  a_release_part :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_rel_valid |-> rel_part == allocated_part[trk_rel_id])
+  else $error("release names another partition than its tracker was taken for");
+
   // Reservation
   a_take_free :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -349,6 +447,11 @@ module apl_trk_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
         count_dec[p*TRK_W+:TRK_W] <= part_count[p*TRK_W+:TRK_W])
     else $error("partition count would go below zero");
+
+    a_count_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        int'(part_count[p*TRK_W+:TRK_W]) == expected_count[p])
+    else $error("partition count differs from its held and reserved trackers");
 
     if (QUOTA_EN == 0) begin : g_off
       a_never_full :
