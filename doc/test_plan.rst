@@ -768,6 +768,32 @@ Assertions in simulation
    * - ``p_victim_free``
      - ``a_victim_free`` in ``apl_trk_chk``
 
+Three assertions of ``apl_trk_chk`` have no formal twin and compare the
+trackers with records that the checker keeps itself, not with the RTL's own
+fields. The checker notes the partition of every tracker when it is taken
+(the request's partition, or the walk's for a walk operation) and the line of
+its last start. It also counts the grant reservations of each partition,
+adding one for every CreditGrant and taking one away for every granted
+resend, both under the partition of the hart's last refusal. Because a hart
+keeps its partition while it owes a refused request, that is the partition
+of the grant.
+
+.. list-table:: Assertions on tracker records
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Assertion
+     - Rule
+   * - ``a_release_set``
+     - A release carries the set of its tracker's line, whether it leaves
+       through the fast release register or the release arbiter
+   * - ``a_release_part``
+     - A release carries the partition that its tracker was taken for, on
+       either path
+   * - ``a_count_held``
+     - The count of every partition equals the trackers that it holds plus
+       the trackers reserved for its credit grants
+
 Planted faults
 --------------
 
@@ -810,6 +836,34 @@ and are not part of the repository.
 The tag pipeline fault was also run in simulation, where ``a_row_in_mask``
 and ``a_fill_in_mask`` failed in the tag pipeline unit test, together with
 the older ``a_victim_in_mask``.
+
+The assertions on tracker records were checked in the same way in
+simulation. Each fault below was planted in a copy of the RTL in the build
+folder, and the ``trk`` suite was run on the copy through the test runner.
+The table names the assertion that failed first and the test in which it
+did.
+
+.. list-table:: Planted faults in simulation
+   :header-rows: 1
+   :widths: 46 24 30
+
+   * - Fault
+     - Failed assertion
+     - Test
+   * - The fast release takes its partition from the neighboring tracker
+       (``trk_fast_fields`` reads ``trk_part`` of entry ``N ^ 1``)
+     - ``a_release_part``, then ``a_count_held`` and ``a_count_floor``
+     - ``test_quota_refusals``. The tests that keep every hart in partition
+       0 pass, because both trackers have the same partition
+   * - The release arbiter takes its set from the next tracker's line
+       (``u_rel_issue`` loaded with the set of entry ``N + 1``)
+     - ``a_release_set``
+     - ``test_random_mixed`` and every other test
+   * - A partition count misses a release in a cycle with a take of the
+       same partition (``count_down`` gated by ``!count_up``)
+     - ``a_count_held``
+     - ``test_random_mixed``, in its 24th cycle, before the
+       testbench saw a wrong full flag
 
 Coverage
 ========
