@@ -865,6 +865,9 @@ did.
      - ``test_random_mixed``, in its 24th cycle, before the
        testbench saw a wrong full flag
 
+The ``quota`` suite, run on the same three copies, failed the same
+assertions, the set fault only in ``test_stream_quota``.
+
 Coverage
 ========
 
