@@ -125,6 +125,57 @@ async def test_write_error_waiters(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def test_own_write_error_behind_waiters(dut):
+    """A clean whose own write fails gets the error flag also when its write wait queues behind eight others"""
+    # Responses come back in write address order, a long time after the last W beat
+    latency = 8000
+    config = directed_config(75, memory=MemoryConfig(wr_lat=latency, backpressure="none"))
+    env = await start(dut, "own_write_error_behind_waiters", config)
+    states = States(env)
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    slice_index = 0
+    memory = env.memories[slice_index]
+    target = env.line(slice_index, 230, 5400)
+    lines = [env.line(slice_index, 220 + k, 5300 + k) for k in range(8)]
+    others = [env.line(slice_index, 220 + k, 5350 + k) for k in range(8)]
+    env.preload([target] + lines + others)
+    await states.make(target, "M{}", harts)
+
+    # Eight dirty lines are evicted, so eight memory writes wait for their responses
+    for line, other in zip(lines, others):
+        await evict_dirty(env, states, harts, line, other)
+
+    # Each line is written again and cleaned, so a second write of it waits behind the first and
+    # each CleanInvalid holds a write wait of the memory port until that second write is answered
+    for line in lines:
+        await env.done(harts[0].op_read_unique(line, store=True))
+        await env.done(harts[0].op_evict(line))
+    cleans = [harts[1 + k % 3].op_clean_invalid(line) for k, line in enumerate(lines)]
+    await env.sched.cycles(400)
+    if any(txn.done.is_set() for txn in cleans):
+        raise AssertionError("a CleanInvalid completed before the writes it waits for were answered")
+
+    # A CleanShared writes its own line, and that write fails. Its response comes back after the
+    # first eight writes and before the second writes of the eight lines
+    state = env.model.slices[slice_index]
+    memory.set_write_error(target)
+    own = harts[4].op_clean_shared(target)
+    await env.wait_for(lambda: state.open_writes >= len(lines) + 1, limit=2000)
+    await env.sched.cycles(50)
+    memory.set_write_error(target, False)
+    env.log.info(f"{state.open_writes} writes outstanding, CleanShared of line {target:#x} waits for its own")
+    await env.done(cleans + [own], limit=4 * latency)
+    await env.drain()
+    if not own.err:
+        raise AssertionError(f"CleanShared of line {target:#x}, whose own write failed, got Comp without the "
+                             f"error flag")
+    if any(txn.err for txn in cleans):
+        raise AssertionError("a CleanInvalid whose writes succeeded got the error flag")
+    await env.finish()
+
+
 def beat_flags(txn):
     return tuple(txn.beats[beat].err for beat in range(2))
 
