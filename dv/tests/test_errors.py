@@ -176,6 +176,58 @@ async def test_own_write_error_behind_waiters(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def test_eviction_error_behind_waiters(dut):
+    """A MakeInvalid that waits for a failed eviction write gets the error flag also when its write wait queues behind eight others"""
+    latency = 8000
+    config = directed_config(76, memory=MemoryConfig(wr_lat=latency, backpressure="none"))
+    env = await start(dut, "eviction_error_behind_waiters", config)
+    states = States(env)
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    slice_index = 0
+    memory = env.memories[slice_index]
+    target = env.line(slice_index, 231, 5410)
+    target_other = env.line(slice_index, 231, 5460)
+    lines = [env.line(slice_index, 220 + k, 5300 + k) for k in range(8)]
+    others = [env.line(slice_index, 220 + k, 5350 + k) for k in range(8)]
+    env.preload([target, target_other] + lines + others)
+
+    # Eight dirty lines are evicted, then the target line, whose write fails
+    for line, other in zip(lines, others):
+        await evict_dirty(env, states, harts, line, other)
+    memory.set_write_error(target)
+    await evict_dirty(env, states, harts, target, target_other)
+    await env.wait_for(lambda: env.model.lines[target].open_writes > 0, limit=2000)
+
+    # Eight CleanInvalids take every write wait of the memory port until their second writes
+    # are answered, after the failed write
+    for line in lines:
+        await env.done(harts[0].op_read_unique(line, store=True))
+        await env.done(harts[0].op_evict(line))
+    cleans = [harts[1 + k % 3].op_clean_invalid(line) for k, line in enumerate(lines)]
+    await env.sched.cycles(400)
+    if any(txn.done.is_set() for txn in cleans):
+        raise AssertionError("a CleanInvalid completed before the writes it waits for were answered")
+    if not env.model.lines[target].open_writes:
+        raise AssertionError(f"the eviction write of line {target:#x} was answered before the MakeInvalid")
+
+    # The MakeInvalid finds the eviction write pending, and its wait is taken only after the
+    # write has failed
+    state = env.model.slices[slice_index]
+    env.log.info(f"{state.open_writes} writes outstanding, MakeInvalid of line {target:#x} waits for its eviction")
+    make = harts[4].op_make_invalid(target)
+    await env.done(cleans + [make], limit=4 * latency)
+    memory.set_write_error(target, False)
+    await env.drain()
+    if not make.err:
+        raise AssertionError(f"MakeInvalid of line {target:#x}, whose eviction write failed, got Comp without the "
+                             f"error flag")
+    if any(txn.err for txn in cleans):
+        raise AssertionError("a CleanInvalid whose writes succeeded got the error flag")
+    await env.finish()
+
+
 def beat_flags(txn):
     return tuple(txn.beats[beat].err for beat in range(2))
 
