@@ -31,6 +31,8 @@ module apl_mem #(
     mem_err_valid_o,
     mem_err_write_o,
     mem_err_addr_o,
+    mem_wfail_valid_o,
+    mem_wfail_line_o,
     mem_pz_evt_valid_o,
     mem_pz_evt_full_o,
     mem_pz_evt_line_o,
@@ -125,6 +127,10 @@ module apl_mem #(
   output wire mem_err_write_o;
   output wire [ADDR_W-1:0] mem_err_addr_o;
 
+  // Failed write retirements, for the trackers
+  output wire mem_wfail_valid_o;
+  output wire [LINE_W-1:0] mem_wfail_line_o;
+
   // Poisoned lines
   output wire mem_pz_evt_valid_o;
   output wire mem_pz_evt_full_o;
@@ -184,6 +190,7 @@ module apl_mem #(
   reg mem_err_valid_q;
   reg mem_err_write_q;
   reg [LINE_W-1:0] mem_err_line_q;
+  reg mem_wfail_valid_q;
 
   wire [PWT_W-1:0] mem_pwt_free_id;
   wire mem_pwt_free;
@@ -596,6 +603,20 @@ module apl_mem #(
       mem_err_line_q <= mem_rerr_line_q;
     end
   end
+
+  // Report every failed write to the trackers in the cycle after it retires
+  // The line register holds through the report cycle, because the next failed write is taken
+  // two cycles after this one at the earliest.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_wfail_valid_q <= 1'b0;
+    end else begin
+      mem_wfail_valid_q <= mem_berr_take;
+    end
+  end
+
+  assign mem_wfail_valid_o = mem_wfail_valid_q;
+  assign mem_wfail_line_o = mem_berr_line_q;
 
   assign mem_err_valid_o = mem_err_valid_q;
   assign mem_err_write_o = mem_err_write_q;

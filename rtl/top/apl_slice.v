@@ -265,6 +265,8 @@ module apl_slice #(
   wire tp_wbb_claim;
   wire [LINE_W-1:0] tp_wbb_claim_line;
   wire mem_wbb_freed;
+  wire mem_wfail_valid;
+  wire [LINE_W-1:0] mem_wfail_line;
 
   // Tracker starts
   wire tp_start_valid;
@@ -613,7 +615,9 @@ module apl_slice #(
       .mem_mdone_i         (mem_mdone),
       .ev_edone_valid_i    (ev_edone_valid),
       .ev_edone_i          (ev_edone),
-      .mem_wbb_freed_i     (mem_wbb_freed)
+      .mem_wbb_freed_i     (mem_wbb_freed),
+      .mem_wfail_valid_i   (mem_wfail_valid),
+      .mem_wfail_line_i    (mem_wfail_line)
   );
 
   // Data array
@@ -690,6 +694,8 @@ module apl_slice #(
       .mem_err_valid_o       (mem_err_valid),
       .mem_err_write_o       (mem_err_write),
       .mem_err_addr_o        (mem_err_addr),
+      .mem_wfail_valid_o     (mem_wfail_valid),
+      .mem_wfail_line_o      (mem_wfail_line),
       .mem_pz_evt_valid_o    (mem_pz_evt_valid),
       .mem_pz_evt_full_o     (mem_pz_evt_full),
       .mem_pz_evt_line_o     (mem_pz_evt_line),

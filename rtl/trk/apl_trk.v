@@ -59,7 +59,9 @@ module apl_trk #(
     mem_mdone_i,
     ev_edone_valid_i,
     ev_edone_i,
-    mem_wbb_freed_i
+    mem_wbb_freed_i,
+    mem_wfail_valid_i,
+    mem_wfail_line_i
 );
 
   `include "apl_cfg.vh"
@@ -159,6 +161,10 @@ module apl_trk #(
   input wire [EDONE_W-1:0] ev_edone_i;
   input wire mem_wbb_freed_i;
 
+  // Failed write retirements
+  input wire mem_wfail_valid_i;
+  input wire [LINE_W-1:0] mem_wfail_line_i;
+
   // Offers, shared by apl_ingress and the walk
   wire al_free;
   wire al_free_any;
@@ -202,6 +208,13 @@ module apl_trk #(
   wire trk_slow_ready;
   wire [TRK_W-1:0] trk_slow_id;
   wire [REL_W-1:0] trk_slow_data;
+
+  // Failed writes matched to trackers, and the previous one kept for starts
+  reg trk_wfail_prev_q;
+  reg [LINE_W-1:0] trk_wfail_prev_line_q;
+  wire [LINE_W-1:0] trk_start_line;
+  wire trk_wfail_start;
+  wire [NUM_TRK-1:0] trk_wfail;
 
   // Registered eviction events
   reg trk_edone_valid_q;
@@ -387,6 +400,35 @@ module apl_trk #(
   assign trk_vrel_valid = trk_edone_valid_q && (trk_edone_q[EDF_KIND_LSB+:EDK_W] == EDK_DONE);
   assign trk_vrel_id = trk_edone_q[EDF_TRK_LSB+:TRK_W];
 
+  // Match failed writes with the line of every tracker and of the start
+  // A start's lookup saw the pending writes two cycles before the start, so a write that failed
+  // since then is matched at the start from the current and previous reports. The CAM line of
+  // the starting tracker is not written yet.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_wfail_prev_q <= 1'b0;
+    end else begin
+      trk_wfail_prev_q <= mem_wfail_valid_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mem_wfail_valid_i) begin
+      trk_wfail_prev_line_q <= mem_wfail_line_i;
+    end
+  end
+
+  assign trk_start_line = tp_start_i[STF_LINE_LSB+:LINE_W];
+  assign trk_wfail_start = (mem_wfail_valid_i && (trk_start_line == mem_wfail_line_i)) ||
+      (trk_wfail_prev_q && (trk_start_line == trk_wfail_prev_line_q));
+
+  generate
+    for (entry = 0; entry < NUM_TRK; entry = entry + 1) begin : g_wfail
+      assign trk_wfail[entry] = mem_wfail_valid_i &&
+          (trk_line[entry*LINE_W+:LINE_W] == mem_wfail_line_i);
+    end
+  endgenerate
+
   // Decode events per tracker
   assign trk_start_oh = trk_one_hot(tp_start_valid_i, tp_start_i[STF_TRK_LSB+:TRK_W]);
   assign trk_ack_oh = trk_one_hot(
@@ -429,6 +471,8 @@ module apl_trk #(
           .trk_rel_i       (trk_rel_oh[entry]),
           .trk_rel_fast_i  (trk_rel_fast_oh[entry]),
           .trk_read_direct_i(trk_read_direct_oh[entry]),
+          .trk_wfail_i     (trk_wfail[entry]),
+          .trk_wfail_start_i(trk_wfail_start),
           .trk_op_req_o    (trk_op_req[entry]),
           .trk_op_o        (trk_op_data[entry*OP_W+:OP_W]),
           .trk_op_load_i   (trk_op_load[entry]),

@@ -24,6 +24,8 @@ module apl_trk_entry #(
     trk_rel_i,
     trk_rel_fast_i,
     trk_read_direct_i,
+    trk_wfail_i,
+    trk_wfail_start_i,
     trk_op_req_o,
     trk_op_o,
     trk_op_load_i,
@@ -95,6 +97,10 @@ module apl_trk_entry #(
   input wire trk_rel_fast_i;
   input wire trk_read_direct_i;
 
+  // Failed write of the tracker's line, and of the line of this cycle's start
+  input wire trk_wfail_i;
+  input wire trk_wfail_start_i;
+
   // Requests onto the issue ports
   output wire trk_op_req_o;
   output reg [OP_W-1:0] trk_op_o;
@@ -145,6 +151,10 @@ module apl_trk_entry #(
   wire [WAY_W-1:0] en_way;
   wire [HST_W-1:0] en_dstate;
   wire [NUM_HARTS-1:0] en_dsharers;
+  wire [REQ_OP_W-1:0] en_start_op;
+  wire en_start_clean;
+  wire en_clean;
+  wire en_wfail;
 
   // Decode the start
   assign en_start_mode = tp_start_i[STF_MODE_LSB+:STM_W];
@@ -250,6 +260,15 @@ module apl_trk_entry #(
     end
   end
 
+  // Fail the Comp of a clean whose line had a write fail while the clean may wait for it
+  assign en_start_op = tp_start_i[STF_OP_LSB+:REQ_OP_W];
+  assign en_start_clean = (en_start_mode == STM_ACTIVE) && ((en_start_op == REQ_CLEAN_SHARED) ||
+      (en_start_op == REQ_CLEAN_INVALID) || (en_start_op == REQ_MAKE_INVALID));
+  assign en_clean = (en_op_q == REQ_CLEAN_SHARED) || (en_op_q == REQ_CLEAN_INVALID) ||
+      (en_op_q == REQ_MAKE_INVALID);
+  assign en_wfail = en_start_plan ? (trk_wfail_start_i && en_start_clean) :
+      (trk_wfail_i && en_active && en_clean);
+
   // Steps of the active flow
   apl_trk_flow #(
       .ENTRY(ENTRY)
@@ -258,6 +277,7 @@ module apl_trk_entry #(
       .rst_n            (rst_n),
       .trk_plan_i       (en_start_plan),
       .trk_read_sent_i  (trk_read_direct_i),
+      .trk_wfail_i      (en_wfail),
       .trk_active_i     (en_active),
       .trk_updated_i    (en_updated),
       .tp_start_i       (tp_start_i),

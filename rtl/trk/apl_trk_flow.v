@@ -7,6 +7,7 @@ module apl_trk_flow #(
     rst_n,
     trk_plan_i,
     trk_read_sent_i,
+    trk_wfail_i,
     trk_active_i,
     trk_updated_i,
     tp_start_i,
@@ -57,6 +58,7 @@ module apl_trk_flow #(
   // Start with a plan, and the tracker's own state
   input wire trk_plan_i;
   input wire trk_read_sent_i;
+  input wire trk_wfail_i;
   input wire trk_active_i;
   input wire trk_updated_i;
   input wire [START_W-1:0] tp_start_i;
@@ -202,7 +204,7 @@ module apl_trk_flow #(
       fl_snp_op_q <= tp_start_i[STF_SNP_OP_LSB+:SNP_OP_W];
       fl_snp_harts_q <= tp_start_i[STF_SNP_HARTS_LSB+:NUM_HARTS];
       fl_grant_q <= tp_start_i[STF_GRANT_LSB+:GRANT_W];
-      fl_err_q <= tp_start_i[STF_ERR_LSB];
+      fl_err_q <= tp_start_i[STF_ERR_LSB] || trk_wfail_i;
       fl_wbb_q <= tp_start_i[STF_WBB_LSB+:WBB_W];
       fl_deposit_q <= tp_start_i[STF_DEPOSIT_LSB];
       fl_wb_q <= tp_start_i[STF_WB_LSB] && tp_start_i[STF_WBB_VALID_LSB];
@@ -221,7 +223,8 @@ module apl_trk_flow #(
         fl_nstate_q   <= HST_I;
         fl_nsharers_q <= {NUM_HARTS{1'b0}};
       end
-      if (trk_mdone_i && fl_load_q[LOAD_FLUSH] && mem_mdone_i[MDF_ERR_LSB]) begin
+      if ((trk_mdone_i && fl_load_q[LOAD_FLUSH] && mem_mdone_i[MDF_ERR_LSB]) ||
+          (trk_wfail_i && !fl_load_q[LOAD_COMP])) begin
         fl_err_q <= 1'b1;
       end
       // An accepted offer sends the line to the target in S and leaves it O{T}
