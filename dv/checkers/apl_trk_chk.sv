@@ -37,6 +37,10 @@ module apl_trk_chk #(
     trk_mjob_valid_o,
     mem_trk_mjob_ready_i,
     trk_mjob_o,
+    mem_wfail_valid_i,
+    mem_wfail_line_i,
+    trk_rspo_load,
+    trk_rspo_data,
     trk_rel_valid,
     trk_rel_id,
     trk_hold,
@@ -101,6 +105,10 @@ module apl_trk_chk #(
   input logic trk_mjob_valid_o;
   input logic mem_trk_mjob_ready_i;
   input logic [MJOB_W-1:0] trk_mjob_o;
+  input logic mem_wfail_valid_i;
+  input logic [LINE_W-1:0] mem_wfail_line_i;
+  input logic [NUM_TRK-1:0] trk_rspo_load;
+  input logic [NUM_TRK*RSPO_FLIT_W-1:0] trk_rspo_data;
   input logic trk_rel_valid;
   input logic [TRK_W-1:0] trk_rel_id;
   input logic [NUM_TRK-1:0] trk_hold;
@@ -140,6 +148,10 @@ module apl_trk_chk #(
   logic [NUM_TRK-1:0] owns_way;
   logic [LINE_W-1:0] held_line[NUM_TRK];
   logic [WAY_W-1:0] owned_way[NUM_TRK];
+  logic [REQ_OP_W-1:0] start_op;
+  logic start_clean;
+  logic [NUM_TRK-1:0] clean_active;
+  logic [NUM_TRK-1:0] write_failed;
   int unsigned arrival[NUM_TRK];
   int unsigned arrivals;
 
@@ -227,6 +239,32 @@ module apl_trk_chk #(
     end
   end
 
+  // Note the failed writes of the line of each clean that started active. A clean that starts
+  // active waits for the writes of its line, so every failure from then on must reach its Comp.
+  assign start_op = tp_start_i[STF_OP_LSB+:REQ_OP_W];
+  assign start_clean = tp_start_valid_i && (start_mode == STM_ACTIVE) &&
+      ((start_op == REQ_CLEAN_SHARED) || (start_op == REQ_CLEAN_INVALID) || (start_op == REQ_MAKE_INVALID));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_active <= '0;
+      write_failed <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TRK; t++) begin
+        if (mem_wfail_valid_i && holds_line[t] && clean_active[t] && held_line[t] == mem_wfail_line_i) begin
+          write_failed[t] <= 1'b1;
+        end
+      end
+      if (trk_rel_valid) begin
+        clean_active[trk_rel_id] <= 1'b0;
+      end
+      if (start_new) begin
+        clean_active[start_trk] <= start_clean;
+        write_failed[start_trk] <= 1'b0;
+      end
+    end
+  end
+
   // Compare an active start's victim with the held lines and the other victims
   assign start_vic = tp_start_valid_i && (start_mode == STM_ACTIVE) && tp_start_i[STF_VIC_VALID_LSB] &&
       (tp_start_i[STF_VIC_STATE_LSB+:HST_W] != HST_I);
@@ -301,6 +339,16 @@ module apl_trk_chk #(
   a_release_line :
   assert property (@(posedge clk) disable iff (!rst_n) trk_rel_valid |-> req_valid[trk_rel_id])
   else $error("release of a tracker that holds no line");
+
+  // Write errors
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_clean
+    a_clean_write_error :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_rspo_load[t] && write_failed[t] &&
+        (trk_rspo_data[t*RSPO_FLIT_W+RSPOF_OP_LSB+:RSPO_OP_W] == RSPO_COMP) |->
+        trk_rspo_data[t*RSPO_FLIT_W+RSPOF_ERR_LSB])
+    else $error("Comp without the error flag for a clean whose line had a write fail");
+  end
 
   // Reservation
   a_take_free :
