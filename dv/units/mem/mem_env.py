@@ -286,6 +286,8 @@ class MemEnv:
         "err_valid": "mem_err_valid_o",
         "err_write": "mem_err_write_o",
         "err_addr": "mem_err_addr_o",
+        "wfail_valid": "mem_wfail_valid_o",
+        "wfail_line": "mem_wfail_line_o",
         "pz_evt_valid": "mem_pz_evt_valid_o",
         "pz_evt_full": "mem_pz_evt_full_o",
         "pz_evt_line": "mem_pz_evt_line_o",
@@ -307,12 +309,13 @@ class MemEnv:
     # Outputs that must be known after reset, and the payloads that must be
     # known while each valid is high
     CONTROLS = ("trk_ready", "ev_ready", "awvalid", "wvalid", "arvalid", "fill_valid", "bready", "rready",
-                "mdone_valid", "err_valid", "free", "free2", "freed", "pz_evt_valid", "pz_valid")
+                "mdone_valid", "err_valid", "wfail_valid", "free", "free2", "freed", "pz_evt_valid", "pz_valid")
     PAYLOADS = {
         "pz_evt_valid": ("pz_evt_full", "pz_evt_line"),
         "mdone_valid": ("mdone",),
         "fill_valid": ("fill",),
         "err_valid": ("err_write", "err_addr"),
+        "wfail_valid": ("wfail_line",),
         "free": ("free_id",),
         "awvalid": ("awid", "awaddr"),
         "wvalid": ("wdata", "wlast"),
@@ -503,7 +506,7 @@ class MemEnv:
     def _check_quiet(self, cycle, s):
         # Nothing may be accepted or sent while reset is asserted
         for key in ("trk_ready", "ev_ready", "bready", "rready", "awvalid", "wvalid", "arvalid", "fill_valid",
-                    "mdone_valid", "err_valid", "free", "free2", "freed"):
+                    "mdone_valid", "err_valid", "wfail_valid", "free", "free2", "freed"):
             if s[key] != 0:
                 value = "unknown (X or Z)" if s[key] is None else s[key]
                 self.model.fail(cycle, f"{self.OUTPUTS[key]} is {value} during reset")
@@ -617,6 +620,8 @@ class MemEnv:
 
         if s["err_valid"]:
             model.mem_err(cycle, s["err_write"], s["err_addr"])
+        if s["wfail_valid"]:
+            model.write_failed(cycle, s["wfail_line"])
 
         # Poisoned-line removals, then the table and its reports
         if drive["tp_pz_kill_i"]:
@@ -856,6 +861,7 @@ class MemEnv:
                 self.job_q or self.job_current or self.ev_q or self.ev_current or self.claim_q
                 or self.wbb_q or not self.model.idle() or self.shim.reads or self.shim.writes
                 or self.shim.responses or self.model.freed_expected or self.model.pending_cancels
+                or self.model.expected_failures
                 or any(item["until"] is not None or item.get("trk") is not None
                        for item in self.model.expected_errors)
             )

@@ -145,6 +145,7 @@ class MemModel:
         self.reads = {}
         self.flushes = {}
         self.expected_errors = []
+        self.expected_failures = []
         self.freed_expected = []
         self.lookup_changes = defaultdict(list)
         self.pending_cancels = []
@@ -531,6 +532,7 @@ class MemModel:
             self.expected_errors.append(
                 {"write": True, "addr": write.line << LINE_SHIFT, "from": cycle, "until": cycle + ERROR_LATENCY}
             )
+            self.expected_failures.append({"line": write.line, "from": cycle, "until": cycle + ERROR_LATENCY})
 
     # Error reports and lookups
 
@@ -541,6 +543,14 @@ class MemModel:
                 self.stats["error_reports"] += 1
                 return
         self.fail(cycle, f"unexpected error report write={int(write)} address {addr:#x}")
+
+    def write_failed(self, cycle, line):
+        for item in self.expected_failures:
+            if item["line"] == line and item["from"] < cycle:
+                self.expected_failures.remove(item)
+                self.stats["write_failures"] += 1
+                return
+        self.fail(cycle, f"unexpected failed-write report for line {line:#x}")
 
     def lookup(self, s1_cycle, line, hit):
         expected = self.lookup_hit(line)
@@ -554,6 +564,10 @@ class MemModel:
             if item["until"] is not None and cycle > item["until"]:
                 self.fail(cycle, f"missing error report write={int(item['write'])} address {item['addr']:#x}")
                 self.expected_errors.remove(item)
+        for item in list(self.expected_failures):
+            if cycle > item["until"]:
+                self.fail(cycle, f"missing failed-write report for line {item['line']:#x}")
+                self.expected_failures.remove(item)
         for item in list(self.freed_expected):
             if cycle > item[1]:
                 self.fail(cycle, f"no freed pulse after {item[2]}")

@@ -594,13 +594,15 @@ async def test_axi_errors(dut):
             await job
         await env.settle()
         assert env.model.stats["error_reports"] == 24
+        assert env.model.stats["write_failures"] == 8
 
         # Errors and clean responses mixed under traffic
         env.knobs.read_error = 0.3
         env.knobs.write_error = 0.3
         env.traffic = Traffic(env, env.new_lines(10), STREAM_RATES, 300)
         await env.settle(20000)
-        env.log.info("error reports: %d", env.model.stats["error_reports"])
+        env.log.info("error reports: %d, failed-write reports: %d", env.model.stats["error_reports"],
+                     env.model.stats["write_failures"])
 
     await env.run(body(), 30000)
 

@@ -25,7 +25,7 @@ INPUT_ZERO = (
     "tp_start_valid_i", "tp_start_i", "tp_trk_op_ready_i", "ig_rspo_ready_i", "ig_rsp_valid_i", "ig_rsp_i",
     "hm_trk_snp_ready_i", "hm_sdone_valid_i", "hm_sdone_i", "dt_trk_djob_ready_i", "dt_ddone_valid_i",
     "dt_ddone_i", "mem_trk_mjob_ready_i", "mem_rd_ready_i", "mem_mdone_valid_i", "mem_mdone_i", "ev_edone_valid_i",
-    "ev_edone_i", "mem_wbb_freed_i", "mt_rsv_req_i", "mt_rsv_part_i",
+    "ev_edone_i", "mem_wbb_freed_i", "mt_rsv_req_i", "mt_rsv_part_i", "mem_wfail_valid_i", "mem_wfail_line_i",
 )
 
 
