@@ -617,11 +617,25 @@ class HomeModel:
             return
         if txn.op in (flits.CLEAN_SHARED, flits.CLEAN_INVALID):
             return
-        if any(isinstance(op, Txn) and op is not txn and op.status in (QUEUED, PRESUMED_REFUSED) and
-               op.op in (flits.CLEAN_SHARED, flits.CLEAN_INVALID) for op in rec.ops):
-            # A clean queued behind may own the write
-            return
+        behind = False
+        for op in rec.ops:
+            if op is txn:
+                behind = True
+                continue
+            if isinstance(op, Txn) and op.status in (QUEUED, PRESUMED_REFUSED) and \
+                    op.op in (flits.CLEAN_SHARED, flits.CLEAN_INVALID):
+                if behind and self._holds_cleans_behind(txn):
+                    continue
+                # A clean queued behind may own the write
+                return
         self._eviction(rec, f"{rec.state} victim seen by its write")
+
+    def _holds_cleans_behind(self, txn):
+        # A read waits for its CompAck and a Stash for its WriteData before the next request on the line is
+        # served, and a MakeInvalid leaves no dirty copy, so a clean behind them cannot have written yet
+        if txn.op in READS or txn.op == flits.MAKE_INVALID:
+            return True
+        return txn.op == flits.STASH and self.stash_en
 
     def _undo_eviction(self, rec, evict):
         rec.state, rec.sharers = evict.start_state[0], set(evict.start_state[1])
@@ -873,10 +887,15 @@ class HomeModel:
         if msg.op == flits.CREDIT_GRANT:
             if not self.quota_en:
                 self.error(f"CreditGrant {msg} with quotas left out")
-            if state.owed[msg.hart] - state.granted_owed[msg.hart] <= 0:
+            # The refusal is decided at decode, so a grant may leave ahead of the RetryAck that it answers
+            unanswered = sum(1 for txn in state.decode_queue if self._refusable_unanswered(txn, msg.hart)) + \
+                sum(1 for txn in state.decoded if self._refusable_unanswered(txn, msg.hart))
+            if state.owed[msg.hart] + unanswered - state.granted_owed[msg.hart] <= 0:
                 self.error(f"CreditGrant to hart {msg.hart} at slice {slice_index}, which owes no ungranted "
                            f"refused request")
             else:
+                if state.owed[msg.hart] - state.granted_owed[msg.hart] <= 0:
+                    self.cover("CreditGrant", "ahead of its RetryAck")
                 state.granted_owed[msg.hart] += 1
             state.grants.append({"hart": msg.hart, "part": self.hart_part[msg.hart], "seen": self.now(),
                                  "resend": None})
@@ -994,6 +1013,10 @@ class HomeModel:
         # Snoops of this tracker on other lines were its victim's back-invalidation
         for rec in list(self.pending_by_trk.get(key, ())):
             if rec is not op.rec and trk in rec.pending:
+                if any(snoop.op != flits.SNP_INVALID for snoop in rec.pending[trk]):
+                    # A clean's tracker is free after its write response, so its Comp may leave after the
+                    # tracker was taken again
+                    continue
                 self._pending_to_eviction(rec, trk, f"victim of tracker {trk}")
 
     def _resolve_pending(self, rec, txn, trk):
@@ -1689,6 +1712,11 @@ class HomeModel:
             self.error(f"{txn.describe()} was refused with at most {possibly} trackers of partition {txn.part} "
                        f"held, below its quota of {low}", txn)
 
+    @staticmethod
+    def _refusable_unanswered(txn, hart):
+        return txn.hart == hart and txn.status == QUEUED and not txn.granted and txn.op in DEFINED_OPS and \
+            txn.op not in (flits.EVICT_CLEAN, flits.MASK_UPDATE)
+
     def _retry(self, txn, msg):
         state = self.slices[txn.slice]
         if txn.op == flits.MASK_UPDATE:
@@ -2034,6 +2062,10 @@ class HomeModel:
             for hart, owed in state.owed.items():
                 if owed:
                     self.error(f"hart {hart} still owes slice {state.index} {owed} refused request(s)")
+            for hart, granted in state.granted_owed.items():
+                if granted:
+                    self.error(f"slice {state.index} sent hart {hart} {granted} CreditGrant(s) more than its "
+                               f"refused requests")
             for txn in state.decode_queue:
                 pass
 
