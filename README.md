@@ -148,6 +148,7 @@ Checks without a result yet:
 
 Weaknesses found and not yet mended:
 
+* `test_random.test_random` case `mixed_h` fails on both builds on the bound checker `a_in_hold` of the fill queue in `apl_data` (`u_data.u_fill_q`), in both slices of the default build and in slice 0 of the reduced build. At the first failure (slice 0, default build) the queue is full and the entry offered to it, beat 1 of a ReadUnique miss filled from the writeback buffer, keeps its valid and its 264-bit fill beat while bits 264 to 267, 274 and 285 to 288 change. The reference model found no wrong data or state in that run, but the line was written again before any later read from the slice, so it is not known whether the beat reached the wrong way or requester. The cause has not been traced.
 * The one-holder proof (`make formal`, `trk_holder`) is a full proof at 8 trackers, but assumes that a victim is never a held line or another tracker's victim. That relation is checked on the trackers and the tag pipeline together only to 14 cycles from reset (`trk_victim`), at 8 trackers and 8 sets of 4 ways, and without walk operations or ECC. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`). The tracker proof reads internal state of `apl_trk` through helper properties, which must follow changes to the trackers (see [Test plan](doc/test_plan.rst), Formal).
 * A hart that holds a line when a double-bit directory error empties the line's way keeps its copy, and the slice no longer lists it. The specification states this (Errors).
 * When one read finds double-bit errors in two or more ways of a row, every damaged way is written invalid and taken off the occupancy counters, but only the lowest of them is fenced and reported to the error log. The specification fences every damaged way while the fence table has room and logs every error. Injection through the ports reaches one way per row write, so only a flip in the RAM itself (`test_double_errors_one_row` in the tag pipeline unit) can show this. That test fills the fence table first, so it checks the counters and the written row but not the fencing.
