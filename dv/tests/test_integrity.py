@@ -296,12 +296,13 @@ async def test_single_bit_random(dut):
 
 
 @cocotb.test()
-async def test_error_log(dut):
+@cocotb.parametrize(slice_index=(0, 1))
+async def test_error_log(dut, slice_index):
     """The log keeps the first error of each kind in full, counts the rest, and drives the interrupt"""
-    env = await start(dut, "error_log", directed_config(84))
+    env = await start(dut, f"error_log_{slice_index}", directed_config(SEEDS[f"error_log_{slice_index}"]))
     harts = env.agents()
     await set_masks(env, harts, 0x0001)
-    slice_index = 0
+    other = 1 - slice_index
     await write(env, apb.IRQ_ENABLE, 0x3)
     await expect_irq(env, 0)
 
@@ -316,10 +317,10 @@ async def test_error_log(dut):
         if index == 0:
             await expect_irq(env, 1, within=8)
     await expect_log(env, slice_index, AXI_READ, count=2, addr=address(lines[0]))
-    await expect_empty_log(env, 1)
+    await expect_empty_log(env, other)
     status = await reg_access.read(env, apb.IRQ_STATUS)
-    if status != 0x1:
-        raise AssertionError(f"IRQ_STATUS is {status:#x} with only slice 0 logged")
+    if status != 1 << slice_index:
+        raise AssertionError(f"IRQ_STATUS is {status:#x} with only slice {slice_index} logged")
     await clear_log(env, slice_index)
     await expect_irq(env, 0)
     await expect_empty_log(env, slice_index)
@@ -533,15 +534,16 @@ async def test_fence_holder_update(dut):
 
 
 @cocotb.test()
-async def test_poison_table_full(dut):
+@cocotb.parametrize(slice_index=(0, 1))
+async def test_poison_table_full(dut, slice_index):
     """Eight poisoned lines fill the table, and a ninth is written as read without an entry"""
-    config = directed_config(86, memory=MemoryConfig(wr_lat=72, backpressure="reorder"))
-    env = await start(dut, "poison_table_full", config)
+    config = directed_config(SEEDS[f"poison_full_{slice_index}"],
+                             memory=MemoryConfig(wr_lat=72, backpressure="reorder"))
+    env = await start(dut, f"poison_table_full_{slice_index}", config)
     need_ecc(env)
     harts = env.agents()
     owner, evictor, reader = harts[0], harts[1], harts[2]
     await set_masks(env, harts, 0x0001)
-    slice_index = 0
     regs = env.model.regs
     flips = (64 + 5, 64 + 40)
     victims = []
