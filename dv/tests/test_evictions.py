@@ -11,8 +11,11 @@ from tb import flits  # noqa: E402
 from tb.hart import HartConfig  # noqa: E402
 from tb.memory import MemoryConfig  # noqa: E402
 from tb.mesh import MeshConfig  # noqa: E402
+from tb.params import P  # noqa: E402
 from tb.scenario import (States, arrived, covered, directed_config, gate_from_hart, gate_req,  # noqa: E402
-                         set_masks, start)
+                         read_cases, set_masks, start)
+
+BURST_SEED = int(read_cases("dat_in_burst.txt")[0][1])
 
 
 def need(env, key, what, at_least=1):
@@ -437,4 +440,135 @@ async def test_pending_write_table_full(dut):
         # Every victim reads back with its latest data
         await env.done([side[k % len(side)].op_load(line) for k, line in enumerate(dirty) if line != held_victim])
         await env.drain()
+    await env.finish()
+
+
+class DatInDepth:
+    """Largest count of DAT in flits that a slice took and had not yet returned the credit of
+
+    The slice returns a DAT in credit as it consumes the flit, so this bounds from above the flits
+    waiting in its DAT in buffer, one cycle of credit return included.
+    """
+
+    def __init__(self, env, slice_index):
+        self.env = env
+        self.channel = env.mesh.links[slice_index].inbound[flits.DATI]
+        self.largest = 0
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        while True:
+            await self.env.sched.cycles(1)
+            held = P.DAT_BUF_DEPTH - self.channel.credits
+            self.largest = max(self.largest, held)
+
+    def stop(self):
+        self.task.cancel()
+        return self.largest
+
+
+@cocotb.test()
+async def test_dat_in_burst(dut):
+    """Bursts of WriteData and SnpRespData reach one slice back to back while it fills and serves hits
+
+    The mesh parks the data flits, then sends them one a cycle, so the slice's DAT in buffer fills
+    whenever the slice takes them more slowly than that. The test logs the most flits that the slice
+    held without a credit returned in each round, and the model checks every line.
+    """
+    config = directed_config(BURST_SEED)
+    config.mesh = MeshConfig(latency=(1, 1), stall_chance=0.0, credit_delay=(0, 0))
+    config.hart = HartConfig(delay=(0, 0), capacity=64, max_outstanding=8, stash_accept=1.0)
+    config.memory = MemoryConfig(rd_lat=8, wr_lat=8, backpressure="none")
+    env = await start(dut, "dat_in_burst", config)
+    harts = env.agents()
+    slice_index = 0
+    per_hart = 2
+    seen = {}
+
+    def hold_dat_in(op):
+        return env.mesh.hold(lambda kind, msg, src, dst: kind == flits.DATI and msg.op == op
+                             and dst == ("slice", slice_index), f"DAT in {op}")
+
+    for round_index, busy in enumerate(("alone", "hits", "fills", "held hits", "held fills")):
+        base = 50 * round_index
+        owned = [[env.line(slice_index, base + per_hart * h + k, 5000 + round_index) for k in range(per_hart)]
+                 for h in range(len(harts))]
+        shared = [env.line(slice_index, base + 20 + k, 5100 + round_index) for k in range(len(harts))]
+        missing = [env.line(slice_index, base + 30 + k, 5200 + round_index) for k in range(len(harts))]
+        env.preload([line for lines in owned for line in lines] + shared + missing)
+        await env.done([agent.op_store(line) for agent, lines in zip(harts, owned) for line in lines])
+        await env.done([agent.op_load(line) for agent, line in zip(harts, shared)])
+        await env.done([agent.op_evict(line) for agent, line in zip(harts, shared)])
+        await env.drain()
+
+        # Park the WriteData of a WriteBack of every dirty line
+        gate = hold_dat_in(flits.WRITE_DATA)
+        writebacks = [agent.op_evict(line) for agent, lines in zip(harts, owned) for line in lines]
+        await gate.wait_parked(2 * len(writebacks))
+        await env.sched.cycles(8)
+
+        # Release them all, with reads that hit or fill in the same slice, and in the held rounds with
+        # the slice's CompData parked in the mesh until it has no DAT out credit left
+        depth = DatInDepth(env, slice_index)
+        held = None
+        if busy.startswith("held"):
+            held = env.mesh.hold(lambda kind, msg, src, dst: kind == flits.DATO and src == ("slice", slice_index),
+                                 "DAT out")
+        if busy.endswith("hits"):
+            reads = [harts[(k + 1) % len(harts)].op_load(line) for k, line in enumerate(shared)]
+        elif busy.endswith("fills"):
+            reads = [harts[(k + 1) % len(harts)].op_load(line) for k, line in enumerate(missing)]
+        else:
+            reads = []
+        if held is not None:
+            await held.wait_parked(8)
+            await env.sched.cycles(20)
+        await env.sched.cycles(2 if reads else 0)
+        gate.release()
+        if held is not None:
+            await env.sched.cycles(100)
+            held.release()
+        await env.done(writebacks + reads)
+        await env.drain()
+        seen[f"WriteData, {busy}"] = depth.stop()
+
+    # Snoop answers with data: every hart holds a line dirty, and reads of the others snoop them at once
+    base = 200
+    owned = [env.line(slice_index, base + k, 5300) for k in range(len(harts))]
+    env.preload(owned)
+    await env.done([agent.op_store(line) for agent, line in zip(harts, owned)])
+    await env.drain()
+    gate = hold_dat_in(flits.SNP_RESP_DATA)
+    reads = [harts[(k + 1) % len(harts)].op_load(line) for k, line in enumerate(owned)]
+    await gate.wait_parked(2 * len(reads))
+    await env.sched.cycles(8)
+    depth = DatInDepth(env, slice_index)
+    gate.release()
+    await env.done(reads)
+    await env.drain()
+    seen["SnpRespData"] = depth.stop()
+
+    # Snoop answers with data for cleans, while the writeback buffer is full of writes without a response
+    memory = env.memories[slice_index]
+    first = [env.line(slice_index, 210 + k, 5400) for k in range(16)]
+    second = [env.line(slice_index, 230 + k, 5400) for k in range(16)]
+    env.preload(first + second)
+    await env.done([harts[k % 8].op_store(line) for k, line in enumerate(first + second)])
+    await env.drain()
+    memory.hold_write_responses()
+    cleans = [harts[(k + 1) % 8].op_clean_shared(line) for k, line in enumerate(first)]
+    await env.sched.cycles(300)
+    gate = hold_dat_in(flits.SNP_RESP_DATA)
+    cleans2 = [harts[(k + 2) % 8].op_clean_invalid(line) for k, line in enumerate(second)]
+    await env.sched.cycles(300)
+    env.log.info(f"parked {gate.count} SnpRespData flits with write responses held")
+    depth = DatInDepth(env, slice_index)
+    gate.release()
+    await env.sched.cycles(300)
+    memory.hold_write_responses(False)
+    await env.done(cleans + cleans2)
+    await env.drain()
+    seen["SnpRespData, buffer full"] = depth.stop()
+
+    env.log.info(f"largest DAT in flits unreturned at slice {slice_index}: {seen}")
     await env.finish()
