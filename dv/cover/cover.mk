@@ -8,9 +8,10 @@ COVER_BUILD := $(BUILD)/coverage
 
 # Suites run on Verilator for coverage, longest first, with one suite of each
 # top-level build at the head so that both models compile at once. The
-# reduced suites are there for the figures of the reduced build, and errors
-# for the AXI errors of slice 1. The random and model-check suites are left
-# out, because each would add more time than CI has to spare.
+# reduced suites are there for the figures of the reduced build, errors for
+# the AXI errors of slice 1, and errors_reduced for the error count of the
+# reduced build at its limit. The random and model-check suites are left out,
+# because each would add more time than CI has to spare.
 COVER_SUITES := \
 	evictions \
 	evictions_reduced \
@@ -22,6 +23,7 @@ COVER_SUITES := \
 	integrity \
 	integrity_reduced \
 	errors \
+	errors_reduced \
 	transitions \
 	transitions_reduced \
 	quota \
