@@ -195,7 +195,11 @@ snoop answers that no snoop waits for, on RSP in of slice 1, at most one a
 cycle. After each batch the log must hold the first answer in full and
 ``ERR_COUNT_1`` must read the model's count of the answers after it,
 0xFFFE, then 0xFFFF, then still 0xFFFF. Clearing the log must zero the count.
-The run takes about 66,000 cycles. The seeds of both tests are in
+The run takes about 66,000 cycles.
+
+``test_integrity.test_error_log`` and ``test_integrity.test_poison_table_full``
+run once in each slice, so that each slice's error reporter builds every kind
+of record that the ECC build can make. The seeds of these tests are in
 ``dv/tests/cases/error_log.txt``.
 
 Ping-pong grid
@@ -930,7 +934,25 @@ FIFO RAM path
 A FIFO over 4,096 bits keeps its entries in a RAM wrapper behind a two-entry
 output stage. The design's only such FIFO, the DAT in buffer of apl_ingress,
 never holds more than two flits in the top-level suites, so its RAM is never
-written there. The unit testbench in ``dv/units/fifo``
+written there.
+
+``test_evictions.test_dat_in_burst`` tries to fill that buffer. The mesh
+parks the data flits bound for slice 0, then sends them at one a cycle, with
+every latency at one cycle and no stalls. Each round releases 32 WriteData
+flits of 16 WriteBacks, alone, with eight reads that hit or eight reads that
+fill in the same slice, and with the slice's CompData parked in the mesh
+until it holds no DAT out credit. Two more rounds release 16 SnpRespData
+flits of reads that snoop M lines, and 30 SnpRespData flits of CleanInvalids
+while 16 CleanShareds keep the writeback buffer full with their write
+responses held. The test logs the most DAT in flits that the slice had taken
+without returning their credits, a count that also holds the flits whose
+credits are on their way back. On the RTL of this landing that count was 3 in
+every round and in both builds, and the coverage run shows the RAM arms of
+the buffer never taken in either slice. In every round the slice took the
+DAT in flits as fast as the link brought them, one a cycle, so the buffer
+never held more than two. The shortfall therefore stays listed.
+
+The unit testbench in ``dv/units/fifo``
 (suite ``fifo``) builds apl_fifo with 60 entries of 72 bits (4,320 bits) and
 binds its checker. Its reference is a queue of the pushed entries. Every pop
 is compared with the head of the queue, and in every cycle the count must
@@ -950,8 +972,8 @@ Suites
 * on the default build ``evictions``, ``flush``, ``integrity``, ``errors``,
   ``transitions``, ``quota``, ``reset``, ``counters`` and ``registers``,
 * on the reduced build ``evictions_reduced``, ``flush_reduced``,
-  ``integrity_reduced``, ``transitions_reduced``, ``counters_reduced`` and
-  ``registers_reduced``,
+  ``integrity_reduced``, ``errors_reduced``, ``transitions_reduced``,
+  ``counters_reduced`` and ``registers_reduced``,
 * the unit suites ``mem``, ``tagpipe_noecc`` and ``fifo``.
 
 The default-build suites other than ``errors``, with ``integrity_reduced``,
@@ -962,7 +984,18 @@ alone, whose tests mostly need ECC and are skipped, the reduced build reached
 86.0% of its lines and 81.0% of its branches, so the five other reduced suites
 were added for its figures. ``errors`` was added because it is the suite that
 makes AXI errors in slice 1, which brought the lines of apl_regs in that slice
-from 84.2% to 92.1%.
+from 84.2% to 92.1%. ``errors_reduced`` was added because its
+``test_err_count_saturation`` is the only test that takes the error count of
+the reduced build to 0xFFFF.
+
+On later RTL the lines of apl_regs in slice 1 fell to 86.8%, because the
+only data ECC error of the coverage run in slice 1 came from the random
+traffic of ``test_integrity.test_single_bit_random``. On the earlier RTL the
+beat damaged by its slice 1 data injection was read out for a memory write
+and reported as a correctable error. The later RTL serves the same traffic
+with different timing, and its slice 1 data injection is never reported.
+``test_error_log`` and ``test_poison_table_full`` therefore run in each slice
+now, so that slice 1 makes every record of its error reporter on purpose.
 
 Suites of one build share one Verilator model. The model is compiled without
 optimization, because at ``-O1`` the model of the whole block took about
@@ -1002,14 +1035,17 @@ machine whose 8 cores were shared with other jobs (load average 20 to 38).
      - about 20
 
 The first two runs include the build of the models, which takes about ten
-minutes for each top-level build on a loaded machine.
+minutes for each top-level build on a loaded machine. With ``errors_reduced``
+and the tests added for slice 1 and the DAT in buffer, a run with two suites
+at once took 1,367 s with the two top-level models already built, of which
+``errors`` and ``errors_reduced`` took 388 s and 365 s.
 
 Results
 -------
 
 The tables give the figures of ``make coverage`` over the suites above, after
-the exclusions, from the ``make coverage`` run of ``.ci/run`` on the RTL of
-this landing. Every cover point was reached (73 of 73).
+the exclusions, from a ``make coverage`` run with two suites at once on the
+RTL of this landing. Every cover point was reached (73 of 73).
 
 .. list-table:: Line and branch coverage merged over every suite, make coverage
    :header-rows: 1
@@ -1028,8 +1064,8 @@ this landing. Every cover point was reached (73 of 73).
    * - data
      - 218 of 218
      - 100.0%
-     - 122 of 126
-     - 96.8%
+     - 124 of 126
+     - 98.4%
    * - evict
      - 177 of 179
      - 98.9%
@@ -1088,8 +1124,8 @@ this landing. Every cover point was reached (73 of 73).
    * - all
      - 2,512 of 2,523
      - 99.6%
-     - 887 of 896
-     - 99.0%
+     - 889 of 896
+     - 99.2%
 
 .. list-table:: Coverage of each scope, make coverage
    :header-rows: 1
@@ -1101,24 +1137,24 @@ this landing. Every cover point was reached (73 of 73).
      - Units below 90%
    * - merged
      - 99.6% (2,512 of 2,523)
-     - 99.0% (887 of 896)
+     - 99.2% (889 of 896)
      - none
    * - default
      - 99.3% (2,505 of 2,523)
-     - 98.1% (879 of 896)
+     - 98.3% (881 of 896)
      - common branches 85.7%
    * - reduced
      - 96.6% (2,281 of 2,362)
-     - 93.5% (791 of 846)
-     - common branches 85.7%, regs branches 78.8%
+     - 93.9% (794 of 846)
+     - common branches 85.7%, regs branches 80.0%
    * - slice0
      - 99.5% (2,277 of 2,289)
-     - 97.3% (806 of 828)
+     - 97.6% (808 of 828)
      - common branches 85.0%
    * - slice1
-     - 99.0% (2,266 of 2,289)
-     - 97.3% (806 of 828)
-     - common branches 85.0%, regs branches 78.6%, regs lines 86.8%
+     - 99.4% (2,276 of 2,289)
+     - 97.9% (811 of 828)
+     - common branches 85.0%
    * - units
      - 99.8% (959 of 961)
      - 99.7% (341 of 342)
@@ -1129,30 +1165,25 @@ reason:
 
 * shared pieces, in both builds and both slices: the design's only FIFO over
   4,096 bits is the DAT in buffer of apl_ingress, and no top-level suite holds
-  more than two flits in it, so its RAM path is never taken. Suite ``fifo``
-  takes that path, so the merged figure meets the target,
-* apl_regs in the reduced build: error injection, fence clearing and the ECC
-  error records are built but need ECC to be reached, and the error count is
-  never driven to its limit,
-* apl_regs in slice 1: no chosen suite makes a protocol error, a double-bit
-  data error or a full poisoned-line table in slice 1, so the error reporter
-  of that slice never builds those records. On the RTL of this landing no
-  data ECC error of the coverage run lands in slice 1 either, so its lines
-  miss the target too (86.8%), where an earlier state of the same work
-  reached 92.1% with the same suites. The cause was not looked into.
+  more than two flits in it, so its RAM path is never taken (see FIFO RAM
+  path above). Suite ``fifo`` takes that path, so the merged figure meets the
+  target,
+* apl_regs in the reduced build: 15 of its 16 missed branches (error
+  injection, fence clearing, the read-out of fenced ways and poisoned lines,
+  and the ECC error records) are built but need ECC to be reached, and no
+  reduced suite takes the last, in the clearing of a poisoned-line entry.
 
 The lines and branches that no chosen suite reaches in the merged data are
 these, by unit:
 
-* apl_data: the starvation arms and two selections of the bank scheduler,
+* apl_data: a starvation arm and a selection of the bank scheduler,
 * apl_evict: the start of an owned victim with no hart left to snoop, and a
   snoop held by a ready that stays low,
 * apl_home: a snoop data response that no tracker expects,
 * apl_ingress: the credit count of an inbound buffer when an entry leaves
   and no credit is sent in that cycle,
-* apl_regs: the occupancy counter's underflow guard and the error count at
-  its limit,
-* apl_stash: the default arm of the offer states and two hold arms,
+* apl_regs: the occupancy counter's underflow guard,
+* apl_stash: the default arm of the offer states and a hold arm,
 * apl_trk: the walk wait counter at its limit.
 
 Simulator differences
