@@ -941,10 +941,12 @@ parks the data flits bound for slice 0, then sends them at one a cycle, with
 every latency at one cycle and no stalls. Each round releases 32 WriteData
 flits of 16 WriteBacks, alone, with eight reads that hit or eight reads that
 fill in the same slice, and with the slice's CompData parked in the mesh
-until it holds no DAT out credit. Two more rounds release 16 SnpRespData
-flits of reads that snoop M lines, and 30 SnpRespData flits of CleanInvalids
+until it holds no DAT out credit. Further rounds release 16 SnpRespData
+flits of reads that snoop M lines, 30 SnpRespData flits of CleanInvalids
 while 16 CleanShareds keep the writeback buffer full with their write
-responses held. The test logs the most DAT in flits that the slice had taken
+responses held, 32 WriteData flits of Stashes while the slice's snoops and
+CompData are parked (default build only), and the snoop data of 15 dirty
+victims of one-way misses together with the WriteData of 8 WriteBacks. The test logs the most DAT in flits that the slice had taken
 without returning their credits, a count that also holds the flits whose
 credits are on their way back. On the RTL of this landing that count was 3 in
 every round and in both builds, and the coverage run shows the RAM arms of

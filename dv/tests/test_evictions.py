@@ -532,7 +532,7 @@ async def test_dat_in_burst(dut):
         await env.drain()
         seen[f"WriteData, {busy}"] = depth.stop()
 
-    # Snoop answers with data: every hart holds a line dirty, and reads of the others snoop them at once
+    # Snoop a dirty line of every hart at once through reads of the others
     base = 200
     owned = [env.line(slice_index, base + k, 5300) for k in range(len(harts))]
     env.preload(owned)
@@ -548,7 +548,7 @@ async def test_dat_in_burst(dut):
     await env.drain()
     seen["SnpRespData"] = depth.stop()
 
-    # Snoop answers with data for cleans, while the writeback buffer is full of writes without a response
+    # Clean dirty lines while the writeback buffer is full of writes without a response
     memory = env.memories[slice_index]
     first = [env.line(slice_index, 210 + k, 5400) for k in range(16)]
     second = [env.line(slice_index, 230 + k, 5400) for k in range(16)]
@@ -569,6 +569,45 @@ async def test_dat_in_burst(dut):
     await env.done(cleans + cleans2)
     await env.drain()
     seen["SnpRespData, buffer full"] = depth.stop()
+
+    # Stash lines with the slice's snoops and CompData parked
+    if env.stash_en:
+        lines = [env.line(slice_index, 10 + k, 5500) for k in range(16)]
+        env.preload(lines)
+        gate = hold_dat_in(flits.WRITE_DATA)
+        stashes = [harts[k % 8].op_stash(line, harts[(k + 1) % 8].hart) for k, line in enumerate(lines)]
+        await gate.wait_parked(2 * len(stashes))
+        await env.sched.cycles(8)
+        held = env.mesh.hold(lambda kind, msg, src, dst: kind in (flits.DATO, flits.SNP)
+                             and src == ("slice", slice_index), "SNP and DAT out")
+        depth = DatInDepth(env, slice_index)
+        gate.release()
+        await env.sched.cycles(200)
+        held.release()
+        await env.done(stashes)
+        await env.drain()
+        seen["Stash WriteData, held"] = depth.stop()
+
+    # Evict dirty victims through one-way misses while WriteBacks send their data
+    await set_masks(env, harts, 0x0001)
+    victims = [env.line(slice_index, 60 + k, 5600) for k in range(16)]
+    newcomers = [env.line(slice_index, 60 + k, 5700) for k in range(16)]
+    dirty = [env.line(slice_index, 100 + k, 5800) for k in range(8)]
+    env.preload(victims + newcomers + dirty)
+    await env.done([harts[k % 8].op_store(line) for k, line in enumerate(victims + dirty)])
+    await env.drain()
+    snoop_gate = hold_dat_in(flits.SNP_RESP_DATA)
+    write_gate = hold_dat_in(flits.WRITE_DATA)
+    fills = [harts[(k + 1) % 8].op_load(line) for k, line in enumerate(newcomers)]
+    writebacks = [harts[k % 8].op_evict(line) for k, line in enumerate(dirty)]
+    await env.sched.cycles(600)
+    env.log.info(f"parked {snoop_gate.count} SnpRespData and {write_gate.count} WriteData flits")
+    depth = DatInDepth(env, slice_index)
+    snoop_gate.release()
+    write_gate.release()
+    await env.done(fills + writebacks)
+    await env.drain()
+    seen["victim SnpRespData and WriteData"] = depth.stop()
 
     env.log.info(f"largest DAT in flits unreturned at slice {slice_index}: {seen}")
     await env.finish()
