@@ -1039,8 +1039,8 @@ machine whose 8 cores were shared with other jobs (load average 20 to 38).
 The first two runs include the build of the models, which takes about ten
 minutes for each top-level build on a loaded machine. With ``errors_reduced``
 and the tests added for slice 1 and the DAT in buffer, a run with two suites
-at once took 1,367 s with the two top-level models already built, of which
-``errors`` and ``errors_reduced`` took 388 s and 365 s.
+at once took 877 s with every model already built (load average about 11), of
+which ``errors`` and ``errors_reduced`` took 241 s and 208 s.
 
 Results
 -------
@@ -1106,8 +1106,8 @@ RTL of this landing. Every cover point was reached (73 of 73).
    * - stash
      - 83 of 85
      - 97.6%
-     - 21 of 22
-     - 95.5%
+     - 22 of 22
+     - 100.0%
    * - tagpipe
      - 269 of 269
      - 100.0%
@@ -1126,8 +1126,8 @@ RTL of this landing. Every cover point was reached (73 of 73).
    * - all
      - 2,512 of 2,523
      - 99.6%
-     - 889 of 896
-     - 99.2%
+     - 890 of 896
+     - 99.3%
 
 .. list-table:: Coverage of each scope, make coverage
    :header-rows: 1
@@ -1139,11 +1139,11 @@ RTL of this landing. Every cover point was reached (73 of 73).
      - Units below 90%
    * - merged
      - 99.6% (2,512 of 2,523)
-     - 99.2% (889 of 896)
+     - 99.3% (890 of 896)
      - none
    * - default
      - 99.3% (2,505 of 2,523)
-     - 98.3% (881 of 896)
+     - 98.4% (882 of 896)
      - common branches 85.7%
    * - reduced
      - 96.6% (2,281 of 2,362)
@@ -1151,7 +1151,7 @@ RTL of this landing. Every cover point was reached (73 of 73).
      - common branches 85.7%, regs branches 80.0%
    * - slice0
      - 99.5% (2,277 of 2,289)
-     - 97.6% (808 of 828)
+     - 97.7% (809 of 828)
      - common branches 85.0%
    * - slice1
      - 99.4% (2,276 of 2,289)
@@ -1185,7 +1185,7 @@ these, by unit:
 * apl_ingress: the credit count of an inbound buffer when an entry leaves
   and no credit is sent in that cycle,
 * apl_regs: the occupancy counter's underflow guard,
-* apl_stash: the default arm of the offer states and a hold arm,
+* apl_stash: the default arm of the offer states,
 * apl_trk: the walk wait counter at its limit.
 
 Simulator differences
