@@ -19,7 +19,9 @@
     mem_mdone_i, \
     ev_edone_valid_i, \
     ev_edone_i, \
-    mem_wbb_freed_i
+    mem_wbb_freed_i, \
+    mem_wfail_valid_i, \
+    mem_wfail_line_i
 
 // Declare them
 `define TRK_FREE_INPUTS \
@@ -40,7 +42,9 @@
   input wire [MDONE_W-1:0] mem_mdone_i; \
   input wire ev_edone_valid_i; \
   input wire [EDONE_W-1:0] ev_edone_i; \
-  input wire mem_wbb_freed_i;
+  input wire mem_wbb_freed_i; \
+  input wire mem_wfail_valid_i; \
+  input wire [LINE_W-1:0] mem_wfail_line_i;
 
 // Connect them, with quotas, granted takes and refusals off
 `define TRK_FREE_CONNECT \
@@ -81,4 +85,6 @@
       .mem_mdone_i         (mem_mdone_i), \
       .ev_edone_valid_i    (ev_edone_valid_i), \
       .ev_edone_i          (ev_edone_i), \
-      .mem_wbb_freed_i     (mem_wbb_freed_i)
+      .mem_wbb_freed_i     (mem_wbb_freed_i), \
+      .mem_wfail_valid_i   (mem_wfail_valid_i), \
+      .mem_wfail_line_i    (mem_wfail_line_i)
