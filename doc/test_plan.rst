@@ -1067,7 +1067,7 @@ responses held, 32 WriteData flits of Stashes while the slice's snoops and
 CompData are parked (default build only), and the snoop data of 15 dirty
 victims of one-way misses together with the WriteData of 8 WriteBacks. The test logs the most DAT in flits that the slice had taken
 without returning their credits, a count that also holds the flits whose
-credits are on their way back. On the RTL of this landing that count was 3 in
+credits are on their way back. On the present RTL that count was 3 in
 every round and in both builds, and the coverage run shows the RAM arms of
 the buffer never taken in either slice. In every round the slice took the
 DAT in flits as fast as the link brought them, one a cycle, so the buffer
@@ -1168,8 +1168,8 @@ Results
 -------
 
 The tables give the figures of ``make coverage`` over the suites above, after
-the exclusions, from a ``make coverage`` run with two suites at once on the
-present RTL. Every cover point was reached (73 of 73).
+the exclusions, from the ``make coverage`` run of ``.ci/run`` on the present
+RTL. Every cover point was reached (73 of 73).
 
 .. list-table:: Line and branch coverage merged over every suite, make coverage
    :header-rows: 1
@@ -1216,9 +1216,9 @@ present RTL. Every cover point was reached (73 of 73).
      - 30 of 30
      - 100.0%
    * - mem
-     - 396 of 396
+     - 401 of 401
      - 100.0%
-     - 166 of 166
+     - 168 of 168
      - 100.0%
    * - regs
      - 265 of 267
@@ -1241,14 +1241,14 @@ present RTL. Every cover point was reached (73 of 73).
      - 8 of 8
      - 100.0%
    * - trk
-     - 535 of 537
+     - 546 of 548
      - 99.6%
-     - 178 of 180
+     - 184 of 186
      - 98.9%
    * - all
-     - 2,512 of 2,523
+     - 2,528 of 2,539
      - 99.6%
-     - 890 of 896
+     - 898 of 904
      - 99.3%
 
 .. list-table:: Coverage of each scope, make coverage
@@ -1260,28 +1260,28 @@ present RTL. Every cover point was reached (73 of 73).
      - Branch coverage
      - Units below 90%
    * - merged
-     - 99.6% (2,512 of 2,523)
-     - 99.3% (890 of 896)
+     - 99.6% (2,528 of 2,539)
+     - 99.3% (898 of 904)
      - none
    * - default
-     - 99.3% (2,505 of 2,523)
-     - 98.4% (882 of 896)
+     - 99.3% (2,521 of 2,539)
+     - 98.5% (890 of 904)
      - common branches 85.7%
    * - reduced
-     - 96.6% (2,281 of 2,362)
-     - 93.9% (794 of 846)
+     - 96.6% (2,297 of 2,378)
+     - 93.9% (802 of 854)
      - common branches 85.7%, regs branches 80.0%
    * - slice0
-     - 99.5% (2,277 of 2,289)
-     - 97.7% (809 of 828)
+     - 99.5% (2,293 of 2,305)
+     - 97.7% (817 of 836)
      - common branches 85.0%
    * - slice1
-     - 99.4% (2,276 of 2,289)
-     - 97.9% (811 of 828)
+     - 99.4% (2,292 of 2,305)
+     - 98.0% (819 of 836)
      - common branches 85.0%
    * - units
-     - 99.8% (959 of 961)
-     - 99.7% (341 of 342)
+     - 99.8% (964 of 966)
+     - 99.7% (343 of 344)
      - not judged
 
 Every shortfall of a scope is listed in ``dv/known_failures.txt`` with its

@@ -89,15 +89,15 @@ Each figure below names the make target that measured it. Tests run two slices o
 | Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.04 / 15.02 cycles = 1.002 | `make test` (`test_isolation.test_isolation`) |
 | Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads over 8 grids | `make test` (`test_stash_grid.test_stash_grid`) |
 
-Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above come from the last `make test` run, on the RTL of this landing, which passed 265 tests, skipped 9 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed 2 known failures. `make test` also runs the placement check of the reference model on hand-made placements before the suites. `.ci/run` on a clean clone with an empty HOME took 1,269 s on this 8-core machine, against an aim of half an hour for the six CI targets. The commits after that run change only the README and the specification's text.
+Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above come from the `make test` run of `.ci/run` on the present RTL, which passed 288 tests, skipped 10 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed 2 known failures. `make test` also runs the placement check of the reference model on hand-made placements before the suites. `.ci/run` on a clean clone with an empty HOME took 1,214 s on this 8-core machine, against an aim of half an hour for the six CI targets, while a layout run shared the machine. The commits after that run change only the README and the test plan's text.
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
-| Line coverage of the RTL, at least 90% | 99.6% merged (2,512 of 2,523), 99.3% in the default build, 96.6% in the reduced build, 99.5% in slice 0 and 99.0% in slice 1, every unit at 90.3% or more in each of them but `apl_regs` in slice 1 (86.8%, see the known issues) | `make coverage` |
-| Branch coverage of the RTL, at least 90% | 99.0% merged (887 of 896) with every unit at 95.5% or more, 98.1% in the default build, 93.5% in the reduced build, 97.3% in slice 0 and 97.3% in slice 1; the shared pieces in both builds and both slices, `apl_regs` in the reduced build and `apl_regs` in slice 1 miss 90% (see the known issues) | `make coverage` |
+| Line coverage of the RTL, at least 90% | 99.6% merged (2,528 of 2,539), 99.3% in the default build, 96.6% in the reduced build, 99.5% in slice 0 and 99.4% in slice 1, every unit at 90.3% or more in each of them | `make coverage` |
+| Branch coverage of the RTL, at least 90% | 99.3% merged (898 of 904) with every unit at 98.1% or more, 98.5% in the default build, 93.9% in the reduced build, 97.7% in slice 0 and 98.0% in slice 1. The shared pieces in both builds and both slices (85.7% and 85.0%) and `apl_regs` in the reduced build (80.0%) miss 90% (see the known issues) | `make coverage` |
 | Cover points of the test plan | 73 of 73 hit | `make coverage` |
-| No two trackers hold one line | full proof, 8 trackers, 4 sets, assuming the victim relation of the next row | `make formal` (`trk_holder`) |
-| A victim is never a held line or another tracker's victim, on the trackers and the tag pipeline together | bounded proof, 14 cycles, 8 trackers, 8 sets of 4 ways | `make formal` (`trk_victim`) |
+| No two trackers hold one line | full proof, 8 trackers, 4 sets, assuming the victim relation of the next row, which it takes from the same check (`trk_lines`) that `trk_victim` asserts | `make formal` (`trk_holder`) |
+| A victim is never a held line or another tracker's victim, on the trackers and the tag pipeline together | bounded proof, 16 cycles, 8 trackers, 8 sets of 4 ways, without walk operations or ECC | `make formal` (`trk_victim`) |
 | Every snoop gets exactly one response | full proof, 2 trackers, 2 harts | `make formal` (`home_snoop`) |
 | No fill or stash writes a way outside the mask or a way busy with another tracker | full proof, 8 sets of 16 ways, with and without ECC | `make formal` (`tagpipe_mask`, `tagpipe_mask_ecc`) |
 | Mutation rows caught | 28 of 30 killed, 2 waived (see the known issues) | `make mutants` |
@@ -119,20 +119,18 @@ Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthes
 
 The list below holds every failing test, missed target, feature not yet built and weakness known so far. Failing tests and coverage shortfalls are listed in `dv/known_failures.txt` too, so `make test` and `make coverage` run and report them without failing.
 
-Missed targets (third attempt, so each stands with its best figure):
+Missed targets, each after three attempts, with its best figure:
 
 * `test_perf.test_stream_dirty`: AXI R busy 76.8% and 76.8% (`make test`), against at least 80%. The best figure, 77.7% and 77.6%, came with both cuts described below, which were taken out again. Trackers are still the limit in slice 0 (the head of the REQ buffer waits for a tracker in 19% of cycles). A read with a dirty victim waits until the victim's read-out is queued before its memory job, so S4 to AR takes about 8.7 cycles, and its tracker lives about 99 cycles. WriteBacks hold about 5.6 trackers from decode to their data write, grant reservations about 2, and EvictCleans about 2.1 until their Comp. Holding a WriteBack's tracker only from its DataPull, returning the trackers of requests answered at S4 in the cycle S4 decides, and moving the CompAck wait into a line table were not built.
-* `test_perf.test_stream`: AXI R busy 89.2% and 89.3% (`make test`), against at least 90%. The best figure, 92.2% and 92.0%, came with the AR cut described below, which was taken out again. A read miss holds its tracker for about 93 cycles against the budget of 88: S4 to AR takes 4 cycles against 3, because the read still passes the memory port's job stages and a read waiter, and beat 0 leaves DAT out 4 cycles after its R beat rather than 2. A CompAck release that meets another waiting release goes through the release arbiter, so the tracker is reservable 2.5 cycles after the CompAck on average rather than 2. EvictCleans hold about 4.9 trackers until their Comp.
-* Two cuts were built and taken out again because random runs changed under them. A read that waits for no write sent straight to the AR register (S4 to AR in 3 cycles, `test_stream` 92.2% and 92.0%) left `test_random.test_random_placement` on the reduced build matching only 4 victims to the request that evicted them, under its guard of 10 (11 to 19 without it). A pass around the memory port's fill queue (R beat to DAT out in 3 cycles) came with a failed memory-write check in `test_random` case `mixed_b` (the reference model expected a CleanShared's write of line 0x1f4c0b, decoded first, to carry the data of a ReadUnique and a Stash whose messages on the line reached the ports before the CleanShared's Comp), which passed again with any one of the three read-path changes taken out. Neither was traced to its cause, so it is not known whether the design or the reference model is at fault.
+* `test_perf.test_stream`: AXI R busy 89.2% and 89.3% (`make test`), against at least 90%. The best figure, 92.2% and 92.0%, came with the AR cut described below, which was taken out again. A read miss holds its tracker for about 93 cycles against the budget of 88. S4 to AR takes 4 cycles against 3, because the read still passes the memory port's job stages and a read waiter, and beat 0 leaves DAT out 4 cycles after its R beat rather than 2. A CompAck release that meets another waiting release goes through the release arbiter, so the tracker is reservable 2.5 cycles after the CompAck on average rather than 2. EvictCleans hold about 4.9 trackers until their Comp.
+* Two cuts were built and taken out again because random runs changed under them. A read that waits for no write sent straight to the AR register (S4 to AR in 3 cycles, `test_stream` 92.2% and 92.0%) left `test_random.test_random_placement` on the reduced build matching only 4 victims to the request that evicted them, under its guard of 10 (11 to 19 without it). A pass around the memory port's fill queue (R beat to DAT out in 3 cycles) came with a failed memory-write check in `test_random` case `mixed_b` (the reference model expected a CleanShared's write of line 0x1f4c0b, decoded first, to carry the data of a ReadUnique and a Stash whose messages on the line reached the ports before the CleanShared's Comp), which passed again with any one of the three read-path changes taken out. The first was not traced to its cause. The second matches a reference model fault fixed since (a clean queued behind a Stash was matched with a memory write made before the Stash), but the cut was not run again to confirm it.
 * With the reset quota of 48, a partition whose trackers are all held has its reads refused with RetryAck rather than queued, so some REQ slots in the stream tests carry refused reads and resends, and grant reservations hold trackers for a round trip.
 * Coverage shortfalls of single builds and slices (`make coverage`), against 90% for each. Every merged figure meets the target.
-  * Branches of the shared pieces in `rtl/common`: 85.7% in each build and 85.0% in each slice. The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, never holds more than two flits in the top-level suites, so its RAM path is not taken there. The FIFO unit suite takes it, which brings the merged figure to 100%.
-  * Branches of `apl_regs` in the reduced build: 78.8%. Error injection, fence clearing and the ECC error records are built without ECC but cannot be reached, and the error count is never driven to its limit.
-  * Branches of `apl_regs` in slice 1: 78.6%. No suite of the coverage run makes a protocol error, a double-bit data error or a full poisoned-line table in slice 1, so the error reporter of that slice never builds those records.
-  * Lines of `apl_regs` in slice 1: 86.8%. No suite of the coverage run makes a data ECC error in slice 1 on this RTL, so the data error record of that slice's error reporter is never built. A coverage run with the same suites on an RTL state of this work before the tracker and memory port changes were merged reached 92.1% there. The cause of the drop was not looked into.
+  * Branches of the shared pieces in `rtl/common`: 85.7% in each build and 85.0% in each slice. The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, never holds more than two flits, so its RAM path is not taken at the top level. `test_evictions.test_dat_in_burst` sends bursts of WriteData, SnpRespData and Stash data into one slice at one flit a cycle, with the slice's outputs held back, and the buffer never held more than two flits in any of its rounds, because the slice takes a DAT in flit every cycle. The FIFO unit suite takes the RAM path, which brings the merged figure to 100%.
+  * Branches of `apl_regs` in the reduced build: 80.0%. Error injection, fence clearing, the read-out of fenced ways and poisoned lines and the ECC error records are built without ECC but cannot be reached, which accounts for 15 of the 16 missed branches, and no reduced suite clears a poisoned-line entry in the way that the last one needs.
 * Timing with ideal clocks and wires by fan-out: one slice of this landing misses 480 MHz by 178.5 ps (`make synth-unit UNIT=apl_slice`), on 22 register groups. The worst paths run from the partition counts of the tracker allocation to its grant wait and count registers (-178.5 ps and -167.0 ps), from the S4 operation register of the tag pipeline (a writeback buffer claim) to the buffer's free-entry pick (`mem_free_id_q` in `apl_mem_wbb`, -166.7 ps), from the read queue of the memory port to its read line table (-121.2 ps) and from the S1 operation register to the tracker CAM's tail result (-99.8 ps). The layout estimate and the corner timing meet the clock. This work selected the buffer's and the pending-write table's next offers by the late claim, delayed the poisoned-line insert by a cycle and registered the quota at the slice boundary, which took the quota port and the poisoned-line insert off the list, but the free-entry pick stays negative in this view, and the partition count logic now leads it. This is the second attempt at these paths. `make synth` and `make synth-units` were not run on this RTL, so the full design's ideal-clock figure on it is not known (-263.6 ps on the previous landing).
 
-The hit target is met on the landed RTL (91.5% and 91.0%), but by a small margin, and slice 0 measured between 89.3% and 92.3% on the RTL states of this and the previous work (89.3% with the AR cut described above, which does not touch hits).
+The hit target is met on the present RTL (91.5% and 91.0%) by a small margin. In `test_perf.test_hit_throughput` slice 0 measured between 89.3% and 92.3% on recent RTL states (89.3% with the AR cut described above, which does not touch hits).
 
 The table below repeats the three `test_perf` figures on two more seeds (`APL_PERF_SEED=1` and `2` with `dv/run_tests.py perf`, outside CI), slice 0 then slice 1. The isolation and grid tests were not repeated on other seeds.
 
@@ -148,15 +146,19 @@ Checks without a result yet:
 
 Weaknesses found and not yet mended:
 
-* The one-holder proof (`make formal`, `trk_holder`) is a full proof at 8 trackers, but assumes that a victim is never a held line or another tracker's victim. That relation is checked on the trackers and the tag pipeline together only to 14 cycles from reset (`trk_victim`), at 8 trackers and 8 sets of 4 ways, and without walk operations or ECC. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`). The tracker proof reads internal state of `apl_trk` through helper properties, which must follow changes to the trackers (see [Test plan](doc/test_plan.rst), Formal).
+* The one-holder proof (`make formal`, `trk_holder`) is a full proof at 8 trackers, but assumes that a victim is never a held line or another tracker's victim. That relation is checked on the trackers and the tag pipeline together only to 16 cycles from reset (`trk_victim`), at 8 trackers and 8 sets of 4 ways, and without walk operations or ECC. An unbounded proof of it by PDR was stopped after 9 minutes without a result, and k-induction would need helper properties that tie the directory, its write queue and the rows and busy ways in flight to the CAM entries, which are not written yet. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`). The tracker proof reads internal state of `apl_trk` through helper properties, which must follow changes to the trackers (see [Test plan](doc/test_plan.rst), Formal).
 * A hart that holds a line when a double-bit directory error empties the line's way keeps its copy, and the slice no longer lists it. The specification states this (Errors).
 * When one read finds double-bit errors in two or more ways of a row, every damaged way is written invalid and taken off the occupancy counters, but only the lowest of them is fenced and reported to the error log. The specification fences every damaged way while the fence table has room and logs every error. Injection through the ports reaches one way per row write, so only a flip in the RAM itself (`test_double_errors_one_row` in the tag pipeline unit) can show this. That test fills the fence table first, so it checks the counters and the written row but not the fencing.
 * A double-bit data error on a read leaves the requester listed without a copy, because the directory entry was written as for a successful read. The specification states this, so inclusion holds (a listed hart without a copy is allowed), but the sharer vector is wider than needed until the hart is next snooped.
 * The placement check of the reference model judges a fill or stash only against the lines of its set that later requests show were in the slice at the same time (see the test plan, Placement under random traffic). A line known only from its fill counts for nothing, because it may be a victim whose eviction has not yet shown at the ports.
 * A read of a clean line without holders whose last memory write went through a writeback buffer entry that no later write has used may be a hit or a miss filled from that entry, and the ports do not tell which. The model then widens the line's ways, and the counter check accepts either outcome for that read and either partition for the line. The slice does fill such misses from the buffer after the write's response (a flushed line read after the walk and its write responses made no AXI read, and the MISS counter counted a miss). The specification (Memory port) allows this until a later write takes the entry, which the ports show only as a later AW with the same AWID.
 * After a flush walk, the model takes a clean line without holders as invalid only if the line was placed before the walk started and its stored partition is the walk's. Other such lines stay S{} in the model until a later read settles them, or stay unsettled as above.
+* A clean's write wait and a read's memory job share the memory port's 8 waiters. While every waiter holds a wait for slow writes of other lines, reads and waits of lines with nothing pending queue behind them (about 3,800 cycles in `test_errors.test_own_write_error_behind_waiters`, whose writes take 8,000 cycles). This is a performance limit, not a hang, because the waits end with the writes' responses.
+* A read forwarded from a poisoned writeback buffer entry samples the poison mark at each beat's buffer read, so a POISON_CLEAR that lands between the two reads gives the error flag on beat 0 alone, where the specification gives it on both beats. The requester treats either flag as a failed read.
+* A failed write is reported to the trackers one cycle after its response. A clean whose Comp is loaded in that cycle misses the report, which is correct, because that clean cannot have waited for the write (its Comp needs its write wait to end first), and the tracker checker (`a_clean_write_error`) checks only a Comp loaded after the cycle of the report, for a clean that had started before it.
+* `test_random.test_random_placement` needs at least 10 victims matched to the request that evicted them, as a guard that the check applied. On the reduced build, seed 5036 matched 7 (other seeds 11 to 25), so a change of that test's seed or traffic can trip the guard without any fault.
 * Mutation rows M14 and M27 are waived by argument (`dv/mutants/waivers.tsv`), which uses both waivers allowed. M14 changes only snoop fields that the specification lets the sender drive freely, so no test can catch it and the ports are not strictly equal. An equivalence proof of M27 was tried on `apl_evict` alone and did not finish.
-* Line coverage counts Verilator's statement blocks. The random, model-check, performance, isolation and grid suites do not run in `make coverage`, nor do `stash`, `races`, `tagpipe`, `trk` and some reduced suites, so the coverage figures leave them out. The random and model-check suites were tried under `make coverage` and would each take about half an hour on Verilator, which is the aim for the whole CI run.
+* Line coverage counts Verilator's statement blocks. The random, model-check, performance, isolation and grid suites do not run in `make coverage`, nor do `stash`, `races`, `tagpipe`, `trk`, `trk_noquota` and the other reduced suites, so the coverage figures leave them out. The random and model-check suites were tried under `make coverage` and would each take about half an hour on Verilator, which is the aim for the whole CI run.
 * Verilator reports SYNCASYNCNET once per reset net, at one synchronous use, and drops the report when that use is waived. The waivers for the checkers' `disable iff` and for the reset synchronizer can therefore hide a synchronous use of a reset in the design from the two full-build runs of `make lint`. The slice run reads no checkers and covers every unit, but not the logic of `apl_llc` itself.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
 * `apl_regs.v` holds about 480 lines of logic, near the split guideline.
