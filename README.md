@@ -56,6 +56,10 @@ The features below are in the RTL, and `make test` exercises each of them.
 * One APB4 register block with identification, configuration, the hart-to-partition map, the tracker quotas, a per-slice error log that drives `irq_o`, error injection into the next directory or data write, fence and poisoned-line clearing, partition flush controls, and per-slice, per-partition hit, miss and occupancy counters. Software sees the block through the register header `sw/apl_llc_regs.h`, from which the testbench also reads its offsets.
 * Build options `STASH_EN`, `ECC_EN` and `QUOTA_EN` (default 1). CI lints and tests the default build and the build with all three at 0.
 
+## Release
+
+This tree is release 1.0. It has every feature listed above and no known data corruption or hang, and `make pnr` passes on its RTL (see Results). It ships with the missed throughput and ideal-clock targets and the weaknesses listed under Known issues.
+
 ## Using it
 
 You need the programs listed in [Tools](tools/README.rst), which also says which tool runs each step. `.ci/run` installs the Python packages into `build/venv` and runs the CI targets.
@@ -102,18 +106,33 @@ Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every s
 | No fill or stash writes a way outside the mask or a way busy with another tracker | full proof, 8 sets of 16 ways, with and without ECC | `make formal` (`tagpipe_mask`, `tagpipe_mask_ecc`) |
 | Mutation rows caught | 28 of 30 killed, 2 waived (see the known issues) | `make mutants` |
 
-Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). The runs below were made on two RTL states: the slice run on the RTL of this landing, and the others on the RTL of the previous landing, before the changes to the trackers, the memory port, the slice boundary and the shared one-hot pick.
+Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). Every run below was made on the present RTL.
 
-| Run | RTL | Figure | Measured by |
-| --- | --- | --- | --- |
-| One slice at 256 KiB | this landing | 342,086 cells (66,545 registers), no latch, setup met by the layout estimate (+7.0 ps), +380.5 ps (slow) and +936.0 ps (fast) in corner timing, hold +31.7 ps (slow) and -21.0 ps (fast, left to layout to repair); worst ideal-clock slack -178.5 ps, from the partition counts to the grant wait registers of the tracker allocation (see the known issues) | `make synth-unit UNIT=apl_slice` |
-| Full default design, 8 slices of 2 MiB | previous landing | 3.17 million cells (534,716 registers), no latch, setup met with 16 ps to spare by the layout estimate at the slow corner, and by +368.7 ps (slow) and +872.0 ps (fast) in the corner timing of the netlist, hold +31.2 ps (slow) and -21.4 ps (fast, left to layout to repair); -263.6 ps with ideal clocks and wires by fan-out alone | `make synth` |
-| One slice at 256 KiB, routed | previous landing | every net routed (437,976), 0 router DRC violations, setup slack +126.4 ps (slow) and +751.4 ps (fast), hold slack +41.6 ps (slow) and +8.1 ps (fast) | `make pnr` |
-| Routed slice against its RTL | previous landing | equivalent, through the synthesized netlist, with the 100 RAM macros compared at their pins | `make pnr` (`pnr-equiv`) |
-| Gate-level test on `apl_llc` at the test size | previous landing | no verdict, time limit reached (see the known issues) | `make pnr` (`pnr-gates`) |
-| Reset from an unknown state, every register starting unknown | previous landing | every control output known in the 1,200 cycles after reset, on the routed slice and on the `apl_llc` netlist | `make pnr` (`pnr-reset-x`) |
+| Run | Figure | Measured by |
+| --- | --- | --- |
+| Full default design, 8 slices of 2 MiB | 3.24 million cells (536,356 registers), no latch, setup met with 19 ps to spare by the layout estimate at the slow corner, and by +333.6 ps (slow) and +891.5 ps (fast) in the corner timing of the netlist, hold +31.7 ps (slow) and -21.0 ps (fast, left to layout to repair); -202.9 ps with ideal clocks and wires by fan-out alone (see the known issues) | `make synth` |
+| One slice at 256 KiB, routed | every net routed (438,929), 0 router DRC violations, setup slack +125.5 ps (slow) and +756.4 ps (fast), hold slack +26.5 ps (slow) and +4.6 ps (fast) | `make pnr` |
+| Routed slice against its RTL | equivalent, through the synthesized netlist, with the 100 RAM macros compared at their pins | `make pnr` (`pnr-equiv`) |
+| Gate-level test on `apl_llc` at the test size | `test_transitions.test_read_unique_rows` passed on the netlist | `make pnr` (`pnr-gates`) |
+| Reset from an unknown state, every register starting unknown | every control output known in the 1,200 cycles after reset, on the routed slice and on the `apl_llc` netlist | `make pnr` (`pnr-reset-x`) |
 
-`make synth`, `make synth-units` and `make pnr` were not run on the RTL of this landing. The layout run above took about 2.5 hours on a machine that other runs kept busy, of which layout took 99 minutes. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
+Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLICES=2`) by `make synth-units`. Every one of them meets the clock by the layout estimate and by the corner timing of its netlist. Slack is in ps, and hold at the fast corner is left to layout.
+
+| Unit | Cells | Registers | Layout estimate | Ideal clocks | Hold, slow | Hold, fast |
+| --- | --- | --- | --- | --- | --- | --- |
+| `apl_ingress` | 11,341 | 3,091 | +31.0 | +118.4 | +34.2 | +11.3 |
+| `apl_tagpipe` | 95,624 | 15,096 | +3.0 | -64.5 | +42.6 | +1.0 |
+| `apl_home` | 19,052 | 4,305 | +2.0 | +131.3 | +55.3 | +14.5 |
+| `apl_trk` | 97,593 | 18,009 | +2.0 | +58.9 | +52.3 | +12.9 |
+| `apl_data` | 34,516 | 6,269 | +42.0 | +28.0 | +52.2 | +8.2 |
+| `apl_mem` | 54,217 | 11,529 | +8.0 | -4.3 | +34.2 | +12.5 |
+| `apl_evict` | 23,188 | 4,761 | +58.0 | +162.1 | +54.2 | +14.0 |
+| `apl_stash` | 12,846 | 3,168 | +291.0 | +328.3 | +57.7 | +16.0 |
+| `apl_maint` | 2,791 | 671 | +176.0 | +379.2 | +53.0 | +13.2 |
+| `apl_regs` | 9,683 | 1,728 | +14.0 | +28.9 | +58.5 | +16.6 |
+| `apl_slice` | 344,054 | 66,589 | +5.0 | -155.3 | +31.7 | -21.0 |
+
+`make pnr` took about 42 minutes on this 8-core machine while `.ci/run` shared it, because its gate-level test runs beside synthesis and layout. `make synth` took about 9 minutes, and `make synth-units` under 3. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
 
 ## Known issues
 
@@ -128,21 +147,17 @@ Missed targets, each after three attempts, with its best figure:
 * Coverage shortfalls of single builds and slices (`make coverage`), against 90% for each. Every merged figure meets the target.
   * Branches of the shared pieces in `rtl/common`: 85.7% in each build and 85.0% in each slice. The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, never holds more than two flits, so its RAM path is not taken at the top level. `test_evictions.test_dat_in_burst` sends bursts of WriteData, SnpRespData and Stash data into one slice at one flit a cycle, with the slice's outputs held back, and the buffer never held more than two flits in any of its rounds, because the slice takes a DAT in flit every cycle. The FIFO unit suite takes the RAM path, which brings the merged figure to 100%.
   * Branches of `apl_regs` in the reduced build: 80.0%. Error injection, fence clearing, the read-out of fenced ways and poisoned lines and the ECC error records are built without ECC but cannot be reached, which accounts for 15 of the 16 missed branches, and no reduced suite clears a poisoned-line entry in the way that the last one needs.
-* Timing with ideal clocks and wires by fan-out: one slice of this landing misses 480 MHz by 178.5 ps (`make synth-unit UNIT=apl_slice`), on 22 register groups. The worst paths run from the partition counts of the tracker allocation to its grant wait and count registers (-178.5 ps and -167.0 ps), from the S4 operation register of the tag pipeline (a writeback buffer claim) to the buffer's free-entry pick (`mem_free_id_q` in `apl_mem_wbb`, -166.7 ps), from the read queue of the memory port to its read line table (-121.2 ps) and from the S1 operation register to the tracker CAM's tail result (-99.8 ps). The layout estimate and the corner timing meet the clock. This work selected the buffer's and the pending-write table's next offers by the late claim, delayed the poisoned-line insert by a cycle and registered the quota at the slice boundary, which took the quota port and the poisoned-line insert off the list, but the free-entry pick stays negative in this view, and the partition count logic now leads it. This is the second attempt at these paths. `make synth` and `make synth-units` were not run on this RTL, so the full design's ideal-clock figure on it is not known (-263.6 ps on the previous landing).
+* Timing with ideal clocks and wires by fan-out, after two attempts at these paths: the full design misses 480 MHz by 202.9 ps (`make synth`), with more than 500 endpoints negative in that view, and the slice run at the test size by 155.3 ps (`make synth-units`, `apl_slice`), where `apl_tagpipe` alone misses by 64.5 ps and `apl_mem` alone by 4.3 ps. In the full design the worst paths run from the partition counts of the tracker allocation to its grant wait, count and reservation registers (-202.9 ps to -106.9 ps), from the S4 operation register of the tag pipeline (a writeback buffer claim) to the buffer's free-entry pick (`mem_free_id_q` in `apl_mem_wbb`, -161.0 ps), from the write-data forwarding job queue of the memory port to the buffer's free and freed flags (-152.2 ps), and from the S4 operation register to the tracker CAM's tail and the eviction unit's state (-137.9 ps and -135.6 ps). The layout estimate and the corner timing meet the clock in every run, and the routed slice meets it at both corners (`make pnr`). The buffer's and the pending-write table's next offers are selected by the late claim, the poisoned-line insert is staged by a cycle and the quota is registered at the slice boundary, which took the quota port and the poisoned-line insert off the list. These figures are the best reached and stand as the final miss of this release.
 
 The hit target is met on the present RTL (91.5% and 91.0%) by a small margin. In `test_perf.test_hit_throughput` slice 0 measured between 89.3% and 92.3% on recent RTL states (89.3% with the AR cut described above, which does not touch hits).
 
-The table below repeats the three `test_perf` figures on two more seeds (`APL_PERF_SEED=1` and `2` with `dv/run_tests.py perf`, outside CI), slice 0 then slice 1. The isolation and grid tests were not repeated on other seeds.
+The table below repeats the three `test_perf` figures on two more seeds (`APL_PERF_SEED=1` and `2` with `dv/run_tests.py perf`, outside CI, on the present RTL), slice 0 then slice 1. The isolation and grid tests were not repeated on other seeds.
 
 | Seed offset | Data path busy (hits) | AXI R busy, clean | AXI R busy, dirty |
 | --- | --- | --- | --- |
 | 0 (as in CI) | 91.5%, 91.0% | 89.2%, 89.3% | 76.8%, 76.8% |
 | 1 | 91.3%, 90.7% | 89.5%, 89.5% | 76.8%, 76.7% |
 | 2 | 91.8%, 91.1% | 89.1%, 89.6% | 76.9%, 76.8% |
-
-Checks without a result yet:
-
-* The gate-level test of `make pnr` (`test_transitions.test_read_unique_rows` on the `apl_llc` netlist at the test size) had no verdict on the RTL of the previous landing. Its run passed the rows I, S{} and S{X} in the first 19 minutes (3.8 of the 10.3 us that it simulates) but runs into its time limit of 2,400 s, which is now 7,200 s. Every other check of that run passed. The runner and the netlist's file list were tried on the RTL beforehand and read a failed test as a failure. `make pnr` has not run from start to end with its present order of steps, and its sign-off checks ran on the RTL of the previous landing only. On this machine the whole of `make pnr` takes about 1.5 to 2 hours when the machine is idle, so it was not run again on this landing.
 
 Weaknesses found and not yet mended:
 
