@@ -93,7 +93,7 @@ Each figure below names the make target that measured it. Tests run two slices o
 | Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.04 / 15.02 cycles = 1.002 | `make test` (`test_isolation.test_isolation`) |
 | Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads over 8 grids | `make test` (`test_stash_grid.test_stash_grid`) |
 
-Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above come from the `make test` run of `.ci/run` on the present RTL, which passed 288 tests, skipped 10 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed 2 known failures. `make test` also runs the placement check of the reference model on hand-made placements before the suites. `.ci/run` on a clean clone with an empty HOME took 1,214 s on this 8-core machine, against an aim of half an hour for the six CI targets, while a layout run shared the machine. The commits after that run change only the README and the test plan's text.
+Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above come from the `make test` run of `.ci/run` on the present RTL, which passed 288 tests, skipped 10 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed 2 known failures. `make test` also runs the placement check of the reference model on hand-made placements before the suites. `.ci/run` on a clean clone with an empty HOME took 1,214 s on this 8-core machine, against an aim of half an hour for the six CI targets, while a layout run shared the machine. The commits after that run change only the text of the README, the test plan and the synthesis and layout guide.
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
@@ -132,7 +132,7 @@ Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLIC
 | `apl_regs` | 9,683 | 1,728 | +14.0 | +28.9 | +58.5 | +16.6 |
 | `apl_slice` | 344,054 | 66,589 | +5.0 | -155.3 | +31.7 | -21.0 |
 
-`make pnr` took about 42 minutes on this 8-core machine while `.ci/run` shared it, because its gate-level test runs beside synthesis and layout. `make synth` took about 9 minutes, and `make synth-units` under 3. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
+`make pnr` took about 42 minutes on this 8-core machine, which `.ci/run` shared for part of that time. Its gate-level test runs beside synthesis and layout. `make synth` took about 9 minutes, and `make synth-units` under 3. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
 
 ## Known issues
 
