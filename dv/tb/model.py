@@ -572,7 +572,7 @@ class HomeModel:
         txn.note("decoded")
 
     # Operations ahead on the line
-    def _clear_ahead(self, rec, upto, quiet=False):
+    def _clear_ahead(self, rec, upto, quiet=False, upto_trk=None):
         """Settle the operations ahead of upto; return evictions moved behind it"""
         moved = []
         for op in list(rec.ops):
@@ -602,6 +602,8 @@ class HomeModel:
                                f"waiting for its messages", op)
                 op.status = HELD
                 continue
+            if op.op in (flits.EVICT_CLEAN, flits.WRITE_BACK):
+                self._evict_hart_first(rec, op, upto_trk)
             if self._start_silent(op):
                 continue
             if op.op not in (flits.EVICT_CLEAN,) and not op.granted and self.quota_en:
@@ -610,6 +612,17 @@ class HomeModel:
             else:
                 self.error(f"{upto.describe()} was served ahead of an older request on its line", op)
                 op.status = REFUSED
+
+    def _evict_hart_first(self, rec, op, upto_trk):
+        # An eviction that snooped the hart of a queued WriteBack or EvictClean was served before it, because
+        # the request finds its hart no longer listed and gets Comp alone, which may leave the slice after the
+        # messages of a later request on the line
+        for pending_trk in list(rec.pending):
+            snoops = rec.pending[pending_trk]
+            if pending_trk == upto_trk or any(snoop.op != flits.SNP_INVALID for snoop in snoops):
+                continue
+            if any(snoop.hart == op.hart for snoop in snoops):
+                self._pending_to_eviction(rec, pending_trk, f"snoops of tracker {pending_trk}")
 
     def _settle_writes(self, rec, txn):
         # A write no operation has claimed, before a request that would not write, was a silent victim
@@ -979,7 +992,7 @@ class HomeModel:
         quiet = trk is None and txn.op in CLEANS + (flits.EVICT_CLEAN, flits.WRITE_BACK)
         if txn.op != flits.CLEAN_SHARED:
             self.regs.claim_walk_cleans(rec, txn)
-        moved = self._clear_ahead(rec, txn, quiet)
+        moved = self._clear_ahead(rec, txn, quiet, trk)
         self._resolve_pending(rec, txn, trk)
         if txn.status == PRESUMED_REFUSED:
             self.error(f"{txn.describe()} was served after a later operation on its line acted", txn)
