@@ -353,7 +353,9 @@ class HomeModel:
                                                  for q in s.writes_by_id.values() for w in q if w.line == line)
             if rec.mem is not None or unknown:
                 fresh = self._rec(line)
-                fresh.mem = rec.mem
+                # Memory stays unknown until the line is next written or read from it, even
+                # across later resets
+                fresh.mem = UNKNOWN if unknown else rec.mem
                 if unknown:
                     self.latest[line] = UNKNOWN
         self.copies = collections.defaultdict(dict)
