@@ -20,6 +20,10 @@ DEFINED_OPS = set(OP)
 # Cycles that a credit grant may wait at the RSP out port before it is seen
 GRANT_SLACK = 64
 
+# Trackers that a partition walk may hold at once, and cycles after its end in which one may still be held
+WALK_TRACKERS = 8
+WALK_SLACK = 64
+
 # Pending-write records of a slice, each held by one write from its AW to its B response
 WRITE_RECORDS = 32
 
@@ -584,6 +588,9 @@ class HomeModel:
                 if op.inputs_done():
                     op.status = HELD
                     continue
+                if getattr(op, "from_write", False) and not op.snoops:
+                    self._walk_write_to_eviction(rec, op)
+                    continue
                 if quiet and isinstance(op, Eviction) and upto.arrival <= op.created:
                     # A request seen only by its Comp was served before this eviction
                     self._undo_eviction(rec, op)
@@ -610,6 +617,30 @@ class HomeModel:
             else:
                 self.error(f"{upto.describe()} was served ahead of an older request on its line", op)
                 op.status = REFUSED
+
+    def _walk_write_to_eviction(self, rec, op):
+        """Give a write first taken as the clean walk's to the eviction of the line
+
+        A later request on the line acted before the write was answered, which the walk's operation would
+        have prevented, so the write came from a miss in the set that took the line's way.
+        """
+        rec.state, rec.sharers = op.start_state[0], set(op.start_state[1])
+        for entry in list(rec.writes):
+            if entry[1] is op:
+                rec.writes.remove(entry)
+                if entry[2] is not None:
+                    rec.unmatched_writes.insert(0, entry[2])
+        rec.ops.remove(op)
+        walk = self.regs.walks[rec.slice]
+        if walk is not None and op in walk.ops:
+            walk.ops.remove(op)
+        op.status = DONE
+        self.cover("partition walk", "write of a selected line that was its eviction")
+        cause = f"{op.start_state[0]} victim seen by its write during a clean walk"
+        if rec.pending:
+            self._pending_to_eviction(rec, next(iter(rec.pending)), cause)
+        else:
+            self._eviction(rec, cause)
 
     def _settle_writes(self, rec, txn):
         # A write no operation has claimed, before a request that would not write, was a silent victim
@@ -1691,6 +1722,23 @@ class HomeModel:
                 surely += 1
         return surely, possibly
 
+    def _walk_trackers(self, txn):
+        """Trackers that a partition walk of the slice may hold for the request's partition at its decode
+
+        Each walk operation counts against its line's allocating partition, which is the walk's own for a
+        walk by partition and any for a walk by ways. The walk ends in the model only when the test has
+        polled DONE, and its last tracker may be released up to 32 cycles after the pulse, so the window is
+        left open until then.
+        """
+        walk = self.regs.walks[txn.slice]
+        if walk is None or walk.started > txn.decode:
+            return 0
+        if walk.done_at is not None and walk.done_at + WALK_SLACK < txn.decode:
+            return 0
+        if walk.by_part and walk.part != txn.part:
+            return 0
+        return WALK_TRACKERS
+
     def _check_served_quota(self, txn):
         if not self.quota_en or txn.decode is None or txn.part is None or txn.granted:
             return
@@ -1712,6 +1760,7 @@ class HomeModel:
             if grant["part"] == txn.part and grant["seen"] <= txn.decode + GRANT_SLACK and \
                     (grant["resend"] is None or grant["resend"] > txn.decode):
                 possibly += 1
+        possibly += self._walk_trackers(txn)
         low, high = self._quota_range(txn.part, txn.decode)
         if possibly < low:
             self.error(f"{txn.describe()} was refused with at most {possibly} trackers of partition {txn.part} "
@@ -1725,7 +1774,12 @@ class HomeModel:
     def _retry(self, txn, msg):
         state = self.slices[txn.slice]
         if txn.op == flits.MASK_UPDATE:
-            if state.owed[txn.hart] <= 0:
+            # A request stays owed until its granted resend is decoded, and resends behind the MaskUpdate are
+            # decoded after it, although the model counted them off at their arrival
+            behind = sum(1 for other in list(state.decode_queue) + list(state.decoded)
+                         if other.hart == txn.hart and other.granted and other.op != flits.MASK_UPDATE and
+                         other.arrival > txn.arrival)
+            if state.owed[txn.hart] + behind <= 0:
                 self.error(f"MaskUpdate refused while hart {txn.hart} owes slice {txn.slice} nothing", txn)
             txn.status = REFUSED
             self.cover("RetryAck", "MaskUpdate")
@@ -2039,11 +2093,15 @@ class HomeModel:
                        f"expected 1, 5, INCR")
 
     # End of test
-    def final_check(self):
-        self.placement.run()
+    def settle_snoops(self):
+        """With no request outstanding, snoops that no request claimed were sent for evictions"""
         for rec in list(self.lines.values()):
             for trk in list(rec.pending):
                 self._pending_to_eviction(rec, trk, "snoops never claimed by a request")
+
+    def final_check(self):
+        self.placement.run()
+        self.settle_snoops()
         for rec in self.lines.values():
             for op in rec.ops:
                 if op.status == PRESUMED_REFUSED:

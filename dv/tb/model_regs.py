@@ -440,7 +440,12 @@ class RegModel:
             return False
         if rec.state not in (O, M):
             return False
-        self._walk_op(rec, walk, flits.CLEAN_SHARED)
+
+        # A clean sends no SnpInvalid, so one waiting for its owner belongs to the eviction of the line
+        if any(snoop.op == flits.SNP_INVALID for snoops in rec.pending.values() for snoop in snoops):
+            return False
+        op = self._walk_op(rec, walk, flits.CLEAN_SHARED)
+        op.from_write = True
         return True
 
     def _walk_op(self, rec, walk, op_code):
