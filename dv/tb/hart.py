@@ -37,7 +37,7 @@ class HartConfig:
 class HartTxn:
     __slots__ = ("op", "line", "txn", "slice", "granted", "target", "mask", "value", "store",
                  "done", "grant", "err", "beats", "trk", "refused", "sent", "issued", "finished", "key",
-                 "seq", "first_sent")
+                 "seq", "first_sent", "answered")
 
     def __init__(self, op, line, slice_index, target=0, mask=0, value=0, store=False):
         self.op = op
@@ -60,6 +60,7 @@ class HartTxn:
         self.finished = None
         self.seq = None
         self.first_sent = None
+        self.answered = False
         self.key = line if op != flits.MASK_UPDATE else ("mask", slice_index)
 
     @property
@@ -184,12 +185,26 @@ class HartAgent:
         block = self.mask_block.get(slice_index)
         if txn.op == flits.MASK_UPDATE:
             # A MaskUpdate waits for every refused request to be resent
-            return not self.refused[slice_index]
+            if self.refused[slice_index]:
+                return False
+            # A refused one also waits for the RetryAck of an older request, which can still be in the mesh
+            return not (txn.refused and self._unanswered_before(txn))
         if block is not None and block.seq < txn.seq:
             return False
         if txn.op not in UNREFUSED_OPS and self.refused[slice_index]:
             return False
         return True
+
+    def _unanswered_before(self, txn):
+        return any(other.slice == txn.slice and other.seq < txn.seq and other.sent and not other.answered and
+                   not other.granted and other.op not in UNREFUSED_OPS for other in self.txns.values())
+
+    def _note_answer(self, txn):
+        # Look at held requests once this response has been handled
+        if not txn.answered:
+            txn.answered = True
+            if self.held[txn.slice]:
+                self.sched.after(1, self._release_held, txn.slice)
 
     def _release_held(self, slice_index):
         # Held requests leave in issue order, so none passes an older one
@@ -345,6 +360,7 @@ class HartAgent:
         txn = self._txn_of(msg)
         if txn is None:
             return
+        self._note_answer(txn)
         if msg.op == flits.RETRY_ACK:
             if txn.op == flits.EVICT_CLEAN or txn.granted:
                 self.fail(f"{txn.name} refused: {msg}")
@@ -446,6 +462,7 @@ class HartAgent:
             txn = self._txn_of(msg)
             if txn is None:
                 return
+            self._note_answer(txn)
         if msg.beat in txn.beats:
             self.fail(f"beat {msg.beat} received twice: {msg}")
         txn.beats[msg.beat] = msg
