@@ -1,6 +1,8 @@
 # Partition flush and clean walks started over APB
 
+import collections
 import os
+import random
 import sys
 
 import cocotb
@@ -370,3 +372,102 @@ async def test_walk_with_cleans(dut, case):
         for kind in ("clean", "flush"):
             if not rows.get(f"{name} of a selected line during a {kind} walk"):
                 raise AssertionError(f"no {name} of a hart met a {kind} walk on a selected line")
+
+
+# Stash-heavy traffic under narrow masks, with walks started one after another and low quotas
+STASH_MIX = {"load": 24, "store": 18, "evict": 10, "read_unique": 4, "upgrade": 4, "clean_shared": 3,
+             "clean_invalid": 3, "make_invalid": 2, "stash": 24, "mask": 4}
+NARROW_MASKS = [0x0003, 0x000C, 0x0030, 0x00C0, 0x0F00, 0xF000, 0x0001, 0x0100, 0x0006, 0x8001]
+
+STASH_WALK_CASES = {row[0]: row for row in read_cases("walk_stash.txt")}
+
+
+async def settle_silent_drops(env, reader):
+    """Read every clean line without holders, so that the counters can be compared
+
+    A flush drops such a line with no message at the ports, and a line requested during the walk may or
+    may not have been taken, so only the AXI read of a later miss tells the model which.
+    """
+    silent = [line for line, rec in env.model.lines.items() if rec.state == "S" and not rec.sharers]
+    dropped = 0
+    for line in silent:
+        before = memory_reads(env, line)
+        await env.done(reader.op_load(line))
+        dropped += memory_reads(env, line) != before
+    env.log.info(f"{dropped} of {len(silent)} clean lines without holders had left their slice")
+
+
+@cocotb.test()
+@cocotb.parametrize(case=sorted(STASH_WALK_CASES))
+async def test_walks_stashes_quotas(dut, case):
+    """Repeated partition walks beside stashes to harts with narrow, changing masks and low quotas"""
+    name, seed, stash, walks, quota, ops = STASH_WALK_CASES[case]
+    walks, ops = int(walks), int(ops)
+    mix = dict(STASH_MIX, stash=int(stash))
+    config = directed_config(int(seed))
+    config.mesh = MeshConfig(latency=(1, 10), stall_chance=0.04, stall_cycles=(1, 20), credit_delay=(0, 6))
+    config.hart = HartConfig(delay=(0, 4), capacity=8, max_outstanding=6, think=(0, 6), stash_accept=0.5)
+    config.max_cycles = 800_000
+    env = await start(dut, f"walks_stashes_quotas_{case}", config)
+    rng = random.Random(int(seed) * 7 + 3)
+    await set_partitions(env)
+
+    # Quiet lines for the first walks, and a pool of few sets per slice
+    quiet = {part: [env.line(s, 100 + k % 4, 9600 + 100 * part + 10 * s + k) for s in range(2) for k in range(4)]
+             for part in (0, 1, 2)}
+    await populate(env, quiet)
+    pool = [env.line(s, 104 + k % 3, 9900 + k) for s in range(2) for k in range(24)]
+    env.preload(pool)
+
+    # Narrow masks for every hart, and low quotas
+    harts = env.agents()
+    for agent, mask in zip(harts, NARROW_MASKS):
+        await env.done(agent.op_mask(mask))
+    if quota != "-":
+        for part in (1, 2):
+            await env.apb.set_quota(part, int(quota))
+
+    traffic = RandomTraffic(env, pool, ops, mix=mix, masks=NARROW_MASKS)
+    for agent in harts:
+        agent.start_traffic(traffic)
+    await env.sched.cycles(300)
+
+    # Start walks in both slices, round after round, with new quotas between rounds
+    kinds = collections.Counter()
+    for round_index in range(walks):
+        for slice_index in range(2):
+            flush = rng.random() < 0.6
+            part = rng.choice((0, 1, 2))
+            kinds["flush" if flush else "clean"] += 1
+            await start_walk(env, slice_index, flush=flush, by_part=True, part=part)
+        for slice_index in range(2):
+            check_left(await wait_walk(env, slice_index, limit=80_000),
+                       f"walk {round_index} of slice {slice_index}")
+        if quota != "-":
+            for part in (1, 2):
+                await env.apb.set_quota(part, rng.randint(1, int(quota)))
+        await env.sched.cycles(rng.randint(0, 400))
+    env.log.info(f"{walks} rounds of walks done ({kinds['flush']} flushes, {kinds['clean']} cleans), "
+                 f"{sum(traffic.issued.values())} requests issued so far")
+
+    await env.wait_for(traffic.done, limit=600_000, step=128)
+    await env.drain()
+
+    # Settle evictions and silent drops with a wide mask, then compare the counters
+    env.model.settle_snoops()
+    reader = harts[7]
+    await env.done(reader.op_mask(0xFFFF))
+    await settle_silent_drops(env, reader)
+    await check_counters(env)
+    await env.finish()
+
+    coverage = env.model.coverage
+    stashed = sum(count for key, count in coverage.items() if key[:1] == ("Stash",) and len(key) == 3)
+    refused = sum(count for key, count in coverage.items() if key[0] == "RetryAck")
+    walk_rows = sum(count for key, count in coverage.items() if key[0] == "partition walk")
+    env.log.info(f"{name}: {env.model.completed} transactions, {stashed} stashes served, {refused} refusals, "
+                 f"{walk_rows} walk events, {env.model.placement.checks} placements judged")
+    if env.stash_en and stashed < ops * int(stash) // 100:
+        raise AssertionError(f"only {stashed} stashes were served")
+    if quota != "-" and env.quota_en and refused == 0:
+        raise AssertionError("no request was refused for quota")
