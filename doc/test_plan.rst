@@ -177,6 +177,32 @@ and leave the same state, so the model gives the messages to the hart's
 request. A flush that meets a CleanShared leaves the line invalid in either
 order.
 
+``test_walks_stashes_quotas`` gives every hart a narrow way mask, changes the
+masks with MaskUpdates during the run, and starts a clean or flush walk of a
+random partition in both slices in each round, while the harts send random
+traffic with a high share of Stashes and the quotas of partitions 1 and 2 are
+drawn again between rounds. Its cases are in ``dv/tests/cases/walk_stash.txt``.
+The model judges data, states, placement within the masks, walk completion and
+the counters, and the test fails when too few stashes are served or when the
+quotas refused nothing. A walk holds up to 8 trackers against its partition,
+so while a walk of a partition runs the model lets that partition's refusals
+come up to 8 trackers early.
+
+Faults under random traffic
+---------------------------
+
+``test_random_faults.py`` runs the random traffic of ``test_random`` in
+rounds, with a reset in mid-flight at the end of every round but the last.
+Every 40 to 120 cycles it points each memory model's error address at a line
+with a read in flight (SLVERR on one or both beats) or a line about to be
+written (SLVERR on the write), switched on for the share of moves that the
+case gives. The model judges data, error flags, states and memory writes, the
+error logs must read empty after each reset, and at the end each log must keep
+one of the errors of its first 8 cycles, with the model's count of the others.
+A run that sees no failed read or no failed write fails. The targets come
+from the model's view of the traffic, so a change of the model can change what
+a seed does. The cases are in ``dv/tests/cases/random_faults.txt``.
+
 Error log and directory errors
 ------------------------------
 

@@ -172,6 +172,9 @@ Weaknesses found and not yet mended:
 * A read forwarded from a poisoned writeback buffer entry samples the poison mark at each beat's buffer read, so a POISON_CLEAR that lands between the two reads gives the error flag on beat 0 alone, where the specification gives it on both beats. The requester treats either flag as a failed read.
 * A failed write is reported to the trackers one cycle after its response. A clean whose Comp is loaded in that cycle misses the report, which is correct, because that clean cannot have waited for the write (its Comp needs its write wait to end first), and the tracker checker (`a_clean_write_error`) checks only a Comp loaded after the cycle of the report, for a clean that had started before it.
 * `test_random.test_random_placement` needs at least 10 victims matched to the request that evicted them, as a guard that the check applied. On the reduced build, seed 5036 matched 7 (other seeds 11 to 25), so a change of that test's seed or traffic can trip the guard without any fault.
+* While a walk of a partition runs, and for 64 cycles after it reports DONE, the reference model lets that partition's requests be refused up to 8 trackers below its quota, because each walk operation holds a tracker against the partition. Its check that no request is refused below quota therefore cannot fail there for a quota of 8 or less.
+* Two memory writes seen once each in runs with new seeds were not explained and did not come back after the reference model was changed, so no test holds them. In a run of `test_random_faults` with an earlier model, a write of line 0x272814 in slice 0 carried the line's data from before a Stash that had already been answered with Comp. The miss that made the write was decoded before the Stash and shared its set, so the write may be the eviction of that miss, served first as the specification allows, and the model may have failed to place it. In an early run of `test_flush.test_walks_stashes_quotas`, a write of line 0x4d66d2 was reported as unexplained when the case ran alone. Neither was traced to its cause.
+* The outcome of a random case can depend on the cases that ran before it in the same simulation, and the error targets of `test_random_faults` come from the model's view of the traffic, so a model change can change what a seed of that test does.
 * Mutation rows M14 and M27 are waived by argument (`dv/mutants/waivers.tsv`), which uses both waivers allowed. M14 changes only snoop fields that the specification lets the sender drive freely, so no test can catch it and the ports are not strictly equal. An equivalence proof of M27 was tried on `apl_evict` alone and did not finish.
 * Line coverage counts Verilator's statement blocks. The random, model-check, performance, isolation and grid suites do not run in `make coverage`, nor do `stash`, `races`, `tagpipe`, `trk`, `trk_noquota` and the other reduced suites, so the coverage figures leave them out. The random and model-check suites were tried under `make coverage` and would each take about half an hour on Verilator, which is the aim for the whole CI run.
 * Verilator reports SYNCASYNCNET once per reset net, at one synchronous use, and drops the report when that use is waived. The waivers for the checkers' `disable iff` and for the reset synchronizer can therefore hide a synchronous use of a reset in the design from the two full-build runs of `make lint`. The slice run reads no checkers and covers every unit, but not the logic of `apl_llc` itself.
