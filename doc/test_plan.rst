@@ -1077,9 +1077,11 @@ FIFO RAM path
 -------------
 
 A FIFO over 4,096 bits keeps its entries in a RAM wrapper behind a two-entry
-output stage. The design's only such FIFO, the DAT in buffer of apl_ingress,
-never holds more than two flits in the top-level suites, so its RAM is never
-written there.
+output stage. The design's only such FIFO is the DAT in buffer of
+apl_ingress. In the coverage run of ``.ci/run`` on the present RTL its RAM was
+written in slice 0 of the default build, after
+``test_flush.test_walks_stashes_quotas`` had joined the flush suite, and never
+in slice 1 or in the reduced build.
 
 ``test_evictions.test_dat_in_burst`` tries to fill that buffer. The mesh
 parks the data flits bound for slice 0, then sends them at one a cycle, with
@@ -1097,7 +1099,7 @@ credits are on their way back. On the present RTL that count was 3 in
 every round and in both builds, and the coverage run shows the RAM arms of
 the buffer never taken in either slice. In every round the slice took the
 DAT in flits as fast as the link brought them, one a cycle, so the buffer
-never held more than two. The shortfall therefore stays listed.
+never held more than two, and the burst test alone does not reach the RAM.
 
 The unit testbench in ``dv/units/fifo``
 (suite ``fifo``) builds apl_fifo with 60 entries of 72 bits (4,320 bits) and
@@ -1290,17 +1292,17 @@ RTL. Every cover point was reached (73 of 73).
      - 99.3% (898 of 904)
      - none
    * - default
-     - 99.3% (2,521 of 2,539)
-     - 98.5% (890 of 904)
-     - common branches 85.7%
+     - 99.4% (2,523 of 2,539)
+     - 98.9% (894 of 904)
+     - none
    * - reduced
      - 96.6% (2,297 of 2,378)
-     - 93.9% (802 of 854)
+     - 94.1% (804 of 854)
      - common branches 85.7%, regs branches 80.0%
    * - slice0
-     - 99.5% (2,293 of 2,305)
-     - 97.7% (817 of 836)
-     - common branches 85.0%
+     - 99.6% (2,295 of 2,305)
+     - 98.3% (822 of 836)
+     - none
    * - slice1
      - 99.4% (2,292 of 2,305)
      - 98.0% (819 of 836)
@@ -1313,11 +1315,12 @@ RTL. Every cover point was reached (73 of 73).
 Every shortfall of a scope is listed in ``dv/known_failures.txt`` with its
 reason, as follows.
 
-* The branches of the shared pieces miss the target in both builds and both
-  slices. The design's only FIFO over 4,096 bits is the DAT in buffer of
-  apl_ingress, and no top-level suite holds more than two flits in it, so its
-  RAM path is never taken (see FIFO RAM path above). Suite ``fifo`` takes that
-  path, and the merged figure meets the target.
+* The branches of the shared pieces miss the target in the reduced build and
+  in slice 1. The design's only FIFO over 4,096 bits is the DAT in buffer of
+  apl_ingress, and its RAM path is taken only in slice 0 of the default build
+  (see FIFO RAM path above). Suite ``fifo`` takes that path too, and the
+  merged figure meets the target. The default build and slice 0 stay listed
+  until more runs show that the path is taken there every time.
 * The branches of apl_regs miss the target in the reduced build. Error
   injection, fence clearing, the read-out of fenced ways and poisoned lines
   and the ECC error records are built there but need ECC to be reached, which

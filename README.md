@@ -93,12 +93,12 @@ Each figure below names the make target that measured it. Tests run two slices o
 | Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.04 / 15.02 cycles = 1.002 | `make test` (`test_isolation.test_isolation`) |
 | Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads over 8 grids | `make test` (`test_stash_grid.test_stash_grid`) |
 
-Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above come from the `make test` run of `.ci/run` on the present RTL, which passed 288 tests, skipped 10 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed 2 known failures. `make test` also runs the placement check of the reference model on hand-made placements before the suites. `.ci/run` on a clean clone with an empty HOME took 1,214 s on this 8-core machine, against an aim of half an hour for the six CI targets, while a layout run shared the machine. The commits after that run change only the text of the README, the test plan and the synthesis and layout guide.
+Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above come from the `make test` run of `.ci/run` on the present RTL, which passed 302 tests, skipped 10 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed 2 known failures. `make test` also runs the placement check of the reference model on hand-made placements before the suites. `.ci/run` on a clean clone with an empty HOME took 1,252 s on this 8-core machine, against an aim of half an hour for the six CI targets, The commits after that run change only the text of the README, the test plan and the reasons of the coverage shortfalls in `dv/known_failures.txt`.
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
-| Line coverage of the RTL, at least 90% | 99.6% merged (2,528 of 2,539), 99.3% in the default build, 96.6% in the reduced build, 99.5% in slice 0 and 99.4% in slice 1, every unit at 90.3% or more in each of them | `make coverage` |
-| Branch coverage of the RTL, at least 90% | 99.3% merged (898 of 904) with every unit at 98.1% or more, 98.5% in the default build, 93.9% in the reduced build, 97.7% in slice 0 and 98.0% in slice 1. The shared pieces in both builds and both slices (85.7% and 85.0%) and `apl_regs` in the reduced build (80.0%) miss 90% (see the known issues) | `make coverage` |
+| Line coverage of the RTL, at least 90% | 99.6% merged (2,528 of 2,539), 99.4% in the default build, 96.6% in the reduced build, 99.6% in slice 0 and 99.4% in slice 1, every unit at 90.3% or more in each of them | `make coverage` |
+| Branch coverage of the RTL, at least 90% | 99.3% merged (898 of 904) with every unit at 98.1% or more, 98.9% in the default build, 94.1% in the reduced build, 98.3% in slice 0 and 98.0% in slice 1. The shared pieces in the reduced build (85.7%) and in slice 1 (85.0%) and `apl_regs` in the reduced build (80.0%) miss 90% (see the known issues) | `make coverage` |
 | Cover points of the test plan | 73 of 73 hit | `make coverage` |
 | No two trackers hold one line | full proof, 8 trackers, 4 sets, assuming the victim relation of the next row, which it takes from the same check (`trk_lines`) that `trk_victim` asserts | `make formal` (`trk_holder`) |
 | A victim is never a held line or another tracker's victim, on the trackers and the tag pipeline together | bounded proof, 16 cycles, 8 trackers, 8 sets of 4 ways, without walk operations or ECC | `make formal` (`trk_victim`) |
@@ -145,7 +145,7 @@ Missed targets, each after three attempts, with its best figure:
 * Two cuts were built and taken out again because random runs changed under them. A read that waits for no write sent straight to the AR register (S4 to AR in 3 cycles, `test_stream` 92.2% and 92.0%) left `test_random.test_random_placement` on the reduced build matching only 4 victims to the request that evicted them, under its guard of 10 (11 to 19 without it). A pass around the memory port's fill queue (R beat to DAT out in 3 cycles) came with a failed memory-write check in `test_random` case `mixed_b` (the reference model expected a CleanShared's write of line 0x1f4c0b, decoded first, to carry the data of a ReadUnique and a Stash whose messages on the line reached the ports before the CleanShared's Comp), which passed again with any one of the three read-path changes taken out. The first was not traced to its cause. The second matches a reference model fault fixed since (a clean queued behind a Stash was matched with a memory write made before the Stash), but the cut was not run again to confirm it.
 * With the reset quota of 48, a partition whose trackers are all held has its reads refused with RetryAck rather than queued, so some REQ slots in the stream tests carry refused reads and resends, and grant reservations hold trackers for a round trip.
 * Coverage shortfalls of single builds and slices (`make coverage`), against 90% for each. Every merged figure meets the target.
-  * Branches of the shared pieces in `rtl/common`: 85.7% in each build and 85.0% in each slice. The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, never holds more than two flits, so its RAM path is not taken at the top level. `test_evictions.test_dat_in_burst` sends bursts of WriteData, SnpRespData and Stash data into one slice at one flit a cycle, with the slice's outputs held back, and the buffer never held more than two flits in any of its rounds, because the slice takes a DAT in flit every cycle. The FIFO unit suite takes the RAM path, which brings the merged figure to 100%.
+  * Branches of the shared pieces in `rtl/common`: 85.7% in the reduced build and 85.0% in slice 1 (95.2% in the default build and 95.0% in slice 0). The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, takes its RAM path only in slice 0 of the default build, which the coverage run first showed after `test_flush.test_walks_stashes_quotas` joined the flush suite. The default-build and slice 0 lines stay in `dv/known_failures.txt` until more runs show that the path is taken every time. `test_evictions.test_dat_in_burst` sends bursts of WriteData, SnpRespData and Stash data into one slice at one flit a cycle, with the slice's outputs held back, and the buffer never held more than two flits in any of its rounds, because the slice takes a DAT in flit every cycle. The FIFO unit suite takes the RAM path, which brings the merged figure to 100%.
   * Branches of `apl_regs` in the reduced build: 80.0%. Error injection, fence clearing, the read-out of fenced ways and poisoned lines and the ECC error records are built without ECC but cannot be reached, which accounts for 15 of the 16 missed branches, and no reduced suite clears a poisoned-line entry in the way that the last one needs.
 * Timing with ideal clocks and wires by fan-out, after two attempts at these paths: the full design misses 480 MHz by 202.9 ps (`make synth`), with more than 500 endpoints negative in that view, and the slice run at the test size by 155.3 ps (`make synth-units`, `apl_slice`), where `apl_tagpipe` alone misses by 64.5 ps and `apl_mem` alone by 4.3 ps. In the full design the worst paths run from the partition counts of the tracker allocation to its grant wait, count and reservation registers (-202.9 ps to -106.9 ps), from the S4 operation register of the tag pipeline (a writeback buffer claim) to the buffer's free-entry pick (`mem_free_id_q` in `apl_mem_wbb`, -161.0 ps), from the write-data forwarding job queue of the memory port to the buffer's free and freed flags (-152.2 ps), and from the S4 operation register to the tracker CAM's tail and the eviction unit's state (-137.9 ps and -135.6 ps). The layout estimate and the corner timing meet the clock in every run, and the routed slice meets it at both corners (`make pnr`). The buffer's and the pending-write table's next offers are selected by the late claim, the poisoned-line insert is staged by a cycle and the quota is registered at the slice boundary, which took the quota port and the poisoned-line insert off the list. These figures are the best reached and stand as the final miss of this release.
 
