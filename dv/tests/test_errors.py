@@ -125,6 +125,19 @@ async def test_write_error_waiters(dut):
     await env.finish()
 
 
+async def hold_write_waits(env, harts, lines):
+    """Write each evicted line again and clean it, so a second write of it waits behind the first and
+    each CleanInvalid holds a write wait of the memory port until that second write is answered"""
+    for line in lines:
+        await env.done(harts[0].op_read_unique(line, store=True))
+        await env.done(harts[0].op_evict(line))
+    cleans = [harts[1 + k % 3].op_clean_invalid(line) for k, line in enumerate(lines)]
+    await env.sched.cycles(400)
+    if any(txn.done.is_set() for txn in cleans):
+        raise AssertionError("a CleanInvalid completed before the writes it waits for were answered")
+    return cleans
+
+
 @cocotb.test()
 async def test_own_write_error_behind_waiters(dut):
     """A clean whose own write fails gets the error flag also when its write wait queues behind eight others"""
@@ -147,15 +160,8 @@ async def test_own_write_error_behind_waiters(dut):
     for line, other in zip(lines, others):
         await evict_dirty(env, states, harts, line, other)
 
-    # Each line is written again and cleaned, so a second write of it waits behind the first and
-    # each CleanInvalid holds a write wait of the memory port until that second write is answered
-    for line in lines:
-        await env.done(harts[0].op_read_unique(line, store=True))
-        await env.done(harts[0].op_evict(line))
-    cleans = [harts[1 + k % 3].op_clean_invalid(line) for k, line in enumerate(lines)]
-    await env.sched.cycles(400)
-    if any(txn.done.is_set() for txn in cleans):
-        raise AssertionError("a CleanInvalid completed before the writes it waits for were answered")
+    # Each line is written again and cleaned, so the eight CleanInvalids hold every write wait
+    cleans = await hold_write_waits(env, harts, lines)
 
     # A CleanShared writes its own line, and that write fails. Its response comes back after the
     # first eight writes and before the second writes of the eight lines
@@ -202,13 +208,7 @@ async def test_eviction_error_behind_waiters(dut):
 
     # Eight CleanInvalids take every write wait of the memory port until their second writes
     # are answered, after the failed write
-    for line in lines:
-        await env.done(harts[0].op_read_unique(line, store=True))
-        await env.done(harts[0].op_evict(line))
-    cleans = [harts[1 + k % 3].op_clean_invalid(line) for k, line in enumerate(lines)]
-    await env.sched.cycles(400)
-    if any(txn.done.is_set() for txn in cleans):
-        raise AssertionError("a CleanInvalid completed before the writes it waits for were answered")
+    cleans = await hold_write_waits(env, harts, lines)
     if not env.model.lines[target].open_writes:
         raise AssertionError(f"the eviction write of line {target:#x} was answered before the MakeInvalid")
 
