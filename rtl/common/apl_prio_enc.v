@@ -20,7 +20,7 @@ module apl_prio_enc #(
 
     end else begin : g_tree
 
-      // Pad to a power of two so the tree is regular
+      // Pad to a power of two
       localparam integer LEVELS = INDEX_W;
       localparam integer LEAVES = 1 << LEVELS;
       localparam integer NODES = 2 * LEAVES - 1;

@@ -8,8 +8,8 @@ module apl_secded_enc #(
     output wire [CHECK_W-1:0] check_o
 );
 
-  // Hsiao code: data columns are distinct odd-weight vectors of weight 3 and
-  // up, taken in ascending order, so WIDTH may be at most 2**(CHECK_W-1) - CHECK_W.
+  // Build the Hsiao columns from the odd-weight vectors of weight 3 and up in ascending
+  // order. WIDTH must not exceed 2**(CHECK_W-1) - CHECK_W, where the vectors run out.
   function [WIDTH*CHECK_W-1:0] enc_columns;
     input integer unused;
     integer weight;

@@ -70,10 +70,10 @@ module apl_data #(
   localparam [RESV_W-1:0] OUT_LIMIT = OUT_DEPTH[RESV_W-1:0];
   localparam [RD_DONE_COUNT_W:0] RD_DONE_LIMIT = RD_DONE_DEPTH[RD_DONE_COUNT_W:0];
 
-  // Writeback destination clears: inbound last beat, tracker drop, eviction drop
+  // Writeback destination clears by last beat, tracker drop and eviction drop
   localparam integer WBB_CLEARS = 3;
 
-  // Array destination clears: inbound last beat, tracker drop
+  // Array destination clears by last beat and tracker drop
   localparam integer ARR_CLEARS = 2;
 
   // Array destination record
@@ -373,7 +373,7 @@ module apl_data #(
   wire [1:0] dt_in_done_count;
   reg dt_busy_q;
 
-  // Route jobs: reads queue up, expectations and drops go straight to the tables
+  // Queue reads, send expectations and drops to the tables
   assign dt_trk_kind = trk_djob_i[DJF_KIND_LSB+:DJK_W];
   assign dt_ev_kind = ev_djob_i[DJF_KIND_LSB+:DJK_W];
   assign dt_trk_is_read = (dt_trk_kind == DJK_RD_HART) || (dt_trk_kind == DJK_RD_WBB);
@@ -538,7 +538,7 @@ module apl_data #(
   // Hold victim reads while inbound data waits for the writeback port
   assign dt_wbb_ok = !(dt_i_valid && (dt_i_dest == DEST_WBB));
 
-  // Fill stream: look up the destination as a beat is taken
+  // Look up a fill beat's destination as it is taken
   assign dt_fill_in_trk = mem_fill_i[FLF_TRK_LSB+:TRK_W];
   assign dt_fill_in_last = mem_fill_i[FLF_BEAT_LSB];
   assign dt_fill_in_err = mem_fill_i[FLF_ERR_LSB];
@@ -658,7 +658,7 @@ module apl_data #(
   assign dt_fill_done[DDF_TRK_LSB+:TRK_W] = dt_f_trk;
   assign dt_fill_done[DDF_ERR_LSB] = dt_f_err;
 
-  // Inbound data: a snoop line goes to a writeback entry if one is expected
+  // Send a snoop line to its writeback entry when one is expected
   assign dt_in_in_trk = ig_dat_i[DATIF_TRK_LSB+:TRK_W];
   assign dt_in_in_last = ig_dat_i[DATIF_BEAT_LSB];
   assign dt_in_in_snp = (ig_dat_i[DATIF_OP_LSB+:DATI_OP_W] == DATI_SNP_RESP_DATA);

@@ -259,7 +259,7 @@ module apl_data_ecc #(
 
     end else begin : g_plain
 
-      // No check bits: pass data through, accept and drop injections
+      // Pass data through and drop injections
       wire dt_ecc_unused;
 
       assign dt_ecc_unused = ^{

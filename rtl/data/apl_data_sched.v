@@ -82,13 +82,13 @@ module apl_data_sched (
   wire                   dt_old_slot;
   wire                   dt_young_slot;
 
-  // In-first order: inbound write, then read
+  // Inbound write first
   wire                   dt_in_ok_a;
   wire [  NUM_BANKS-1:0] dt_taken_a;
   wire                   dt_rd_old_ok_a;
   wire                   dt_rd_young_ok_a;
 
-  // Read-first order: read, then inbound write
+  // Read first
   wire                   dt_rd_old_ok_b;
   wire                   dt_rd_young_ok_b;
   wire [  NUM_BANKS-1:0] dt_rd_claim_b;

@@ -316,7 +316,7 @@ module apl_evict (
         end
       end
 
-      // Step the snoop track. The owner is snooped only once the data array knows where its data goes.
+      // Step the snoop track. The owner is snooped only once the array knows where its data goes.
       always @* begin
         entry_sstate_d = entry_sstate;
         case (entry_sstate)
@@ -422,7 +422,7 @@ module apl_evict (
     end
   end
 
-  // Issue data jobs: read-out of a dirty copy, the owner data expectation, or its drop
+  // Issue data jobs
   apl_rr_arb #(
       .NUM_REQ(NUM_TRK)
   ) u_dj_arb (

@@ -138,7 +138,7 @@ module apl_home_col (
   assign hm_rsp_ok = |hm_rsp_due;
   assign hm_rsp_bad = hm_rsp_valid && !hm_rsp_ok;
 
-  // Two answers from one hart in one cycle: the one with data is the second
+  // Take the data answer as the second when one hart answers twice in a cycle
   assign hm_drsp_twin = hm_rsp_valid && (hm_rsp_trk == hm_drsp_trk) &&
       (hm_rsp_hart == hm_drsp_hart);
   assign hm_drsp_ok = |hm_drsp_due && !hm_drsp_twin;

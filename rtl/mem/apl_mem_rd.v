@@ -268,7 +268,7 @@ module apl_mem_rd (
 
   assign mem_job_line_o = mem_j1_line_q;
 
-  // Decide: forward from the buffer, or wait for pending writes
+  // Find forwarding hits and write dependencies
   assign mem_fwd_hit_vec = mem_j2_wbb_eq_q & mem_fwd_i;
   assign mem_j2_dep = mem_j2_pwt_eq_q & mem_pwt_valid_i & ~mem_pwt_retire_i;
 
@@ -455,7 +455,7 @@ module apl_mem_rd (
 
   assign m_axi_rready = mem_rq_in_ready && mem_en_i;
 
-  // Beats of one ID arrive in order, so the last flag gives the beat
+  // Unpack the R queue head
   assign mem_rq_id = mem_rq_out[RQF_ID_LSB+:AXI_RID_W];
   assign mem_rq_last = mem_rq_out[RQF_LAST_LSB];
   assign mem_rq_err = (mem_rq_out[RQF_RESP_LSB+:AXI_RESP_W] == AXI_RESP_SLVERR) ||

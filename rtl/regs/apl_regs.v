@@ -125,8 +125,8 @@ module apl_regs #(
   localparam [APB_ADDR_W-1:0] RG_ADDR_INJ_CTRL = 16'h0800;
   localparam [APB_ADDR_W-1:0] RG_ADDR_INJ_BITS = 16'h0804;
 
-  // Per-slice blocks: the address bits above the block select the range, the bits
-  // below it select the slice and the register
+  // Per-slice block ranges, matched by the address bits above each block. The bits below
+  // a block select the slice and the register.
   localparam [5:0] RG_ERR_RANGE = 6'h01;
   localparam [7:0] RG_FENCE_RANGE = 8'h09;
   localparam [7:0] RG_FLUSH_RANGE = 8'h0A;

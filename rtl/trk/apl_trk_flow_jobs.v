@@ -113,7 +113,8 @@ module apl_trk_flow_jobs #(
   wire fl_offer_data;
 
 
-  // Choose the data job: expectations before what they cover, reads once the snoops answered
+  // Choose the data job. An expectation is loaded ahead of the data it covers, and a read
+  // waits until the snoops have answered.
   assign fl_snoop_ok = !fl_need_i[NEED_SNP] || fl_seen_i[SEEN_SNP];
   assign fl_want_exp_array = fl_need_i[NEED_EXP_ARRAY] && !fl_load_i[LOAD_EXP_ARRAY];
   assign fl_want_exp_fill = fl_need_i[NEED_EXP_FILL] && !fl_load_i[LOAD_EXP_FILL];
@@ -216,9 +217,9 @@ module apl_trk_flow_jobs #(
     trk_rspo_o[RSPOF_ERR_LSB] = fl_err_i;
   end
 
-  // Memory jobs: a cancel of an unused clean entry, the fill read once a dirty victim's
-  // read-out is queued, and the flush wait once a clean write is in the buffer. The read goes
-  // out alongside its expectation, because the data array holds fill beats that arrive first.
+  // Choose the memory job. The fill read waits until a dirty victim's read-out is queued, and
+  // the flush wait until a clean write is in the buffer. The read is sent alongside its
+  // expectation, because the data array holds fill beats that arrive first.
   assign fl_flush_ok = !fl_wb_i || (fl_deposit_i ? (fl_seen_i[SEEN_SNP] &&
       (fl_seen_i[SEEN_SNP_DATA] ? fl_seen_i[SEEN_RD_WBB] : fl_load_i[LOAD_CANCEL])) :
       fl_seen_i[SEEN_RD_WBB]);

@@ -50,7 +50,6 @@ module apl_trk_issue #(
 
   wire [PAD_REQ-1:0] is_req_pad;
   wire [PAD_REQ*WIDTH-1:0] is_data_pad;
-  // Padding requesters never request, so their loads are dropped
   wire [PAD_REQ-1:0] is_load_pad;
   wire [NUM_GROUPS-1:0] is_cand_take;
   wire [NUM_GROUPS-1:0] is_top_grant;
@@ -59,7 +58,6 @@ module apl_trk_issue #(
   reg [INDEX_W-1:0] is_top_cand_index;
   reg [WIDTH-1:0] is_top_cand_data;
 
-  // Only the one-hot grant of the group arbiter is used
   wire [GROUP_W-1:0] is_top_index;
 
   genvar group;
