@@ -38,6 +38,24 @@
     any_unknown = 1'b1; \
   end
 
+// Mesh credits, valids and link state, which both designs have
+`define APL_RESET_X_MESH_CHECKS \
+  `APL_RESET_X_CHECK(req_crd_o) \
+  `APL_RESET_X_CHECK(rspi_crd_o) \
+  `APL_RESET_X_CHECK(dati_crd_o) \
+  `APL_RESET_X_CHECK(snp_valid_o) \
+  `APL_RESET_X_CHECK(rspo_valid_o) \
+  `APL_RESET_X_CHECK(dato_valid_o) \
+  `APL_RESET_X_CHECK(link_up_o)
+
+// Memory port valids and readies, which both designs have
+`define APL_RESET_X_AXI_CHECKS \
+  `APL_RESET_X_CHECK(m_axi_awvalid) \
+  `APL_RESET_X_CHECK(m_axi_wvalid) \
+  `APL_RESET_X_CHECK(m_axi_bready) \
+  `APL_RESET_X_CHECK(m_axi_arvalid) \
+  `APL_RESET_X_CHECK(m_axi_rready)
+
 // One slice, as laid out
 module apl_reset_x_slice_tb;
 
@@ -175,13 +193,7 @@ module apl_reset_x_slice_tb;
     reg any_unknown;
     begin
       any_unknown = 1'b0;
-      `APL_RESET_X_CHECK(req_crd_o)
-      `APL_RESET_X_CHECK(rspi_crd_o)
-      `APL_RESET_X_CHECK(dati_crd_o)
-      `APL_RESET_X_CHECK(snp_valid_o)
-      `APL_RESET_X_CHECK(rspo_valid_o)
-      `APL_RESET_X_CHECK(dato_valid_o)
-      `APL_RESET_X_CHECK(link_up_o)
+      `APL_RESET_X_MESH_CHECKS
       `APL_RESET_X_CHECK(flush_busy_o)
       `APL_RESET_X_CHECK(flush_done_o)
       `APL_RESET_X_CHECK(err_valid_o)
@@ -192,11 +204,7 @@ module apl_reset_x_slice_tb;
       `APL_RESET_X_CHECK(cnt_evt_o[CEF_MOVE_LSB])
       `APL_RESET_X_CHECK(fence_valid_o)
       `APL_RESET_X_CHECK(poison_valid_o)
-      `APL_RESET_X_CHECK(m_axi_awvalid)
-      `APL_RESET_X_CHECK(m_axi_wvalid)
-      `APL_RESET_X_CHECK(m_axi_bready)
-      `APL_RESET_X_CHECK(m_axi_arvalid)
-      `APL_RESET_X_CHECK(m_axi_rready)
+      `APL_RESET_X_AXI_CHECKS
       if (any_unknown) unknown_cycles = unknown_cycles + 1;
     end
   endtask
@@ -319,18 +327,8 @@ module apl_reset_x_llc_tb;
     reg any_unknown;
     begin
       any_unknown = 1'b0;
-      `APL_RESET_X_CHECK(req_crd_o)
-      `APL_RESET_X_CHECK(rspi_crd_o)
-      `APL_RESET_X_CHECK(dati_crd_o)
-      `APL_RESET_X_CHECK(snp_valid_o)
-      `APL_RESET_X_CHECK(rspo_valid_o)
-      `APL_RESET_X_CHECK(dato_valid_o)
-      `APL_RESET_X_CHECK(link_up_o)
-      `APL_RESET_X_CHECK(m_axi_awvalid)
-      `APL_RESET_X_CHECK(m_axi_wvalid)
-      `APL_RESET_X_CHECK(m_axi_bready)
-      `APL_RESET_X_CHECK(m_axi_arvalid)
-      `APL_RESET_X_CHECK(m_axi_rready)
+      `APL_RESET_X_MESH_CHECKS
+      `APL_RESET_X_AXI_CHECKS
       `APL_RESET_X_CHECK(s_apb_pready)
       `APL_RESET_X_CHECK(s_apb_pslverr)
       `APL_RESET_X_CHECK(irq_o)
