@@ -1,9 +1,10 @@
 // FIFO checker
 
 module apl_fifo_chk #(
-    parameter int WIDTH   = 8,
-    parameter int DEPTH   = 2,
-    parameter int COUNT_W = $clog2(DEPTH + 1)
+    parameter int WIDTH         = 8,
+    parameter int DEPTH         = 2,
+    parameter int COUNT_W       = $clog2(DEPTH + 1),
+    parameter int IN_MAY_CHANGE = 0
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -54,23 +55,12 @@ module apl_fifo_chk #(
       out_data_o
   ));
 
-  // The fill queue of apl_data adds to each beat the destination that it looks up in the cycle
-  // the beat is taken, so only valid must hold there. apl_data_chk checks the beat itself.
-  bit entry_held;
-
-  initial begin
-    string scope;
-    string own_suffix;
-    own_suffix = "u_data.u_fill_q.u_apl_fifo_chk";
-    scope = $sformatf("%m");
-    entry_held = !(scope.len() >= own_suffix.len() &&
-                   scope.substr(scope.len() - own_suffix.len(), scope.len() - 1) == own_suffix);
-  end
-
-  // The writer holds valid and data until taken
+  // The writer holds valid until taken, and the entry too unless IN_MAY_CHANGE is set. The
+  // data unit's fill queue sets it, because a waiting beat can learn its destination there,
+  // and apl_data_chk checks that the fill beat itself holds.
   a_in_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid_i && !in_ready_o |=> in_valid_i && (!entry_held || $stable(
+      in_valid_i && !in_ready_o |=> in_valid_i && (IN_MAY_CHANGE != 0 || $stable(
       in_data_i
   )));
 

@@ -1,9 +1,14 @@
 // Synchronous valid/ready FIFO
 
 module apl_fifo #(
-    parameter integer WIDTH   = 8,
-    parameter integer DEPTH   = 2,
-    parameter integer COUNT_W = $clog2(DEPTH + 1)
+    parameter integer WIDTH         = 8,
+    parameter integer DEPTH         = 2,
+    parameter integer COUNT_W       = $clog2(DEPTH + 1),
+    // Set to 1 where the writer may change an entry while it waits for in_ready_o. Only the
+    // bound checker reads it, because the queue stores an entry as it is taken.
+    /* verilator lint_off UNUSEDPARAM */
+    parameter integer IN_MAY_CHANGE = 0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  wire               clk,
     input  wire               rst_n,

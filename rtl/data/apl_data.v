@@ -560,6 +560,7 @@ module apl_data #(
   end
 
   apl_fifo #(
+      .IN_MAY_CHANGE(1),
       .WIDTH(FILL_ENTRY_W),
       .DEPTH(FILL_DEPTH)
   ) u_fill_q (
