@@ -2051,6 +2051,28 @@ decided from then on may match or allocate the way. Note that a line that was
 held in a fenced way is lost. Harts that hold copies of it are not snooped,
 so you must treat ``DIR_UE`` and ``DIR_UE_UNFENCED`` as uncontained errors.
 
+One read of a directory row can find damage in several ways. Every way with
+a double-bit error is written invalid. The damaged ways that are not fenced
+yet enter the fence table in ascending way order, each into the lowest free
+entry. When fewer entries are free than such ways, the lowest ways are
+fenced and the others are written invalid unfenced. A damaged way that is
+already fenced keeps its entry and counts as fenced. For example, with
+entries 1 and 3 free and double-bit errors in ways 2, 7 and 9, way 2 enters
+entry 1, way 7 enters entry 3 and way 9 is left unfenced.
+
+Every damaged way of the row is one error for the log, of kind ``DIR_CE``
+for a single-bit error, ``DIR_UE`` for a double-bit error in a way that is
+fenced after the read, and ``DIR_UE_UNFENCED`` otherwise. The errors of one
+row are reported together, in one cycle. If the log is empty, it keeps the
+lowest way with a double-bit error in full, or the lowest way with a
+single-bit error when no way has a double-bit error, and every other damaged
+way of the row adds one to ``ERR_COUNT``. If the log already holds an error,
+every damaged way adds one. In the example above, an empty log ends with
+``DIR_UE`` for way 2 and ``ERR_COUNT`` = 2, and with no free entry it would
+end with ``DIR_UE_UNFENCED`` for way 2 and the same count. Against an error
+of another source in the same cycle, the row takes part in the rule of
+`Error log and interrupt`_ with the kind of the way it would keep.
+
 A transaction that already holds the damaged line when the error is found
 (a stash waiting for the answer to its offer, or a read waiting for a snoop
 answer) is not stopped by it. It completes as planned and its responses carry
@@ -2064,13 +2086,17 @@ Error injection
 ---------------
 
 Error injection lets you reach every ECC row of the table through the ports.
-You write the bit positions to ``INJ_BITS`` and then write ``INJ_CTRL`` with
-``ARM`` set. The slice named by ``SLICE`` then flips the chosen bits in the
-next write of the chosen structure, after which the injection is disarmed.
+You write the bit positions to ``INJ_BITS``, the extra ways of a directory
+injection to ``INJ_WAYS``, and then write ``INJ_CTRL`` with ``ARM`` set. The
+slice named by ``SLICE`` then flips the chosen bits in the next write of the
+chosen structure, after which the injection is disarmed.
 
 * Directory (``TARGET`` = 0). The next directory row that the slice writes
-  into its RAM, whatever its set, gets the flips in the entry of way
-  ``WAY``. ``BIT0`` and ``BIT1`` are bit positions within the stored way
+  into its RAM, whatever its set, gets the flips in the entry of way ``WAY``
+  and in the entry of every way whose bit is set in ``INJ_WAYS`` (bit w for
+  way w). Every chosen way gets the same flips, so setting bit ``WAY`` of
+  ``INJ_WAYS`` changes nothing, and with ``INJ_WAYS`` zero only way ``WAY``
+  is damaged. ``BIT0`` and ``BIT1`` are bit positions within the stored way
   entry (see the table below). With ``TWO`` = 0 only ``BIT0`` is flipped. A
   position at or above the entry width flips nothing. Note that a row is
   written to the RAM a few cycles after the request that changes it, and
@@ -2126,10 +2152,12 @@ syndrome of a read is the XOR of the columns of every flipped bit, so a
 single flip gives that bit's column and two flips give a non-zero even-weight
 value.
 
-If you arm a structure of a slice again before its earlier injection has
-written, the outcome of both is not specified. With ``ECC_EN`` = 0 the
-injection registers read as zero, a write to them completes without error
-and changes nothing, and the ECC log kinds never occur.
+``INJ_BITS`` and ``INJ_WAYS`` keep their values after an injection, so clear
+``INJ_WAYS`` before you inject into one way again. If you arm a structure of
+a slice again before its earlier injection has written, the outcome of both
+is not specified. With ``ECC_EN`` = 0 the injection registers read as zero,
+a write to them completes without error and changes nothing, and the ECC log
+kinds never occur.
 
 Error log and interrupt
 -----------------------
@@ -2341,6 +2369,11 @@ word, so a write with ``PSTRB`` all zero does nothing.
      - RW
      - 0x00000000
      - [8:0] ``BIT0``, [24:16] ``BIT1``
+   * - 0x0808
+     - ``INJ_WAYS``
+     - RW
+     - 0x00000000
+     - [15:0] ``WAYS``, ways damaged besides ``WAY`` (directory only)
    * - 0x0900 + 0x20s
      - ``FENCE_VALID_s``
      - RO

@@ -115,6 +115,9 @@
 #define APL_INJ_BITS_BIT0_MASK      0x1FFu
 #define APL_INJ_BITS_BIT1_SHIFT     16
 #define APL_INJ_BITS_BIT1_MASK      0x1FFu
+#define APL_INJ_WAYS                0x0808u
+#define APL_INJ_WAYS_WAYS_SHIFT     0
+#define APL_INJ_WAYS_WAYS_MASK      0xFFFFu
 
 /* Fence table, one block per slice */
 #define APL_FENCE_BASE              0x0900u
