@@ -18,6 +18,7 @@ module apl_regs_chk #(
     cfg_hart_part_o,
     cfg_quota_o,
     rp_err_valid_i,
+    rp_err_i,
     rp_cnt_evt_i,
     rg_inj_dir_o,
     rg_inj_data_o,
@@ -59,6 +60,7 @@ module apl_regs_chk #(
   input wire [NUM_HARTS*PART_W-1:0] cfg_hart_part_o;
   input wire [NUM_PARTS*TRK_W-1:0] cfg_quota_o;
   input wire [NUM_SLICES-1:0] rp_err_valid_i;
+  input wire [NUM_SLICES*ERR_REC_W-1:0] rp_err_i;
   input wire [NUM_SLICES*CNT_EVT_W-1:0] rp_cnt_evt_i;
   input wire [NUM_SLICES-1:0] rg_inj_dir_o;
   input wire [NUM_SLICES-1:0] rg_inj_data_o;
@@ -220,6 +222,41 @@ module apl_regs_chk #(
           flush_ctrl[slice*APB_DATA_W+:APB_DATA_W]
       ))
       else $error("partition flush fields of slice %0d changed during the walk", slice);
+
+      // Recount the log: a kept report adds its extra errors, a counted one adds itself as well
+      int count_next;
+      int count_next_q;
+      logic counted_q;
+
+      always_comb begin
+        int base;
+        int added;
+
+        base = (log_clear[slice] || !log_valid[slice]) ? 0 :
+            int'(log_count[slice*COUNT_W+:COUNT_W]);
+        added = int'(rp_err_i[slice*ERR_REC_W+ERF_EXTRA_LSB+:ERR_EXTRA_W]) +
+            int'(log_valid[slice] && !log_clear[slice]);
+        count_next = rp_err_valid_i[slice] ? base + added : base;
+        if (count_next > (1 << COUNT_W) - 1) begin
+          count_next = (1 << COUNT_W) - 1;
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          counted_q <= 1'b0;
+          count_next_q <= 0;
+        end else begin
+          counted_q <= 1'b1;
+          count_next_q <= count_next;
+        end
+      end
+
+      a_log_recount :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          counted_q |-> int'(log_count[slice*COUNT_W+:COUNT_W]) == count_next_q)
+      else $error("error count of slice %0d is %0d, recounted %0d", slice,
+                  log_count[slice*COUNT_W+:COUNT_W], count_next_q);
 
       c_log_count :
       cover property (@(posedge clk) disable iff (!rst_n) log_valid[slice] && rp_err_valid_i[slice]);

@@ -45,6 +45,14 @@ module apl_tagpipe_chk #(
     tp_evt_move_o,
     tp_evt_move_part_o,
     tp_evt_lost_o,
+    tp_ecc_valid_o,
+    tp_ecc_double_o,
+    tp_ecc_way_o,
+    tp_ecc_unfenced_o,
+    tp_fence_valid_o,
+    tp_fence_set_o,
+    tp_fence_way_o,
+    tp_fence_clear_i,
     wq_valid,
     wq_sets,
     hit_match
@@ -105,6 +113,14 @@ module apl_tagpipe_chk #(
   input logic tp_evt_move_o;
   input logic [PART_W-1:0] tp_evt_move_part_o;
   input logic [NUM_PARTS*WAY_COUNT_W-1:0] tp_evt_lost_o;
+  input logic tp_ecc_valid_o;
+  input logic tp_ecc_double_o;
+  input logic [WAY_W-1:0] tp_ecc_way_o;
+  input logic tp_ecc_unfenced_o;
+  input logic [NUM_FENCE-1:0] tp_fence_valid_o;
+  input logic [NUM_FENCE*SET_W-1:0] tp_fence_set_o;
+  input logic [NUM_FENCE*WAY_W-1:0] tp_fence_way_o;
+  input logic tp_fence_clear_i;
   input logic [DIR_WQ_DEPTH-1:0] wq_valid;
   input logic [DIR_WQ_DEPTH*SET_W-1:0] wq_sets;
   input logic [NUM_WAYS-1:0] hit_match;
@@ -132,6 +148,15 @@ module apl_tagpipe_chk #(
   logic request_s4;
   logic outside_fill;
   logic busy_fill;
+  logic [NUM_WAYS-1:0] damaged_q;
+  logic [NUM_WAYS-1:0] was_fenced_q;
+  logic [SET_W-1:0] damaged_set_q;
+  logic cleared_q;
+  logic report_q;
+  logic [WAY_W-1:0] report_way_q;
+  logic report_unfenced_q;
+  logic [NUM_WAYS-1:0] fenced_now;
+  logic fenced_in_order;
 
   assign set_s2 = tp_op_s2_q[SET_LSB+:SET_W];
   assign set_s3 = tp_op_s3_q[SET_LSB+:SET_W];
@@ -249,6 +274,62 @@ module apl_tagpipe_chk #(
   a_fenced_stays_invalid :
   assert property (@(posedge clk) disable iff (!rst_n)
       tp_push && kind_s4 == OPK_DIRUPD && tp_fenced_s4[upd_way] |-> upd_new_state == HST_I);
+
+  // Hold the damaged ways of each row read at S4 until its fences are in the table
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      damaged_q <= '0;
+      was_fenced_q <= '0;
+      damaged_set_q <= '0;
+      cleared_q <= 1'b0;
+      report_q <= 1'b0;
+      report_way_q <= '0;
+      report_unfenced_q <= 1'b0;
+    end else begin
+      damaged_q <= (tp_valid_s4_q && kind_s4 inside {OPK_NEW, OPK_REPLAY, OPK_DIRUPD}) ?
+          tp_double_s4 : '0;
+      was_fenced_q <= tp_fenced_s4;
+      damaged_set_q <= set_s4;
+      cleared_q <= tp_fence_clear_i;
+      report_q <= tp_ecc_valid_o && tp_ecc_double_o;
+      report_way_q <= tp_ecc_way_o;
+      report_unfenced_q <= tp_ecc_unfenced_o;
+    end
+  end
+
+  // Find the fenced ways of that set, and check that new fences took the lowest ways
+  always_comb begin
+    bit gap;
+
+    fenced_now = '0;
+    for (int entry = 0; entry < NUM_FENCE; entry++) begin
+      if (tp_fence_valid_o[entry] && tp_fence_set_o[entry*SET_W+:SET_W] == damaged_set_q) begin
+        fenced_now[tp_fence_way_o[entry*WAY_W+:WAY_W]] = 1'b1;
+      end
+    end
+    gap = 1'b0;
+    fenced_in_order = 1'b1;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (damaged_q[w] && !was_fenced_q[w]) begin
+        if (!fenced_now[w]) begin
+          gap = 1'b1;
+        end else if (gap) begin
+          fenced_in_order = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Every damaged way is fenced unless the table is full, lowest ways first, and the report says
+  // whether its way was fenced. A software clear in the same cycle can free an entry, so skip it.
+  a_damaged_fenced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !cleared_q |-> (damaged_q & ~fenced_now) == '0 || &tp_fence_valid_o);
+  a_fenced_in_way_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !cleared_q |-> fenced_in_order);
+  a_report_fenced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      report_q && !cleared_q |-> report_unfenced_q == !fenced_now[report_way_q]);
 
   // No two operations on one set in S2 to S4
   a_same_set_s2_s3 :

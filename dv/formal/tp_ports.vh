@@ -28,10 +28,11 @@
       .tp_ecc_way_o          (), \
       .tp_ecc_unfenced_o     (), \
       .tp_ecc_syndrome_o     (), \
+      .tp_ecc_more_o         (), \
       .tp_fence_valid_o      (), \
       .tp_fence_set_o        (), \
       .tp_fence_way_o        (), \
       .tp_inject_i           (1'b0), \
-      .tp_inject_way_i       ({WAY_W{1'b0}}), \
+      .tp_inject_ways_i      ({NUM_WAYS{1'b0}}), \
       .tp_inject_bit_a_i     ({INJ_BIT_W{1'b0}}), \
       .tp_inject_bit_b_i     ({INJ_BIT_W{1'b0}})

@@ -20,7 +20,7 @@ localparam [ERK_W-1:0] ERK_PROTOCOL = 4'd10;
 // Error report of one slice and cycle, the first report in full and a count of the rest
 localparam integer ERR_SET_W = 16;
 localparam integer ERR_SYN_W = ECC_CHECK_W;
-localparam integer ERR_EXTRA_W = 3;
+localparam integer ERR_EXTRA_W = 5;
 localparam integer ERF_KIND_LSB = 0;
 localparam integer ERF_EXTRA_LSB = ERF_KIND_LSB + ERK_W;
 localparam integer ERF_SET_LSB = ERF_EXTRA_LSB + ERR_EXTRA_W;
@@ -46,8 +46,8 @@ localparam integer CNT_EVT_W = CEF_LOST_LSB + NUM_PARTS * WAY_COUNT_W;
 
 // Error injection request, shared by both structures
 localparam integer INJ_SEL_W = 9;
-localparam integer IJF_WAY_LSB = 0;
-localparam integer IJF_BIT0_LSB = IJF_WAY_LSB + WAY_W;
+localparam integer IJF_WAYS_LSB = 0;
+localparam integer IJF_BIT0_LSB = IJF_WAYS_LSB + NUM_WAYS;
 localparam integer IJF_BIT1_LSB = IJF_BIT0_LSB + INJ_SEL_W;
 localparam integer IJF_TWO_LSB = IJF_BIT1_LSB + INJ_SEL_W;
 localparam integer INJ_REQ_W = IJF_TWO_LSB + 1;

@@ -124,6 +124,7 @@ module apl_regs #(
   localparam [APB_ADDR_W-1:0] RG_ADDR_IRQ_ENABLE = 16'h0304;
   localparam [APB_ADDR_W-1:0] RG_ADDR_INJ_CTRL = 16'h0800;
   localparam [APB_ADDR_W-1:0] RG_ADDR_INJ_BITS = 16'h0804;
+  localparam [APB_ADDR_W-1:0] RG_ADDR_INJ_WAYS = 16'h0808;
 
   // Per-slice blocks: the address bits above the block select the range, the bits
   // below it select the slice and the register
@@ -199,6 +200,7 @@ module apl_regs #(
   // Writable fields
   localparam [APB_DATA_W-1:0] INJ_CTRL_MASK = 32'h00000F37;
   localparam [APB_DATA_W-1:0] INJ_BITS_MASK = 32'h01FF01FF;
+  localparam [APB_DATA_W-1:0] INJ_WAYS_MASK = 32'h0000FFFF;
   localparam [APB_DATA_W-1:0] FLUSH_CTRL_MASK = 32'h0037FFFF;
 
   reg rg_ready_q;
@@ -210,6 +212,7 @@ module apl_regs #(
   reg rg_irq_q;
   reg [APB_DATA_W-1:0] rg_inj_ctrl_q;
   reg [APB_DATA_W-1:0] rg_inj_bits_q;
+  reg [APB_DATA_W-1:0] rg_inj_ways_q;
   reg [NUM_SLICES*APB_DATA_W-1:0] rg_flush_ctrl_q;
   reg [NUM_SLICES-1:0] rg_flush_busy_q;
   reg [NUM_SLICES-1:0] rg_flush_done_q;
@@ -291,6 +294,8 @@ module apl_regs #(
   wire [NUM_POISON-1:0] rg_pz_going;
   wire [APB_DATA_W-1:0] rg_inj_ctrl_merged;
   wire [APB_DATA_W-1:0] rg_inj_bits_merged;
+  wire [APB_DATA_W-1:0] rg_inj_ways_merged;
+  wire [NUM_WAYS-1:0] rg_inj_ways;
   wire [APB_DATA_W-1:0] rg_flush_ctrl_merged;
   wire [NUM_SLICES-1:0] rg_irq_enable_merged;
   wire [APB_DATA_W-1:0] rg_cnt_merged;
@@ -392,6 +397,7 @@ module apl_regs #(
       rg_w_merged[NUM_SLICES-1:0];
   assign rg_inj_ctrl_merged = ((rg_inj_ctrl_q & ~rg_strb_mask) | rg_w_merged);
   assign rg_inj_bits_merged = ((rg_inj_bits_q & ~rg_strb_mask) | rg_w_merged) & INJ_BITS_MASK;
+  assign rg_inj_ways_merged = ((rg_inj_ways_q & ~rg_strb_mask) | rg_w_merged) & INJ_WAYS_MASK;
   assign rg_flush_ctrl_merged = ((rg_sel_flush_ctrl & ~rg_strb_mask) | rg_w_merged);
   assign rg_cnt_merged = (((rg_cnt_word == RG_CNT_HIT) ?
       rg_hit[rg_cnt_index*CNT_W+:CNT_W] :
@@ -401,6 +407,10 @@ module apl_regs #(
   assign rg_inj_slice = rg_inj_ctrl_merged[SLICE_IDX_W-1:0];
   assign rg_inj_slice_ok = ({2'b00, rg_inj_ctrl_merged[2:0]} < SLICE_LIMIT);
   assign rg_inj_arm = rg_inj_ctrl_merged[INJ_ARM_POS];
+
+  // Damage way WAY and every way of the mask
+  assign rg_inj_ways = rg_inj_ways_q[NUM_WAYS-1:0] |
+      ({{(NUM_WAYS - 1) {1'b0}}, 1'b1} << rg_inj_ctrl_merged[INJ_WAY_POS+:WAY_W]);
 
   // Select read data and judge the access
   always @(*) begin
@@ -507,6 +517,10 @@ module apl_regs #(
         RG_ADDR_INJ_BITS: begin
           rg_write_ok  = 1'b1;
           rg_read_data = rg_inj_bits_q;
+        end
+        RG_ADDR_INJ_WAYS: begin
+          rg_write_ok  = 1'b1;
+          rg_read_data = rg_inj_ways_q;
         end
         default:            rg_read_ok = 1'b0;
       endcase
@@ -628,6 +642,7 @@ module apl_regs #(
     if (!rst_n) begin
       rg_inj_ctrl_q <= {APB_DATA_W{1'b0}};
       rg_inj_bits_q <= {APB_DATA_W{1'b0}};
+      rg_inj_ways_q <= {APB_DATA_W{1'b0}};
       rg_inj_dir_o  <= {NUM_SLICES{1'b0}};
       rg_inj_data_o <= {NUM_SLICES{1'b0}};
       rg_inj_req_o  <= {INJ_REQ_W{1'b0}};
@@ -637,12 +652,15 @@ module apl_regs #(
       if ((ECC_EN != 0) && rg_write_commit && (s_apb_paddr == RG_ADDR_INJ_BITS)) begin
         rg_inj_bits_q <= rg_inj_bits_merged;
       end
+      if ((ECC_EN != 0) && rg_write_commit && (s_apb_paddr == RG_ADDR_INJ_WAYS)) begin
+        rg_inj_ways_q <= rg_inj_ways_merged;
+      end
       if ((ECC_EN != 0) && rg_write_commit && (s_apb_paddr == RG_ADDR_INJ_CTRL)) begin
         rg_inj_ctrl_q <= rg_inj_ctrl_merged & INJ_CTRL_MASK;
         if (rg_inj_arm) begin
           rg_inj_dir_o[rg_inj_slice] <= !rg_inj_ctrl_merged[INJ_TARGET_POS];
           rg_inj_data_o[rg_inj_slice] <= rg_inj_ctrl_merged[INJ_TARGET_POS];
-          rg_inj_req_o[IJF_WAY_LSB+:WAY_W] <= rg_inj_ctrl_merged[INJ_WAY_POS+:WAY_W];
+          rg_inj_req_o[IJF_WAYS_LSB+:NUM_WAYS] <= rg_inj_ways;
           rg_inj_req_o[IJF_BIT0_LSB+:INJ_SEL_W] <= rg_inj_bits_q[0+:INJ_SEL_W];
           rg_inj_req_o[IJF_BIT1_LSB+:INJ_SEL_W] <= rg_inj_bits_q[INJ_BIT1_POS+:INJ_SEL_W];
           rg_inj_req_o[IJF_TWO_LSB] <= rg_inj_ctrl_merged[INJ_TWO_POS];

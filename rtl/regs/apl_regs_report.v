@@ -11,6 +11,7 @@ module apl_regs_report #(
     tp_ecc_way_i,
     tp_ecc_unfenced_i,
     tp_ecc_syndrome_i,
+    tp_ecc_more_i,
     dt_ecc_valid_i,
     dt_ecc_double_i,
     dt_ecc_set_i,
@@ -63,6 +64,7 @@ module apl_regs_report #(
   input wire [WAY_W-1:0] tp_ecc_way_i;
   input wire tp_ecc_unfenced_i;
   input wire [ERR_SYN_W-1:0] tp_ecc_syndrome_i;
+  input wire [WAY_W-1:0] tp_ecc_more_i;
 
   // Data check, and the buffer write of the same beat
   input wire dt_ecc_valid_i;
@@ -119,13 +121,16 @@ module apl_regs_report #(
   assign rp_src[SRC_AXI] = mem_err_valid_i;
   assign rp_src[SRC_PROTOCOL] = hm_err_valid_i;
 
-  // Count the reports that lose to the first
+  // Count the reports that lose to the first, with the other damaged ways of a directory row
   always @* begin
     rp_extra = {ERR_EXTRA_W{1'b0}};
     for (index = 0; index < SOURCES; index = index + 1) begin
       rp_extra = rp_extra + {{(ERR_EXTRA_W - 1) {1'b0}}, rp_src[index]};
     end
     rp_extra = rp_extra - {{(ERR_EXTRA_W - 1) {1'b0}}, |rp_src};
+    if (tp_ecc_valid_i) begin
+      rp_extra = rp_extra + {{(ERR_EXTRA_W - WAY_W) {1'b0}}, tp_ecc_more_i};
+    end
   end
 
   // Keep the source with the lowest kind in full

@@ -56,13 +56,14 @@ module apl_tagpipe #(
     tp_ecc_way_o,
     tp_ecc_unfenced_o,
     tp_ecc_syndrome_o,
+    tp_ecc_more_o,
     tp_fence_valid_o,
     tp_fence_set_o,
     tp_fence_way_o,
     tp_fence_clear_i,
     tp_fence_clear_index_i,
     tp_inject_i,
-    tp_inject_way_i,
+    tp_inject_ways_i,
     tp_inject_bit_a_i,
     tp_inject_bit_b_i
 );
@@ -79,6 +80,7 @@ module apl_tagpipe #(
   `include "apl_dir.vh"
 
   localparam integer FENCE_W = $clog2(NUM_FENCE);
+  localparam integer MORE_SLOTS = NUM_FENCE - 1;
   localparam integer SET_LSB = OPF_LINE_LSB + SLICE_W;
   localparam integer INFLIGHT_W = 3;
   localparam integer WQ_LIMIT = DIR_WQ_DEPTH - 1;
@@ -152,13 +154,14 @@ module apl_tagpipe #(
   output wire [WAY_W-1:0] tp_ecc_way_o;
   output wire tp_ecc_unfenced_o;
   output wire [ECC_CHECK_W-1:0] tp_ecc_syndrome_o;
+  output wire [WAY_W-1:0] tp_ecc_more_o;
   output wire [NUM_FENCE-1:0] tp_fence_valid_o;
   output wire [NUM_FENCE*SET_W-1:0] tp_fence_set_o;
   output wire [NUM_FENCE*WAY_W-1:0] tp_fence_way_o;
   input wire tp_fence_clear_i;
   input wire [FENCE_W-1:0] tp_fence_clear_index_i;
   input wire tp_inject_i;
-  input wire [WAY_W-1:0] tp_inject_way_i;
+  input wire [NUM_WAYS-1:0] tp_inject_ways_i;
   input wire [INJ_BIT_W-1:0] tp_inject_bit_a_i;
   input wire [INJ_BIT_W-1:0] tp_inject_bit_b_i;
 
@@ -233,6 +236,9 @@ module apl_tagpipe #(
   wire tp_err_double_s4;
   wire [WAY_W-1:0] tp_err_way_s4;
   wire [ECC_CHECK_W-1:0] tp_err_syndrome_s4;
+  wire [WAY_W-1:0] tp_err_more_s4;
+  wire [MORE_SLOTS-1:0] tp_more_valid_s4;
+  wire [MORE_SLOTS*WAY_W-1:0] tp_more_way_s4;
   wire [NUM_WAYS*ECC_CHECK_W-1:0] tp_syndrome_s3;
   wire [OPK_W-1:0] tp_kind_s4;
   wire tp_lost_checked;
@@ -244,6 +250,8 @@ module apl_tagpipe #(
   wire tp_fence_room;
   wire tp_fence_insert;
   wire [WAY_W-1:0] tp_fence_insert_way;
+  wire [MORE_SLOTS-1:0] tp_fence_more;
+  wire [MORE_SLOTS*WAY_W-1:0] tp_fence_more_way;
   wire tp_free2_unused;
 
   genvar way;
@@ -368,7 +376,7 @@ module apl_tagpipe #(
       .tp_byp_row_o     (tp_byp_row),
       .tp_wq_count_o    (tp_wq_count),
       .tp_inject_i      (tp_inject_i),
-      .tp_inject_way_i  (tp_inject_way_i),
+      .tp_inject_ways_i (tp_inject_ways_i),
       .tp_inject_bit_a_i(tp_inject_bit_a_i),
       .tp_inject_bit_b_i(tp_inject_bit_b_i)
   );
@@ -404,6 +412,8 @@ module apl_tagpipe #(
           .tp_insert_i           (tp_fence_insert),
           .tp_insert_set_i       (tp_set_s4),
           .tp_insert_way_i       (tp_fence_insert_way),
+          .tp_more_i             (tp_fence_more),
+          .tp_more_way_i         (tp_fence_more_way),
           .tp_fence_clear_i      (tp_fence_clear_i),
           .tp_fence_clear_index_i(tp_fence_clear_index_i),
           .tp_fence_valid_o      (tp_fence_valid_o),
@@ -414,7 +424,7 @@ module apl_tagpipe #(
       wire tp_fence_unused;
 
       assign tp_fence_unused = ^{tp_fence_clear_i, tp_fence_clear_index_i, tp_fence_insert,
-          tp_fence_insert_way};
+          tp_fence_insert_way, tp_fence_more, tp_fence_more_way};
       assign tp_fenced_s3 = {NUM_WAYS{1'b0}};
       assign tp_fence_room = 1'b0;
       assign tp_fence_valid_o = {NUM_FENCE{1'b0}};
@@ -463,7 +473,10 @@ module apl_tagpipe #(
       .tp_err_s4_o         (tp_err_s4),
       .tp_err_double_s4_o  (tp_err_double_s4),
       .tp_err_way_s4_o     (tp_err_way_s4),
-      .tp_err_syndrome_s4_o(tp_err_syndrome_s4)
+      .tp_err_syndrome_s4_o(tp_err_syndrome_s4),
+      .tp_err_more_s4_o    (tp_err_more_s4),
+      .tp_more_valid_s4_o  (tp_more_valid_s4),
+      .tp_more_way_s4_o    (tp_more_way_s4)
   );
 
   // S4 decision
@@ -501,6 +514,9 @@ module apl_tagpipe #(
       .tp_err_s4_i          (tp_err_s4),
       .tp_err_double_s4_i   (tp_err_double_s4),
       .tp_err_way_s4_i      (tp_err_way_s4),
+      .tp_err_more_s4_i     (tp_err_more_s4),
+      .tp_more_valid_s4_i   (tp_more_valid_s4),
+      .tp_more_way_s4_i     (tp_more_way_s4),
       .tp_fence_room_i      (tp_fence_room),
       .mem_wbb_free_i       (mem_wbb_free_i),
       .mem_wbb_free_id_i    (mem_wbb_free_id_i),
@@ -513,6 +529,8 @@ module apl_tagpipe #(
       .tp_push_row_o        (tp_push_row),
       .tp_fence_insert_o    (tp_fence_insert),
       .tp_fence_insert_way_o(tp_fence_insert_way),
+      .tp_fence_more_o      (tp_fence_more),
+      .tp_fence_more_way_o  (tp_fence_more_way),
       .tp_init_ack_o        (tp_init_ack_o),
       .tp_evt_valid_o       (tp_evt_valid_o),
       .tp_evt_hit_o         (tp_evt_hit_o),
@@ -527,7 +545,8 @@ module apl_tagpipe #(
       .tp_ecc_double_o      (tp_ecc_double_o),
       .tp_ecc_set_o         (tp_ecc_set_o),
       .tp_ecc_way_o         (tp_ecc_way_o),
-      .tp_ecc_unfenced_o    (tp_ecc_unfenced_o)
+      .tp_ecc_unfenced_o    (tp_ecc_unfenced_o),
+      .tp_ecc_more_o        (tp_ecc_more_o)
   );
 
   // Every damaged way is written invalid, so its line leaves the count of the partition read

@@ -34,6 +34,9 @@ module apl_tagpipe_decide #(
     tp_err_s4_i,
     tp_err_double_s4_i,
     tp_err_way_s4_i,
+    tp_err_more_s4_i,
+    tp_more_valid_s4_i,
+    tp_more_way_s4_i,
     tp_fence_room_i,
     mem_wbb_free_i,
     mem_wbb_free_id_i,
@@ -46,6 +49,8 @@ module apl_tagpipe_decide #(
     tp_push_row_o,
     tp_fence_insert_o,
     tp_fence_insert_way_o,
+    tp_fence_more_o,
+    tp_fence_more_way_o,
     tp_init_ack_o,
     tp_evt_valid_o,
     tp_evt_hit_o,
@@ -60,7 +65,8 @@ module apl_tagpipe_decide #(
     tp_ecc_double_o,
     tp_ecc_set_o,
     tp_ecc_way_o,
-    tp_ecc_unfenced_o
+    tp_ecc_unfenced_o,
+    tp_ecc_more_o
 );
 
   `include "apl_cfg.vh"
@@ -78,6 +84,7 @@ module apl_tagpipe_decide #(
   localparam integer TAG_LSB = SET_LSB + SET_W;
   localparam integer UPPER_W = LINE_W - SLICE_W;
   localparam integer SLICE_BITS = SLICE_ID;
+  localparam integer MORE_SLOTS = NUM_FENCE - 1;
 
   // Operation in S4 and its lookups
   input wire tp_valid_s4_i;
@@ -112,6 +119,9 @@ module apl_tagpipe_decide #(
   input wire tp_err_s4_i;
   input wire tp_err_double_s4_i;
   input wire [WAY_W-1:0] tp_err_way_s4_i;
+  input wire [WAY_W-1:0] tp_err_more_s4_i;
+  input wire [MORE_SLOTS-1:0] tp_more_valid_s4_i;
+  input wire [MORE_SLOTS*WAY_W-1:0] tp_more_way_s4_i;
   input wire tp_fence_room_i;
 
   // Writeback buffer
@@ -132,6 +142,8 @@ module apl_tagpipe_decide #(
 
   output wire tp_fence_insert_o;
   output wire [WAY_W-1:0] tp_fence_insert_way_o;
+  output wire [MORE_SLOTS-1:0] tp_fence_more_o;
+  output wire [MORE_SLOTS*WAY_W-1:0] tp_fence_more_way_o;
   output wire tp_init_ack_o;
 
   // Counter events
@@ -151,6 +163,7 @@ module apl_tagpipe_decide #(
   output wire [SET_W-1:0] tp_ecc_set_o;
   output wire [WAY_W-1:0] tp_ecc_way_o;
   output wire tp_ecc_unfenced_o;
+  output wire [WAY_W-1:0] tp_ecc_more_o;
 
   wire [OPK_W-1:0] tp_kind;
   wire [REQ_OP_W-1:0] tp_req_op;
@@ -393,6 +406,10 @@ module apl_tagpipe_decide #(
       tp_fence_room_i && !tp_fenced_s4_i[tp_err_way_s4_i];
   assign tp_fence_insert_way_o = tp_err_way_s4_i;
 
+  // Offer the other damaged ways, which the table takes while it has room
+  assign tp_fence_more_o = tp_more_valid_s4_i & {MORE_SLOTS{tp_valid_s4_i && tp_checked}};
+  assign tp_fence_more_way_o = tp_more_way_s4_i;
+
   // Claim the writeback buffer entry
   assign tp_wbb_claim_o = tp_claim;
   assign tp_wbb_claim_line_o = tp_xf_alloc ? tp_vic_line : tp_op_s4_i[OPF_LINE_LSB+:LINE_W];
@@ -486,5 +503,6 @@ module apl_tagpipe_decide #(
   assign tp_ecc_set_o = tp_set;
   assign tp_ecc_way_o = tp_err_way_s4_i;
   assign tp_ecc_unfenced_o = tp_err_double_s4_i && !tp_fence_room_i && !tp_fenced_s4_i[tp_err_way_s4_i];
+  assign tp_ecc_more_o = tp_err_more_s4_i;
 
 endmodule

@@ -24,7 +24,7 @@ module apl_tagpipe_dir #(
     tp_byp_row_o,
     tp_wq_count_o,
     tp_inject_i,
-    tp_inject_way_i,
+    tp_inject_ways_i,
     tp_inject_bit_a_i,
     tp_inject_bit_b_i
 );
@@ -75,7 +75,7 @@ module apl_tagpipe_dir #(
 
   // Error injection into the next write
   input wire tp_inject_i;
-  input wire [WAY_W-1:0] tp_inject_way_i;
+  input wire [NUM_WAYS-1:0] tp_inject_ways_i;
   input wire [INJ_BIT_W-1:0] tp_inject_bit_a_i;
   input wire [INJ_BIT_W-1:0] tp_inject_bit_b_i;
 
@@ -257,7 +257,7 @@ module apl_tagpipe_dir #(
   generate
     if (ECC_EN != 0) begin : g_inject
       reg tp_inject_armed_q;
-      reg [WAY_W-1:0] tp_inject_way_q;
+      reg [NUM_WAYS-1:0] tp_inject_ways_q;
       reg [INJ_BIT_W-1:0] tp_inject_bit_a_q;
       reg [INJ_BIT_W-1:0] tp_inject_bit_b_q;
       genvar way;
@@ -266,12 +266,12 @@ module apl_tagpipe_dir #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           tp_inject_armed_q <= 1'b0;
-          tp_inject_way_q   <= {WAY_W{1'b0}};
+          tp_inject_ways_q  <= {NUM_WAYS{1'b0}};
           tp_inject_bit_a_q <= {INJ_BIT_W{1'b0}};
           tp_inject_bit_b_q <= {INJ_BIT_W{1'b0}};
         end else if (tp_inject_i) begin
           tp_inject_armed_q <= 1'b1;
-          tp_inject_way_q   <= tp_inject_way_i;
+          tp_inject_ways_q  <= tp_inject_ways_i;
           tp_inject_bit_a_q <= tp_inject_bit_a_i;
           tp_inject_bit_b_q <= tp_inject_bit_b_i;
         end else if (|tp_inject_here) begin
@@ -282,17 +282,17 @@ module apl_tagpipe_dir #(
       assign tp_inject_armed = tp_inject_armed_q;
 
       for (way = 0; way < NUM_WAYS; way = way + 1) begin : g_way
-        localparam [WAY_W-1:0] WAY_ID = way;
         for (position = 0; position < WAY_STORE_W; position = position + 1) begin : g_bit
           localparam [INJ_BIT_W-1:0] BIT_ID = position;
-          assign tp_flip[way*WAY_STORE_W+position] = (tp_inject_way_q == WAY_ID) &&
+          assign tp_flip[way*WAY_STORE_W+position] = tp_inject_ways_q[way] &&
               ((tp_inject_bit_a_q == BIT_ID) || (tp_inject_bit_b_q == BIT_ID));
         end
       end
     end else begin : g_no_inject
       wire tp_inject_unused;
 
-      assign tp_inject_unused = ^{tp_inject_i, tp_inject_way_i, tp_inject_bit_a_i, tp_inject_bit_b_i};
+      assign tp_inject_unused = ^{tp_inject_i, tp_inject_ways_i, tp_inject_bit_a_i,
+          tp_inject_bit_b_i};
       assign tp_inject_armed = 1'b0;
       assign tp_flip = {ROW_STORE_W{1'b0}};
     end

@@ -11,6 +11,8 @@ module apl_tagpipe_fence #(
     tp_insert_i,
     tp_insert_set_i,
     tp_insert_way_i,
+    tp_more_i,
+    tp_more_way_i,
     tp_fence_clear_i,
     tp_fence_clear_index_i,
     tp_fence_valid_o,
@@ -25,6 +27,8 @@ module apl_tagpipe_fence #(
 
   localparam integer SET_W = $clog2(SETS);
   localparam integer FENCE_W = $clog2(NUM_FENCE);
+  localparam integer MORE_SLOTS = NUM_FENCE - 1;
+  localparam integer RANK_W = FENCE_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -33,11 +37,13 @@ module apl_tagpipe_fence #(
   input wire [SET_W-1:0] tp_look_set_i;
   output reg [NUM_WAYS-1:0] tp_look_mask_o;
 
-  // Insert from S4
+  // Inserts from S4, the lowest damaged way and then the others in way order
   output wire tp_room_o;
   input wire tp_insert_i;
   input wire [SET_W-1:0] tp_insert_set_i;
   input wire [WAY_W-1:0] tp_insert_way_i;
+  input wire [MORE_SLOTS-1:0] tp_more_i;
+  input wire [MORE_SLOTS*WAY_W-1:0] tp_more_way_i;
 
   // Software clear and table contents
   input wire tp_fence_clear_i;
@@ -49,10 +55,11 @@ module apl_tagpipe_fence #(
   reg [NUM_FENCE-1:0] tp_valid_q;
   reg [NUM_FENCE*SET_W-1:0] tp_set_q;
   reg [NUM_FENCE*WAY_W-1:0] tp_way_q;
-  wire tp_free_found;
-  wire [NUM_FENCE-1:0] tp_free_oh;
-  wire [FENCE_W-1:0] tp_free_index_unused;
-  wire [NUM_FENCE-1:0] tp_insert_oh;
+  wire [NUM_FENCE-1:0] tp_list_valid;
+  wire [NUM_FENCE*WAY_W-1:0] tp_list_way;
+  reg [NUM_FENCE-1:0] tp_insert_oh;
+  reg [NUM_FENCE*WAY_W-1:0] tp_insert_ways;
+  reg [RANK_W-1:0] tp_free_rank;
   wire [NUM_FENCE-1:0] tp_clear_oh;
 
   integer index;
@@ -67,18 +74,26 @@ module apl_tagpipe_fence #(
     end
   end
 
-  // Insert into the lowest free entry
-  apl_low_one_hot #(
-      .WIDTH(NUM_FENCE)
-  ) u_free_pick (
-      .in_i     (~tp_valid_q),
-      .valid_o  (tp_free_found),
-      .one_hot_o(tp_free_oh),
-      .index_o  (tp_free_index_unused)
-  );
+  // List the ways to fence, the others moving up when the lowest needs no entry
+  assign tp_list_valid = tp_insert_i ? {tp_more_i, 1'b1} : {1'b0, tp_more_i};
+  assign tp_list_way = tp_insert_i ? {tp_more_way_i, tp_insert_way_i} :
+      {{WAY_W{1'b0}}, tp_more_way_i};
 
-  assign tp_room_o = tp_free_found;
-  assign tp_insert_oh = tp_free_oh & {NUM_FENCE{tp_insert_i}};
+  // Give the k-th listed way the k-th free entry
+  always @* begin
+    tp_free_rank = {RANK_W{1'b0}};
+    tp_insert_oh = {NUM_FENCE{1'b0}};
+    tp_insert_ways = {(NUM_FENCE * WAY_W) {1'b0}};
+    for (index = 0; index < NUM_FENCE; index = index + 1) begin
+      if (!tp_valid_q[index]) begin
+        tp_insert_oh[index] = tp_list_valid[tp_free_rank[FENCE_W-1:0]];
+        tp_insert_ways[index*WAY_W+:WAY_W] = tp_list_way[tp_free_rank[FENCE_W-1:0]*WAY_W+:WAY_W];
+        tp_free_rank = tp_free_rank + {{(RANK_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  assign tp_room_o = !(&tp_valid_q);
   assign tp_clear_oh = {{(NUM_FENCE - 1) {1'b0}}, tp_fence_clear_i} << tp_fence_clear_index_i;
 
   always @(posedge clk or negedge rst_n) begin
@@ -91,7 +106,7 @@ module apl_tagpipe_fence #(
       for (index = 0; index < NUM_FENCE; index = index + 1) begin
         if (tp_insert_oh[index]) begin
           tp_set_q[index*SET_W+:SET_W] <= tp_insert_set_i;
-          tp_way_q[index*WAY_W+:WAY_W] <= tp_insert_way_i;
+          tp_way_q[index*WAY_W+:WAY_W] <= tp_insert_ways[index*WAY_W+:WAY_W];
         end
       end
     end

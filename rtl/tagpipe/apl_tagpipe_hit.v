@@ -39,7 +39,10 @@ module apl_tagpipe_hit #(
     tp_err_s4_o,
     tp_err_double_s4_o,
     tp_err_way_s4_o,
-    tp_err_syndrome_s4_o
+    tp_err_syndrome_s4_o,
+    tp_err_more_s4_o,
+    tp_more_valid_s4_o,
+    tp_more_way_s4_o
 );
 
   `include "apl_cfg.vh"
@@ -52,6 +55,10 @@ module apl_tagpipe_hit #(
   localparam integer TAG_W = LINE_W - SLICE_W - SET_W;
 
   `include "apl_dir.vh"
+
+  localparam integer MORE_SLOTS = NUM_FENCE - 1;
+  localparam integer QUAD_W = 3;
+  localparam integer QUADS = NUM_WAYS / 4;
 
   input wire clk;
 
@@ -103,6 +110,11 @@ module apl_tagpipe_hit #(
   output reg [WAY_W-1:0] tp_err_way_s4_o;
   output reg [ECC_CHECK_W-1:0] tp_err_syndrome_s4_o;
 
+  // Damaged ways after the first, and the next double errors to fence
+  output reg [WAY_W-1:0] tp_err_more_s4_o;
+  output reg [MORE_SLOTS-1:0] tp_more_valid_s4_o;
+  output reg [MORE_SLOTS*WAY_W-1:0] tp_more_way_s4_o;
+
   wire [ROW_DATA_W-1:0] tp_row;
   wire [NUM_WAYS-1:0] tp_single;
   wire [NUM_WAYS-1:0] tp_double;
@@ -124,8 +136,17 @@ module apl_tagpipe_hit #(
   wire tp_single_found;
   wire [WAY_W-1:0] tp_single_way;
   wire [WAY_W-1:0] tp_err_pick;
+  wire [MORE_SLOTS*NUM_WAYS-1:0] tp_more_left;
+  wire [NUM_WAYS-1:0] tp_damage;
+  wire [NUM_WAYS-1:0] tp_damage_above;
+  wire [QUADS*QUAD_W-1:0] tp_quad_count;
+  reg [WAY_W-1:0] tp_damage_more;
+  wire [MORE_SLOTS-1:0] tp_more_valid;
+  wire [MORE_SLOTS*WAY_W-1:0] tp_more_way;
 
   genvar way;
+  genvar slot;
+  genvar quad;
   integer index;
 
   // Take the queued row when there is one, and its flags are clean
@@ -203,6 +224,54 @@ module apl_tagpipe_hit #(
 
   assign tp_err_pick = tp_double_found ? tp_double_way : tp_single_way;
 
+  // Count the damaged ways above the lowest, one of them being the reported way
+  assign tp_damage = tp_single | tp_double;
+  assign tp_damage_above = tp_damage & (tp_damage - {{(NUM_WAYS - 1) {1'b0}}, 1'b1});
+
+  generate
+    for (quad = 0; quad < QUADS; quad = quad + 1) begin : g_quad
+      assign tp_quad_count[quad*QUAD_W+:QUAD_W] = {2'b00, tp_damage_above[4*quad]} +
+          {2'b00, tp_damage_above[4*quad+1]} + {2'b00, tp_damage_above[4*quad+2]} +
+          {2'b00, tp_damage_above[4*quad+3]};
+    end
+  endgenerate
+
+  always @* begin
+    tp_damage_more = {WAY_W{1'b0}};
+    for (index = 0; index < QUADS; index = index + 1) begin
+      tp_damage_more = tp_damage_more +
+          {{(WAY_W - QUAD_W) {1'b0}}, tp_quad_count[index*QUAD_W+:QUAD_W]};
+    end
+  end
+
+  // Pick the unfenced double errors above the lowest, which S4 fences on its own, lowest first
+  assign tp_more_left[NUM_WAYS-1:0] = tp_double & (tp_double - {{(NUM_WAYS - 1) {1'b0}}, 1'b1}) &
+      ~tp_fenced_s3_i;
+
+  generate
+    for (slot = 0; slot < MORE_SLOTS; slot = slot + 1) begin : g_more
+      wire [NUM_WAYS-1:0] pick;
+
+      apl_low_one_hot #(
+          .WIDTH(NUM_WAYS)
+      ) u_slot_pick (
+          .in_i     (tp_more_left[slot*NUM_WAYS+:NUM_WAYS]),
+          .valid_o  (tp_more_valid[slot]),
+          .one_hot_o(pick),
+          .index_o  (tp_more_way[slot*WAY_W+:WAY_W])
+      );
+
+      if (slot < MORE_SLOTS - 1) begin : g_next
+        assign tp_more_left[(slot+1)*NUM_WAYS+:NUM_WAYS] =
+            tp_more_left[slot*NUM_WAYS+:NUM_WAYS] & ~pick;
+      end else begin : g_last
+        wire [NUM_WAYS-1:0] pick_unused;
+
+        assign pick_unused = pick;
+      end
+    end
+  endgenerate
+
   // Register for S4
   always @(posedge clk) begin
     tp_row_s4_o <= tp_row;
@@ -229,6 +298,9 @@ module apl_tagpipe_hit #(
     tp_err_double_s4_o <= tp_double_found;
     tp_err_way_s4_o <= tp_double_found ? tp_double_way : tp_single_way;
     tp_err_syndrome_s4_o <= tp_syndrome_s3_i[tp_err_pick*ECC_CHECK_W+:ECC_CHECK_W];
+    tp_err_more_s4_o <= tp_damage_more;
+    tp_more_valid_s4_o <= tp_more_valid;
+    tp_more_way_s4_o <= tp_more_way;
   end
 
 endmodule

@@ -339,6 +339,7 @@ module apl_slice #(
   wire [WAY_W-1:0] tp_ecc_way;
   wire tp_ecc_unfenced;
   wire [ECC_CHECK_W-1:0] tp_ecc_syndrome;
+  wire [WAY_W-1:0] tp_ecc_more;
   wire dt_ecc_valid;
   wire dt_ecc_double;
   wire [SET_W-1:0] dt_ecc_set;
@@ -514,13 +515,14 @@ module apl_slice #(
       .tp_ecc_way_o          (tp_ecc_way),
       .tp_ecc_unfenced_o     (tp_ecc_unfenced),
       .tp_ecc_syndrome_o     (tp_ecc_syndrome),
+      .tp_ecc_more_o         (tp_ecc_more),
       .tp_fence_valid_o      (fence_valid_o),
       .tp_fence_set_o        (fence_set_o),
       .tp_fence_way_o        (fence_way_o),
       .tp_fence_clear_i      (fence_clear_i),
       .tp_fence_clear_index_i(fence_clear_index_i),
       .tp_inject_i           (inj_dir_i),
-      .tp_inject_way_i       (inj_req_i[IJF_WAY_LSB+:WAY_W]),
+      .tp_inject_ways_i      (inj_req_i[IJF_WAYS_LSB+:NUM_WAYS]),
       .tp_inject_bit_a_i     (tp_inject_bit_a),
       .tp_inject_bit_b_i     (tp_inject_bit_b)
   );
@@ -830,6 +832,7 @@ module apl_slice #(
       .tp_ecc_way_i      (tp_ecc_way),
       .tp_ecc_unfenced_i (tp_ecc_unfenced),
       .tp_ecc_syndrome_i (tp_ecc_syndrome),
+      .tp_ecc_more_i     (tp_ecc_more),
       .dt_ecc_valid_i    (dt_ecc_valid),
       .dt_ecc_double_i   (dt_ecc_double),
       .dt_ecc_set_i      (dt_ecc_set),

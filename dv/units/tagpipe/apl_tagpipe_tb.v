@@ -46,13 +46,14 @@ module apl_tagpipe_tb #(
     tp_ecc_set_o,
     tp_ecc_way_o,
     tp_ecc_unfenced_o,
+    tp_ecc_more_o,
     tp_fence_valid_o,
     tp_fence_set_o,
     tp_fence_way_o,
     tp_fence_clear_i,
     tp_fence_clear_index_i,
     tp_inject_i,
-    tp_inject_way_i,
+    tp_inject_ways_i,
     tp_inject_bit_a_i,
     tp_inject_bit_b_i,
     mt_init_done_o,
@@ -130,13 +131,14 @@ module apl_tagpipe_tb #(
   output wire [SET_W-1:0] tp_ecc_set_o;
   output wire [WAY_W-1:0] tp_ecc_way_o;
   output wire tp_ecc_unfenced_o;
+  output wire [WAY_W-1:0] tp_ecc_more_o;
   output wire [NUM_FENCE-1:0] tp_fence_valid_o;
   output wire [NUM_FENCE*SET_W-1:0] tp_fence_set_o;
   output wire [NUM_FENCE*WAY_W-1:0] tp_fence_way_o;
   input wire tp_fence_clear_i;
   input wire [FENCE_W-1:0] tp_fence_clear_index_i;
   input wire tp_inject_i;
-  input wire [WAY_W-1:0] tp_inject_way_i;
+  input wire [NUM_WAYS-1:0] tp_inject_ways_i;
   input wire [INJ_BIT_W-1:0] tp_inject_bit_a_i;
   input wire [INJ_BIT_W-1:0] tp_inject_bit_b_i;
   output wire mt_init_done_o;
@@ -259,13 +261,14 @@ module apl_tagpipe_tb #(
       .tp_ecc_set_o          (tp_ecc_set_o),
       .tp_ecc_way_o          (tp_ecc_way_o),
       .tp_ecc_unfenced_o     (tp_ecc_unfenced_o),
+      .tp_ecc_more_o         (tp_ecc_more_o),
       .tp_fence_valid_o      (tp_fence_valid_o),
       .tp_fence_set_o        (tp_fence_set_o),
       .tp_fence_way_o        (tp_fence_way_o),
       .tp_fence_clear_i      (tp_fence_clear_i),
       .tp_fence_clear_index_i(tp_fence_clear_index_i),
       .tp_inject_i           (tp_inject_i),
-      .tp_inject_way_i       (tp_inject_way_i),
+      .tp_inject_ways_i      (tp_inject_ways_i),
       .tp_inject_bit_a_i     (tp_inject_bit_a_i),
       .tp_inject_bit_b_i     (tp_inject_bit_b_i)
   );

@@ -252,7 +252,7 @@ class TagpipeEnv:
                      "trk_free_id_i", "trk_mt_done_i"):
             getattr(dut, name).value = 0
         for name in ("trk_op_i", "ig_req_i", "trk_cam_tail_s2_i", "trk_cam_busy_s2_i", "mem_wbb_free_id_i",
-                     "tp_fence_clear_index_i", "tp_inject_way_i", "tp_inject_bit_a_i", "tp_inject_bit_b_i"):
+                     "tp_fence_clear_index_i", "tp_inject_ways_i", "tp_inject_bit_a_i", "tp_inject_bit_b_i"):
             getattr(dut, name).value = 0
         dut.mem_wbb_free_i.value = 1
         dut.mem_wbb_free2_i.value = 1
@@ -272,7 +272,8 @@ class TagpipeEnv:
             "tp_evt_valid_o", "tp_evt_hit_o", "tp_evt_part_o", "tp_evt_fill_o", "tp_evt_fill_part_o",
             "tp_evt_drop_o", "tp_evt_drop_part_o", "tp_evt_move_o", "tp_evt_move_part_o", "tp_evt_lost_o",
             "tp_ecc_valid_o",
-            "tp_ecc_double_o", "tp_ecc_set_o", "tp_ecc_way_o", "tp_ecc_unfenced_o", "tp_fence_valid_o",
+            "tp_ecc_double_o", "tp_ecc_set_o", "tp_ecc_way_o", "tp_ecc_unfenced_o", "tp_ecc_more_o",
+            "tp_fence_valid_o",
             "mt_flush_busy_o", "mt_flush_done_o",
             "mt_op_valid_o", "tp_mt_op_ready_o", "tp_walk_valid_o", "mt_rsv_req_o",
         )
@@ -512,7 +513,7 @@ class TagpipeEnv:
             assert not sample["tp_ecc_valid_o"], f"{where}: unexpected directory error report"
         else:
             got = (sample["tp_ecc_double_o"], sample["tp_ecc_set_o"], sample["tp_ecc_way_o"],
-                   sample["tp_ecc_unfenced_o"])
+                   sample["tp_ecc_unfenced_o"], sample["tp_ecc_more_o"])
             assert sample["tp_ecc_valid_o"], f"{where}: directory error not reported"
             assert got == outcome.ecc, f"{where}: error report {got}, expected {outcome.ecc}"
             self.stats.add("ecc_double" if outcome.ecc[0] else "ecc_single")

@@ -313,10 +313,11 @@ class DirectoryModel:
         if set_index in self.damage:
             damaged = self.damage.pop(set_index)
             double_ways = {w for w, (double, _) in damaged.items() if double}
-            # The lowest way with a double error is reported, else the lowest with a single one
+            # The lowest way with a double error is reported, else the lowest with a single one,
+            # with a count of the other damaged ways
             way = min(double_ways) if double_ways else min(damaged)
             unfenced = bool(double_ways) and not room and way not in fenced
-            out.ecc = (int(bool(double_ways)), set_index, way, int(unfenced))
+            out.ecc = (int(bool(double_ways)), set_index, way, int(unfenced), len(damaged) - 1)
             # Every damaged way that reads as valid is lost, unless its own update empties it
             for w in sorted(double_ways):
                 if kind == P.OPK_DIRUPD and op["way"] == w and op["dstate"] == I:

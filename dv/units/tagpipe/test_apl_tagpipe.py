@@ -223,9 +223,12 @@ async def fill_set(env, set_index, count):
     await env.drain()
 
 
-async def inject(env, way, bit_a, bit_b):
+async def inject(env, way, bit_a, bit_b, ways=()):
     # Arm one injection while the write queue is empty
-    env.poke(tp_inject_i=1, tp_inject_way_i=way, tp_inject_bit_a_i=bit_a, tp_inject_bit_b_i=bit_b)
+    mask = 1 << way
+    for other in ways:
+        mask |= 1 << other
+    env.poke(tp_inject_i=1, tp_inject_ways_i=mask, tp_inject_bit_a_i=bit_a, tp_inject_bit_b_i=bit_b)
     await env.step()
     env.poke(tp_inject_i=0)
     await env.step()
@@ -349,8 +352,7 @@ async def test_fence_exact_way(dut):
 
 
 async def damage_in_ram(env, set_index, ways, bits):
-    # Flip the same two bits of several ways of one stored row, which injection through the
-    # port cannot do because it reaches one way per row write
+    # Flip the same two bits of several ways of one stored row, as a fault in the RAM would
     await env.drain()
     for way in ways:
         env.flip_stored(set_index, way, bits)
@@ -358,62 +360,100 @@ async def damage_in_ram(env, set_index, ways, bits):
     await env.step()
 
 
-async def fill_fence_table(env, reader, way_bits):
-    # Four double errors in other sets, so later ones are neither fenced nor matched by fences
-    for index, set_index in enumerate((10, 12, 14, 15)):
-        await fill_set(env, set_index, 4)
-        await inject(env, index, 1, way_bits - 1)
-        await quiet_write(env, set_index, reader)
-        env.model.damage_way(set_index, index, double=True, bits=(1, way_bits - 1))
-        env.request(HARTS[0], env.amap.line_of(env.slice_id, set_index, 777), RS)
-        await env.drain()
-    assert env.sample["tp_fence_valid_o"] == 0b1111, "the fence table is not full"
+async def clear_fences(env, entries):
+    # Free fence entries one write at a time
+    for index in entries:
+        env.poke(tp_fence_clear_i=1, tp_fence_clear_index_i=index)
+        await env.step()
+        env.poke(tp_fence_clear_i=0)
+        await env.step()
+        env.model.clear_fence(index)
+    check_fence_table(env)
 
 
 @cocotb.test()
 async def test_double_errors_one_row(dut):
-    """Double errors in two ways of one row take both lines off their partitions"""
+    """Double errors in two or three ways of one row: fences in way order, lost lines and the report"""
     env = await start(dut, 15, generate=False)
     if not env.ecc_en:
         pytest.skip("ECC_EN is 0 in this build, so a flipped directory bit is not detected")
     env.p_dirupd = 0.0
     layout = env.model.layout
-    await fill_fence_table(env, HARTS[7], layout.WAY_STORE_W)
 
     # Flip two sharer bits, so the state and partition read from each way are exact
     bits = (layout.WYF_SHARERS_LSB + 1, layout.WYF_SHARERS_LSB + 4)
-    set_index = 6
-    await fill_set(env, set_index, 8)
 
-    def pair(same_part):
-        # Two resident ways whose partitions are equal, or differ
+    # Set, damaged ways, fence entries freed before the case, free entries expected then
+    cases = (
+        ("two ways, table empty", 6, (1, 5), (), 4),
+        ("three ways, table empty", 7, (2, 4, 7), (0, 1), 4),
+        ("two ways, one entry left", 9, (3, 6), (), 1),
+        ("three ways, one entry left", 11, (1, 2, 6), (1,), 1),
+        ("two ways, table full", 13, (0, 4), (), 0),
+    )
+    for name, set_index, ways, freed, free in cases:
+        count = len(ways)
+        await clear_fences(env, freed)
+        assert env.model.fences.count(None) == free, f"{name}: {env.model.fences.count(None)} free entries"
+        await fill_set(env, set_index, 8)
         row = env.model.row(set_index)
-        resident = [way for way, entry in enumerate(row) if entry.state != I]
-        return next((a, b) for a in resident for b in resident
-                    if a < b and (row[a].apart == row[b].apart) == same_part)
-
-    for name, same_part in (("one partition", True), ("two partitions", False)):
-        ways = pair(same_part)
-        row = env.model.row(set_index)
-        parts = sorted(row[way].apart for way in ways)
+        assert all(row[way].state != I for way in ways), f"{name}: a chosen way holds no line"
         lines = [env.amap.line_of(env.slice_id, set_index, row[way].tag) for way in ways]
-        env.log.info("%s: ways %s of partitions %s", name, list(ways), parts)
+        env.log.info("%s: set %d, ways %s of partitions %s, %d free fence entries", name, set_index, ways,
+                     [row[way].apart for way in ways], free)
         lost_before = env.stats.get("lost_lines", 0)
+        reports_before = env.stats.get("ecc_double", 0)
         await damage_in_ram(env, set_index, ways, bits)
 
-        # A miss reads the row, and both damaged ways leave in that cycle
-        env.request(HARTS[1], env.amap.line_of(env.slice_id, set_index, 900 + len(parts) + int(same_part)), RS)
+        # A miss reads the row, every damaged way leaves in that cycle, and the report counts them
+        env.request(HARTS[1], env.amap.line_of(env.slice_id, set_index, 900 + set_index), RS)
         await env.drain()
         lost = env.stats.get("lost_lines", 0) - lost_before
-        assert lost == 2, f"{name}: {lost} lost lines reported, expected 2"
+        assert lost == count, f"{name}: {lost} lost lines reported, expected {count}"
+        assert env.stats.get("ecc_double", 0) == reports_before + 1, f"{name}: the row was not reported once"
         assert all(env.model.row(set_index)[way].state == I for way in ways), f"{name}: a damaged way stayed valid"
 
-        # The lost lines miss and are filled again
+        # The lowest ways took the free entries, in entry order
+        check_fence_table(env)
+        fenced = sorted(env.model.fenced_ways(set_index))
+        assert fenced == list(ways[:free]), f"{name}: ways {fenced} fenced, expected {list(ways[:free])}"
+        env.log.info("%s: ways %s fenced, fence table %#x", name, fenced, env.sample["tp_fence_valid_o"])
+
+        # The lost lines miss, with an error while the set holds a fenced way
+        errors_before = env.stats.get("errors", 0)
         for line in lines:
             env.request(HARTS[2], line, RS)
             await env.drain()
+        if fenced:
+            assert env.stats.get("errors", 0) - errors_before == count, f"{name}: a lost line was served"
     assert env.sample["tp_fence_valid_o"] == 0b1111
-    report(env, "lost_lines", "allocs")
+    report(env, "lost_lines", "allocs", "errors")
+
+
+@cocotb.test()
+async def test_injected_ways(dut):
+    """One injection damages three ways of a row, and all three are fenced"""
+    env = await start(dut, 16, generate=False)
+    if not env.ecc_en:
+        pytest.skip("ECC_EN is 0 in this build, so an injection is not detected")
+    env.p_dirupd = 0.0
+    layout = env.model.layout
+    set_index = 4
+    bits = (layout.WYF_SHARERS_LSB + 2, layout.WYF_SHARERS_LSB + 7)
+
+    # Damage ways 9, 1 and 4 through the port, way 9 named on its own and the others by mask
+    await fill_set(env, set_index, 10)
+    ways = (1, 4, 9)
+    await inject(env, 9, bits[0], bits[1], ways=(1, 4))
+    await quiet_write(env, set_index, HARTS[7])
+    for way in ways:
+        env.model.damage_way(set_index, way, double=True, bits=bits)
+    env.request(HARTS[3], env.amap.line_of(env.slice_id, set_index, 950), RS)
+    await env.drain()
+    check_fence_table(env)
+    assert sorted(env.model.fenced_ways(set_index)) == list(ways), "the injected ways were not all fenced"
+    assert env.sample["tp_fence_valid_o"] == 0b0111
+    report(env, "lost_lines", "ecc_double")
 
 
 def walk_lines(env, chosen):
