@@ -95,7 +95,7 @@ Each figure below names the make target that measured it. Tests run two slices o
 
 Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above come from the `make test` run of `.ci/run` on the present RTL, which passed 302 tests, skipped 10 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed 2 known failures. `make test` also runs the placement check of the reference model on hand-made placements before the suites. `.ci/run` on a clean clone with an empty HOME took 1,252 s on this 8-core machine, against an aim of half an hour for the six CI targets, The commits after that run change the text of the README, the test plan and the reasons of the coverage shortfalls in `dv/known_failures.txt`, and move the shared setup of the two write error tests behind the memory port's waiters into one helper, after which both tests were run again on both builds and passed.
 
-After those runs the tag pipeline, the register block and the slice's error report changed, to fence every damaged directory way of a row, count each of them in the error log and add `INJ_WAYS`. On the new RTL the tag pipeline unit suites with and without ECC, the `integrity`, `registers` and `counters` suites, the reduced `integrity` and `registers` suites, `make lint`, the proofs `tagpipe_mask` and `tagpipe_mask_ecc` and the mutation rows M04, M06 and M16 to M18 were run. All of them passed except the two register tests listed under Known issues. `make synth-unit` of `apl_tagpipe` met the clock by the layout estimate (+5.0 ps) and at both corners, with the S3 victim choice still its worst path (-43.0 ps with ideal clocks), and that of `apl_regs` met it with +24.0 ps. Every other figure in this section comes from the RTL before that change and was not measured again.
+After those runs the tag pipeline, the register block and the slice's error report changed, to fence every damaged directory way of a row, count each of them in the error log and add `INJ_WAYS`. On the new RTL the tag pipeline unit suites with and without ECC, the `integrity`, `registers`, `counters`, `errors` and `random_faults` suites, the reduced `integrity` and `registers` suites, `make lint`, the proofs `tagpipe_mask` and `tagpipe_mask_ecc` and the mutation rows M04, M06 and M16 to M18 were run. All of them passed except the two register tests listed under Known issues. `make synth-unit` of `apl_tagpipe` met the clock by the layout estimate (+5.0 ps) and at both corners, with the S3 victim choice still its worst path (-43.0 ps with ideal clocks), and that of `apl_regs` met it with +24.0 ps. Every other figure in this section comes from the RTL before that change and was not measured again.
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
@@ -165,7 +165,7 @@ Weaknesses found and not yet mended:
 
 * The one-holder proof (`make formal`, `trk_holder`) is a full proof at 8 trackers, but assumes that a victim is never a held line or another tracker's victim. That relation is checked on the trackers and the tag pipeline together only to 16 cycles from reset (`trk_victim`), at 8 trackers and 8 sets of 4 ways, and without walk operations or ECC. An unbounded proof of it by PDR was stopped after 9 minutes without a result, and k-induction would need helper properties that tie the directory, its write queue and the rows and busy ways in flight to the CAM entries, which are not written yet. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`). The tracker proof reads internal state of `apl_trk` through helper properties, which must follow changes to the trackers (see [Test plan](doc/test_plan.rst), Formal).
 * A hart that holds a line when a double-bit directory error empties the line's way keeps its copy, and the slice no longer lists it. The specification states this (Errors).
-* Fencing of several damaged ways of one row, and their count in the error log, is checked only by the tag pipeline unit bench (`test_double_errors_one_row` and `test_injected_ways`) and by the checkers (`a_damaged_fenced`, `a_fenced_in_way_order`, `a_report_fenced`, `a_log_recount`). The reference model does not know `INJ_WAYS` yet, so no top-level test injects into more than one way of a row, and the write and read branches of `INJ_WAYS` in `apl_regs` are not reached in `make coverage`, which was not run again.
+* Fencing of several damaged ways of one row is checked only by the tag pipeline unit bench (`test_double_errors_one_row` and `test_injected_ways`) and by the checkers (`a_damaged_fenced`, `a_fenced_in_way_order`, `a_report_fenced`). The reference model does not know `INJ_WAYS` yet, so no top-level test injects into more than one way of a row or reads `ERR_COUNT` after one. The unit bench checks the count of other damaged ways that the tag pipeline reports, and `a_log_recount` checks the log against the slice's report, but nothing yet checks that the report adds that count, so a fault there would go unseen. The write and read branches of `INJ_WAYS` in `apl_regs` are not reached in `make coverage`, which was not run again.
 * `test_registers.test_register_header` and `test_registers.test_register_access` fail on both builds, because their copy of the register table does not list `INJ_WAYS` (0x0808) yet. They report the three `APL_INJ_WAYS` values of the register header as unknown and 0x0808 as a mapped address.
 * A double-bit data error on a read leaves the requester listed without a copy, because the directory entry was written as for a successful read. The specification states this, so inclusion holds (a listed hart without a copy is allowed), but the sharer vector is wider than needed until the hart is next snooped.
 * The placement check of the reference model judges a fill or stash only against the lines of its set that later requests show were in the slice at the same time (see the test plan, Placement under random traffic). A line known only from its fill counts for nothing, because it may be a victim whose eviction has not yet shown at the ports.
