@@ -1907,7 +1907,9 @@ The slice reads memory only for a miss of ReadShared, ReadUnique or
 CleanUnique whose line it cannot take from the writeback buffer. A written
 line can be taken from its entry until a later write takes that entry, which
 shows at the port as an AW with the same AWID, so a miss of the line can be
-filled with no AXI read even after the write's B response. It writes
+filled with no AXI read even after the write's B response. When a write of a
+line takes an entry, every other entry that holds the line stops forwarding
+it, so a read is only ever filled from the newest write of its line. It writes
 memory only when it evicts a dirty line, and for a CleanShared or
 CleanInvalid of a line with dirty data, whether a hart sent it or a partition
 flush issued it. A WriteBack, a Stash or a forwarded read never writes memory
@@ -1976,8 +1978,18 @@ exist only with ``ECC_EN`` = 1.
        is left invalid. Logged with the line address
      - 8, ``AXI_READ``
    * - AXI write error
-     - Logged with the line address. A CleanShared, CleanInvalid or
-       MakeInvalid that waited for that write gets Comp with err
+     - Memory may now hold older data than the slice wrote, so the line
+       enters the poisoned-line table unless it is there already. A
+       CleanShared, CleanInvalid or MakeInvalid that waited for that write
+       gets Comp with err. A copy that a CleanShared kept in the slice is not
+       marked, and hits on it are served normally. Logged with the line
+       address
+     - 9, ``AXI_WRITE``
+   * - AXI write error while the poisoned-line table is full
+     - The line does not enter the table. A later read of it is served
+       normally, from memory with the older data or from a writeback buffer
+       entry that still holds the line, so you must treat this case as an
+       uncontained error. Logged with the line address
      - 9, ``AXI_WRITE``
    * - Single-bit error in a data word
      - Corrected. The corrected data is used and written back to the array.
@@ -2025,9 +2037,10 @@ exist only with ``ECC_EN`` = 1.
        is served normally. Logged with the line address
      - 7, ``POISON_FULL``
    * - A read of a poisoned line
-     - A ReadShared, ReadUnique or CleanUnique that fills the line from
-       memory or from its poisoned writeback buffer entry gets CompData with
-       err on both beats, and the line is not installed. Not logged again
+     - A ReadShared, ReadUnique or CleanUnique that fills a line held in the
+       table, from memory or from any writeback buffer entry, or that fills a
+       line from a poisoned buffer entry, gets CompData with err on both
+       beats, and the line is not installed. Not logged again
      - not logged
    * - A snoop answer (SnpResp or SnpRespData) that no snoop of the slice
        waits for
@@ -2036,14 +2049,36 @@ exist only with ``ECC_EN`` = 1.
        dropped and not logged
      - 10, ``PROTOCOL``
 
+A line enters the poisoned-line table from an AXI write error a few cycles
+after the B response is taken at the port. A read of the line decoded after
+that response gets CompData with err, whether it is filled from memory or
+from the buffer. A read decoded before the response gets err when it is
+filled from memory, because a read from memory waits for the response (see
+`Memory port`_), but it can be filled from a buffer entry without err,
+because the error is not known when the slice takes the line from the entry.
+
 A line leaves the poisoned-line table when the slice decides a Stash or a
-MakeInvalid of it, or when software clears its entry (``POISON_CLEAR``). The
+MakeInvalid of it, or when software clears its entry (``POISON_CLEAR``). This
+holds for every line in the table, whichever error put it there. The
 poisoned mark of a writeback buffer entry that still holds the line is
 cleared at the same time. A read decoded after the Comp of that Stash or
 MakeInvalid, or after the register write, is therefore served normally,
 whether it is filled from memory or from the buffer. A Stash or MakeInvalid
 of a line that did not enter the table (``POISON_FULL``) clears the mark of
-its buffer entry in the same way.
+its buffer entry in the same way. A Stash or MakeInvalid decided before a
+write error of its line does not remove the line, so a MakeInvalid that
+waited for a failed write gets Comp with err and leaves its line in the
+table.
+
+A later memory write of a poisoned line does not remove it from the table,
+even when the write is a new eviction whose B response is OKAY. Memory then
+holds the newest data, but reads of the line still get err until the entry
+is removed as described above.
+
+A read filled from a writeback buffer entry takes its error flag once, before
+the first beat is sent, so both beats of its CompData carry the same flag.
+This also holds when the line leaves the table or the entry loses its mark
+while the beats are sent.
 
 A fenced way stays fenced until software clears its entry (``FENCE_CLEAR``).
 The entry is cleared in the cycle after the write completes, and requests
@@ -2464,8 +2499,9 @@ Poisoned-line table
 ``POISON_ADDR_LO_s_e`` and ``POISON_ADDR_HI_s_e`` hold the byte address of
 the line in entry e, and read as zero while the entry is not in use. A write
 to ``POISON_CLEAR_s`` with ``CLEAR`` set frees entry ``INDEX``. A line
-enters the lowest free entry. With ``ECC_EN`` = 0 the table never gains an
-entry.
+enters the lowest free entry. When a damaged line and a write error enter in
+the same cycle, the order of their two entries is not specified. With
+``ECC_EN`` = 0 only AXI write errors enter the table.
 
 Partition flush controls
 ------------------------
