@@ -2049,10 +2049,10 @@ exist only with ``ECC_EN`` = 1.
        dropped and not logged
      - 10, ``PROTOCOL``
 
-A line enters the poisoned-line table from an AXI write error a few cycles
-after the B response is taken at the port. A read of the line decoded after
-that response gets CompData with err, whether it is filled from memory or
-from the buffer. A read decoded before the response gets err when it is
+A line enters the poisoned-line table from an AXI write error no later than
+7 cycles after the B response is taken at the port. A read of the line
+decoded after that response gets CompData with err, whether it is filled
+from memory or from the buffer. A read decoded before the response gets err when it is
 filled from memory, because a read from memory waits for the response (see
 `Memory port`_), but it can be filled from a buffer entry without err,
 because the error is not known when the slice takes the line from the entry.
@@ -2065,10 +2065,11 @@ cleared at the same time. A read decoded after the Comp of that Stash or
 MakeInvalid, or after the register write, is therefore served normally,
 whether it is filled from memory or from the buffer. A Stash or MakeInvalid
 of a line that did not enter the table (``POISON_FULL``) clears the mark of
-its buffer entry in the same way. A Stash or MakeInvalid decided before a
-write error of its line does not remove the line, so a MakeInvalid that
-waited for a failed write gets Comp with err and leaves its line in the
-table.
+its buffer entry in the same way. A Stash or MakeInvalid removes only a line
+that is in the table when the slice decides it. One decoded before the B
+response of a failed write of its line, or in the 8 cycles after it, can
+therefore leave the line in the table. A MakeInvalid that waited for the
+failed write always leaves it there, and gets Comp with err.
 
 A later memory write of a poisoned line does not remove it from the table,
 even when the write is a new eviction whose B response is OKAY. Memory then
