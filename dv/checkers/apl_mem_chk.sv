@@ -68,7 +68,16 @@ module apl_mem_chk (
     mem_pz_evt_valid_o,
     mem_pz_evt_full_o,
     pz_ins,
-    pz_full
+    pz_full,
+    mem_wfail_valid_q,
+    mem_berr_line_q,
+    mem_fwd,
+    mem_fbeat_valid,
+    mem_fbeat_ready,
+    mem_fbeat,
+    m_axi_bresp,
+    m_axi_bvalid,
+    m_axi_bready
 );
 
   `include "apl_cfg.vh"
@@ -145,6 +154,17 @@ module apl_mem_chk (
   input wire mem_pz_evt_full_o;
   input wire pz_ins;
   input wire pz_full;
+  input wire mem_wfail_valid_q;
+  input wire [LINE_W-1:0] mem_berr_line_q;
+  input wire [NUM_WBB-1:0] mem_fwd;
+  input wire mem_fbeat_valid;
+  input wire mem_fbeat_ready;
+  input wire [FILL_W-1:0] mem_fbeat;
+  input wire [AXI_RESP_W-1:0] m_axi_bresp;
+  input wire m_axi_bvalid;
+  input wire m_axi_bready;
+
+  localparam integer TRK_SPACE = 1 << TRK_W;
 
   wire [WBB_W-1:0] write_wbb = dt_wbb_i[WBF_WBB_LSB+:WBB_W];
   wire [MJK_W-1:0] trk_kind = trk_mjob_i[MJF_KIND_LSB+:MJK_W];
@@ -397,6 +417,41 @@ module apl_mem_chk (
     end
   endgenerate
 
+  // A read deciding this cycle finds at most one forwarding entry of its line. Entries claimed
+  // this cycle are left out of the forwarding flags, so every other entry keeps its line.
+  generate
+    for (genvar first = 0; first < NUM_WBB; first++) begin : g_fwd_decide_first
+      for (genvar second = first + 1; second < NUM_WBB; second++) begin : g_fwd_decide_second
+        a_one_fwd_decide :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(mem_fwd[first] && mem_fwd[second] &&
+              wbb_line[first*LINE_W+:LINE_W] == wbb_line[second*LINE_W+:LINE_W]))
+        else $error("reads deciding now find two entries forwarding line %h",
+                    wbb_line[first*LINE_W+:LINE_W]);
+      end
+    end
+  endgenerate
+
+  // Both forwarded beats of one read carry the same error flag
+  logic [TRK_SPACE-1:0] fbeat0_err;
+  wire fbeat_take = mem_fbeat_valid && mem_fbeat_ready;
+  wire [TRK_W-1:0] fbeat_trk = mem_fbeat[FLF_TRK_LSB+:TRK_W];
+  wire fbeat_beat1 = mem_fbeat[FLF_BEAT_LSB];
+  wire fbeat_err = mem_fbeat[FLF_ERR_LSB];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fbeat0_err <= '0;
+    end else if (fbeat_take && !fbeat_beat1) begin
+      fbeat0_err[fbeat_trk] <= fbeat_err;
+    end
+  end
+
+  a_fwd_same_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fbeat_take && fbeat_beat1 |-> fbeat_err == fbeat0_err[fbeat_trk])
+  else $error("forwarded beats of tracker %0d carry different error flags", fbeat_trk);
+
   // At most one write per line between write address and response
   generate
     for (genvar entry = 0; entry < NUM_PWT; entry++) begin : g_pwt
@@ -422,21 +477,76 @@ module apl_mem_chk (
     end
   endgenerate
 
-  a_pz_grow_by_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(
-      mem_pz_valid_o
-  ) <= $past(
-      $countones(mem_pz_valid_o)
-  ) + 1)
-  else $error("poisoned-line table gained two entries in one cycle");
-
   a_pz_grow_on_insert :
-  assert property (@(posedge clk) disable iff (!rst_n) !pz_ins |=> $countones(
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> $countones(
       mem_pz_valid_o
   ) <= $past(
       $countones(mem_pz_valid_o)
+  ) + $past(
+      32'(pz_ins) + 32'(mem_wfail_valid_q)
   ))
-  else $error("poisoned-line entry made without a poisoned buffer write");
+  else $error("poisoned-line table gained more entries than it was offered");
+
+  // A failed write's line is in the table in the next cycle unless no entry was free or a
+  // removal in the same cycle took the line's old entry
+  function automatic logic pz_holds(logic [NUM_POISON-1:0] valid,
+                                    logic [NUM_POISON*LINE_W-1:0] lines, logic [LINE_W-1:0] line);
+    pz_holds = 1'b0;
+    for (int entry = 0; entry < NUM_POISON; entry++) begin
+      if (valid[entry] && lines[entry*LINE_W+:LINE_W] == line) pz_holds = 1'b1;
+    end
+  endfunction
+
+  a_pz_fail_enters :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_wfail_valid_q && !(&mem_pz_valid_o) && !tp_pz_kill_i && !rg_pz_clear_i |=>
+      pz_holds(mem_pz_valid_o, mem_pz_line_o, $past(mem_berr_line_q)))
+  else $error("line %h of a failed write did not enter the poisoned-line table",
+              $past(mem_berr_line_q));
+
+  // A failed write reaches the table within 6 cycles of its response, so the table holds the line
+  // from the seventh. Failed writes are reported in response order, and at most four wait.
+  localparam integer FAIL_WAIT_LIMIT = 6;
+  localparam integer FAIL_SLOTS = 4;
+  wire b_fail = m_axi_bvalid && m_axi_bready &&
+      (m_axi_bresp == AXI_RESP_SLVERR || m_axi_bresp == AXI_RESP_DECERR);
+  longint unsigned cycle_count;
+  longint unsigned fail_birth[FAIL_SLOTS];
+  int unsigned fail_head;
+  int unsigned fail_tail;
+  wire [31:0] fail_count = fail_tail - fail_head;
+  wire [63:0] fail_wait = cycle_count - fail_birth[fail_head%FAIL_SLOTS];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_count <= 0;
+      fail_head <= 0;
+      fail_tail <= 0;
+    end else begin
+      cycle_count <= cycle_count + 1;
+      if (b_fail) begin
+        fail_birth[fail_tail%FAIL_SLOTS] <= cycle_count;
+        fail_tail <= fail_tail + 1;
+      end
+      if (mem_wfail_valid_q) fail_head <= fail_head + 1;
+    end
+  end
+
+  a_fail_prompt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fail_count != 0 |-> fail_wait <= 64'(FAIL_WAIT_LIMIT))
+  else $error("a failed write waited %0d cycles for its report", $sampled(fail_wait));
+
+  a_fail_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fail_count <= FAIL_SLOTS && !(mem_wfail_valid_q && fail_count == 0))
+  else $error("failed-write reports do not match the failed responses");
+
+  c_pz_fail_full :
+  cover property (@(posedge clk) disable iff (!rst_n) mem_wfail_valid_q && (&mem_pz_valid_o));
+
+  c_pz_fail_with_ins :
+  cover property (@(posedge clk) disable iff (!rst_n) mem_wfail_valid_q && pz_ins);
 
   generate
     for (genvar entry = 0; entry < NUM_POISON; entry++) begin : g_pz_hold

@@ -255,6 +255,8 @@ module apl_mem #(
   wire mem_pz_full;
   wire [LINE_W-1:0] mem_pz_clear_line;
   wire mem_pz_look_hit;
+  wire [LINE_W-1:0] mem_fwd_line;
+  wire mem_pz_fwd_hit;
   wire mem_rd_job_take;
   wire mem_ar_take;
   wire [FILL_W-1:0] mem_rd_fill;
@@ -412,6 +414,7 @@ module apl_mem #(
       .mem_fjob_ready_o (mem_pin_ready),
       .mem_fjob_wbb_i   (mem_pin_wbb),
       .mem_fjob_trk_i   (mem_pin_trk),
+      .mem_fjob_err_i   (mem_pz_fwd_hit),
       .mem_wdone_o      (mem_wdone),
       .mem_wdone_wbb_o  (mem_wdone_wbb),
       .mem_unpin_o      (mem_unpin),
@@ -446,6 +449,7 @@ module apl_mem #(
       .mem_pin_valid_o     (mem_pin_valid),
       .mem_pin_wbb_o       (mem_pin_wbb),
       .mem_pin_trk_o       (mem_pin_trk),
+      .mem_fwd_line_o      (mem_fwd_line),
       .mem_fbeat_valid_i   (mem_fbeat_valid),
       .mem_fbeat_ready_o   (mem_fbeat_ready),
       .mem_fbeat_i         (mem_fbeat),
@@ -494,6 +498,8 @@ module apl_mem #(
       .mem_pz_ins_i        (mem_pz_ins),
       .mem_pz_ins_line_i   (mem_pz_ins_line_q),
       .mem_pz_full_o       (mem_pz_full),
+      .mem_pz_fail_i       (mem_wfail_valid_q),
+      .mem_pz_fail_line_i  (mem_berr_line_q),
       .mem_pz_kill_i       (tp_pz_kill_i && mem_en_q),
       .mem_pz_kill_line_i  (tp_pz_kill_line_i),
       .mem_pz_clear_i      (rg_pz_clear_i && mem_en_q),
@@ -501,6 +507,8 @@ module apl_mem #(
       .mem_pz_clear_line_o (mem_pz_clear_line),
       .mem_pz_look_line_i  (m_axi_araddr[ADDR_W-1:LINE_OFFSET_W]),
       .mem_pz_look_hit_o   (mem_pz_look_hit),
+      .mem_pz_fwd_line_i   (mem_fwd_line),
+      .mem_pz_fwd_hit_o    (mem_pz_fwd_hit),
       .mem_pz_valid_o      (mem_pz_valid_o),
       .mem_pz_line_o       (mem_pz_line_o)
   );
@@ -604,9 +612,11 @@ module apl_mem #(
     end
   end
 
-  // Report every failed write to the trackers in the cycle after it retires
+  // Report every failed write to the trackers and the poisoned-line table in the cycle after it
+  // retires
   // The line register holds through the report cycle, because the next failed write is taken
-  // two cycles after this one at the earliest.
+  // two cycles after this one at the earliest. A read of the line waits for the retirement
+  // and issues two cycles after it at the earliest, so its lookup finds the new entry.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mem_wfail_valid_q <= 1'b0;

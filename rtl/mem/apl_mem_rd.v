@@ -20,6 +20,7 @@ module apl_mem_rd (
     mem_pin_valid_o,
     mem_pin_wbb_o,
     mem_pin_trk_o,
+    mem_fwd_line_o,
     mem_fbeat_valid_i,
     mem_fbeat_ready_o,
     mem_fbeat_i,
@@ -95,6 +96,7 @@ module apl_mem_rd (
   output wire mem_pin_valid_o;
   output wire [WBB_W-1:0] mem_pin_wbb_o;
   output wire [TRK_W-1:0] mem_pin_trk_o;
+  output wire [LINE_W-1:0] mem_fwd_line_o;
   input wire mem_fbeat_valid_i;
   output wire mem_fbeat_ready_o;
   input wire [FILL_W-1:0] mem_fbeat_i;
@@ -293,6 +295,7 @@ module apl_mem_rd (
   assign mem_pin_valid_o = mem_to_fwd;
   assign mem_pin_wbb_o = mem_fwd_wbb;
   assign mem_pin_trk_o = mem_j2_trk_q;
+  assign mem_fwd_line_o = mem_j2_line_q;
 
   // Allocate the lowest free waiter
   assign mem_w_free = ~mem_w_valid_q;

@@ -15,6 +15,7 @@ module apl_mem_wdp (
     mem_fjob_ready_o,
     mem_fjob_wbb_i,
     mem_fjob_trk_i,
+    mem_fjob_err_i,
     mem_wdone_o,
     mem_wdone_wbb_o,
     mem_unpin_o,
@@ -44,7 +45,7 @@ module apl_mem_wdp (
   localparam [BEAT_Q_COUNT_W-1:0] BEAT_Q_FULL = BEAT_Q_DEPTH[BEAT_Q_COUNT_W-1:0];
   localparam [BEAT_Q_COUNT_W-1:0] BEAT_Q_ONE = 1;
   localparam integer FJOB_DEPTH = NUM_WBB;
-  localparam integer FJOB_W = TRK_W + WBB_W;
+  localparam integer FJOB_W = 1 + TRK_W + WBB_W;
   localparam integer WORDER_COUNT_W = $clog2(NUM_WBB + 1);
   localparam integer FJOB_COUNT_W = $clog2(FJOB_DEPTH + 1);
 
@@ -72,6 +73,7 @@ module apl_mem_wdp (
   output wire mem_fjob_ready_o;
   input wire [WBB_W-1:0] mem_fjob_wbb_i;
   input wire [TRK_W-1:0] mem_fjob_trk_i;
+  input wire mem_fjob_err_i;
 
   // Entry events
   output wire mem_wdone_o;
@@ -101,6 +103,7 @@ module apl_mem_wdp (
   reg [TRK_W-1:0] mem_rd1_trk_q;
   reg mem_rd1_beat_q;
   reg mem_rd1_err_q;
+  reg mem_f_err_q;
 
   wire mem_worder_valid;
   wire [WBB_W-1:0] mem_worder_wbb;
@@ -108,6 +111,8 @@ module apl_mem_wdp (
   wire [FJOB_W-1:0] mem_fjob;
   wire [WBB_W-1:0] mem_f_wbb;
   wire [TRK_W-1:0] mem_f_trk;
+  wire mem_f_table_err;
+  wire mem_f_err;
   wire mem_w_req;
   wire mem_f_req;
   wire [1:0] mem_rd_grant;
@@ -173,7 +178,7 @@ module apl_mem_wdp (
       .rst_n      (rst_n),
       .in_valid_i (mem_fjob_valid_i),
       .in_ready_o (mem_fjob_ready_o),
-      .in_data_i  ({mem_fjob_trk_i, mem_fjob_wbb_i}),
+      .in_data_i  ({mem_fjob_err_i, mem_fjob_trk_i, mem_fjob_wbb_i}),
       .out_valid_o(mem_fjob_valid),
       .out_ready_i(mem_f_rd && mem_f_beat_q),
       .out_data_o (mem_fjob),
@@ -182,6 +187,12 @@ module apl_mem_wdp (
 
   assign mem_f_wbb = mem_fjob[0+:WBB_W];
   assign mem_f_trk = mem_fjob[WBB_W+:TRK_W];
+  assign mem_f_table_err = mem_fjob[WBB_W+TRK_W];
+
+  // Take the error flag of a forward once, at its beat 0 read, and give beat 1 the same flag
+  // The entry is whole by then, so only a removal from the poisoned-line table can change its
+  // mark, and that must not split the flags of one line.
+  assign mem_f_err = mem_f_beat_q ? mem_f_err_q : (mem_f_table_err || mem_poison_i[mem_f_wbb]);
 
   // Read a write beat once it is in, and forward only whole lines
   assign mem_w_req = mem_worder_valid &&
@@ -249,6 +260,7 @@ module apl_mem_wdp (
       mem_rd1_trk_q   <= {TRK_W{1'b0}};
       mem_rd1_beat_q  <= 1'b0;
       mem_rd1_err_q   <= 1'b0;
+      mem_f_err_q     <= 1'b0;
     end else begin
       mem_rd1_valid_q <= mem_ram_re;
       if (mem_ram_re) begin
@@ -256,7 +268,10 @@ module apl_mem_wdp (
         mem_rd1_wbb_q  <= mem_w_rd ? mem_worder_wbb : mem_f_wbb;
         mem_rd1_trk_q  <= mem_f_trk;
         mem_rd1_beat_q <= mem_w_rd ? mem_w_beat_q : mem_f_beat_q;
-        mem_rd1_err_q  <= mem_poison_i[mem_f_wbb];
+        mem_rd1_err_q  <= mem_f_err;
+      end
+      if (mem_f_rd && !mem_f_beat_q) begin
+        mem_f_err_q <= mem_f_err;
       end
     end
   end

@@ -88,6 +88,12 @@ class ReadJob:
         self.ar_resp = None
         self.poisoned = False
         self.beats = 0
+        # A forward takes its error flag once: the table part when it decides, two cycles
+        # after it is accepted, and the entry's mark at its first buffer read, which falls
+        # between the decision and beat 0 leaving the port
+        self.table_hit = None
+        self.marks = set()
+        self.first_err = None
 
 
 class FlushJob:
@@ -156,6 +162,7 @@ class MemModel:
         self.poison_slots = [None] * NUM_POISON
         self.poison_events = []
         self.poison_pending = []
+        self.poison_failed = []
         self.poison_kills = {}
 
     def fail(self, cycle, text):
@@ -352,14 +359,33 @@ class MemModel:
         # The insert reaches the table in the cycle after the buffer write
         self.poison_pending.append({"cycle": cycle + 1, "line": line})
 
-    def _poison_enter(self, cycle, line):
+    def _free_slots(self, cycle):
+        # Entries free before this cycle's removals and not taken by an insert of this cycle
+        return [index for index, value in enumerate(self.poison_table(cycle))
+                if value is None and not (self.poison_slots[index] or {}).get("from") == cycle + 1]
+
+    def _poison_fail_enter(self, cycle, line):
+        # A failed write's line enters in the cycle of its failed-write report, ahead of a
+        # poisoned buffer line of the same cycle. A removal in that cycle does not drop it, and
+        # no poisoned-line report is made.
+        if line in self.poison_table(cycle):
+            self.stats["poison_fail_present"] += 1
+            return
+        free = self._free_slots(cycle)
+        if not free:
+            self.stats["poison_fail_full"] += 1
+            return
+        self.poison_slots[free[0]] = {"line": line, "from": cycle + 1, "until": None}
+        self.stats["poison_fail_entries"] += 1
+
+    def _poison_enter(self, cycle, line, failed=()):
         # The table takes the line a cycle after the insert reaches it, into the lowest entry
         # free in the insert's cycle, and reports it in the same cycle. A removal of the line
         # in the insert's cycle drops it, but the report still stands.
         table = self.poison_table(cycle)
         full = False
-        if line not in table:
-            free = [index for index, value in enumerate(table) if value is None]
+        if line not in table and line not in failed:
+            free = self._free_slots(cycle)
             if not free:
                 full = True
                 self.stats["poison_full"] += 1
@@ -396,8 +422,14 @@ class MemModel:
         self._poison_drop(cycle, index)
 
     def poison_check(self, cycle, evt_valid, evt_full, evt_line, valid, lines):
+        failed = list(self.poison_failed)
+        self.poison_failed = []
+        for line in failed:
+            self._poison_fail_enter(cycle, line)
         for insert in [insert for insert in self.poison_pending if insert["cycle"] == cycle]:
-            self._poison_enter(cycle, insert["line"])
+            if failed:
+                self.stats["poison_fail_with_insert"] += 1
+            self._poison_enter(cycle, insert["line"], failed)
         self.poison_pending = [insert for insert in self.poison_pending if insert["cycle"] > cycle]
         self.poison_kills.pop(cycle, None)
         due = [event for event in self.poison_events if event["cycle"] == cycle]
@@ -413,12 +445,34 @@ class MemModel:
                 self.fail(cycle, f"poisoned-line report full {evt_full} line {evt_line:#x}, expected full "
                                  f"{int(due[0]['full'])} line {due[0]['line']:#x}")
             self.stats["poison_reports"] += 1
+        self._sample_forwards(cycle)
         for index, line in enumerate(self.poison_table(cycle)):
             shown = (valid >> index) & 1
             if shown != (line is not None):
                 self.fail(cycle, f"poisoned-line entry {index} valid {shown}, expected {int(line is not None)}")
             elif line is not None and lines[index] != line:
                 self.fail(cycle, f"poisoned-line entry {index} holds {lines[index]:#x}, expected {line:#x}")
+
+    def _sample_forwards(self, cycle):
+        for job in self.reads.values():
+            if job.forward is None or job.path == "ar" or job.beats > 0:
+                continue
+            if cycle == job.accept_cycle + FORWARD_DECIDE_WINDOW:
+                job.table_hit = self.poison_valid(cycle, job.line)
+            if cycle >= job.accept_cycle + FORWARD_DECIDE_WINDOW:
+                job.marks.add(job.forward.poison)
+
+    def _forward_err(self, cycle, job, beat, err):
+        # Beat 1 repeats beat 0. Beat 0 is exact unless the entry's mark changed while the
+        # forward could have taken it.
+        if beat == 1:
+            return job.first_err
+        self._sample_forwards(cycle)
+        allowed = {bool(job.table_hit) or mark for mark in job.marks} or {False}
+        if len(allowed) > 1:
+            self.stats["forward_flag_either"] += 1
+            return bool(err)
+        return allowed.pop()
 
     def r_last(self, cycle, trk, responses):
         job = self.reads.get(trk)
@@ -442,7 +496,11 @@ class MemModel:
                 self.fail(cycle, f"line {job.line:#x} filled without an AXI read, but no entry forwards it")
             self.stats["forwards"] += 1
         if job.path == "fwd":
-            expect_err = job.forward.poison if job.forward is not None else False
+            expect_err = self._forward_err(cycle, job, beat, err) if job.forward is not None else False
+            if beat == 0:
+                job.first_err = bool(err)
+            if expect_err:
+                self.stats["poisoned_forwards"] += 1
         else:
             responses = job.ar_resp or [AXI_RESP_OKAY] * BEATS
             expect_err = is_error(responses[beat]) or job.poisoned
@@ -549,6 +607,7 @@ class MemModel:
             if item["line"] == line and item["from"] < cycle:
                 self.expected_failures.remove(item)
                 self.stats["write_failures"] += 1
+                self.poison_failed.append(line)
                 return
         self.fail(cycle, f"unexpected failed-write report for line {line:#x}")
 
@@ -574,4 +633,5 @@ class MemModel:
                 self.freed_expected.remove(item)
 
     def idle(self):
-        return not self.reads and not self.flushes and not self.poison_pending and not self.poison_events
+        return (not self.reads and not self.flushes and not self.poison_pending and not self.poison_events
+                and not self.poison_failed)

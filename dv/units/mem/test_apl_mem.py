@@ -3,7 +3,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import ReadOnly, SimTimeoutError, with_timeout
+from cocotb.triggers import ReadOnly, RisingEdge, SimTimeoutError, with_timeout
 
 from mem_env import CLOCK_NS, P, Knobs, MemEnv, Traffic, pack_mjob
 from mem_model import AXI_RESP_DECERR, AXI_RESP_OKAY, AXI_RESP_SLVERR, NUM_POISON, NUM_PWT, NUM_WBB
@@ -919,3 +919,263 @@ async def test_tracker_cancel(dut):
         assert env.model.stats["cancels_taken_trk"] > 0 and env.model.stats["cancels_taken_ev"] > 0
 
     await env.run(body(), 80000)
+
+
+async def wait_failed_write(env, write):
+    """Wait until the port has reported a write as failed"""
+    await env.wait_b(write)
+    await env.until(lambda: not any(item["line"] == write.line for item in env.model.expected_failures), 100,
+                    f"the failed-write report of {write}")
+    await env.cycles(2)
+
+
+@cocotb.test()
+async def test_write_error_poisons(dut):
+    """A failed write puts its line in the poisoned-line table, and reads of it fail until it is removed"""
+    env = await start_env(dut, 73, Knobs(b_latency=(20, 30)))
+    forced = env.shim.write_resp
+    held = env.shim.hold_lines
+    stats = env.model.stats
+
+    def poisoned(line):
+        return env.model.poison_valid(env.cycle, line)
+
+    async def body():
+        lines = env.new_lines(NUM_POISON + 4)
+
+        # Forwarded before the response, then failed: later forwards and memory reads get err
+        line = lines[0]
+        env.log.info("step: forward before and after a SLVERR response of line %#x", line)
+        forced[line] = [AXI_RESP_SLVERR]
+        held.add(line)
+        first = await env.write_line(line)
+        await wait_write_data_taken(env, first)
+        job = await env.read(line)
+        assert job.path == "fwd" and not job.first_err, "a forward before the response must not fail"
+        held.discard(line)
+        await wait_failed_write(env, first)
+        assert poisoned(line), "the failed write's line is not in the table"
+        job = await env.read(line)
+        assert job.path == "fwd" and job.first_err, "a forward after the write error must fail"
+        await reuse_entry(env, first)
+        job = await env.read(line)
+        assert job.path == "ar" and job.poisoned, "a memory read after the write error must fail"
+
+        # A new eviction whose write succeeds leaves the line poisoned
+        env.log.info("step: rewrite line %#x with an OKAY response", line)
+        second = await env.write_line(line)
+        await env.wait_b(second)
+        assert second.b_resp == AXI_RESP_OKAY
+        job = await env.read(line)
+        assert job.path == "fwd" and job.first_err, "a later good write must not clear the poison"
+        await reuse_entry(env, second)
+        job = await env.read(line)
+        assert job.path == "ar" and job.poisoned
+
+        # A Stash or MakeInvalid removes it as for any poisoned line
+        env.log.info("step: remove line %#x by line", line)
+        await env.kill_poison(line)
+        assert not poisoned(line)
+        job = await env.read(line)
+        assert job.path == "ar" and not job.poisoned
+
+        # DECERR, removed by index, while the entry still forwards
+        line = lines[1]
+        env.log.info("step: DECERR on line %#x, removed by index", line)
+        forced[line] = [AXI_RESP_DECERR]
+        write = await env.write_line(line)
+        await wait_failed_write(env, write)
+        index = env.model.poison_table(env.cycle).index(line)
+        await env.clear_poison(index)
+        job = await env.read(line)
+        assert job.path == "fwd" and not job.first_err, "a forward after the clear must succeed"
+
+        # A write error while the table is full leaves the line out
+        env.log.info("step: write error with the table full")
+        for filler in lines[2 : NUM_POISON + 2]:
+            await env.write_line(filler, poison=(True, False))
+        await env.settle()
+        assert all(entry is not None for entry in env.model.poison_table(env.cycle)), "the table is not full"
+        line = lines[NUM_POISON + 2]
+        forced[line] = [AXI_RESP_SLVERR]
+        write = await env.write_line(line)
+        await wait_failed_write(env, write)
+        assert stats["poison_fail_full"] == 1 and not poisoned(line)
+        job = await env.read(line)
+        assert job.path == "fwd" and not job.first_err
+        await reuse_entry(env, write)
+        job = await env.read(line)
+        assert job.path == "ar" and not job.poisoned
+        await env.settle()
+        env.log.info("failed-write entries %d, full %d, poisoned forwards %d, poisoned reads %d",
+                     stats["poison_fail_entries"], stats["poison_fail_full"], stats["poisoned_forwards"],
+                     stats["poisoned_reads"])
+
+    await env.run(body(), 30000)
+
+
+@cocotb.test()
+async def test_write_error_beside_poisoned_write(dut):
+    """A failed write and a poisoned buffer write enter the table in one cycle, into two entries"""
+    env = await start_env(dut, 79, Knobs(b_latency=(1, 1)))
+    forced = env.shim.write_resp
+    held = env.shim.hold_lines
+    stats = env.model.stats
+    both = []
+
+    async def body():
+        for offset in range(-4, 5):
+            failed_line, poisoned_line = env.new_lines(2)
+            forced[failed_line] = [AXI_RESP_SLVERR]
+            held.add(failed_line)
+            failed = await env.write_line(failed_line)
+            await wait_write_data_taken(env, failed)
+            poisoned = await env.claim(poisoned_line)
+            before = stats["poison_fail_with_insert"]
+
+            # Release the response and write the poisoned beat at a chosen distance
+            start = env.cycle + 4
+            env.at(start, lambda line=failed_line: held.discard(line))
+            env.at(start + offset, lambda write=poisoned: env.push_data(write, env.random_line(), (False, True)))
+            await wait_failed_write(env, failed)
+            await env.settle()
+            table = env.model.poison_table(env.cycle)
+            assert failed_line in table and poisoned_line in table, "one of the two lines did not enter"
+            same = stats["poison_fail_with_insert"] > before
+            both.append(same)
+            env.log.info("poisoned write %+d cycles from the release: %s", offset,
+                         "same cycle" if same else "different cycles")
+            for line in (failed_line, poisoned_line):
+                await env.kill_poison(line)
+        assert any(both), "no offset put both lines into the table in one cycle"
+
+    await env.run(body(), 30000)
+
+
+async def steer_second_entry(env, first, higher):
+    """Claim spare lines until the offered entry lies above or below a write's entry"""
+    held = []
+    while True:
+        await env.cycles(2)
+        await ReadOnly()
+        offered = int(env.dut.mem_wbb_free_id_o.value)
+        if offered != first.entry and (offered > first.entry) == higher:
+            return held
+        if not int(env.dut.mem_wbb_free_o.value):
+            raise AssertionError("no entry offered while steering the second write")
+        (spare,) = env.new_lines(1)
+        held.append(await env.claim(spare))
+
+
+@cocotb.test()
+async def test_evicted_twice_pending(dut):
+    """A line evicted twice while the first write waits is forwarded from the second entry only"""
+    env = await start_env(dut, 83, Knobs(b_latency=(20, 30)))
+    held = env.shim.hold_lines
+
+    async def body():
+        for higher in (True, False):
+            for stage in ("data", "w", "b"):
+                await env.reset(3)
+                (line,) = env.new_lines(1)
+                held.add(line)
+                starters = [await env.claim(dummy) for dummy in env.new_lines(4)]
+                first = await env.claim(line)
+                for starter in starters:
+                    await env.cancel(starter)
+                if stage != "data":
+                    await env.write_data(first, env.random_line())
+                if stage == "b":
+                    await wait_write_data_taken(env, first)
+                spares = await steer_second_entry(env, first, higher)
+                second = await env.claim(line)
+                if stage == "data":
+                    await env.write_data(first, env.random_line())
+                await env.write_data(second, env.random_line())
+                assert first.data != second.data
+                env.log.info("second eviction with the first at %s: entries %d then %d", stage, first.entry,
+                             second.entry)
+
+                # Read while both entries hold the line and neither is reused
+                job = await env.read(line)
+                assert job.path == "fwd" and job.source is second, "the older entry answered"
+                assert env.model.entries.get(first.entry) is first, "the older entry was reused"
+                held.discard(line)
+                for spare in spares:
+                    await env.cancel(spare)
+                await env.settle()
+
+    await env.run(body(), 30000)
+
+
+async def watch_forward_reads(env, reads, removals):
+    """Record the cycle of every buffer read for a forward, with its beat, and of every removal"""
+    dut = env.dut
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.u_wdp.mem_f_rd.value):
+            reads.append((env.cycle, int(dut.u_wdp.mem_f_beat_q.value)))
+        if int(dut.rg_pz_clear_i.value) or int(dut.tp_pz_kill_i.value):
+            removals.append(env.cycle)
+
+
+@cocotb.test()
+async def test_forward_flag_clear_each_beat(dut):
+    """A removal that lands at either buffer read of a poisoned forward leaves both beats with one flag"""
+    env = await start_env(dut, 89, Knobs(b_latency=(20, 30)))
+    stats = env.model.stats
+    reads = []
+    removals = []
+    cocotb.start_soon(watch_forward_reads(env, reads, removals))
+    hits = {"table": set(), "mark": set()}
+
+    async def one_case(kind, offset):
+        (line,) = env.new_lines(1)
+        await env.write_line(line, poison=(True, True))
+        await env.settle()
+        if kind == "table":
+            index = env.model.poison_table(env.cycle).index(line)
+            removal = ("clear", index)
+        else:
+            assert line not in env.model.poison_table(env.cycle)
+            removal = ("kill", line)
+
+        # Queue the read, and the removal at a distance from it
+        steps = {}
+        start = env.cycle + 2
+        env.at(start, lambda: steps.update(job=env.push_job(P.MJK_READ, line)))
+        env.at(start + offset, lambda: env.pz_q.append(removal))
+        await env.until(lambda: "job" in steps and "model" in steps["job"], 100, "the read")
+        job = steps["job"]["model"]
+        accept = steps["job"]["accept"]
+        await env.until(lambda: job.beats == 2 and any(cycle > start for cycle in removals), 200,
+                        "the forward and the removal")
+        assert job.path == "fwd"
+
+        # A removal changes the mark that the buffer reads after its cycle see
+        removed = min(cycle for cycle in removals if cycle > start)
+        beat_reads = [cycle for cycle, beat in reads if accept < cycle <= accept + 40]
+        between = len(beat_reads) >= 2 and beat_reads[0] <= removed < beat_reads[1]
+        if between:
+            hits[kind].add(offset)
+        env.log.info("%s removal in cycle %+d from the read (buffer reads %s): flag %d on both beats%s", kind,
+                     removed - accept, [cycle - accept for cycle in beat_reads[:2]], job.first_err,
+                     ", between the two reads" if between else "")
+        await env.settle()
+
+    async def body():
+        for offset in range(0, 9):
+            await one_case("table", offset)
+
+        # Fill the table, so later poisoned lines carry only their entries' marks
+        for filler in env.new_lines(NUM_POISON):
+            await env.write_line(filler, poison=(True, False))
+        await env.settle()
+        for offset in range(0, 9):
+            await one_case("mark", offset)
+        env.log.info("removals between the two buffer reads: %s; forwards with either flag allowed: %d",
+                     {kind: sorted(value) for kind, value in hits.items()}, stats["forward_flag_either"])
+        assert hits["table"] and hits["mark"], "no removal landed between the two buffer reads"
+
+    await env.run(body(), 40000)
