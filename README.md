@@ -51,7 +51,7 @@ The features below are in the RTL, and `make test` exercises each of them.
 * Line stash (`apl_stash`): a Stash pulls the producer's line, invalidates every private copy, writes the line dirty into the target's ways (in place on a hit inside them, moved on a hit outside them, allocated through the normal miss flow on a miss) and offers it to the target, which may accept or decline.
 * Eight data banks behind one 32-byte read path and two 32-byte write paths, with SECDED on every 64-bit word.
 * An AXI4 master per slice with ARID per tracker and AWID per writeback entry, out-of-order reads, a 16-entry writeback buffer that forwards to later reads of the line, and a 32-entry pending-write table.
-* SECDED on directory ways, with a 4-entry fence table for ways with double-bit errors, and an 8-entry poisoned-line table for double-bit errors in lines written to memory.
+* SECDED on directory ways, with a 4-entry fence table for ways with double-bit errors, and an 8-entry poisoned-line table for double-bit errors in lines written to memory and for lines whose memory write failed.
 * A partition flush walk per slice, started over APB, that cleans or flushes the lines of one partition or of chosen ways alongside requests, using trackers by the same rules as requests.
 * One APB4 register block with identification, configuration, the hart-to-partition map, the tracker quotas, a per-slice error log that drives `irq_o`, error injection into the next directory or data write, fence and poisoned-line clearing, partition flush controls, and per-slice, per-partition hit, miss and occupancy counters. Software sees the block through the register header `sw/apl_llc_regs.h`, from which the testbench also reads its offsets.
 * Build options `STASH_EN`, `ECC_EN` and `QUOTA_EN` (default 1). CI lints and tests the default build and the build with all three at 0.
@@ -93,7 +93,7 @@ Each figure below names the make target that measured it. Tests run two slices o
 | Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.04 / 15.02 cycles = 1.002 | `make test` (`test_isolation.test_isolation`) |
 | Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads over 8 grids | `make test` (`test_stash_grid.test_stash_grid`) |
 
-Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above come from the `make test` run of `.ci/run` on the present RTL, which passed 302 tests, skipped 10 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed 2 known failures. `make test` also runs the placement check of the reference model on hand-made placements before the suites. `.ci/run` on a clean clone with an empty HOME took 1,252 s on this 8-core machine, against an aim of half an hour for the six CI targets, The commits after that run change the text of the README, the test plan and the reasons of the coverage shortfalls in `dv/known_failures.txt`, and move the shared setup of the two write error tests behind the memory port's waiters into one helper, after which both tests were run again on both builds and passed.
+Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above come from the `make test` run of `.ci/run` on the present RTL, which passed 302 tests, skipped 10 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed 2 known failures. `make test` also runs the placement check of the reference model on hand-made placements before the suites. `.ci/run` on a clean clone with an empty HOME took 1,252 s on this 8-core machine, against an aim of half an hour for the six CI targets, The commits after that run change the text of the README, the test plan and the reasons of the coverage shortfalls in `dv/known_failures.txt`, and move the shared setup of the two write error tests behind the memory port's waiters into one helper, after which both tests were run again on both builds and passed. The memory port changes that followed (a failed write puts its line in the poisoned-line table, and a forward takes one error flag for both beats) were run with the `mem` unit suite (23 passed), `test_errors`, `test_integrity`, `test_evictions` and `test_reset` on both builds (all passed, with the 8 ECC tests of the reduced build skipped), the three mutation rows of the memory port (all killed) and `make lint`, but not with the whole of `make test`, `make coverage`, `make formal` or `make synth`. `test_random_faults` fails on both builds after them, as listed below.
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
@@ -147,7 +147,7 @@ Missed targets, each after three attempts, with its best figure:
 * Coverage shortfalls of single builds and slices (`make coverage`), against 90% for each. Every merged figure meets the target.
   * Branches of the shared pieces in `rtl/common`: 85.7% in the reduced build and 85.0% in slice 1 (95.2% in the default build and 95.0% in slice 0). The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, takes its RAM path only in slice 0 of the default build, which the coverage run first showed after `test_flush.test_walks_stashes_quotas` joined the flush suite. The default-build and slice 0 lines stay in `dv/known_failures.txt` until more runs show that the path is taken every time. `test_evictions.test_dat_in_burst` sends bursts of WriteData, SnpRespData and Stash data into one slice at one flit a cycle, with the slice's outputs held back, and the buffer never held more than two flits in any of its rounds, because the slice takes a DAT in flit every cycle. The FIFO unit suite takes the RAM path, which brings the merged figure to 100%.
   * Branches of `apl_regs` in the reduced build: 80.0%. Error injection, fence clearing, the read-out of fenced ways and poisoned lines and the ECC error records are built without ECC but cannot be reached, which accounts for 15 of the 16 missed branches, and no reduced suite clears a poisoned-line entry in the way that the last one needs.
-* Timing with ideal clocks and wires by fan-out, after two attempts at these paths: the full design misses 480 MHz by 202.9 ps (`make synth`), with more than 500 endpoints negative in that view, and the slice run at the test size by 155.3 ps (`make synth-units`, `apl_slice`), where `apl_tagpipe` alone misses by 64.5 ps and `apl_mem` alone by 4.3 ps. In the full design the worst paths run from the partition counts of the tracker allocation to its grant wait, count and reservation registers (-202.9 ps to -106.9 ps), from the S4 operation register of the tag pipeline (a writeback buffer claim) to the buffer's free-entry pick (`mem_free_id_q` in `apl_mem_wbb`, -161.0 ps), from the write-data forwarding job queue of the memory port to the buffer's free and freed flags (-152.2 ps), and from the S4 operation register to the tracker CAM's tail and the eviction unit's state (-137.9 ps and -135.6 ps). The layout estimate and the corner timing meet the clock in every run, and the routed slice meets it at both corners (`make pnr`). The buffer's and the pending-write table's next offers are selected by the late claim, the poisoned-line insert is staged by a cycle and the quota is registered at the slice boundary, which took the quota port and the poisoned-line insert off the list. These figures are the best reached and stand as the final miss of this release.
+* Timing with ideal clocks and wires by fan-out, after two attempts at these paths: the full design misses 480 MHz by 202.9 ps (`make synth`), with more than 500 endpoints negative in that view, and the slice run at the test size by 155.3 ps (`make synth-units`, `apl_slice`), where `apl_tagpipe` alone misses by 64.5 ps and `apl_mem` alone by 4.3 ps. In the full design the worst paths run from the partition counts of the tracker allocation to its grant wait, count and reservation registers (-202.9 ps to -106.9 ps), from the S4 operation register of the tag pipeline (a writeback buffer claim) to the buffer's free-entry pick (`mem_free_id_q` in `apl_mem_wbb`, -161.0 ps), from the write-data forwarding job queue of the memory port to the buffer's free and freed flags (-152.2 ps), and from the S4 operation register to the tracker CAM's tail and the eviction unit's state (-137.9 ps and -135.6 ps). The layout estimate and the corner timing meet the clock in every run, and the routed slice meets it at both corners (`make pnr`). The buffer's and the pending-write table's next offers are selected by the late claim, the poisoned-line insert is staged by a cycle and the quota is registered at the slice boundary, which took the quota port and the poisoned-line insert off the list. These figures are the best reached and stand as the final miss of this release. After the later memory port changes (failed writes in the poisoned-line table, one error flag per forward), `make synth-unit UNIT=apl_mem` meets the clock in that view by 53.8 ps, with the claim to `mem_free_id_q` at +56.3 ps (+74.4 ps on the earlier RTL in the same run type) and the forwarding job queue to the free flags at +100.3 ps (-4.3 ps before). The buffer control itself did not change, so the shift of the claim path is a difference in how synthesis built it. The full design and the other units were not synthesized again.
 
 The hit target is met on the present RTL (91.5% and 91.0%) by a small margin. In `test_perf.test_hit_throughput` slice 0 measured between 89.3% and 92.3% on recent RTL states (89.3% with the AR cut described above, which does not touch hits).
 
@@ -159,6 +159,10 @@ The table below repeats the three `test_perf` figures on two more seeds (`APL_PE
 | 1 | 91.3%, 90.7% | 89.5%, 89.5% | 76.8%, 76.7% |
 | 2 | 91.8%, 91.1% | 89.1%, 89.6% | 76.9%, 76.8% |
 
+Failing tests:
+
+* `test_random_faults.test_random_faults`, cases `fault_a`, `fault_b` and `fault_e`, on both builds (listed in `dv/known_failures.txt`). Each case reads a line after memory answered a write of it with SLVERR, gets CompData with err as the specification now requires, and the reference model, which does not yet put such lines in the poisoned-line table, expected data. In `fault_a` on the default build, line 0x1f4c0a of slice 0 had a failed write before the ReadUnique that failed. The other cases were not traced line by line. The three cases passed on the default build before the change (the reduced build was not run on that RTL).
+
 Weaknesses found and not yet mended:
 
 * The one-holder proof (`make formal`, `trk_holder`) is a full proof at 8 trackers, but assumes that a victim is never a held line or another tracker's victim. That relation is checked on the trackers and the tag pipeline together only to 16 cycles from reset (`trk_victim`), at 8 trackers and 8 sets of 4 ways, and without walk operations or ECC. An unbounded proof of it by PDR was stopped after 9 minutes without a result, and k-induction would need helper properties that tie the directory, its write queue and the rows and busy ways in flight to the CAM entries, which are not written yet. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`). The tracker proof reads internal state of `apl_trk` through helper properties, which must follow changes to the trackers (see [Test plan](doc/test_plan.rst), Formal).
@@ -169,7 +173,10 @@ Weaknesses found and not yet mended:
 * A read of a clean line without holders whose last memory write went through a writeback buffer entry that no later write has used may be a hit or a miss filled from that entry, and the ports do not tell which. The model then widens the line's ways, and the counter check accepts either outcome for that read and either partition for the line. The slice does fill such misses from the buffer after the write's response (a flushed line read after the walk and its write responses made no AXI read, and the MISS counter counted a miss). The specification (Memory port) allows this until a later write takes the entry, which the ports show only as a later AW with the same AWID.
 * After a flush walk, the model takes a clean line without holders as invalid only if the line was placed before the walk started and its stored partition is the walk's. Other such lines stay S{} in the model until a later read settles them, or stay unsettled as above.
 * A clean's write wait and a read's memory job share the memory port's 8 waiters. While every waiter holds a wait for slow writes of other lines, reads and waits of lines with nothing pending queue behind them (about 3,800 cycles in `test_errors.test_own_write_error_behind_waiters`, whose writes take 8,000 cycles). This is a performance limit, not a hang, because the waits end with the writes' responses.
-* A read forwarded from a poisoned writeback buffer entry samples the poison mark at each beat's buffer read, so a POISON_CLEAR that lands between the two reads gives the error flag on beat 0 alone, where the specification gives it on both beats. The requester treats either flag as a failed read.
+* A memory write answered with SLVERR or DECERR while the poisoned-line table is full is logged, but its line does not enter the table, so a later read of the line from memory gets the older data without err. The specification names this case an uncontained error.
+* A line stays in the poisoned-line table after a later write of it succeeds, so its reads fail until a Stash, a MakeInvalid or `POISON_CLEAR` removes it, although memory then holds the newest data.
+* A read decoded after a failed write's B response gets err because its forwarding decision in the memory port comes at least 6 cycles after its decode (tag pipeline stages S0 to S4, then 2 job stages), while the failed line is in the table from at most 7 cycles after the response, so a read decoded in the cycle after the response still finds it. The memory port checker bounds the second figure (`a_fail_prompt`, 6 cycles to the report). The first was read from the RTL and has no assertion, so a shorter path from decode to the memory port would break the rule without a local failure.
+* The memory port unit bench takes the cycle in which a failed write's line enters the poisoned-line table from the port's own failed-write report, so only the bound of `a_fail_prompt` and the report deadline of the bench (12 cycles) check that timing. For a forward, the bench cannot see the cycle of the first buffer read, so it accepts either flag on beat 0 when the entry's mark changed between the forwarding decision and beat 0, and checks only that beat 1 repeats it.
 * A failed write is reported to the trackers one cycle after its response. A clean whose Comp is loaded in that cycle misses the report, which is correct, because that clean cannot have waited for the write (its Comp needs its write wait to end first), and the tracker checker (`a_clean_write_error`) checks only a Comp loaded after the cycle of the report, for a clean that had started before it.
 * `test_random.test_random_placement` needs at least 10 victims matched to the request that evicted them, as a guard that the check applied. On the reduced build, seed 5036 matched 7 (other seeds 11 to 25), so a change of that test's seed or traffic can trip the guard without any fault.
 * While a walk of a partition runs, and for 64 cycles after it reports DONE, the reference model lets that partition's requests be refused up to 8 trackers below its quota, because each walk operation holds a tracker against the partition. Its check that no request is refused below quota therefore cannot fail there for a quota of 8 or less.
