@@ -7,6 +7,10 @@ from . import flits
 from .hart import E, I, M, S
 from .model import ACTIVE, CLEANS, DONE, HELD, O, PRESUMED_REFUSED, QUEUED, READS, REFUSED, Txn, fmt_state
 from .params import P
+from .reg_header import load
+
+H = load()
+FENCE_ENTRIES = H["APL_FENCE_ENTRIES"]
 
 # Cycles after its decode by which a clean with nothing ahead on its line has
 # surely been served, so a write outstanding past them is one it waited for
@@ -93,6 +97,8 @@ class RegModel:
         self.misses = [[0] * P.NUM_PARTS for _ in range(num)]
         self.events = [[] for _ in range(num)]
         self.fenced = [collections.defaultdict(set) for _ in range(num)]
+        # Set and way held by each fence table entry, None while free
+        self.fence_slots = [[None] * FENCE_ENTRIES for _ in range(num)]
         self.lost = set()
         self.lost_holders = set()
         self.poisoned = set()
@@ -282,6 +288,9 @@ class RegModel:
     def fence(self, slice_index, set_index, way, line=None):
         """A directory way that the test damaged; its line is lost to the home"""
         self.fenced[slice_index][set_index].add(way)
+        slots = self.fence_slots[slice_index]
+        if (set_index, way) not in slots and None in slots:
+            slots[slots.index(None)] = (set_index, way)
         self.model.placement.damaged(slice_index, set_index)
         if line is not None:
             self.lose(line)
@@ -292,6 +301,42 @@ class RegModel:
             ways.discard(way)
             if not ways:
                 del self.fenced[slice_index][set_index]
+        slots = self.fence_slots[slice_index]
+        if (set_index, way) in slots:
+            slots[slots.index((set_index, way))] = None
+
+    def clear_fence_entry(self, slice_index, entry):
+        """A FENCE_CLEAR write of one entry, in use or not"""
+        held = self.fence_slots[slice_index][entry]
+        if held is not None:
+            self.unfence(slice_index, *held)
+
+    def fence_table(self, slice_index):
+        """Entries in use as FENCE_ENTRY shows them: entry to (set, way, valid)"""
+        return {entry: (held[0], held[1], 1) for entry, held in enumerate(self.fence_slots[slice_index])
+                if held is not None}
+
+    def damage_row(self, slice_index, set_index, lines, syndrome_value):
+        """One read of a row that finds double-bit errors in the ways of lines (way to line or None)
+
+        Ways not fenced yet take the lowest free entries in ascending way order,
+        and the rest are written invalid unfenced. Every damaged way is one log
+        event, noted in way order, so the first event kept is the lowest way.
+        Returns the kind noted for each way.
+        """
+        slots = self.fence_slots[slice_index]
+        kinds = {}
+        for way in sorted(lines):
+            if (set_index, way) in slots or None in slots:
+                self.fence(slice_index, set_index, way)
+                kinds[way] = DIR_UE
+            else:
+                self.model.placement.damaged(slice_index, set_index)
+                kinds[way] = DIR_UE_UNFENCED
+            if lines[way] is not None:
+                self.lose(lines[way])
+            self.note_event(slice_index, kinds[way], set_index=set_index, way=way, syndrome_value=syndrome_value)
+        return kinds
 
     def lose(self, line):
         rec = self.model._rec(line)
