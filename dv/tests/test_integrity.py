@@ -12,11 +12,11 @@ from tb import apb, flits, reg_access  # noqa: E402
 from tb.hart import HartConfig  # noqa: E402
 from tb.memory import MemoryConfig  # noqa: E402
 from tb.mesh import MeshConfig  # noqa: E402
-from tb.model_regs import AXI_READ, AXI_WRITE, DATA_CE, DATA_UE, DIR_CE, DIR_UE, DIR_UE_UNFENCED, POISON, \
-    POISON_FULL, PROTOCOL  # noqa: E402
+from tb.model_regs import AXI_READ, AXI_WRITE, DATA_CE, DATA_UE, DIR_CE, DIR_UE, DIR_UE_UNFENCED, FENCE_ENTRIES, \
+    POISON, POISON_FULL, PROTOCOL  # noqa: E402
 from tb.reg_access import (clear_fence, clear_log, clear_poison, data_syndrome, dir_syndrome, expect_empty_log,  # noqa: E402
-                           expect_irq, expect_log, fence_entries, inject_data, inject_dir, poison_entries,
-                           read_log, write)
+                           expect_irq, expect_log, expect_model_log, fence_entries, inject_data, inject_dir,
+                           poison_entries, read_log, write)
 from tb.scenario import directed_config, read_cases, set_masks, start  # noqa: E402
 from tb.traffic import RandomTraffic  # noqa: E402
 
@@ -26,6 +26,17 @@ SEEDS = {row[0]: int(row[1]) for row in read_cases("error_log.txt")}
 
 # Two tag bits of a directory entry, which leave its state and partition intact
 TAG_FLIPS = (reg_access.DIR_TAG + 4, reg_access.DIR_TAG + 9)
+
+INJ_WAYS = apb.H["APL_INJ_WAYS"]
+
+# Set, damaged ways, and fence entries freed before the row is damaged
+ROW_CASES = (
+    (36, (2, 5, 9), ()),
+    (37, (4, 11), ()),
+    (38, (0, 6, 13), (1,)),
+    (39, (3, 8), tuple(range(FENCE_ENTRIES))),
+)
+ROW_GOOD_WAY = 15
 
 
 def need_ecc(env):
@@ -63,6 +74,13 @@ async def good_read(env, agent, line, what):
 def reads_of(env, line):
     rec = env.model.lines.get(line)
     return rec.reads if rec is not None else 0
+
+
+async def inject_dir_ways(env, slice_index, ways, flips):
+    """Arm the same flips in several ways of the next directory row written"""
+    extra = sum(1 << way for way in ways[1:])
+    await write(env, INJ_WAYS, apb.place("INJ_WAYS_WAYS", extra))
+    await inject_dir(env, slice_index, ways[0], flips)
 
 
 async def damage_directory(env, slice_index, set_index, way, flips, trigger, finder):
@@ -190,6 +208,88 @@ async def test_dir_double_error_two_ways(dut):
     for way in ways:
         env.model.regs.unfence(slice_index, set_index, way)
     await clear_log(env, slice_index)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_dir_double_error_row(dut):
+    """Double-bit errors in several ways of one row are fenced in way order while the table has room"""
+    env = await start(dut, "dir_double_error_row", directed_config(SEEDS["dir_row"]))
+    need_ecc(env)
+    harts = env.agents()
+    owner, holder, reader, finder, prober = harts[:5]
+    slice_index = 0
+    regs = env.model.regs
+    syndrome_value = dir_syndrome(TAG_FLIPS)
+    reached = set()
+
+    for case, (set_index, ways, freed) in enumerate(ROW_CASES):
+        # Free the chosen fence entries
+        for entry in freed:
+            await clear_fence(env, slice_index, entry)
+            regs.clear_fence_entry(slice_index, entry)
+        valid, entries = await fence_entries(env, slice_index)
+        if entries != regs.fence_table(slice_index):
+            raise AssertionError(f"fence table holds {valid:#x} {entries} before set {set_index} is damaged, "
+                                 f"expected {regs.fence_table(slice_index)}")
+        free = FENCE_ENTRIES - len(entries)
+        env.log.info(f"set {set_index}: damaging ways {ways} with {free} free fence entries")
+
+        # Hold a dirty line in M{} in each damaged way, and a good line in the last way
+        damaged = {way: env.line(slice_index, set_index, 3600 + 16 * case + way) for way in ways}
+        good = env.line(slice_index, set_index, 3700 + case)
+        env.preload(list(damaged.values()) + [good])
+        for way, line in damaged.items():
+            await fill_in_way(env, owner, line, way)
+            await env.done(owner.op_evict(line))
+        await fill_in_way(env, holder, good, ROW_GOOD_WAY, store=False)
+        await set_masks(env, [owner, holder], 0xFFFF)
+        await reg_access.check_counters(env)
+        reads = {line: reads_of(env, line) for line in damaged.values()}
+
+        # Damage every chosen way in one row write, then let one read of the good line find them all
+        await clear_log(env, slice_index)
+        since = env.model.now()
+        await inject_dir_ways(env, slice_index, ways, TAG_FLIPS)
+        await env.done(reader.op_load(good))
+        await env.drain()
+        await write(env, INJ_WAYS, 0)
+        await good_read(env, finder, good, f"read that finds the damaged ways of set {set_index}")
+        await env.drain()
+        kinds = regs.damage_row(slice_index, set_index, damaged, syndrome_value)
+        fenced = [way for way in ways if kinds[way] == DIR_UE]
+        reached.add((len(ways), free))
+        env.log.info(f"set {set_index}: ways {fenced} fenced, ways {[way for way in ways if way not in fenced]} "
+                     f"left unfenced")
+
+        # Check the fence entries, the log and the occupancy counters against the model
+        valid, entries = await fence_entries(env, slice_index)
+        expected = regs.fence_table(slice_index)
+        if entries != expected or valid != sum(1 << entry for entry in expected):
+            raise AssertionError(f"fence table holds {valid:#x} {entries} after set {set_index} ways {ways} were "
+                                 f"damaged, expected {expected}")
+        env.log.info(f"fence table: {entries}")
+        log = await expect_model_log(env, slice_index, since)
+        if log is None or log.count != len(ways) - 1:
+            raise AssertionError(f"the error log of slice {slice_index} did not count {len(ways)} damaged ways")
+        await reg_access.check_counters(env)
+
+        # Fail a read of every damaged line, with no memory read
+        for index, (way, line) in enumerate(damaged.items()):
+            await fail_read(env, prober, line, f"read of the line in damaged way {way} of set {set_index}",
+                            unique=index % 2 == 1)
+            if reads_of(env, line) != reads[line]:
+                raise AssertionError(f"the read of line {line:#x} in damaged way {way} read memory")
+
+    # Two and three ways, with the table empty and with one entry left
+    wanted = {(count, free) for count in (2, 3) for free in (1, FENCE_ENTRIES)}
+    if reached != wanted:
+        raise AssertionError(f"the cases reached {sorted(reached)}, expected {sorted(wanted)}")
+    for entry in range(FENCE_ENTRIES):
+        await clear_fence(env, slice_index, entry)
+        regs.clear_fence_entry(slice_index, entry)
+    await clear_log(env, slice_index)
+    await reg_access.check_counters(env)
     await env.finish()
 
 
