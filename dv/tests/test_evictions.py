@@ -1,5 +1,6 @@
 # Slice evictions, busy ways, the writeback buffer and pending writes
 
+import collections
 import os
 import sys
 
@@ -16,6 +17,15 @@ from tb.scenario import (States, arrived, covered, directed_config, gate_from_ha
                          read_cases, set_masks, start)
 
 BURST_SEED = int(read_cases("dat_in_burst.txt")[0][1])
+TWICE_SEED = int(read_cases("evict_twice.txt")[0][1])
+
+# Dirty evictions sent beside the first and the second eviction of the line, cycles from the fill that
+# evicts it the second time to its read (None to read it once all is quiet), and whether the B responses
+# are held until after the read, one round each
+TWICE_ROUNDS = ((0, 0, None, False), (2, 0, None, False), (4, 0, None, False), (0, 2, None, False),
+                (0, 4, None, False), (3, 3, None, False), (0, 0, 2, False), (0, 0, 6, False), (0, 0, 12, False),
+                (0, 0, 24, False), (3, 0, 6, False), (3, 0, 24, False), (0, 0, None, True), (3, 0, None, True),
+                (0, 0, 6, True), (0, 3, 12, True))
 
 
 def need(env, key, what, at_least=1):
@@ -357,6 +367,108 @@ async def test_owned_victim_burst(dut):
         if kept:
             raise AssertionError(f"{kept} owners still hold lines that one-way misses must have evicted")
     await env.finish()
+
+
+def entries_holding(env, line):
+    """AWIDs of the writeback buffer entries whose last write was of the line"""
+    state = env.model.slices[env.amap.slice_of(line)]
+    return {awid for awid, held in state.buffer.items() if held == line}
+
+
+async def evict_in_burst(env, states, harts, line, newcomer, filler, count, set_index, tag, reader=None,
+                         read_after=None):
+    """Evict the line dirty through a fill of the newcomer, beside count other dirty evictions sent at once,
+    and let the reader read the line a number of cycles after the fill is sent"""
+    slice_index = env.amap.slice_of(line)
+    pairs = [(env.line(slice_index, set_index + k, tag + k), env.line(slice_index, set_index + k, tag + 50 + k))
+             for k in range(count)]
+    env.preload([newcomer] + [value for pair in pairs for value in pair])
+    for victim, _ in pairs:
+        await states.make(victim, "M{}", harts)
+    fills = [harts[1 + k].op_load(other) for k, (_, other) in enumerate(pairs)]
+    fills.append(filler.op_load(newcomer))
+    read = None
+    if read_after is not None:
+        await env.sched.cycles(read_after)
+        read = reader.op_load(line)
+    await env.done(fills)
+    await env.drain()
+    return read
+
+
+@cocotb.test()
+async def test_evict_twice_forward(dut):
+    """A line evicted dirty twice, with both buffer entries still holding it, reads back with its newest data"""
+    env = await start(dut, "evict_twice_forward", directed_config(TWICE_SEED))
+    states = States(env)
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    owner, filler, reader = harts[0], harts[5], harts[6]
+    reached = collections.Counter()
+
+    for round_index, (first_burst, second_burst, read_after, hold) in enumerate(TWICE_ROUNDS):
+        slice_index = round_index % 2
+        set_index = 40 + round_index
+        line = env.line(slice_index, set_index, 3000 + round_index)
+        newcomers = [env.line(slice_index, set_index, 3100 + k * 100 + round_index) for k in range(2)]
+        env.preload([line])
+        await env.drain()
+        reads = reads_of(env, line)
+        memory = env.memories[slice_index]
+
+        # Read, write and evict the line dirty
+        await env.done(owner.op_read_unique(line, store=True))
+        await env.done(owner.op_evict(line))
+        memory.hold_write_responses(hold)
+        await evict_in_burst(env, states, harts, line, newcomers[0], filler, first_burst, 100 + 10 * round_index,
+                             5000 + 100 * round_index)
+        older = entries_holding(env, line)
+
+        # Read it again, write it and evict it dirty again
+        await env.done(owner.op_read_unique(line, store=True))
+        newest = owner.data[line]
+        await env.done(owner.op_evict(line))
+        before = reads_of(env, line)
+        txn = await evict_in_burst(env, states, harts, line, newcomers[1], filler, second_burst,
+                                   170 + 10 * round_index, 5050 + 100 * round_index, reader, read_after)
+
+        # Read it back, which must give the second write's data, then let the held responses go
+        if txn is None:
+            txn = await env.done(reader.op_load(line))
+        memory.hold_write_responses(False)
+        await env.drain()
+        holding = entries_holding(env, line)
+        kept = older & holding
+        fresh = holding - older
+        request = env.model.txns[(slice_index, reader.hart, txn.txn)]
+        from_buffer = reads_of(env, line) == before and "miss" in (request.branch or "")
+        timing = "once all was quiet" if read_after is None else f"{read_after} cycles after the fill"
+        if hold:
+            timing += " with the first write's response held"
+        env.log.info(f"round {round_index}: bursts of {first_burst} and {second_burst}, read {timing} "
+                     f"({request.branch}), first write in entries "
+                     f"{sorted(older)}, entries {sorted(kept)} still hold it beside the newest {sorted(fresh)}, "
+                     f"read back from {'the writeback buffer' if from_buffer else 'memory'}, "
+                     f"{reads_of(env, line) - reads} AXI reads of the line in the round")
+        if txn.err or reader.data.get(line) != newest:
+            raise AssertionError(f"round {round_index}: the read of line {line:#x} got error flags "
+                                 f"{tuple(txn.beats[beat].err for beat in range(2))} and data that is not the "
+                                 f"second write's")
+        if kept and fresh and from_buffer:
+            reached["newer entry higher" if min(fresh) > max(kept) else "newer entry lower"] += 1
+        await env.done(reader.op_evict(line))
+
+    # At least one round must have left two entries holding the line when it was read from the buffer
+    env.log.info(f"rounds that read the line from the buffer with an older entry still holding it: {dict(reached)}")
+    if not reached:
+        raise AssertionError("no round left an older buffer entry holding the line at the read, so the case "
+                             "was not reached")
+    await env.finish()
+
+
+def reads_of(env, line):
+    rec = env.model.lines.get(line)
+    return rec.reads if rec is not None else 0
 
 
 @cocotb.test()
