@@ -1403,6 +1403,8 @@ class HomeModel:
                 txn.err_mode = mode
         elif txn.err_mode is not None:
             self.error("CompData error flag on the first beat only", txn)
+        elif len(txn.data_beats) == 1 and self.regs.read_must_fail(txn):
+            self.error("CompData without the error flag for a line in the poisoned-line table", txn)
         if len(txn.data_beats) < 2:
             return
         beat0, beat1 = txn.data_beats[0], txn.data_beats[1]

@@ -11,6 +11,7 @@ from .reg_header import load
 
 H = load()
 FENCE_ENTRIES = H["APL_FENCE_ENTRIES"]
+POISON_ENTRIES = H["APL_POISON_ENTRIES"]
 
 # Cycles after its decode by which a clean with nothing ahead on its line has
 # surely been served, so a write outstanding past them is one it waited for
@@ -66,6 +67,20 @@ class Walk:
         self.ever = set()
 
 
+class PoisonSpan:
+    """A stay of a line in the poisoned-line table; uncertain when the ports cannot tell whether it entered"""
+    __slots__ = ("line", "slice", "entered", "left", "certain", "source", "closing")
+
+    def __init__(self, line, slice_index, entered, certain, source):
+        self.line = line
+        self.slice = slice_index
+        self.entered = entered
+        self.left = None
+        self.certain = certain
+        self.source = source
+        self.closing = False
+
+
 class LogEvent:
     __slots__ = ("kind", "cycle", "set", "way", "hart", "trk", "addr", "syndrome")
 
@@ -104,6 +119,7 @@ class RegModel:
         self.poisoned = set()
         self.maybe_poisoned = set()
         self.corrupt = {}
+        self.spans = collections.defaultdict(list)
         self.data_ue = set()
         self.strays = collections.Counter()
         self.stray_logged = {}
@@ -139,9 +155,9 @@ class RegModel:
                 self.allocate(txn.line, txn.part)
         elif txn.op == flits.STASH and txn.branch == "stash" and txn.value is not None:
             self.allocate(txn.line, getattr(txn, "target_part", txn.part))
-            self.poisoned.discard(txn.line)
+            self.leave_table(txn)
         elif txn.op == flits.MAKE_INVALID:
-            self.poisoned.discard(txn.line)
+            self.leave_table(txn)
         if txn.op in (flits.CLEAN_SHARED, flits.CLEAN_INVALID):
             walk = self.walks[slice_index]
             if walk is not None and walk.done_at is None and self.selected(walk, txn.line, ever=True):
@@ -264,6 +280,7 @@ class RegModel:
         self.write_count[write.line] += 1
         if resp != 0:
             self.note_event(slice_index, AXI_WRITE, addr=write.line << P.LINE_OFFSET_W)
+            self.write_error_poison(slice_index, write.line)
         rec = self.model.lines.get(write.line)
         if rec is not None:
             for op in list(rec.ops):
@@ -369,9 +386,113 @@ class RegModel:
             return "fenced"
         if txn.line in self.data_ue and start != I:
             return "listed"
-        if (txn.line in self.poisoned or txn.line in self.maybe_poisoned) and start == I:
+        if self.filled(txn) and self.poisoned_during(txn):
             return "uninstall"
         return None
+
+    @staticmethod
+    def filled(txn):
+        """The read was, or may have been, filled from memory or the writeback buffer"""
+        start = txn.start_state[0] if txn.start_state else I
+        return start == I or "miss" in (txn.branch or "") or txn.undecided
+
+    def poisoned_during(self, txn):
+        """The line was in the poisoned-line table, or may have been, at some time since the request arrived"""
+        line = txn.line
+        if line in self.poisoned or line in self.maybe_poisoned:
+            return True
+        now = self.model.now()
+        return any(span.entered <= now and (span.left is None or span.left >= txn.arrival)
+                   for span in self.spans.get(line, ()))
+
+    def read_must_fail(self, txn):
+        """A fill that must carry the error flag because an AXI write error put its line in the table
+
+        A read decoded after the failed write's response must fail, and so must
+        one filled from memory, which waits for that response. A read decoded
+        earlier and filled from the buffer may go either way, and so may one
+        whose line leaves the table before its first beat.
+        """
+        branch = txn.branch or ""
+        if "miss" not in branch or txn.undecided or self.in_fenced_set(txn):
+            return False
+        now = self.model.now()
+        for span in self.spans.get(txn.line, ()):
+            if not span.certain or span.closing or span.source != "write" or span.entered >= now:
+                continue
+            if span.left is not None and span.left <= now + DECODE_SLACK:
+                continue
+            if txn.own_read or (txn.decode is not None and txn.decode - DECODE_SLACK > span.entered):
+                return True
+        return False
+
+    # Poisoned-line table
+    def open_span(self, line):
+        return next((span for span in self.spans.get(line, ()) if span.left is None), None)
+
+    def table_counts(self, slice_index):
+        """Lines surely in the table of a slice, and lines that may be"""
+        certain = maybe = 0
+        for spans in self.spans.values():
+            for span in spans:
+                if span.slice == slice_index and span.left is None:
+                    if span.certain:
+                        certain += 1
+                    else:
+                        maybe += 1
+        return certain, maybe
+
+    def enter_table(self, line, source, certain=None):
+        """The line enters the table unless it is there already or the table is surely full"""
+        if self.open_span(line) is not None:
+            return self.open_span(line)
+        slice_index = self.model.amap.slice_of(line)
+        held, maybe = self.table_counts(slice_index)
+        if held >= POISON_ENTRIES:
+            self.model.cover("poison", f"{source} with the table full")
+            return None
+        if certain is None:
+            certain = held + maybe < POISON_ENTRIES
+        span = PoisonSpan(line, slice_index, self.model.now(), certain, source)
+        self.spans[line].append(span)
+        (self.poisoned if certain else self.maybe_poisoned).add(line)
+        self.model.cover("poison", f"{source} entered the table" if certain else f"{source} may have entered")
+        return span
+
+    def write_error_poison(self, slice_index, line):
+        """An AXI write error: memory may hold older data, so the line enters the table"""
+        self.enter_table(line, "write")
+
+    def leave_table(self, txn):
+        """A Stash or MakeInvalid takes its line out of the table unless a write error came after its decision
+
+        A MakeInvalid that waited for a failed write leaves the line in the
+        table, which its Comp error flag shows. A Stash does not wait for
+        writes, so a failed write answered between its decode and its Comp
+        may or may not have come after its decision.
+        """
+        line = txn.line
+        left = txn.decode if txn.decode is not None else self.model.now()
+        if txn.op == flits.MAKE_INVALID:
+            waited = self.clean_write_error(txn, None)
+        else:
+            since = (txn.decode if txn.decode is not None else txn.arrival) - DECODE_SLACK
+            late = [write for write in txn.rec.failed_writes if write.done_at is not None and write.done_at >= since]
+            comp = txn.comp_cycle if txn.comp_cycle is not None else self.model.now()
+            waited = 1 if any(write.done_at > comp for write in late) else None if late else 0
+        if waited == 1:
+            self.model.cover("poison", "kept by a write error after the decision")
+            return
+        for span in self.spans.get(line, ()):
+            if span.left is None:
+                if waited is None:
+                    span.certain = False
+                    self.maybe_poisoned.add(line)
+                else:
+                    span.left = left
+        if waited == 0:
+            self.poisoned.discard(line)
+            self.maybe_poisoned.discard(line)
 
     def comp_error(self, txn, expected, seen):
         """Error flag of a Comp where a fenced set may turn a miss into an error"""
@@ -382,11 +503,23 @@ class RegModel:
 
     def poison(self, line, values=None):
         """The line's slice copy has a double-bit error, so its memory write carries one of values and reads fail"""
+        self.enter_table(line, "data", certain=True)
         self.poisoned.add(line)
         if values is not None:
             self.corrupt[line] = list(values)
 
-    def unpoison(self, line):
+    def will_clear(self, line):
+        """A POISON_CLEAR of the line is under way, so a fill may see the line in the table or out of it"""
+        for span in self.spans.get(line, ()):
+            if span.left is None:
+                span.closing = True
+
+    def unpoison(self, line, cycle=None):
+        """The line leaves the table, by a POISON_CLEAR write that completed in cycle"""
+        left = self.model.now() if cycle is None else cycle
+        for span in self.spans.get(line, ()):
+            if span.left is None:
+                span.left = left
         self.poisoned.discard(line)
         self.maybe_poisoned.discard(line)
 
