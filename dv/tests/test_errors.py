@@ -1,21 +1,36 @@
 # AXI read and write errors
 
+import collections
 import os
 import sys
 
 import cocotb
+import pytest
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
 from tb import flits  # noqa: E402
+from tb.hart import HartConfig  # noqa: E402
 from tb.memory import MemoryConfig  # noqa: E402
 from tb.mesh import MeshConfig  # noqa: E402
-from tb.model_regs import DATA_UE  # noqa: E402
-from tb.reg_access import (clear_log, data_syndrome, expect_empty_log, expect_log, expect_model_log,  # noqa: E402
-                           inject_data)
+from tb.model_regs import AXI_WRITE, DATA_UE  # noqa: E402
+from tb.reg_access import (clear_log, clear_poison, data_syndrome, expect_empty_log, expect_log,  # noqa: E402
+                           expect_model_log, flip_beat, inject_data, poison_entries)
 from tb.scenario import States, covered, directed_config, read_cases, set_masks, start  # noqa: E402
 
 SEEDS = {row[0]: int(row[1]) for row in read_cases("error_log.txt")}
+
+# Writeback buffer entries per slice
+BUFFER_ENTRIES = 16
+
+# Cycles from the read to the start of the POISON_CLEAR write, negative for the write first
+CLEAR_DELAYS = range(-6, 41)
+
+# Two flips in one word of the first beat, a double-bit error
+DATA_FLIPS = (3, 17)
+
+# Cycles that beat 0 of the swept read is held in the mesh, which keeps beat 1 back as long
+BEAT_GAP = 12
 
 
 @cocotb.test()
@@ -314,6 +329,268 @@ async def test_split_read_error(dut):
     env.log.info(f"{split} CompData in all went out with the error flag on beat 1 alone")
     await env.finish()
 
+
+def address(line):
+    return line << 6
+
+
+def reads_of(env, line):
+    rec = env.model.lines.get(line)
+    return rec.reads if rec is not None else 0
+
+
+async def poison_by_write_error(env, states, harts, line, other):
+    """Evict the line dirty with its memory write failing, and wait for the B response"""
+    memory = env.memories[env.amap.slice_of(line)]
+    env.preload([line, other])
+    memory.set_write_error(line)
+    await evict_dirty(env, states, harts, line, other)
+    await env.wait_for(lambda: env.model.lines[line].failed_writes, limit=4000)
+    memory.set_write_error(line, False)
+
+
+async def poison_by_data_error(env, harts, line, other):
+    """Write the line back with a double-bit error in its first beat, and evict it dirty"""
+    owner, evictor = harts[0], harts[5]
+    env.preload([line, other])
+    await env.done(owner.op_read_unique(line, store=True))
+    value = owner.data[line]
+    await inject_data(env, env.amap.slice_of(line), DATA_FLIPS)
+    await env.done(owner.op_evict(line))
+    await env.drain()
+    env.model.regs.poison(line, [flip_beat(value, beat, DATA_FLIPS) for beat in (0, 1)])
+    await env.done(evictor.op_load(other))
+    await env.wait_for(lambda: env.model.lines[line].open_writes == 0 and env.model.lines[line].writes == [],
+                       limit=4000)
+
+
+async def expect_poison_table(env, slice_index, lines):
+    """The poisoned-line table must hold exactly these lines, in entries from 0 up"""
+    valid, entries = await poison_entries(env, slice_index)
+    expected = {index: address(line) for index, line in enumerate(lines)}
+    if valid != (1 << len(lines)) - 1 or entries != expected:
+        raise AssertionError(f"poisoned-line table of slice {slice_index} holds {valid:#x} {entries}, expected "
+                             f"{expected}")
+    return entries
+
+
+async def read_poisoned(env, agent, line, what):
+    """A fill of a line in the table must fail on both beats and leave no copy"""
+    reads = reads_of(env, line)
+    txn = await env.done(agent.op_load(line))
+    flags = beat_flags(txn)
+    source = "memory" if reads_of(env, line) != reads else "the writeback buffer"
+    env.log.info(f"{what}: filled from {source}, error flags {flags}")
+    if flags != (1, 1) or agent.state(line) != "I":
+        raise AssertionError(f"{what}: the read of line {line:#x} from {source} got error flags {flags} and left "
+                             f"hart {agent.hart} in {agent.state(line)}, expected the flag on both beats and no copy")
+    return source
+
+
+async def reuse_entries(env, states, harts, line, set_index, tag):
+    """Evict dirty lines of another set until later writes have taken every buffer entry that held the line"""
+    slice_index = env.amap.slice_of(line)
+    count = 0
+    while env.model.buffered(line):
+        if count >= 2 * BUFFER_ENTRIES:
+            raise AssertionError(f"{count} dirty evictions left line {line:#x} in a writeback buffer entry")
+        victim = env.line(slice_index, set_index, tag + 2 * count)
+        newcomer = env.line(slice_index, set_index, tag + 2 * count + 1)
+        env.preload([victim, newcomer])
+        await evict_dirty(env, states, harts, victim, newcomer)
+        await env.drain()
+        count += 1
+    env.log.info(f"{count} dirty evictions took the buffer entry of line {line:#x}")
+    return count
+
+
+@cocotb.test()
+async def test_write_error_poison(dut):
+    """An AXI write error of a victim poisons its line until a register write, a Stash or a MakeInvalid clears it"""
+    config = directed_config(SEEDS["write_poison"], memory=MemoryConfig(wr_lat=400, backpressure="reorder"))
+    env = await start(dut, "write_error_poison", config)
+    states = States(env)
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    reader, late_reader, cleaner, producer, target = harts[2], harts[3], harts[4], harts[6], harts[7]
+    regs = env.model.regs
+    sources = set()
+    clearings = ("register", "Stash", "MakeInvalid", "waiting MakeInvalid")
+
+    for index, clearing in enumerate(clearings):
+        slice_index = index % 2
+        set_index = 60 + index
+        line = env.line(slice_index, set_index, 6000 + index)
+        other = env.line(slice_index, set_index, 6100 + index)
+        if clearing == "Stash" and not env.stash_en:
+            env.log.info("STASH_EN is 0 in this build, so no Stash can clear a poisoned line")
+            continue
+        await clear_log(env, slice_index)
+
+        if clearing == "waiting MakeInvalid":
+            # Send the MakeInvalid while the failed write waits for its response
+            memory = env.memories[slice_index]
+            env.preload([line, other])
+            memory.set_write_error(line)
+            await evict_dirty(env, states, harts, line, other)
+            await env.wait_for(lambda: env.model.lines[line].open_writes > 0, limit=2000)
+            txn = await env.done(cleaner.op_make_invalid(line))
+            memory.set_write_error(line, False)
+            if not txn.err:
+                raise AssertionError("MakeInvalid that waited for a failed write got Comp without the error flag")
+            await expect_log(env, slice_index, AXI_WRITE, addr=address(line))
+            await expect_poison_table(env, slice_index, [line])
+            await read_poisoned(env, reader, line, "read after a MakeInvalid that waited for the failed write")
+            await clear_poison(env, slice_index, 0)
+            regs.unpoison(line)
+            await expect_poison_table(env, slice_index, [])
+            await good_line(env, late_reader, line, "read after the entry was cleared")
+            continue
+
+        # Fail the eviction write, and find the line in the table and the log
+        await poison_by_write_error(env, states, harts, line, other)
+        await expect_log(env, slice_index, AXI_WRITE, addr=address(line))
+        await expect_poison_table(env, slice_index, [line])
+
+        # Read it from its buffer entry, then from memory once a later write has taken the entry
+        sources.add(await read_poisoned(env, reader, line, "read before the buffer entry is reused"))
+        await reuse_entries(env, states, harts, line, set_index + 20, 6200 + 100 * index)
+        sources.add(await read_poisoned(env, reader, line, "read after the buffer entry was reused"))
+        await expect_poison_table(env, slice_index, [line])
+
+        # Clear the entry and read the line normally
+        if clearing == "register":
+            await clear_poison(env, slice_index, 0)
+            regs.unpoison(line)
+        elif clearing == "Stash":
+            txn = await env.done(producer.op_stash(line, target.hart))
+            if txn.err:
+                raise AssertionError("Stash of a poisoned line got the error flag")
+        else:
+            txn = await env.done(cleaner.op_make_invalid(line))
+            if txn.err:
+                raise AssertionError("MakeInvalid of a line poisoned by an earlier write error got the error flag")
+        await env.drain()
+        await expect_poison_table(env, slice_index, [])
+        await good_line(env, late_reader, line, f"read after the {clearing} cleared the poison")
+    if sources != {"memory", "the writeback buffer"}:
+        raise AssertionError(f"the poisoned reads were filled only from {sources}, so a case was not reached")
+    await env.finish()
+
+
+async def good_line(env, agent, line, what):
+    txn = await env.done(agent.op_load(line))
+    if txn.err or agent.state(line) == "I":
+        raise AssertionError(f"{what}: the read of line {line:#x} got error flags {beat_flags(txn)}")
+    return txn
+
+
+@cocotb.test()
+@cocotb.parametrize(cause=("write", "data"), gap=(0, BEAT_GAP))
+async def test_poison_clear_during_read(dut, cause, gap):
+    """A read filled from a poisoned buffer entry carries one error flag whenever POISON_CLEAR lands"""
+    config = directed_config(SEEDS[f"clear_sweep_{cause}"] + gap)
+    # One DAT out credit, so holding beat 0 in the mesh keeps beat 1 in the slice
+    config.mesh = MeshConfig(latency=(1, 1), stall_chance=0.0, credit_delay=(0, 0), first_credit_delay=(1, 1),
+                             out_depth=1 if gap else 8)
+    config.hart = HartConfig(delay=(0, 0), capacity=64, max_outstanding=8, stash_accept=1.0)
+    env = await start(dut, f"poison_clear_during_read_{cause}_{gap}", config)
+    if cause == "data" and not env.ecc_en:
+        pytest.skip("ECC_EN is 0 in this build, so no double-bit data error can poison a line")
+    states = States(env)
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    reader = harts[3]
+    regs = env.model.regs
+    slice_index = 0
+    landed = collections.Counter()
+    offsets = set()
+
+    for index, delay in enumerate(CLEAR_DELAYS):
+        line = env.line(slice_index, 10 + index, 8000 + index)
+        other = env.line(slice_index, 10 + index, 8100 + index)
+        if cause == "write":
+            await poison_by_write_error(env, states, harts, line, other)
+        else:
+            await poison_by_data_error(env, harts, line, other)
+        await env.drain()
+        reads = reads_of(env, line)
+
+        async def clear_after(wait):
+            await env.sched.cycles(wait)
+            regs.will_clear(line)
+            await clear_poison(env, slice_index, 0)
+            completed = env.sched.now() - 1
+            regs.unpoison(line, completed)
+            return completed
+
+        async def hold_first_beat():
+            gate = env.mesh.hold(lambda kind, msg, source, destination: kind == flits.DATO and
+                                 destination == reader.hart and msg.beat == 0, "beat 0 of CompData")
+            await gate.wait_parked(1)
+            await env.sched.cycles(gap)
+            gate.release()
+
+        if gap:
+            holder = cocotb.start_soon(hold_first_beat())
+
+        # Send the read and the register write that clears the line's entry, the write first for a negative delay
+        if delay < 0:
+            clear = cocotb.start_soon(clear_after(0))
+            await env.sched.cycles(-delay)
+            txn = reader.op_load(line)
+        else:
+            txn = reader.op_load(line)
+            clear = cocotb.start_soon(clear_after(delay))
+        cleared = await clear
+        await env.done(txn)
+        if gap:
+            await holder
+        await env.drain()
+        if reads_of(env, line) != reads:
+            raise AssertionError(f"the read of line {line:#x} was filled from memory, not from its buffer entry")
+
+        # Place the clear against the decode and the two DAT out beats seen at the ports
+        request = env.model.txns[(slice_index, reader.hart, txn.txn)]
+        first, second = (request.data_beats[beat].cycle for beat in range(2))
+        if cleared < request.decode:
+            where = "before the decode"
+        elif cleared < first:
+            where = "before beat 0"
+        elif cleared < second:
+            where = "between the beats"
+        else:
+            where = "after beat 1"
+        landed[where] += 1
+        offsets.add(cleared - first)
+        flags = beat_flags(txn)
+        env.log.info(f"delay {delay}: clear completed in cycle {cleared}, decode {request.decode}, beats out in "
+                     f"cycles {first} and {second} ({where}), error flags {flags}")
+
+        # Both beats carry one flag, which is on for a clear after beat 0 and off for a read decoded after the
+        # clear. A cycle of margin is left at both ends because the port cycles are stamped at the clock edges.
+        if flags[0] != flags[1]:
+            raise AssertionError(f"delay {delay}: the beats carry error flags {flags} with the clear {where}")
+        if cleared > first and flags != (1, 1):
+            raise AssertionError(f"delay {delay}: the clear completed after beat 0 left, and the read got flags "
+                                 f"{flags}")
+        if cleared < request.decode - 1 and flags != (0, 0):
+            raise AssertionError(f"delay {delay}: the read was decoded after the clear and got flags {flags}")
+        if (reader.state(line) == "I") != bool(flags[0]):
+            raise AssertionError(f"delay {delay}: hart {reader.hart} holds the line in {reader.state(line)} after "
+                                 f"error flags {flags}")
+
+    # Every cycle from before the decode to after beat 1 must have been reached
+    env.log.info(f"clears landed: {dict(landed)}, {landed['between the beats']} of {len(CLEAR_DELAYS)} between the "
+                 f"beats, offsets from beat 0 {min(offsets)} to {max(offsets)}")
+    missing = [where for where in ("before the decode", "before beat 0", "between the beats", "after beat 1")
+               if not landed[where]]
+    if missing:
+        raise AssertionError(f"no clear landed {', '.join(missing)}, so the sweep did not reach every case")
+    if set(range(min(offsets), max(offsets) + 1)) != offsets:
+        raise AssertionError(f"the sweep skipped offsets from beat 0: reached {sorted(offsets)}")
+    await expect_poison_table(env, slice_index, [])
+    await env.finish()
 
 async def send_strays(env, slice_index, agents, count):
     """Send snoop answers that no snoop waits for, spread over harts and trackers, and wait until all are logged"""
