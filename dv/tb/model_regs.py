@@ -20,6 +20,10 @@ SERVE_SLACK = 40
 # Cycles between a decode and the lookup that finds the line's pending writes
 DECODE_SLACK = 2
 
+# Cycles after the B response of a failed write in which a Stash or MakeInvalid decoded then may leave the
+# line in the poisoned-line table
+LEAVE_WINDOW = 8
+
 # Error log kinds
 DATA_CE = 1
 DATA_UE = 2
@@ -466,31 +470,33 @@ class RegModel:
     def leave_table(self, txn):
         """A Stash or MakeInvalid takes its line out of the table unless a write error came after its decision
 
-        A MakeInvalid that waited for a failed write leaves the line in the
-        table, which its Comp error flag shows. A Stash does not wait for
-        writes, so a failed write answered between its decode and its Comp
-        may or may not have come after its decision.
+        One decoded before the B response of a failed write of its line, or
+        shortly after it, may leave the line in the table. A MakeInvalid that
+        waited for the failed write leaves it there, which its Comp error flag
+        shows, and so does a Stash whose Comp came before the response.
         """
         line = txn.line
-        left = txn.decode if txn.decode is not None else self.model.now()
+        decode = txn.decode if txn.decode is not None else txn.arrival
+        since = decode - LEAVE_WINDOW - DECODE_SLACK
+        late = [write for write in txn.rec.failed_writes if write.done_at is not None and write.done_at >= since]
         if txn.op == flits.MAKE_INVALID:
             waited = self.clean_write_error(txn, None)
+            kept = 1 if waited == 1 else None if waited is None or late else 0
         else:
-            since = (txn.decode if txn.decode is not None else txn.arrival) - DECODE_SLACK
-            late = [write for write in txn.rec.failed_writes if write.done_at is not None and write.done_at >= since]
             comp = txn.comp_cycle if txn.comp_cycle is not None else self.model.now()
-            waited = 1 if any(write.done_at > comp for write in late) else None if late else 0
-        if waited == 1:
+            kept = 1 if any(write.done_at > comp for write in late) else None if late else 0
+        if kept == 1:
             self.model.cover("poison", "kept by a write error after the decision")
             return
         for span in self.spans.get(line, ()):
             if span.left is None:
-                if waited is None:
+                if kept is None:
                     span.certain = False
+                    self.poisoned.discard(line)
                     self.maybe_poisoned.add(line)
                 else:
-                    span.left = left
-        if waited == 0:
+                    span.left = decode
+        if kept == 0:
             self.poisoned.discard(line)
             self.maybe_poisoned.discard(line)
 
