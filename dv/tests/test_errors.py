@@ -348,6 +348,9 @@ async def poison_by_write_error(env, states, harts, line, other):
     await env.wait_for(lambda: env.model.lines[line].failed_writes, limit=4000)
     memory.set_write_error(line, False)
 
+    # The table takes the line up to 7 cycles after the response
+    await env.sched.cycles(16)
+
 
 async def poison_by_data_error(env, harts, line, other):
     """Write the line back with a double-bit error in its first beat, and evict it dirty"""
@@ -436,6 +439,7 @@ async def test_write_error_poison(dut):
             await env.wait_for(lambda: env.model.lines[line].open_writes > 0, limit=2000)
             txn = await env.done(cleaner.op_make_invalid(line))
             memory.set_write_error(line, False)
+            await env.sched.cycles(16)
             if not txn.err:
                 raise AssertionError("MakeInvalid that waited for a failed write got Comp without the error flag")
             await expect_log(env, slice_index, AXI_WRITE, addr=address(line))
