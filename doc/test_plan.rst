@@ -212,9 +212,20 @@ flip in way 6, and lets a second read find the first error, so its row write
 carries the second flip. A third read finds that. Ways 3 and 6 hold lines of
 partitions 0 and 1, the second in M{}. Both ways must be fenced and logged,
 and the occupancy counters must drop by one in each partition. The two
-errors are found by two reads, because an injection changes one way of the
-next row written, and a read of the row finds the first error before its own
-row write can carry the second.
+errors are found by two reads, because each injection of this test changes
+one way of the next row written, and a read of the row finds the first error
+before its own row write can carry the second.
+
+``test_integrity.test_dir_double_error_row`` sets ``INJ_WAYS`` so that one
+row write of slice 0 damages two or three ways, each holding a line in M{},
+and one read of a good line in way 15 then finds them all. It damages four
+sets in turn: three ways with the fence table empty, two ways with one entry
+left, three ways with one entry left after entry 1 is freed, and two ways
+after every entry is freed. After each set the fence entries, the kept error
+and ``ERR_COUNT`` of the log, and the occupancy counters must match the
+reference model, which fences the damaged ways in ascending order into the
+lowest free entries. A read of every damaged line must then fail with no AXI
+read.
 
 ``test_errors.test_err_count_saturation`` sends 65,535, then 1, then 64
 snoop answers that no snoop waits for, on RSP in of slice 1, at most one a
@@ -227,6 +238,44 @@ The run takes about 66,000 cycles.
 run once in each slice, so that each slice's error reporter builds every kind
 of record that the ECC build can make. The seeds of these tests are in
 ``dv/tests/cases/error_log.txt``.
+
+Poisoned lines and the writeback buffer
+---------------------------------------
+
+``test_errors.test_write_error_poison`` fails the memory write of a dirty
+victim with SLVERR and reads the line twice, first from its writeback buffer
+entry and then from memory, after dirty evictions of another set have taken
+every entry that held it. Both reads must carry the error flag on both beats,
+and the poisoned-line table must hold the line in entry 0. The entry is then
+cleared by a ``POISON_CLEAR`` write, a Stash (default build only) or a
+MakeInvalid, and a later read must be served normally. In a fourth round the
+MakeInvalid is sent while the failed write waits for its response, so it must
+get the error flag and leave the line in the table. The test fails if no
+poisoned read was filled from the buffer or none from memory.
+
+``test_errors.test_poison_clear_during_read`` poisons a line in a buffer entry
+47 times, by a failed write or by a double-bit data error (default build
+only), and reads it back from the buffer while a ``POISON_CLEAR`` write of its
+entry starts from 6 cycles before the read to 40 cycles after it. The test
+places each clear against the read's decode and the cycles in which the two
+CompData beats leave the slice, and prints how many clears landed before the
+decode, before beat 0, between the beats and after beat 1. Both beats must
+carry the same flag. The flag must be set when the clear completes after beat
+0 has left, and clear when the read is decoded after the clear. With ``gap``
+= 12 the mesh holds beat 0 for 12 cycles and the slice has one DAT out
+credit, so beat 1 leaves about 16 cycles after beat 0. The test fails when a
+placement is not reached or when the offsets of the clears from beat 0 are
+not contiguous, because then the cycles of the two buffer reads may have been
+missed.
+
+``test_evictions.test_evict_twice_forward`` reads, writes and evicts one line
+dirty, does the same again, and reads the line once more, which must return
+the second write's data. Its 16 rounds add dirty evictions of other sets beside
+either eviction, send the last read 2 to 24 cycles after the fill that evicts
+the line the second time, or hold the write responses until after the read.
+The test counts the rounds in which the line was read from the buffer while
+the entry of its first write was still unused by a later write, and fails
+when there is none. Its seed is in ``dv/tests/cases/evict_twice.txt``.
 
 Ping-pong grid
 --------------
