@@ -390,6 +390,13 @@ async def read_poisoned(env, agent, line, what):
     return source
 
 
+async def good_line(env, agent, line, what):
+    txn = await env.done(agent.op_load(line))
+    if txn.err or agent.state(line) == "I":
+        raise AssertionError(f"{what}: the read of line {line:#x} got error flags {beat_flags(txn)}")
+    return txn
+
+
 async def reuse_entries(env, states, harts, line, set_index, tag):
     """Evict dirty lines of another set until later writes have taken every buffer entry that held the line"""
     slice_index = env.amap.slice_of(line)
@@ -480,13 +487,6 @@ async def test_write_error_poison(dut):
     if sources != {"memory", "the writeback buffer"}:
         raise AssertionError(f"the poisoned reads were filled only from {sources}, so a case was not reached")
     await env.finish()
-
-
-async def good_line(env, agent, line, what):
-    txn = await env.done(agent.op_load(line))
-    if txn.err or agent.state(line) == "I":
-        raise AssertionError(f"{what}: the read of line {line:#x} got error flags {beat_flags(txn)}")
-    return txn
 
 
 @cocotb.test()
