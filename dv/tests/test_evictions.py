@@ -450,7 +450,8 @@ async def test_evict_twice_forward(dut):
                      f"{sorted(older)}, entries {sorted(kept)} still hold it beside the newest {sorted(fresh)}, "
                      f"read back from {'the writeback buffer' if from_buffer else 'memory'}, "
                      f"{reads_of(env, line) - reads} AXI reads of the line in the round")
-        if txn.err or reader.data.get(line) != newest:
+        received = flits.join_beats(txn.beats[0].data, txn.beats[1].data)
+        if txn.err or received != newest:
             raise AssertionError(f"round {round_index}: the read of line {line:#x} got error flags "
                                  f"{tuple(txn.beats[beat].err for beat in range(2))} and data that is not the "
                                  f"second write's")
