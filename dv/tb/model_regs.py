@@ -72,7 +72,7 @@ class Walk:
 
 
 class PoisonSpan:
-    """A stay of a line in the poisoned-line table; uncertain when the ports cannot tell whether it entered"""
+    """A stay of a line in the poisoned-line table, uncertain when the ports cannot tell whether it entered"""
     __slots__ = ("line", "slice", "entered", "left", "certain", "source", "closing")
 
     def __init__(self, line, slice_index, entered, certain, source):
