@@ -13,7 +13,7 @@ from tb import flits  # noqa: E402
 from tb.hart import HartConfig  # noqa: E402
 from tb.memory import MemoryConfig  # noqa: E402
 from tb.mesh import MeshConfig  # noqa: E402
-from tb.model_regs import AXI_WRITE, DATA_UE  # noqa: E402
+from tb.model_regs import AXI_WRITE, DATA_UE, POISON_ENTRIES  # noqa: E402
 from tb.reg_access import (clear_log, clear_poison, data_syndrome, expect_empty_log, expect_log,  # noqa: E402
                            expect_model_log, flip_beat, inject_data, poison_entries)
 from tb.scenario import States, covered, directed_config, read_cases, set_masks, start  # noqa: E402
@@ -392,6 +392,7 @@ async def read_poisoned(env, agent, line, what):
 
 async def good_line(env, agent, line, what):
     txn = await env.done(agent.op_load(line))
+    env.log.info(f"{what}: error flags {beat_flags(txn)}")
     if txn.err or agent.state(line) == "I":
         raise AssertionError(f"{what}: the read of line {line:#x} got error flags {beat_flags(txn)}")
     return txn
@@ -486,6 +487,52 @@ async def test_write_error_poison(dut):
         await good_line(env, late_reader, line, f"read after the {clearing} cleared the poison")
     if sources != {"memory", "the writeback buffer"}:
         raise AssertionError(f"the poisoned reads were filled only from {sources}, so a case was not reached")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_write_error_table_full(dut):
+    """Failed writes fill the poisoned-line table, and a line whose write fails after that stays out and reads normally"""
+    env = await start(dut, "write_error_table_full", directed_config(SEEDS["write_poison_full"]))
+    states = States(env)
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    reader = harts[2]
+    regs = env.model.regs
+    slice_index = 1
+    await clear_log(env, slice_index)
+    since = env.model.now()
+
+    # Fail the eviction writes of one line more than the table holds
+    lines = []
+    for index in range(POISON_ENTRIES + 1):
+        line = env.line(slice_index, 100 + index, 9000 + index)
+        other = env.line(slice_index, 100 + index, 9100 + index)
+        await poison_by_write_error(env, states, harts, line, other)
+        lines.append(line)
+    table = lines[:POISON_ENTRIES]
+    await expect_poison_table(env, slice_index, table)
+    await expect_model_log(env, slice_index, since)
+
+    # Serve the line left out normally from its buffer entry, and fail a line in the table
+    outside = lines[-1]
+    reads = reads_of(env, outside)
+    await good_line(env, reader, outside, "read of the line whose write failed with the table full")
+    if reads_of(env, outside) != reads:
+        raise AssertionError(f"the read of line {outside:#x} was filled from memory, not from its buffer entry")
+    await read_poisoned(env, reader, table[3], "read of a line in the full table")
+
+    # Free entry 3, and let the next failed write take it
+    await clear_poison(env, slice_index, 3)
+    regs.unpoison(table[3])
+    line = env.line(slice_index, 100 + POISON_ENTRIES + 1, 9200)
+    other = env.line(slice_index, 100 + POISON_ENTRIES + 1, 9300)
+    await poison_by_write_error(env, states, harts, line, other)
+    table[3] = line
+    await expect_poison_table(env, slice_index, table)
+    await read_poisoned(env, reader, line, "read of the line that took the freed entry")
+    await expect_model_log(env, slice_index, since)
+    await clear_log(env, slice_index)
     await env.finish()
 
 
