@@ -253,6 +253,13 @@ MakeInvalid is sent while the failed write waits for its response, so it must
 get the error flag and leave the line in the table. The test fails if no
 poisoned read was filled from the buffer or none from memory.
 
+``test_errors.test_write_error_table_full`` fails the eviction writes of nine
+lines of slice 1. The first eight must fill the poisoned-line table in order,
+and the ninth must stay out of it and be read normally from its buffer entry,
+while a line in the table still fails. After entry 3 is freed, the next
+failed write must take it. The error log must keep the first write error and
+count the others.
+
 ``test_errors.test_poison_clear_during_read`` poisons a line in a buffer entry
 47 times, by a failed write or by a double-bit data error (default build
 only), and reads it back from the buffer while a ``POISON_CLEAR`` write of its
