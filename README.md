@@ -161,10 +161,6 @@ The table below repeats the three `test_perf` figures on two more seeds (`APL_PE
 | 1 | 91.3%, 90.7% | 89.5%, 89.5% | 76.8%, 76.7% |
 | 2 | 91.8%, 91.1% | 89.1%, 89.6% | 76.9%, 76.8% |
 
-Failing tests:
-
-* `test_random_faults.test_random_faults`, cases `fault_a`, `fault_b` and `fault_e`, on both builds (listed in `dv/known_failures.txt`). Each case reads a line after memory answered a write of it with SLVERR, gets CompData with err as the specification now requires, and the reference model, which does not yet put such lines in the poisoned-line table, expected data. In `fault_a` on the default build, line 0x1f4c0a of slice 0 had a failed write before the ReadUnique that failed. The other cases were not traced line by line. The three cases passed on the default build before the change (the reduced build was not run on that RTL).
-
 Weaknesses found and not yet mended:
 
 * The one-holder proof (`make formal`, `trk_holder`) is a full proof at 8 trackers, but assumes that a victim is never a held line or another tracker's victim. That relation is checked on the trackers and the tag pipeline together only to 16 cycles from reset (`trk_victim`), at 8 trackers and 8 sets of 4 ways, and without walk operations or ECC. An unbounded proof of it by PDR was stopped after 9 minutes without a result, and k-induction would need helper properties that tie the directory, its write queue and the rows and busy ways in flight to the CAM entries, which are not written yet. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`). The tracker proof reads internal state of `apl_trk` through helper properties, which must follow changes to the trackers (see [Test plan](doc/test_plan.rst), Formal).
