@@ -161,15 +161,11 @@ The table below repeats the three `test_perf` figures on two more seeds (`APL_PE
 | 1 | 91.3%, 90.7% | 89.5%, 89.5% | 76.8%, 76.7% |
 | 2 | 91.8%, 91.1% | 89.1%, 89.6% | 76.9%, 76.8% |
 
-Failing tests:
-
-* `test_random_faults.test_random_faults`, cases `fault_a`, `fault_b` and `fault_e`, on both builds (listed in `dv/known_failures.txt`). Each case reads a line after memory answered a write of it with SLVERR, gets CompData with err as the specification now requires, and the reference model, which does not yet put such lines in the poisoned-line table, expected data. In `fault_a` on the default build, line 0x1f4c0a of slice 0 had a failed write before the ReadUnique that failed. The other cases were not traced line by line. The three cases passed on the default build before the change (the reduced build was not run on that RTL).
-
 Weaknesses found and not yet mended:
 
 * The one-holder proof (`make formal`, `trk_holder`) is a full proof at 8 trackers, but assumes that a victim is never a held line or another tracker's victim. That relation is checked on the trackers and the tag pipeline together only to 16 cycles from reset (`trk_victim`), at 8 trackers and 8 sets of 4 ways, and without walk operations or ECC. An unbounded proof of it by PDR was stopped after 9 minutes without a result, and k-induction would need helper properties that tie the directory, its write queue and the rows and busy ways in flight to the CAM entries, which are not written yet. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`). The tracker proof reads internal state of `apl_trk` through helper properties, which must follow changes to the trackers (see [Test plan](doc/test_plan.rst), Formal).
 * A hart that holds a line when a double-bit directory error empties the line's way keeps its copy, and the slice no longer lists it. The specification states this (Errors).
-* Fencing of several damaged ways of one row is checked only by the tag pipeline unit bench (`test_double_errors_one_row` and `test_injected_ways`) and by the checkers (`a_damaged_fenced`, `a_fenced_in_way_order`, `a_report_fenced`). The reference model does not know `INJ_WAYS` yet, so no top-level test injects into more than one way of a row or reads `ERR_COUNT` after one. The unit bench checks the count of other damaged ways that the tag pipeline reports, and `a_log_recount` checks the log against the slice's report, but nothing yet checks that the report adds that count, so a fault there would go unseen. The write and read branches of `INJ_WAYS` in `apl_regs` are not reached in `make coverage`, which was not run again.
+* Fencing of several damaged ways of one row is checked by the tag pipeline unit bench (`test_double_errors_one_row` and `test_injected_ways`), by the checkers (`a_damaged_fenced`, `a_fenced_in_way_order`, `a_report_fenced`, `a_log_recount`) and at the top level by `test_integrity.test_dir_double_error_row`, which injects into two and three ways of a row through `INJ_WAYS` and reads the fence table, the log and `ERR_COUNT` after each row. The write and read branches of `INJ_WAYS` in `apl_regs` are not reached in `make coverage`, which was not run again.
 * `test_registers.test_register_header` and `test_registers.test_register_access` fail on both builds, because their copy of the register table does not list `INJ_WAYS` (0x0808) yet. They report the three `APL_INJ_WAYS` values of the register header as unknown and 0x0808 as a mapped address.
 * A double-bit data error on a read leaves the requester listed without a copy, because the directory entry was written as for a successful read. The specification states this, so inclusion holds (a listed hart without a copy is allowed), but the sharer vector is wider than needed until the hart is next snooped.
 * The placement check of the reference model judges a fill or stash only against the lines of its set that later requests show were in the slice at the same time (see the test plan, Placement under random traffic). A line known only from its fill counts for nothing, because it may be a victim whose eviction has not yet shown at the ports.
@@ -190,3 +186,6 @@ Weaknesses found and not yet mended:
 * Verilator reports SYNCASYNCNET once per reset net, at one synchronous use, and drops the report when that use is waived. The waivers for the checkers' `disable iff` and for the reset synchronizer can therefore hide a synchronous use of a reset in the design from the two full-build runs of `make lint`. The slice run reads no checkers and covers every unit, but not the logic of `apl_llc` itself.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
 * `apl_regs.v` holds about 495 lines of logic, near the split guideline, after `INJ_WAYS` added 16.
+* `test_evictions.test_evict_twice_forward` passed in all 16 rounds on the RTL from before only the newest buffer entry of a line forwarded it, with the entry of the first write still holding the line in 15 of them. A longer run of the test there, with 62 more rounds that read the line 0 to 30 cycles after the fill that evicts it the second time, with and without the write responses held, passed as well. The test has therefore not shown the fault that the change mends. It fails when a read returns the data of an older entry.
+* `test_errors.test_poison_clear_during_read` with a double-bit data error gave both beats the same flag at every offset of the clear from 21 cycles before beat 0 to 25 cycles after it, with beat 1 right behind beat 0 and 16 cycles behind it, on the RTL from before both beats were given one flag. A run with reads of other harts hitting the slice during the sweep saw no split either. The split that the earlier RTL was said to make was therefore not reproduced, and the test shows only that the present RTL keeps one flag. The variant with a failed write could not run on that RTL, which did not poison such lines.
+* The reference model requires the error flag only on fills of lines that a failed write surely put in the poisoned-line table. When the table may have been full, or a Stash or MakeInvalid of the line was decoded within 8 cycles of the failed write's response, the flag is allowed but not required. Fills of lines poisoned by double-bit data errors must fail only in the tests that poison them.
