@@ -2188,8 +2188,10 @@ syndrome of a read is the XOR of the columns of every flipped bit, so a
 single flip gives that bit's column and two flips give a non-zero even-weight
 value.
 
-``INJ_BITS`` and ``INJ_WAYS`` keep their values after an injection, so clear
-``INJ_WAYS`` before you inject into one way again. If you arm a structure of
+The slice takes ``INJ_BITS``, ``INJ_WAYS`` and the fields of ``INJ_CTRL`` when
+``INJ_CTRL`` is written with ``ARM`` set, so a later write of ``INJ_BITS`` or
+``INJ_WAYS`` does not change an armed injection. Both keep their values after
+an injection, so clear ``INJ_WAYS`` before you inject into one way again. If you arm a structure of
 a slice again before its earlier injection has written, the outcome of both
 is not specified. With ``ECC_EN`` = 0 the injection registers read as zero,
 a write to them completes without error and changes nothing, and the ECC log
