@@ -13,9 +13,10 @@ from tb.flits import DATI, REQ, RSPI, RSPO, SNP  # noqa: E402
 from tb.hart import E, I, M, S  # noqa: E402
 from tb.memory import MemoryConfig  # noqa: E402
 from tb.model_stash import PortLog  # noqa: E402
-from tb.scenario import States, arrived, covered, directed_config, set_masks, start  # noqa: E402
+from tb.scenario import States, arrived, covered, directed_config, read_cases, set_masks, start  # noqa: E402
 
 ANSWERS = (flits.STASH_ACCEPT, flits.STASH_DECLINE)
+RELOCATION_SEEDS = {row[0]: int(row[1]) for row in read_cases("stash_relocation.txt")}
 
 
 def need(env, key, what, at_least=1):
@@ -640,3 +641,125 @@ async def test_mc_stash_victim_request(env, states, harts, log):
         await env.drain()
         check(owner.state(victim) == I, "the victim's owner kept its copy")
         check(log.write_count(victim, since) >= 1, "the dirty victim was not written to memory")
+
+
+
+async def place(env, placers, lines, hold):
+    """Fill each line dirty from a placer with a one-way mask, keeping the fills open when hold is set"""
+    gates = []
+    for placer, line in zip(placers, lines):
+        if hold:
+            gate = park(env, f"CompAck of hart {placer.hart}", RSPI, (flits.COMP_ACK,), src=placer.hart)
+            placer.op_read_unique(line, store=True)
+            await gate.wait_parked(1)
+            gates.append(gate)
+        else:
+            await env.done(placer.op_read_unique(line, store=True))
+    return gates
+
+
+
+async def stash_ring(env, states, harts, log, placers, producers, targets, base):
+    """Each line's Stash targets the one-way mask of the next line's way, so the Stashes wait on each other"""
+    count = len(placers)
+    reader = harts[2]
+    for index, order in enumerate(("fills open", "together", "fills open", "together")):
+        slice_index = index % 2
+        lines = [env.line(slice_index, base + index, base * 10 + index * 8 + k) for k in range(count)]
+        env.preload(lines)
+        env.log.info(f"{order}: lines " + ", ".join(f"{line:#x}" for line in lines))
+
+        # Queue every Stash behind the open fill of its line, or send them all in one cycle
+        gates = await place(env, placers, lines, order == "fills open")
+        since = env.sched.now()
+        stashes = [producer.op_stash(line, target.hart) for producer, line, target in zip(producers, lines, targets)]
+        for producer, line in zip(producers, lines):
+            await arrived(env, producer.hart, flits.STASH, line)
+        if gates:
+            await env.sched.cycles(100)
+            check(not any(stash.done.is_set() for stash in stashes), "a Stash completed while its line was filling")
+            quiet = sum(log.pull_count(producer.hart, since) for producer in producers) + \
+                sum(log.snoop_count(placer.hart, line, since=since) for placer, line in zip(placers, lines))
+            check(quiet == 0, "a Stash sent DataPull or snoops while it waited behind a fill")
+        for gate in gates:
+            gate.release()
+
+        # Every Stash ends, and breaking the cycle costs one to count - 1 evictions of waiting lines
+        await env.done(stashes)
+        await env.drain()
+        for line, target in zip(lines, targets):
+            await states.expect(line, "O", {target.hart})
+        written = [f"{line:#x}" for line in lines if log.write_count(line, since)]
+        env.log.info(f"{order}: old copies written to memory: {', '.join(written) or 'none'}")
+        check(1 <= len(written) <= count - 1,
+              f"{len(written)} of {count} lines were evicted while their Stashes waited, expected 1 to {count - 1}")
+        for line in lines:
+            await env.done(reader.op_load(line))
+        await env.drain()
+
+
+@stash_test(RELOCATION_SEEDS["swap"])
+async def test_stash_relocation_swap(env, states, harts, log):
+    """Two Stashes in one set, each targeting the one way that holds the other's line"""
+    placers, producers, targets = harts[0:2], (harts[3], harts[6]), (harts[4], harts[5])
+    await set_masks(env, [placers[0], targets[1]], 0x0001)
+    await set_masks(env, [placers[1], targets[0]], 0x0002)
+    await stash_ring(env, states, harts, log, placers, producers, targets, 240)
+
+
+@stash_test(RELOCATION_SEEDS["chain"])
+async def test_stash_relocation_chain(env, states, harts, log):
+    """Three Stashes in one set whose one-way target masks form a cycle over the ways of their lines"""
+    placers, producers, targets = (harts[0], harts[1], harts[7]), (harts[3], harts[4], harts[5]), \
+        (harts[4], harts[5], harts[6])
+    for placer, target, way in zip(placers, targets, range(3)):
+        await set_masks(env, [placer], 1 << way)
+        await set_masks(env, [target], 1 << ((way + 1) % 3))
+    await stash_ring(env, states, harts, log, placers, producers, targets, 250)
+
+
+@stash_test(RELOCATION_SEEDS["miss"])
+async def test_stash_relocation_miss(env, states, harts, log):
+    """A relocating Stash waits for its target's way while a miss may use only the way of the Stash's line"""
+    owner, filler, producer, target, misser, reader = harts[0], harts[1], harts[3], harts[4], harts[5], harts[2]
+    await set_masks(env, [owner, misser], 0x0001)
+    await set_masks(env, [filler, target], 0x0002)
+    for index, order in enumerate(("miss first", "release first", "miss first", "release first")):
+        slice_index = index % 2
+        x, y, w = (env.line(slice_index, 204 + index, 2040 + index * 4 + k) for k in range(3))
+        env.preload([x, y, w])
+        env.log.info(f"{order}: X {x:#x} in way 0, Y {y:#x} filling way 1, miss of W {w:#x}")
+
+        # X sits dirty in way 0, and the fill of Y holds way 1 while the Stash of X arrives
+        await place(env, [owner], [x], False)
+        gates = await place(env, [filler], [y], True)
+        since = env.sched.now()
+        stash = producer.op_stash(x, target.hart)
+        await arrived(env, producer.hart, flits.STASH, x)
+        await held(env, stash, 100, "the Stash completed while the only way of its target's mask was filling")
+        check(log.pull_count(producer.hart, since) == 0, "the Stash sent DataPull before it had a way")
+
+        # Send the miss of W while the Stash waits, or once the Stash has its way
+        if order == "miss first":
+            miss = misser.op_load(w)
+            await env.done(miss)
+            check(not stash.done.is_set(), "the Stash completed while the fill of Y was open")
+            gates[0].release()
+        else:
+            gates[0].release()
+            await env.wait_for(lambda: log.pull_count(producer.hart, since) > 0)
+            miss = misser.op_load(w)
+        await env.done([stash, miss])
+        await env.drain()
+
+        # The miss evicts X only while the Stash waits, and Y always leaves way 1
+        await states.expect(x, "O", {target.hart})
+        check(misser.state(w) != I, "the miss of W left its hart without the line")
+        check(filler.state(y) == I, "the Stash of X did not evict Y from way 1")
+        check(log.write_count(y, since) == 1, "the dirty line Y was not written to memory once")
+        expected = 1 if order == "miss first" else 0
+        check(log.write_count(x, since) == expected,
+              f"X was written {log.write_count(x, since)} times in the {order} case, expected {expected}")
+        await env.done(reader.op_load(x))
+        await env.done(reader.op_load(y))
+        await env.drain()
