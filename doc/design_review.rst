@@ -7,7 +7,8 @@ Concrete cases were worked through it, and a fault was reported only when a
 failing case showed it. A second reading of the plan later found six more
 cases, and all six held. Two later changes to the credit rules and to tracker
 release were reviewed the same way, independently of their design (cases 19
-and 20). The table gives each case, its severity, the fix now in the design and
+and 20), and a review of the Stash and way choice rules of the specification
+found case 21. The table gives each case, its severity, the fix now in the design and
 the test or run that covers it. Every test named here runs in ``make test``,
 and ``make model`` runs outside CI.
 
@@ -210,3 +211,19 @@ and ``make model`` runs outside CI.
        An early release built later must leave out CleanUnique and every
        clean that waits for a write of its line.
      - None, because the change was not built
+   * - 21
+     - Two Stashes in one set each hit outside the target's mask, and each
+       target's one-way mask allowed only the way that held the other's line.
+       The specification made a way busy while any transaction held its line,
+       so each Stash, waiting for a way, kept the way that the other needed,
+       and both waited forever. Three Stashes whose one-way masks formed a
+       cycle over their ways hung the same way. The RTL never made the way of
+       a waiting tracker busy and did not hang.
+     - High
+     - Only a transaction that has stopped waiting makes its line's way busy.
+       The line of a Stash that waits for a way can be chosen as a victim and
+       is evicted as any victim, and the Stash then decides again as a Stash
+       of a line that is not in the slice. The mask rule is unchanged.
+     - ``test_stash_relocation_swap``, ``test_stash_relocation_chain`` and
+       ``test_stash_relocation_miss`` (``dv/tests/test_stash.py``),
+       ``make model``

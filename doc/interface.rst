@@ -1333,6 +1333,16 @@ A Stash that must choose a way waits as a miss does when it has no candidate
 or no free writeback buffer entry, and it sends nothing, not even its DataPull
 or its snoops, until it has its way.
 
+While a Stash found outside T's mask waits for a way, it keeps its place in
+the order of requests for its line, but its line's way is not busy (see `Way
+masks and way choice`_). A miss or another Stash in the set can choose that way
+and evict the line as any victim, with SnpInvalid to its holders and a memory
+write of dirty data. When the Stash decides again, it is served from the state
+that it then finds, as a Stash of a line that is not in the slice if its line
+was evicted. This rule lets two Stashes whose target masks each allow only the
+way that holds the other's line complete, and likewise any longer cycle of
+Stashes. With the line's way busy, each would wait for the other forever.
+
 The offer starts after P's Comp has left the slice:
 
 #. The slice sends StashOffer to T, with the ``trk`` of the Stash.
@@ -1342,8 +1352,9 @@ The offer starts after P's Comp has left the slice:
 
 Each Stash sends exactly one StashOffer. The transaction ends after the
 CompAck of an accepted offer or with the StashDecline. Until then, a later
-request for the line and a slice eviction of it wait behind the Stash (see
-`Ordering and conflicts`_). A hart with its own transaction on the line
+request for the line waits behind the Stash, and so does a slice eviction of
+the line, except while the Stash waits for a way (see `Ordering and
+conflicts`_). A hart with its own transaction on the line
 outstanding declines, and a hart that stashes to itself may therefore decline
 its own offer.
 
@@ -1404,8 +1415,11 @@ MaskUpdate of the hart is applied while the fill is in flight. A request
 decoded after a MaskUpdate uses the new mask. A hit may be in any way.
 
 A miss chooses its way from its *candidates*: the ways allowed by its mask
-that are not busy. A way is busy while any transaction of the slice holds the
-line in it, as its own line or as its victim. Every way carries a 2-bit
+that are not busy. A way is busy while a transaction that has stopped waiting
+holds the line in it, as its own line or as its victim. A transaction that
+still waits (behind an earlier one on its line, for a way or for a writeback
+buffer entry) makes no way busy, so the line of a Stash that waits for a way
+can be chosen as a victim (see `Stash`_). Every way carries a 2-bit
 re-reference value (RRPV), and the choice is as follows:
 
 #. If a candidate way is invalid, the lowest-numbered invalid candidate is
@@ -1801,13 +1815,25 @@ set, tracker or buffer.
    * - A slice eviction of X and a request for X
      - If X is chosen as a victim first, the request waits until the
        back-invalidation and the dirty data collection are done, then misses.
-       If the request is decoded first, X is busy and is not chosen.
+       If the request is decoded first, X is busy and is not chosen, unless
+       the request is, or waits behind, a Stash of X that waits for a way.
    * - A request for Y and a miss in the same set that might evict Y
      - Free. Y may be resident or evicted when the request is served, and
        both are allowed.
    * - Two misses in one set
      - Free. Each chooses its way when it passes the tag pipeline, and a way
        taken by the other is busy.
+   * - A Stash of X found outside its target's mask waits for a way, and a
+       miss in the set may use the way of X
+     - The miss can evict X as any victim. The Stash then decides again as a
+       Stash of a line that is not in the slice.
+   * - Stashes in one set whose target masks each allow only the way that
+       holds the line of another of them, in a cycle
+     - The first Stash to choose a way evicts the line of a waiting Stash and
+       moves its own line there. A Stash whose line was evicted is served as a
+       Stash of a line that is not in the slice, in a way freed by a move.
+       Every Stash completes. At least one line of the cycle is evicted, and
+       which ones are depends on timing.
    * - Stash of a line held M by B (E{B}) and ReadUnique from C, ReadUnique
        first
      - C gets CompData M from B and the line is E{C}. Then the Stash
@@ -1894,6 +1920,10 @@ Decisions) had to settle the rules below. Each of them holds at the ports.
 * A CreditGrant can reach the hart before the RetryAck of the request that it
   answers. The hart keeps the grant and makes the granted resend once it has
   the RetryAck.
+* A waiting transaction makes no way busy. The line of a Stash that waits for
+  a way can therefore be evicted, and the Stash decides again as a Stash of a
+  line that is not in the slice. This keeps Stashes whose target masks each
+  allow only the way of another one's line from waiting for each other.
 
 Memory port
 ===========
