@@ -68,6 +68,25 @@ nothing.
    * - ``test_stash_quota``
      - A Stash is refused when the producer's partition is at its quota and
        served when only the target's partition is
+   * - ``test_stash_relocation_swap``
+     - Two Stashes in one set whose targets' one-way masks each allow only
+       the way of the other's line, queued behind open fills of their lines
+       and sent in one cycle. Both complete, neither sends anything while the
+       fills are open, and exactly one line is evicted and written to memory
+   * - ``test_stash_relocation_chain``
+     - The same with three Stashes whose one-way masks form a cycle over
+       ways 0 to 2. One or two of the three lines are evicted
+   * - ``test_stash_relocation_miss``
+     - A relocating Stash waits while a fill holds its target's only way, and
+       a miss whose only way holds the Stash's line arrives before or after
+       the Stash gets its way. The miss evicts the line only in the first
+       order
+
+``test_counters.test_counters_stash_swap`` repeats the swap of two Stashes in
+each slice with the harts in four partitions, and compares the occupancy
+counters with the reference model once both Stashes have ended. The evicted
+line leaves its placer's partition, and both stashed lines count for their
+targets' partitions.
 
 The protocol model explores the stash races below, and each has a test named
 after it.

@@ -13,8 +13,11 @@ from tb.apb import H  # noqa: E402
 from tb.hart import HartConfig  # noqa: E402
 from tb.mesh import MeshConfig  # noqa: E402
 from tb.reg_access import check_counters, write  # noqa: E402
-from tb.scenario import directed_config, set_masks, start  # noqa: E402
+from tb import flits  # noqa: E402
+from tb.scenario import arrived, directed_config, read_cases, set_masks, start  # noqa: E402
 from tb.traffic import RandomTraffic  # noqa: E402
+
+SWAP_SEED = {row[0]: int(row[1]) for row in read_cases("stash_relocation.txt")}["counters"]
 
 # Partition of each hart position: two harts each in partitions 1, 2, 5 and 0
 PARTITIONS = (1, 1, 2, 2, 5, 5, 0, 0)
@@ -122,4 +125,40 @@ async def test_counters_stash_relocation(dut):
             if env.model.lines[line].reads != before:
                 raise AssertionError(f"stashed line {line:#x} was read from memory")
     await check_counters(env)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_counters_stash_swap(dut):
+    """Two Stashes take each other's way, so a waiting Stash's line is evicted, and occupancy follows"""
+    env = await start(dut, "counters_stash_swap", directed_config(SWAP_SEED))
+    if not env.stash_en:
+        pytest.skip("STASH_EN is 0 in this build, so a Stash allocates nothing")
+    await set_partitions(env)
+    harts = env.agents()
+    placers, producers, targets = (harts[0], harts[2]), (harts[1], harts[3]), (harts[4], harts[6])
+    await set_masks(env, [placers[0], targets[1]], 0x0001)
+    await set_masks(env, [placers[1], targets[0]], 0x0002)
+    for slice_index in range(2):
+        lines = [env.line(slice_index, 60, 6000 + slice_index * 2 + k) for k in range(2)]
+        env.preload(lines)
+
+        # Hold both fills open while the Stashes queue behind them
+        gates = []
+        for placer, line in zip(placers, lines):
+            gate = env.mesh.hold(lambda kind, msg, src, dst, hart=placer.hart:
+                                 kind == flits.RSPI and msg.op == flits.COMP_ACK and src == hart,
+                                 f"CompAck of hart {placer.hart}")
+            placer.op_read_unique(line, store=True)
+            await gate.wait_parked(1)
+            gates.append(gate)
+        stashes = [producer.op_stash(line, target.hart) for producer, line, target in zip(producers, lines, targets)]
+        for producer, line in zip(producers, lines):
+            await arrived(env, producer.hart, flits.STASH, line)
+        for gate in gates:
+            gate.release()
+        await env.done(stashes)
+        await env.drain()
+        env.log.info(f"slice {slice_index}: both Stashes done")
+        await check_counters(env)
     await env.finish()

@@ -658,7 +658,6 @@ async def place(env, placers, lines, hold):
     return gates
 
 
-
 async def stash_ring(env, states, harts, log, placers, producers, targets, base):
     """Each line's Stash targets the one-way mask of the next line's way, so the Stashes wait on each other"""
     count = len(placers)
@@ -684,7 +683,7 @@ async def stash_ring(env, states, harts, log, placers, producers, targets, base)
         for gate in gates:
             gate.release()
 
-        # Every Stash ends, and breaking the cycle costs one to count - 1 evictions of waiting lines
+        # Check that every Stash ended and that one to count - 1 waiting lines were evicted
         await env.done(stashes)
         await env.drain()
         for line, target in zip(lines, targets):
