@@ -1815,8 +1815,9 @@ set, tracker or buffer.
    * - A slice eviction of X and a request for X
      - If X is chosen as a victim first, the request waits until the
        back-invalidation and the dirty data collection are done, then misses.
-       If the request is decoded first, X is busy and is not chosen, unless
-       the request is, or waits behind, a Stash of X that waits for a way.
+       If the request is served first, X is busy and is not chosen. A
+       request that still waits when the victim is chosen, such as a Stash of
+       X that waits for a way, does not keep X busy, and it later misses.
    * - A request for Y and a miss in the same set that might evict Y
      - Free. Y may be resident or evicted when the request is served, and
        both are allowed.
