@@ -178,7 +178,9 @@ being done, or a writeback buffer entry being freed.
 * S1 holds an operation while an older one on the same set is in S2, S3 or
   S4, using the stage contents at the start of the cycle. When it leaves S1 it
   reads the directory row and looks up the trackers, recording the last
-  tracker on its line's chain and which lines of the set are held.
+  tracker on its line's chain, a victim hold on its line and which lines of
+  the set are busy. A line is busy while an active tracker holds it, as its
+  line or as its victim. A waiting tracker makes no line busy.
 * The directory is one single-port bank for both sets. S4 puts every written
   row into the write queue, and the queue writes its oldest row in every cycle
   in which S1 does not read the bank. S4 stalls while the queue is full.
@@ -188,7 +190,8 @@ being done, or a writeback buffer entry being freed.
 * S4 decides: chain behind the recorded tracker, complete a clean eviction in
   the pipeline and return the reservation, serve a hit, fill an invalid way,
   wait for an entry, wait for a way, or evict the lowest allowed way whose
-  line no tracker holds and install the line.
+  line is not busy and install the line. A woken tracker whose line was
+  evicted while it waited chains behind the victim hold instead.
 * A release of a line wakes the next tracker on its chain and every tracker
   waiting for a way of that set. A freed entry wakes every tracker waiting for
   an entry.
@@ -199,22 +202,33 @@ may fill only way 0, as with a one-way mask, so evictions happen in both sets.
 Clean evictions are requested only in the first set, and reads in both. The
 lines of a set are symmetric, which rumur uses to cut the states.
 
-The constants ``FIX_READ_BYPASS``, ``FIX_RELEASE_RACE`` and
-``FIX_ENTRY_CHECK`` switch the three fixes below. Set one to ``false`` to get
-the counterexample back.
+With ``STASHES`` set, a request in the first set may also be a Stash whose
+target has a one-way mask, given as the target's way. A Stash found in that
+way is written in place. Otherwise it moves its line there, or fills it there
+on a miss, and frees the line's old way in the same row write. It evicts the
+line in that way when the line is not busy and waits for the way when it is.
+The stash check sends requests to the first set only (``REQUEST_SETS``), with
+two lines per set, and must reach two cover points: a waiting tracker whose
+line is another tracker's victim, and a Stash chained behind the victim hold of
+its line. Without ``STASHES`` both cover points are met in every state.
+
+The constants ``FIX_READ_BYPASS``, ``FIX_RELEASE_RACE``, ``FIX_ENTRY_CHECK``
+and ``FIX_STASH_WAIT`` switch the four fixes below. Set one to ``false`` to get
+the counterexample back. ``FIX_STASH_WAIT`` shows its counterexample only with
+``STASHES`` set.
 
 Properties
 ----------
 
-* No two trackers hold one line as the head of its chain.
+* No two trackers hold one line as the head of its chain, except a waiting
+  head and the active tracker that holds the line as its victim.
 * A busy way is never chosen as victim (checked at the eviction against the
-  live trackers).
+  active trackers).
 * The row used at S3 is the latest row written for its set.
 * A writeback buffer entry is never claimed twice, and the counts add up.
 * Every waiting tracker will be woken. A chained tracker has exactly one live
   predecessor on its line, a tracker waiting for a way has every allowed way
-  of its set held by a tracker, and a tracker waiting for an entry has none
-  free.
+  of its set busy, and a tracker waiting for an entry has none free.
 * An active tracker's line is resident.
 * No deadlock.
 
@@ -231,8 +245,10 @@ Left out
 * Directory update passes of trackers. ``UPDATES`` switches them on. That
   setting is not part of ``make model`` and was not run at the final sizes.
 * RRIP. The victim is the lowest allowed way that is not busy.
-* Walk operations, errors and fences, masks other than the one-way mask of
-  the second set, and quotas.
+* Walk operations, errors and fences, and quotas. Masks are the one-way mask
+  of the second set and the one-way target masks of Stashes.
+* The write and the offer of a Stash. A Stash is a request with a target way,
+  and its work is one finish event like a read's.
 * Writeback buffer addresses. The forwarding cases of the buffer (a stale
   entry matching a line, an entry reused while it is a fill source) are left
   to directed tests.
@@ -249,7 +265,7 @@ Left out
 Results
 =======
 
-.. list-table:: Run of ``make model``
+.. list-table:: Runs of ``make model``
    :header-rows: 1
    :widths: 30 25 15 30
 
@@ -274,17 +290,34 @@ Results
      - 17 s
      - passed
    * - pipeline
-     - 4,544,408
-     - 110 s
+     - 4,677,004
+     - 806 s
+     - passed
+   * - pipeline, stash
+     - 437,733
+     - 172 s
      - passed
 
-The verifiers took 17 s to build, so the protocol model took 220 s of its
-300 s and the pipeline model 128 s. The whole ``make model`` took 5.5 minutes
-of wall time. The machine was shared with other jobs, with a load average
-between 5 and 27 on its 8 cores during the run, so the check times vary (the
-operations check took 7 s to 18 s in quieter runs). In an earlier run at a
-load average near 30, with two requests per hart in the stash check, the
-protocol model ran past its limit.
+The protocol figures come from a run in which the verifiers took 17 s to
+build, the protocol model took 220 s of its 300 s and the pipeline model
+128 s (4,544,408 states in 110 s, before the Stash cases were added). That
+whole ``make model`` took 5.5 minutes of wall time, at a load average between
+5 and 27 on the machine's 8 cores, so the check times vary (the operations
+check took 7 s to 18 s in quieter runs). In an earlier run at a load average
+near 30, with two requests per hart in the stash check, the protocol model ran
+past its limit.
+
+The pipeline figures come from a later run with the Stash cases, started as
+``MODEL_TIME_LIMIT=3000 make model`` at a load average between 37 and 60. Its
+verifiers took 543 s to build, and the protocol core check passed again with
+the same state count in 622 s. The run was stopped during the protocol stash
+check, because the protocol model had not changed and its checks would not
+have ended in the time available at that load. The two pipeline checks were
+then run from the verifiers that it had built. The stash check reached both
+cover points (in 7,632 and 2,160 states). The default check now explores
+4,677,004 states, because a miss may also evict the line of a read that waits
+to be served again. Both pipeline checks together were not timed at a low
+load, so whether they fit the default limit of 300 s was not measured.
 
 Decisions
 =========
@@ -318,9 +351,12 @@ The models had to settle these rules, which the architecture leaves open.
    decision is S1 to S4.
 #. The directory write queue writes a row only in a cycle in which its bank is
    not read, and S4 stalls while the queue is full.
-#. A waiting tracker keeps its place. Later requests for its line chain
-   behind it, and its line counts as busy. A tracker that holds a victim line
-   has a second successor for requests of that line.
+#. A waiting tracker keeps its place, and later requests for its line chain
+   behind it, but it makes no way busy. A miss may therefore evict the line
+   of a waiting tracker, which chains behind that victim hold when it comes
+   back to S4. A tracker that holds a victim line has a second successor for
+   requests of that line, and a new request chains behind the last request on
+   its line before it chains behind a victim hold.
 #. A miss that finds no free writeback buffer entry at S3 waits and is woken
    by every entry release, like a miss that finds no free way.
 
@@ -328,7 +364,8 @@ Counterexamples
 ===============
 
 Each counterexample is the case of a top-level test in
-``dv/tests/test_model_cases.py``.
+``dv/tests/test_model_cases.py``, except the last, whose tests are in
+``dv/tests/test_stash.py``.
 
 .. list-table:: Counterexamples and fixes
    :header-rows: 1
@@ -389,6 +426,18 @@ Each counterexample is the case of a top-level test in
        release wakes it.
      - As for a way, a miss that would wait for an entry re-enters at S0
        when an entry was freed since its S3 check, that cycle included.
+   * - ``test_stash_relocation_swap``, ``test_stash_relocation_chain``
+     - With the lines of waiting trackers busy, line 1 sits in way 0 and
+       line 0 in way 1. A Stash of line 1 to way 1 and a Stash of line 0 to
+       way 0 each find the other's line busy and wait for a way, and a read of
+       line 1 waits behind the first. Nothing can move. The check stops
+       earlier on the wake property: a Stash waits for way 0 while the line
+       there belongs to a waiting Stash, which then moves its line out without
+       a release. The deadlock above was found with that property taken out
+       of a copy of the model.
+     - A waiting tracker makes no way busy (``FIX_STASH_WAIT``). A Stash that
+       finds its target's way holding the line of a waiting Stash evicts that
+       line.
 
 The protocol model also finds the faults of the first review when their fixes
 are taken out (a forward from a writeback buffer answered as a clean

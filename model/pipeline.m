@@ -7,11 +7,14 @@ const
   QUEUE_DEPTH: 1;
   ENTRY_COUNT: 1;
   UPDATES: false;
+  STASHES: false;
+  REQUEST_SETS: 2;
 
   -- Set one to false to get its counterexample back
   FIX_READ_BYPASS: true;
   FIX_RELEASE_RACE: true;
   FIX_ENTRY_CHECK: true;
+  FIX_STASH_WAIT: true;
 
 type
   Trk: 0..TRACKER_COUNT-1;
@@ -26,7 +29,7 @@ type
   QueueLength: 0..QUEUE_DEPTH;
   EntryCount: -1..ENTRY_COUNT;
 
-  Req: enum { READ, EVICT };
+  Req: enum { READ, EVICT, STASH };
   UpdateState: enum { U_NONE, U_ASKED, U_PIPE };
   OpKind: enum { NEW, REENTER, UPDATE };
   TrkState: enum { T_FREE, T_RESERVED, T_ACTIVE, T_WAIT_LINE, T_WAIT_SET,
@@ -45,6 +48,7 @@ type
     state: TrkState;
     req: Req;
     line: Line;
+    target: Way;
     victim: Index;
     succ: Trk;
     vsucc: Trk;
@@ -56,12 +60,15 @@ type
     kind: OpKind;
     req: Req;
     line: Line;
+    target: Way;
     trk: Trk;
     stale: boolean;
     tail: Trk;
     tail_victim: boolean;
+    holder: Trk;
     busy: array [Index] of boolean;
     tail_released: boolean;
+    holder_released: boolean;
     set_released: boolean;
     entry_ok: boolean;
     entry_taken: boolean;
@@ -91,6 +98,7 @@ var
     valid: boolean;
     line: Line;
     req: Req;
+    target: Way;
   end;
 
 function SetOf(l: Line): Set;
@@ -141,6 +149,29 @@ begin
   return exists t: Trk do OnChain(t, l) endexists;
 end;
 
+-- Only an active tracker makes its line's way busy, and a waiting one does not
+function ActiveOn(t: Trk; l: Line): boolean;
+begin
+  if trk[t].state != T_ACTIVE then
+    return false;
+  endif;
+  if trk[t].line = l then
+    return true;
+  endif;
+  if isundefined(trk[t].victim) then
+    return false;
+  endif;
+  return VictimLine(t) = l;
+end;
+
+function LineBusy(l: Line): boolean;
+begin
+  if !FIX_STASH_WAIT then
+    return LineHeld(l);
+  endif;
+  return exists t: Trk do ActiveOn(t, l) endexists;
+end;
+
 -- A tracker is the successor slot owner for a line if it holds it as its victim
 function VictimRole(t: Trk; l: Line): boolean;
 begin
@@ -184,6 +215,15 @@ end;
 function Allowed(s: Set; w: Way): boolean;
 begin
   return s = 0 | w = 0;
+end;
+
+-- A stash may fill only its target's way, as a one-way mask would allow
+function TrkAllows(t: Trk; w: Way): boolean;
+begin
+  if trk[t].req = STASH then
+    return w = trk[t].target;
+  endif;
+  return Allowed(SetOf(trk[t].line), w);
 end;
 
 function FreeWay(r: Row; s: Set): 0..WAY_COUNT;
@@ -234,6 +274,11 @@ begin
     if !isundefined(st.tail) then
       if st.tail = t & st.line = l & st.tail_victim = victim then
         st.tail_released := true;
+      endif;
+    endif;
+    if !isundefined(st.holder) then
+      if st.holder = t & st.line = l & victim then
+        st.holder_released := true;
       endif;
     endif;
   endif;
@@ -300,31 +345,67 @@ begin
   trk[t].state := s;
   trk[t].req := st.req;
   trk[t].line := st.line;
+  if st.req = STASH then
+    trk[t].target := st.target;
+  else
+    undefine trk[t].target;
+  endif;
   trk[t].update := U_NONE;
 end;
 
 procedure Snapshot(var st: Stage);
 begin
   for i: Index do
-    st.busy[i] := LineHeld(MakeLine(SetOf(st.line), i));
+    st.busy[i] := LineBusy(MakeLine(SetOf(st.line), i));
   endfor;
   undefine st.tail;
   undefine st.tail_victim;
+  undefine st.holder;
+  -- A new request chains behind the last request on its line, else behind a victim hold
   for t: Trk do
-    if IsTail(t, st.line) then
+    if IsTail(t, st.line) & !VictimRole(t, st.line) then
+      st.tail := t;
+      st.tail_victim := false;
+    endif;
+  endfor;
+  for t: Trk do
+    if isundefined(st.tail) & IsTail(t, st.line) then
       st.tail := t;
       st.tail_victim := VictimRole(t, st.line);
     endif;
+    if VictimRole(t, st.line) then
+      st.holder := t;
+    endif;
   endfor;
   st.tail_released := false;
+  st.holder_released := false;
   st.set_released := false;
 end;
 
 function NeedsVictim(st: Stage): boolean;
+var r: Row;
 begin
-  return st.kind != UPDATE & st.req = READ
-    & WayOf(latest[SetOf(st.line)], st.line) = WAY_COUNT
-    & FreeWay(latest[SetOf(st.line)], SetOf(st.line)) = WAY_COUNT;
+  r := latest[SetOf(st.line)];
+  if st.kind = UPDATE then
+    return false;
+  endif;
+  if st.req = STASH then
+    return WayOf(r, st.line) != st.target & r.way[st.target].valid;
+  endif;
+  return st.req = READ & WayOf(r, st.line) = WAY_COUNT & FreeWay(r, SetOf(st.line)) = WAY_COUNT;
+end;
+
+-- Move or place a stashed line into its target's way, freeing its old way
+procedure PlaceStash(var out: Row; l: Line; target: Way);
+var w: 0..WAY_COUNT;
+begin
+  w := WayOf(out, l);
+  if w != WAY_COUNT then
+    out.way[w].valid := false;
+    undefine out.way[w].index;
+  endif;
+  out.way[target].valid := true;
+  out.way[target].index := l.index;
 end;
 
 -- Decide at S4, returning the row to write
@@ -358,6 +439,50 @@ begin
         assert isundefined(trk[st.tail].succ) "tail already has a successor";
         trk[st.tail].succ := t;
       endif;
+    elsif st.kind = REENTER & !isundefined(st.holder) & st.holder_released then
+      -- Go round again because the victim hold on the line ended after the lookup
+      Park(t, st, T_PENDING);
+    elsif st.kind = REENTER & !isundefined(st.holder) then
+      -- A waiting tracker's line was evicted meanwhile, so chain behind the victim hold
+      Park(t, st, T_WAIT_LINE);
+      assert isundefined(trk[st.holder].vsucc) "victim hold already has a successor";
+      trk[st.holder].vsucc := t;
+    elsif st.req = STASH & w = st.target then
+      -- Write a stash in place
+      Park(t, st, T_ACTIVE);
+      writes := true;
+    elsif st.req = STASH & !out.way[st.target].valid then
+      -- Move or fill a stash into its invalid target way
+      PlaceStash(out, l, st.target);
+      Park(t, st, T_ACTIVE);
+      writes := true;
+    elsif st.req = STASH & !st.entry_ok then
+      if FIX_RELEASE_RACE & st.entry_freed then
+        Park(t, st, T_PENDING);
+      else
+        Park(t, st, T_WAIT_ENTRY);
+      endif;
+    elsif st.req = STASH & st.busy[out.way[st.target].index] then
+      -- Wait for the target way, whose line is busy
+      if FIX_RELEASE_RACE & st.set_released then
+        Park(t, st, T_PENDING);
+      else
+        Park(t, st, T_WAIT_SET);
+      endif;
+    elsif st.req = STASH then
+      -- Evict the line of the target way and move or fill the stash there
+      v := MakeLine(SetOf(l), out.way[st.target].index);
+      assert !LineBusy(v) "busy way chosen as victim";
+      if !st.entry_taken then
+        assert free_entries > 0 "writeback buffer entry claimed twice";
+        free_entries := free_entries - 1;
+      endif;
+      used := true;
+      claimed := claimed + 1;
+      PlaceStash(out, l, st.target);
+      Park(t, st, T_ACTIVE);
+      trk[t].victim := v.index;
+      writes := true;
     elsif st.req = EVICT then
       -- Complete a clean eviction in the pipeline
       writes := w != WAY_COUNT;
@@ -394,7 +519,7 @@ begin
       -- Evict the chosen way and install the line
       w := VictimWay(out, SetOf(l), st.busy);
       v := MakeLine(SetOf(l), out.way[w].index);
-      assert !LineHeld(v) "busy way chosen as victim";
+      assert !LineBusy(v) "busy way chosen as victim";
       if !st.entry_taken then
         assert free_entries > 0 "writeback buffer entry claimed twice";
         free_entries := free_entries - 1;
@@ -451,8 +576,8 @@ begin
   case T_WAIT_SET:
     s := SetOf(trk[t].line);
     return forall w: Way do
-      Allowed(s, w) -> (latest[s].way[w].valid
-                        & LineHeld(MakeLine(s, latest[s].way[w].index)))
+      TrkAllows(t, w) -> (latest[s].way[w].valid
+                          & LineBusy(MakeLine(s, latest[s].way[w].index)))
     endforall;
   case T_WAIT_ENTRY:
     return free_entries <= 0;
@@ -619,6 +744,9 @@ begin
       s1.trk := pick;
       s1.line := trk[pick].line;
       s1.req := trk[pick].req;
+      if trk[pick].req = STASH then
+        s1.target := trk[pick].target;
+      endif;
       if trk[pick].state = T_PENDING then
         s1.kind := REENTER;
         trk[pick].state := T_PIPE;
@@ -633,6 +761,9 @@ begin
       s1.trk := f;
       s1.line := offer.line;
       s1.req := offer.req;
+      if offer.req = STASH then
+        s1.target := offer.target;
+      endif;
       trk[f].state := T_RESERVED;
     endif;
   endif;
@@ -694,14 +825,18 @@ ruleset ev: Event; et: Trk do
   endrule;
 endruleset;
 
-ruleset ns: Set; ni: Index; nr: Req; ev: Event; et: Trk do
+ruleset ns: Set; ni: Index; nr: Req; nw: Way; ev: Event; et: Trk do
   rule "cycle with request"
-    FirstFree() < TRACKER_COUNT & (nr = EVICT -> ns = 0) & EventOk(ev, et)
+    FirstFree() < TRACKER_COUNT & ns < REQUEST_SETS & (nr = EVICT -> ns = 0) & EventOk(ev, et)
+      & (nr = STASH -> STASHES & ns = 0) & (nr != STASH -> nw = 0)
   ==>
   begin
     offer.valid := true;
     offer.line := MakeLine(ns, ni);
     offer.req := nr;
+    if nr = STASH then
+      offer.target := nw;
+    endif;
     Cycle(ev, et);
   endrule;
 endruleset;
@@ -719,6 +854,11 @@ begin
       n := n + 1;
     endif;
   endfor;
+  -- A waiting head may share its line with the victim hold that evicts it
+  if FIX_STASH_WAIT & n = 2 then
+    return (exists t: Trk do VictimRole(t, l) endexists)
+      & (exists t: Trk do HeadOf(t, l) & trk[t].state != T_ACTIVE endexists);
+  endif;
   return n <= 1;
 end;
 
@@ -736,4 +876,40 @@ invariant "an active tracker's line is resident"
 
 invariant "entry counts add up"
   free_entries >= 0 & free_entries + claimed <= ENTRY_COUNT;
+
+-- Stash cases that the stash check must reach, met at once without stashes
+
+function EvictedWhileWaiting(): boolean;
+begin
+  for t: Trk do
+    switch trk[t].state
+    case T_WAIT_SET, T_WAIT_ENTRY, T_PENDING, T_PIPE:
+      for u: Trk do
+        if VictimRole(u, trk[t].line) then
+          return true;
+        endif;
+      endfor;
+    else
+    endswitch;
+  endfor;
+  return false;
+end;
+
+function StashBehindVictim(): boolean;
+begin
+  for u: Trk do
+    if trk[u].state = T_ACTIVE then
+      if !isundefined(trk[u].vsucc) then
+        if trk[trk[u].vsucc].req = STASH then
+          return true;
+        endif;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+cover "the line of a waiting tracker is a victim" !STASHES | EvictedWhileWaiting();
+
+cover "a stash waits behind the victim hold of its line" !STASHES | StashBehindVictim();
 
