@@ -93,7 +93,7 @@ Each figure below names the make target that measured it. Tests run two slices o
 | Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.04 / 15.02 cycles = 1.002 | `make test` (`test_isolation.test_isolation`) |
 | Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads over 8 grids | `make test` (`test_stash_grid.test_stash_grid`) |
 
-Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above come from the `make test` run of `.ci/run` on the present RTL, which passed 302 tests, skipped 10 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed 2 known failures. `make test` also runs the placement check of the reference model on hand-made placements before the suites. `.ci/run` on a clean clone with an empty HOME took 1,252 s on this 8-core machine, against an aim of half an hour for the six CI targets, The commits after that run change the text of the README, the test plan and the reasons of the coverage shortfalls in `dv/known_failures.txt`, and move the shared setup of the two write error tests behind the memory port's waiters into one helper, after which both tests were run again on both builds and passed.
+Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above come from the `make test` run of `.ci/run` on the present RTL, which passed 302 tests, skipped 10 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed 2 known failures. `make test` also runs the placement check of the reference model on hand-made placements before the suites. `.ci/run` on a clean clone with an empty HOME took 1,252 s on this 8-core machine, against an aim of half an hour for the six CI targets. The commits after that run change the text of the README, the test plan and the reasons of the coverage shortfalls in `dv/known_failures.txt`, and move the shared setup of the two write error tests behind the memory port's waiters into one helper, after which both tests were run again on both builds and passed. Four tests also came after that run, with the rule that lets the line of a Stash that waits for a way be evicted, which needed no RTL change: `test_stash.test_stash_relocation_swap`, `test_stash_relocation_chain` and `test_stash_relocation_miss`, and `test_counters.test_counters_stash_swap`. They passed in the `stash`, `stash_reduced` and `counters` suites, and `stash_grid`, `races`, `random`, `flush`, `tagpipe` and `tagpipe_noecc` passed beside them.
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
@@ -178,5 +178,6 @@ Weaknesses found and not yet mended:
 * Mutation rows M14 and M27 are waived by argument (`dv/mutants/waivers.tsv`), which uses both waivers allowed. M14 changes only snoop fields that the specification lets the sender drive freely, so no test can catch it and the ports are not strictly equal. An equivalence proof of M27 was tried on `apl_evict` alone and did not finish.
 * Line coverage counts Verilator's statement blocks. The random, model-check, performance, isolation and grid suites do not run in `make coverage`, nor do `stash`, `races`, `tagpipe`, `trk`, `trk_noquota` and the other reduced suites, so the coverage figures leave them out. The random and model-check suites were tried under `make coverage` and would each take about half an hour on Verilator, which is the aim for the whole CI run.
 * Verilator reports SYNCASYNCNET once per reset net, at one synchronous use, and drops the report when that use is waived. The waivers for the checkers' `disable iff` and for the reset synchronizer can therefore hide a synchronous use of a reset in the design from the two full-build runs of `make lint`. The slice run reads no checkers and covers every unit, but not the logic of `apl_llc` itself.
+* The line of a Stash that waits for a way can be evicted by another miss or Stash in its set (see [Appleby-LLC interface](doc/interface.rst), Stash). Its holders then get SnpInvalid and dirty data is written to memory, although the Stash will replace the line. In `test_stash.test_stash_relocation_swap` one of the two lines is written each time, and in `test_stash.test_stash_relocation_chain` one or two of the three. Emptying the line's way with SnpMakeInvalid before the Stash waits would save that write, but it needs a tracker step that turns an active tracker back into a waiting one, and it was not built.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
 * `apl_regs.v` holds about 480 lines of logic, near the split guideline.
