@@ -184,6 +184,7 @@ Weaknesses found and not yet mended:
 * Mutation rows M14 and M27 are waived by argument (`dv/mutants/waivers.tsv`), which uses both waivers allowed. M14 changes only snoop fields that the specification lets the sender drive freely, so no test can catch it and the ports are not strictly equal. An equivalence proof of M27 was tried on `apl_evict` alone and did not finish.
 * Line coverage counts Verilator's statement blocks. The random, model-check, performance, isolation and grid suites do not run in `make coverage`, nor do `stash`, `races`, `tagpipe`, `trk`, `trk_noquota` and the other reduced suites, so the coverage figures leave them out. The random and model-check suites were tried under `make coverage` and would each take about half an hour on Verilator, which is the aim for the whole CI run.
 * Verilator reports SYNCASYNCNET once per reset net, at one synchronous use, and drops the report when that use is waived. The waivers for the checkers' `disable iff` and for the reset synchronizer can therefore hide a synchronous use of a reset in the design from the two full-build runs of `make lint`. The slice run reads no checkers and covers every unit, but not the logic of `apl_llc` itself.
+* The line of a Stash that waits for a way can be evicted by another miss or Stash in its set (see [Appleby-LLC interface](doc/interface.rst), Stash). Its holders then get SnpInvalid and dirty data is written to memory, although the Stash will replace the line. In `test_stash.test_stash_relocation_swap` one of the two lines is written each time, and in `test_stash.test_stash_relocation_chain` one or two of the three. Emptying the line's way with SnpMakeInvalid before the Stash waits would save that write, but it needs a tracker step that turns an active tracker back into a waiting one, and it was not built.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
 * `apl_regs.v` holds about 495 lines of logic, near the split guideline, after `INJ_WAYS` added 16.
 * `test_evictions.test_evict_twice_forward` passed in all 16 rounds on the RTL from before only the newest buffer entry of a line forwarded it, with the entry of the first write still holding the line in 15 of them. A longer run of the test there, with 62 more rounds that read the line 0 to 30 cycles after the fill that evicts it the second time, with and without the write responses held, passed as well. The test has therefore not shown the fault that the change mends. It fails when a read returns the data of an older entry.
