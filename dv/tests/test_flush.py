@@ -382,6 +382,15 @@ NARROW_MASKS = [0x0003, 0x000C, 0x0030, 0x00C0, 0x0F00, 0xF000, 0x0001, 0x0100, 
 STASH_WALK_CASES = {row[0]: row for row in read_cases("walk_stash.txt")}
 
 
+# Take the runner's seed at collection, because each test runs with one mixed with its own name
+RUNNER_SEED = cocotb.RANDOM_SEED
+
+
+def traffic_seed(seed):
+    # A seed given to the runner replaces the case's own, and the runner's default of 1 keeps it
+    return RUNNER_SEED if RUNNER_SEED != 1 else int(seed)
+
+
 async def settle_silent_drops(env, reader):
     """Read every clean line without holders, so that the counters can be compared
 
@@ -402,14 +411,15 @@ async def settle_silent_drops(env, reader):
 async def test_walks_stashes_quotas(dut, case):
     """Repeated partition walks beside stashes to harts with narrow, changing masks and low quotas"""
     name, seed, stash, walks, quota, ops = STASH_WALK_CASES[case]
+    seed = traffic_seed(seed)
     walks, ops = int(walks), int(ops)
     mix = dict(STASH_MIX, stash=int(stash))
-    config = directed_config(int(seed))
+    config = directed_config(seed)
     config.mesh = MeshConfig(latency=(1, 10), stall_chance=0.04, stall_cycles=(1, 20), credit_delay=(0, 6))
     config.hart = HartConfig(delay=(0, 4), capacity=8, max_outstanding=6, think=(0, 6), stash_accept=0.5)
     config.max_cycles = 800_000
     env = await start(dut, f"walks_stashes_quotas_{case}", config)
-    rng = random.Random(int(seed) * 7 + 3)
+    rng = random.Random(seed * 7 + 3)
     await set_partitions(env)
 
     # Quiet lines for the first walks, and a pool of few sets per slice

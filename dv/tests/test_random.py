@@ -17,6 +17,16 @@ from tb.traffic import RandomTraffic  # noqa: E402
 CASES = {row[0]: row for row in read_cases("random.txt")}
 PLACEMENT_CASES = {row[0]: row for row in read_cases("placement.txt")}
 
+
+# Take the runner's seed at collection, because each test runs with one mixed with its own name
+RUNNER_SEED = cocotb.RANDOM_SEED
+
+
+def traffic_seed(seed):
+    # A seed given to the runner replaces the case's own, and the runner's default of 1 keeps it
+    return RUNNER_SEED if RUNNER_SEED != 1 else int(seed)
+
+
 MESH = {
     "normal": lambda: MeshConfig(latency=(1, 10), stall_chance=0.0),
     "stall": lambda: MeshConfig(latency=(1, 16), stall_chance=0.08, stall_cycles=(1, 30), out_depth=4,
@@ -36,7 +46,8 @@ def pool(env, kind):
 async def test_random(dut, case):
     """Random mix of every request type from eight harts"""
     name, seed, memory, mesh, ops, lines, quota = CASES[case]
-    config = EnvConfig(seed=int(seed), mesh=MESH[mesh](),
+    seed = traffic_seed(seed)
+    config = EnvConfig(seed=seed, mesh=MESH[mesh](),
                        hart=HartConfig(delay=(0, 6), capacity=8, max_outstanding=6, think=(0, 6)),
                        memory=MemoryConfig(backpressure=memory), max_cycles=600_000)
     env = await start(dut, f"random_{name}", config)
@@ -70,7 +81,8 @@ PLACEMENT_MIX = {"load": 28, "store": 20, "evict": 10, "read_unique": 4, "upgrad
 async def test_random_placement(dut):
     """Stashes and fills under narrow masks: every victim lies in a way that the evicting request may fill"""
     name, seed, memory, mesh, ops, lines = PLACEMENT_CASES["placement"]
-    config = EnvConfig(seed=int(seed), mesh=MESH[mesh](),
+    seed = traffic_seed(seed)
+    config = EnvConfig(seed=seed, mesh=MESH[mesh](),
                        hart=HartConfig(delay=(0, 6), capacity=8, max_outstanding=6, think=(0, 6),
                                        stash_accept=0.5),
                        memory=MemoryConfig(backpressure=memory), max_cycles=600_000)

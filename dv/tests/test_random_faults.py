@@ -32,6 +32,15 @@ LOG_ORDER_SLACK = 8
 BEAT_CHOICES = ((0, 1), (0,), (1,))
 
 
+# Take the runner's seed at collection, because each test runs with one mixed with its own name
+RUNNER_SEED = cocotb.RANDOM_SEED
+
+
+def traffic_seed(seed):
+    # A seed given to the runner replaces the case's own, and the runner's default of 1 keeps it
+    return RUNNER_SEED if RUNNER_SEED != 1 else int(seed)
+
+
 def pool(env, kind):
     # Pick a few contended sets, or many sets with more lines than ways
     if kind == "small":
@@ -139,14 +148,15 @@ async def check_log(env, slice_index):
 async def test_random_faults(dut, case):
     """Random traffic while memory answers a share of reads and writes with SLVERR, across resets"""
     name, seed, memory, mesh, ops, lines, resets, share = CASES[case]
-    config = EnvConfig(seed=int(seed), mesh=MESH[mesh](),
+    seed = traffic_seed(seed)
+    config = EnvConfig(seed=seed, mesh=MESH[mesh](),
                        hart=HartConfig(delay=(0, 6), capacity=8, max_outstanding=6, think=(0, 6)),
                        memory=MemoryConfig(backpressure=memory), max_cycles=600_000)
     env = await start(dut, f"random_faults_{name}", config)
-    rng = random.Random(int(seed) * 17 + 3)
+    rng = random.Random(seed * 17 + 3)
     lines_used = pool(env, lines)
     env.preload(lines_used)
-    injector = ErrorInjector(env, lines_used, int(share) / 100, int(seed) * 29 + 5)
+    injector = ErrorInjector(env, lines_used, int(share) / 100, seed * 29 + 5)
     injector.start()
 
     # Run traffic, cut short by a reset in every round but the last
