@@ -628,7 +628,7 @@ class HomeModel:
         # messages of a later request on the line
         for pending_trk in list(rec.pending):
             snoops = rec.pending[pending_trk]
-            if pending_trk == upto_trk or any(snoop.op != flits.SNP_INVALID for snoop in snoops):
+            if pending_trk == upto_trk or not self._invalidation_only(snoops):
                 continue
             if any(snoop.hart == op.hart for snoop in snoops):
                 self._pending_to_eviction(rec, pending_trk, f"snoops of tracker {pending_trk}")
@@ -1062,11 +1062,16 @@ class HomeModel:
                 self._pending_to_eviction(rec, trk, f"victim of tracker {trk}")
 
     @staticmethod
+    def _invalidation_only(snoops):
+        # Groups an eviction could send
+        return all(snoop.op == flits.SNP_INVALID for snoop in snoops)
+
+    @staticmethod
     def _victim_group(op, snoops):
         # A tracker is released after its last inbound message, so it may serve a new request before the
         # Comp of its clean leaves the slice. A victim is back-invalidated with SnpInvalid alone, after the
         # request that evicts it arrived, so any other group belongs to the earlier clean.
-        if any(snoop.op != flits.SNP_INVALID for snoop in snoops):
+        if not HomeModel._invalidation_only(snoops):
             return False
         return not isinstance(op, Txn) or min(snoop.cycle for snoop in snoops) >= op.arrival
 
@@ -1103,7 +1108,7 @@ class HomeModel:
             if pending_trk == own:
                 continue
             snoops = rec.pending[pending_trk]
-            if any(snoop.op != flits.SNP_INVALID for snoop in snoops):
+            if not self._invalidation_only(snoops):
                 # Only back-invalidation is sent by an eviction; these belong to a later request
                 continue
             first = min(snoop.cycle for snoop in snoops)
