@@ -76,6 +76,10 @@ PLACEMENT_MASKS = (0x0003, 0x000C, 0x0030, 0x00C0, 0x0F00, 0xF000, 0x0001, 0x010
 PLACEMENT_MIX = {"load": 28, "store": 20, "evict": 10, "read_unique": 4, "upgrade": 4, "stash": 18,
                  "make_invalid": 2, "clean_invalid": 2, "mask": 3}
 
+# Victims and tight placements a run must reach, and the rounds of traffic it may take to reach them
+PLACEMENT_MIN_CHECKS = 10
+PLACEMENT_MAX_ROUNDS = 4
+
 
 @cocotb.test()
 async def test_random_placement(dut):
@@ -92,10 +96,19 @@ async def test_random_placement(dut):
         await env.done(agent.op_mask(mask))
     lines_used = [env.line(s, 40 + k % 4, 6000 + k) for s in range(2) for k in range(int(lines))]
     env.preload(lines_used)
-    traffic = RandomTraffic(env, lines_used, int(ops), mix=PLACEMENT_MIX, masks=list(PLACEMENT_MASKS))
-    for agent in harts:
-        agent.start_traffic(traffic)
-    await env.wait_for(traffic.done, limit=500_000, step=128)
+
+    # Add rounds of traffic until enough victims were matched to the request that evicted them
+    # The reduced build has no stashes and can match fewer victims than the minimum in one round.
+    for round_index in range(1, PLACEMENT_MAX_ROUNDS + 1):
+        traffic = RandomTraffic(env, lines_used, int(ops), mix=PLACEMENT_MIX, masks=list(PLACEMENT_MASKS))
+        for agent in harts:
+            agent.start_traffic(traffic)
+        await env.wait_for(traffic.done, limit=500_000, step=128)
+        matched = covered(env, "placement", "victim of a fill or stash")
+        env.log.info(f"{name}: round {round_index} issued, {matched} victims matched so far")
+        if matched >= PLACEMENT_MIN_CHECKS:
+            break
+
     await env.finish()
     checked = covered(env, "placement", "victim of a fill or stash")
     placement = env.model.placement
@@ -104,8 +117,9 @@ async def test_random_placement(dut):
                  f"{placement.checks} placements judged against the lines proven beside them, {placement.tight} "
                  f"of them with every way of a mask group proven full, {stashed} stashes served")
     # Guard against a run in which the checks never applied
-    if checked < 10:
-        raise AssertionError(f"only {checked} victims could be matched to the request that evicted them")
-    if placement.tight < 10:
+    if checked < PLACEMENT_MIN_CHECKS:
+        raise AssertionError(f"only {checked} victims could be matched to the request that evicted them "
+                             f"in {round_index} rounds of traffic")
+    if placement.tight < PLACEMENT_MIN_CHECKS:
         raise AssertionError(f"only {placement.tight} placements met a mask group whose every way was proven full")
 
