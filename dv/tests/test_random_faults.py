@@ -10,7 +10,7 @@ from cocotb.triggers import RisingEdge, Timer
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
 from tb.env import CLOCK_PS, NUM_SLICES, EnvConfig  # noqa: E402
-from tb.hart import M, HartConfig  # noqa: E402
+from tb.hart import I, M, HartConfig  # noqa: E402
 from tb.memory import MemoryConfig  # noqa: E402
 from tb.mesh import MeshConfig  # noqa: E402
 from tb.model import O  # noqa: E402
@@ -30,6 +30,9 @@ MESH = {
 LOG_ORDER_SLACK = 8
 
 BEAT_CHOICES = ((0, 1), (0,), (1,))
+
+# Rounds of traffic that may follow the last one until both a read and a write have failed
+EXTRA_ROUNDS = 4
 
 
 # Take the runner's seed at collection, because each test runs with one mixed with its own name
@@ -74,9 +77,9 @@ class ErrorInjector:
             memory.set_write_error(0, False)
 
     async def _run(self):
-        # The shim decides a read error when the data leaves memory and a write error at the AW
-        # handshake, so each target is held for longer than the read latency. Targets come from
-        # the model's view of the traffic, so a change of the model can move what a seed does.
+        # The shim decides a read error when the memory model returns the data, a few cycles after
+        # the AR, and a write error at the AW handshake. Targets come from the model's view of the
+        # traffic, so a change of the model can move what a seed does.
         while self.running:
             for index, memory in enumerate(self.env.memories):
                 if self.rng.random() < 0.5:
@@ -91,7 +94,13 @@ class ErrorInjector:
             await self.env.sched.cycles(self.rng.randint(40, 120))
 
     def reading(self, slice_index):
-        return sorted(set(self.env.model.slices[slice_index].reads_by_id.values())) or self.by_slice[slice_index]
+        # Take lines with a read in flight, or lines the slice does not hold, which the next reader fetches
+        # A read in flight has mostly got its data back from memory already, and a small pool can stay in
+        # its slices for a whole round, so these alone gave runs without a failed read.
+        lines = self.env.model.lines
+        found = set(self.env.model.slices[slice_index].reads_by_id.values())
+        found.update(line for line in self.by_slice[slice_index] if line not in lines or lines[line].state == I)
+        return sorted(found) or self.by_slice[slice_index]
 
     def writing(self, slice_index):
         # Take lines with a write expected or held dirty in the slice
@@ -176,8 +185,20 @@ async def test_random_faults(dut, case):
         for slice_index in range(NUM_SLICES):
             await expect_empty_log(env, slice_index)
 
-    # Finish the last round, then compare the logs
+    # Finish the last round, adding rounds while a kind of error is missing
+    # A small pool can stay in its slices for a whole round, so that few reads reach memory to fail.
     await env.wait_for(traffic.done, limit=500_000, step=128)
+    extra = 0
+    while extra < EXTRA_ROUNDS and not (covered(env, "axi", "read error") and covered(env, "axi", "write error")):
+        extra += 1
+        env.log.info(f"extra round {extra}: {covered(env, 'axi', 'read error')} failed read beats and "
+                     f"{covered(env, 'axi', 'write error')} failed writes so far")
+        traffic = RandomTraffic(env, lines_used, int(ops))
+        for agent in env.agents():
+            agent.start_traffic(traffic)
+        await env.wait_for(traffic.done, limit=500_000, step=128)
+
+    # Compare the logs
     await injector.stop()
     await env.drain()
     read_errors = covered(env, "axi", "read error")
@@ -187,7 +208,8 @@ async def test_random_faults(dut, case):
         await clear_log(env, slice_index)
     await env.finish()
     env.log.info(f"{name}: {read_errors} failed read beats and {write_errors} failed writes over "
-                 f"{int(resets)} resets, {logged} errors logged in the last round, {injector.moves} error moves")
+                 f"{int(resets)} resets and {extra} extra rounds, {logged} errors logged in the last round, "
+                 f"{injector.moves} error moves")
     if read_errors == 0 or write_errors == 0:
-        raise AssertionError(f"the run saw {read_errors} failed reads and {write_errors} failed writes, so it "
-                             f"did not test both")
+        raise AssertionError(f"the run saw {read_errors} failed reads and {write_errors} failed writes in "
+                             f"{extra} extra rounds, so it did not test both")
