@@ -135,10 +135,13 @@ less:
 ``test_random.test_random_placement`` runs random traffic with many stashes on
 4 sets of each slice, with the harts' masks drawn from two-way and four-way
 masks that are mostly disjoint. Its seed is in ``dv/tests/cases/placement.txt``.
-It fails if fewer than 10 victims could be matched to the request that evicted
-them, or if fewer than 10 placements met a union of masks whose every way was
-known to be full, which guards only against a run in which the checks never
-applied. The reduced build has no stash, so there the test checks fills alone.
+The traffic runs in rounds of 250 requests per hart, and a new round starts
+while fewer than 10 victims have been matched to the request that evicted
+them, up to 4 rounds. The test fails if fewer than 10 victims were matched
+after the last round, or if fewer than 10 placements met a union of masks
+whose every way was known to be full, which guards only against a run in
+which the checks never applied. The reduced build has no stash, so there the
+test checks fills alone, and a round can match fewer than 10 victims.
 
 ``dv/units/model/test_placement.py`` feeds the second check hand-made
 placements to show that it can fire. A third line placed within a two-way
@@ -194,12 +197,16 @@ Faults under random traffic
 ``test_random_faults.py`` runs the random traffic of ``test_random`` in
 rounds, with a reset in mid-flight at the end of every round but the last.
 Every 40 to 120 cycles it points each memory model's error address at a line
-with a read in flight (SLVERR on one or both beats) or a line about to be
-written (SLVERR on the write), switched on for the share of moves that the
-case gives. The model judges data, error flags, states and memory writes, the
-error logs must read empty after each reset, and at the end each log must keep
-one of the errors of its first 8 cycles, with the model's count of the others.
-A run that sees no failed read or no failed write fails. The targets come
+with a read in flight or a line that the slice does not hold (SLVERR on one or
+both beats), or at a line about to be written (SLVERR on the write), switched
+on for the share of moves that the case gives. A read fails only if its line
+is the target when the memory model returns its data, a few cycles after the
+AR, which is why lines that the next reader must fetch are targets too. The
+model judges data, error flags, states and memory writes, the error logs must
+read empty after each reset, and at the end each log must keep one of the
+errors of its first 8 cycles, with the model's count of the others. While a
+run has seen no failed read or no failed write, up to 4 more rounds of traffic
+follow the last one, and a run that still lacks either fails. The targets come
 from the model's view of the traffic, so a change of the model can change what
 a seed does. The cases are in ``dv/tests/cases/random_faults.txt``.
 
