@@ -674,6 +674,9 @@ class HomeModel:
                     continue
                 # A clean queued behind may own the write
                 return
+        # A clean walk that selects the line may have written it before this request was served
+        if self.regs.walk_write(rec):
+            return
         self._eviction(rec, f"{rec.state} victim seen by its write")
 
     def _holds_cleans_behind(self, txn):
