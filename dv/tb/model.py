@@ -1931,7 +1931,7 @@ class HomeModel:
         elif op.op == flits.CLEAN_SHARED:
             invisible = state in (I, S)
         elif op.op == flits.CLEAN_INVALID:
-            invisible = state == I
+            invisible = state == I or (state == S and not rec.sharers)
         elif op.op == flits.MAKE_INVALID:
             invisible = state in (I, M)
         elif op.op == flits.STASH:
