@@ -210,6 +210,126 @@ follow the last one, and a run that still lacks either fails. The targets come
 from the model's view of the traffic, so a change of the model can change what
 a seed does. The cases are in ``dv/tests/cases/random_faults.txt``.
 
+Runs on new seeds
+-----------------
+
+The random tests take their seeds from their case files. When you pass
+``--seed N`` to ``dv/run_tests.py`` with N above 1, ``test_random``,
+``test_random_placement``, ``test_random_faults`` and
+``test_walks_stashes_quotas`` use N in place of the seed of every case and
+keep the case's other settings. The runner's default seed of 1 keeps the case
+seeds. The traffic depends on that seed alone (a run on another simulator
+seed was unchanged), so a run on a new seed can be kept as a case row with
+seed N.
+
+Each run below took one case, in turn, on one seed, with even seeds on the
+default build and odd seeds on the reduced build. The seeds were 1001 to 1033
+for the three random tests and 2001 to 2040 for ``test_random_placement``.
+
+.. list-table:: Runs on new seeds
+   :header-rows: 1
+   :widths: 34 14 10 10 10 22
+
+   * - Test
+     - Build
+     - Runs
+     - Passed
+     - Failed
+     - Cause
+   * - ``test_random``
+     - Default
+     - 16
+     - 15
+     - 1
+     - Reference model, then an untraced write (seed 1022)
+   * - ``test_random``
+     - Reduced
+     - 17
+     - 17
+     - 0
+     - -
+   * - ``test_random_faults``
+     - Default
+     - 16
+     - 16
+     - 0
+     - -
+   * - ``test_random_faults``
+     - Reduced
+     - 17
+     - 17
+     - 0
+     - -
+   * - ``test_walks_stashes_quotas``
+     - Default
+     - 16
+     - 15
+     - 1
+     - Suspected RTL fault (seed 1016)
+   * - ``test_walks_stashes_quotas``
+     - Reduced
+     - 17
+     - 16
+     - 1
+     - Reference model (seed 1019)
+   * - ``test_random_placement``
+     - Default
+     - 20
+     - 20
+     - 0
+     - -
+   * - ``test_random_placement``
+     - Reduced
+     - 20
+     - 20
+     - 0
+     - -
+
+The failures have three causes:
+
+* Seed 1016, case ``stash_only`` of ``test_walks_stashes_quotas``, default
+  build. Slice 0 writes line 0x4d58d0 to memory (AW at cycle 4496) with the
+  data of a Stash whose offer hart 27 declined at cycle 4472, while a second
+  Stash of the line from hart 0 to hart 23, decoded at cycle 4303, has not yet
+  sent its DataPull (cycle 4516). The specification lets no slice eviction of
+  a line proceed while a Stash holds it, so the model reports a write that no
+  operation explains. This is taken as an RTL fault. The seed is kept as case
+  ``stash_wb``, which fails on the present RTL and is listed in
+  ``dv/known_failures.txt``.
+* Seed 1019, case ``combined`` of ``test_walks_stashes_quotas``, reduced
+  build. A clean walk wrote line 0x4d70d1 in slice 1 (O{0,14} to S{0,14})
+  ahead of a queued ReadShared, which then got CompData S. The model gave the
+  write to a silent eviction, because a CleanShared queued behind the read
+  could not have written yet, and never tried the running walk. It now gives
+  such a write to a clean walk that selects the line before it takes it as an
+  eviction. The seed is kept as case ``walk_clean``.
+* Seed 1022, case ``mixed_k`` of ``test_random``, default build. A
+  CleanInvalid of line 0x272226 in slice 1, queued ahead of a ReadUnique while
+  the line was S{}, was served with no step at the ports but its Comp, which
+  arrived after the read's CompData. The model took only a CleanInvalid of an
+  invalid line as silent, and presumed this one refused. It now takes a
+  CleanInvalid of a clean line without holders as silent too. The seed is
+  kept as case ``mixed_l``, which still fails later in the run on a write of
+  line 0x275428 in M{} that no operation explains (cycle 8324). That write
+  was not traced, and the case is listed in ``dv/known_failures.txt``.
+
+Seeds 1001 to 1020 ran on the model before these two fixes, and later seeds
+with the walk fix alone. The failures of seeds 1016 and 1019 were run again as
+cases on the fixed model, and that of seed 1022 as above. In
+``test_random_faults``, seeds 1007 and 1013 of the reduced build needed one
+extra round to see a failed read. In ``test_random_placement``, round 1
+matched 49 to 143 victims on the default build and 9 to 32 on the reduced
+build, where seed 2021 took a second round and ended with 25. At least 86
+placements (default) and 39 (reduced) met a full union of masks.
+
+The two memory writes left open by earlier runs did not come back as such.
+The write of line 0x272814 in ``test_random_faults`` was not seen in the 33
+runs of that test. The write of line 0x4d66d2 in
+``test_walks_stashes_quotas`` was not seen either, but the failure of seed
+1016 is a write of the same kind in the same test, and may be the same fault.
+Fewer than the planned 50 seeds per test were run, because each run took
+about 50 to 270 s on the shared machine.
+
 Error log and directory errors
 ------------------------------
 
