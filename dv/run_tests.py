@@ -6,7 +6,6 @@ import hashlib
 import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import threading
@@ -17,12 +16,18 @@ from dataclasses import dataclass, field, replace
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+from jobs import JobSlots, Limits, cores  # noqa: E402
+
 DEFAULT_WRAPPER = ROOT / "tools" / "sim_cocotb"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 CHECKERS = ROOT / "dv" / "checkers"
 BINDS = CHECKERS / "apl_binds.sv"
 LOG_TAIL_LINES = 20
 MESSAGE_CHARS = 300
+
+# Processor seconds that the Verilator build of one model may take
+BUILD_CPU_LIMIT = 3600
 
 
 @dataclass
@@ -38,14 +43,15 @@ class Suite:
     checkers: bool = True
     verilator_public: str | None = None
     seed: int = 1
-    timeout: int = 1200
+    timeout: int = 3600
 
 
 # Paths are relative to the repository root. The test module is looked up in
 # the unit folder if one is given, else in dv/tests. With checkers set, every
 # bind whose target module is among the sources is applied. On Verilator, every
 # signal is public unless verilator_public names a configuration file that says
-# which are.
+# which are. The timeout is in seconds of processor time of the simulator and
+# its children, so the load of the machine does not move it.
 SUITES = [
     Suite(
         name="fifo",
@@ -133,10 +139,12 @@ class SuiteRun:
     tests: list[TestResult] = field(default_factory=list)
     problems: list[str] = field(default_factory=list)
     seconds: float = 0.0
+    cpu: float = 0.0
     log: Path | None = None
 
 
 print_lock = threading.Lock()
+job_slots = None
 
 
 def say(text):
@@ -249,8 +257,8 @@ def cocotb_env(build):
 
 
 def run_logged(command, cwd, env, log, timeout, suite_name, echo):
-    # Run in a session of its own so that a time-out ends the whole tree
-    with open(log, "a") as log_file:
+    """Run a command into the log and return its status, or None past its limit"""
+    with job_slots.slot(), open(log, "a") as log_file:
         log_file.write("$ " + " ".join(str(c) for c in command) + "\n")
         log_file.flush()
         process = subprocess.Popen(
@@ -264,19 +272,19 @@ def run_logged(command, cwd, env, log, timeout, suite_name, echo):
             errors="replace",
             start_new_session=True,
         )
-        timer = threading.Timer(timeout, os.killpg, (process.pid, signal.SIGKILL))
-        timer.start()
-        try:
-            for line in process.stdout:
-                log_file.write(line)
-                match = echo and re.search(r"cocotb\.regression\s+(\S+) (passed|failed|skipped)", line)
-                if match:
-                    say(f"[{suite_name}] {match.group(1)} {match.group(2)}")
-            status = process.wait()
-        finally:
-            timed_out = not timer.is_alive()
-            timer.cancel()
-    if timed_out and status != 0:
+        limits = Limits(process, timeout)
+        for line in process.stdout:
+            log_file.write(line)
+            match = echo and re.search(r"cocotb\.regression\s+(\S+) (passed|failed|skipped)", line)
+            if match:
+                say(f"[{suite_name}] {match.group(1)} {match.group(2)}")
+        status = limits.wait()
+        process.stdout.close()
+        log_file.write(f"processor time {limits.cpu:.1f} s, wall time {limits.wall:.1f} s\n")
+        if limits.reason is not None:
+            log_file.write(f"{limits.reason}\n")
+    cpu_used[threading.get_ident()] = cpu_used.get(threading.get_ident(), 0.0) + limits.cpu
+    if limits.reason is not None and status != 0:
         return None
     return status
 
@@ -308,8 +316,11 @@ VERILATOR_OPTIONS = [
 verilator_builds = {}
 verilator_builds_lock = threading.Lock()
 
+# Processor seconds of the commands that each worker thread has run
+cpu_used = {}
 
-def build_on_verilator(suite, run_dir, args_file, env, config, log, make_jobs, build_root):
+
+def build_on_verilator(suite, run_dir, args_file, env, config, log, build_root):
     # Suites with the same sources and parameters share one model, built by
     # the first of them while the others wait for it
     binds = run_dir / "binds.sv"
@@ -361,19 +372,20 @@ def build_on_verilator(suite, run_dir, args_file, env, config, log, make_jobs, b
             "-f",
             build_args,
         ]
-        status = run_logged(build, run_dir, env, log, suite.timeout, suite.name, False)
+        status = run_logged(build, run_dir, env, log, BUILD_CPU_LIMIT, suite.name, False)
         if status == 0:
-            say(f"[{suite.name}] compiling the model with {make_jobs} jobs")
+            say(f"[{suite.name}] compiling the model")
             # Compile without optimization. The model of the whole block takes
-            # many times longer to compile at the default -Os.
-            make = ["make", f"-j{make_jobs}", "-C", obj_dir, "-f", "Vtop.mk", "OPT_FAST=-O0", "OPT_GLOBAL=-O0"]
-            status = run_logged(make, run_dir, env, log, suite.timeout, suite.name, False)
+            # many times longer to compile at the default -Os. Make gets no -j,
+            # so that it takes its jobs from the jobserver in MAKEFLAGS.
+            make = ["make", "-C", obj_dir, "-f", "Vtop.mk", "OPT_FAST=-O0", "OPT_GLOBAL=-O0"]
+            status = run_logged(make, run_dir, env, log, BUILD_CPU_LIMIT, suite.name, False)
         entry["status"] = status
         return status, obj_dir
 
 
-def run_on_verilator(suite, run_dir, args_file, seed, env, config, log, make_jobs, build_root):
-    status, obj_dir = build_on_verilator(suite, run_dir, args_file, env, config, log, make_jobs, build_root)
+def run_on_verilator(suite, run_dir, args_file, seed, env, config, log, build_root):
+    status, obj_dir = build_on_verilator(suite, run_dir, args_file, env, config, log, build_root)
     if status != 0:
         return status
 
@@ -396,6 +408,11 @@ def run_on_verilator(suite, run_dir, args_file, seed, env, config, log, make_job
             if match:
                 errors.write(f"{int(match.group(1)) / 1000.0:.3f}\t{match.group(2)}\t-\n")
     return status
+
+
+def read_stop_reason(log):
+    lines = [line for line in log.read_text(errors="replace").splitlines() if line.startswith("stopped after ")]
+    return lines[-1] if lines else "stopped past its limit"
 
 
 def read_results(suite, path):
@@ -493,12 +510,13 @@ def run_suite(suite, args, env, config):
 
     say(f"[{suite.name}] start: {suite.toplevel}, {suite.module}, seed {seed}, {backend}")
     started = time.monotonic()
+    cpu_used[threading.get_ident()] = 0.0
     try:
         if not (test_dir / f"{suite.module}.py").is_file():
             raise FileNotFoundError(f"test module {suite.module}.py is missing in {test_dir.relative_to(ROOT)}")
         args_file = write_args(suite, run_dir)
         if args.verilator:
-            status = run_on_verilator(suite, run_dir, args_file, seed, suite_env, config, result.log, args.make_jobs,
+            status = run_on_verilator(suite, run_dir, args_file, seed, suite_env, config, result.log,
                                       args.build / backend)
         else:
             status = run_on_wrapper(suite, run_dir, args_file, seed, suite_env, args.wrapper, result.log)
@@ -507,9 +525,10 @@ def run_suite(suite, args, env, config):
         result.seconds = time.monotonic() - started
         return result
     result.seconds = time.monotonic() - started
+    result.cpu = cpu_used.get(threading.get_ident(), 0.0)
 
     if status is None:
-        result.problems.append(f"timed out after {suite.timeout} s")
+        result.problems.append(f"timed out: {read_stop_reason(result.log)}")
     results_file = run_dir / "results.xml"
     if not results_file.is_file():
         result.problems.append("no results file")
@@ -566,12 +585,14 @@ def main():
     parser.add_argument("--verilator", action="store_true", help="run on Verilator with coverage and assertions")
     parser.add_argument("--seed", type=int, help="seed for every suite instead of its own")
     parser.add_argument("--filter", help="run only tests whose name matches this regular expression")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1, help="suites run at once")
+    parser.add_argument("-j", "--jobs", type=int, default=cores(),
+                        help="suites run at once, within the jobserver's slots under make")
     parser.add_argument("--list", action="store_true", help="list the suites and stop")
     parser.add_argument("--netlist", type=Path,
                         help="file list of a netlist of apl_llc with its cell and macro models, to run in place of "
                              "the RTL in the top-level suites of the default build")
-    parser.add_argument("--timeout", type=int, help="seconds each suite may take instead of its own limit")
+    parser.add_argument("--timeout", type=float,
+                        help="processor seconds each suite may take instead of its own limit")
     args = parser.parse_args()
 
     if args.list:
@@ -595,12 +616,18 @@ def main():
     args.build = args.build.resolve()
     args.wrapper = args.wrapper.resolve()
     args.jobs = max(1, min(args.jobs, len(selected)))
-    args.make_jobs = max(1, (os.cpu_count() or 1) // args.jobs)
+    global job_slots
+    job_slots = JobSlots(max(args.jobs, cores()))
     env, config = cocotb_env(args.build)
+    env = job_slots.environment(env)
 
     # Run the suites
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        runs = list(pool.map(lambda s: run_suite(s, args, env, config), selected))
+    say(f"running {len(selected)} suites, at most {args.jobs} at once, in {job_slots.source}")
+    try:
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            runs = list(pool.map(lambda s: run_suite(s, args, env, config), selected))
+    finally:
+        job_slots.close()
 
     # Judge every test
     passed = failed = skipped = 0
@@ -631,7 +658,8 @@ def main():
             say("\n".join(f"[{run.suite.name}]   {line}" for line in tail))
         counts = {status: sum(t.status == status for t in run.tests) for status in ("passed", "failed", "skipped")}
         say(
-            f"[{run.suite.name}] done in {run.seconds:.0f} s: {counts['passed']} passed, "
+            f"[{run.suite.name}] done in {run.seconds:.0f} s ({run.cpu:.0f} s of processor time): "
+            f"{counts['passed']} passed, "
             f"{counts['failed']} failed, {counts['skipped']} skipped; log {run.log}"
         )
 

@@ -2,10 +2,8 @@
 """Mutation check run"""
 
 import argparse
-import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import threading
@@ -16,7 +14,9 @@ from pathlib import Path
 
 sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 from draw import read_table  # noqa: E402
+from jobs import JobSlots, Limits, cores  # noqa: E402
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
@@ -41,8 +41,8 @@ CI_UNITS = (
 # register header that the testbench reads
 TREE = ("rtl", "dv", "tools", "sw")
 
-# A mutant may run this many times its test's time on the unchanged RTL, plus
-# the margin, before it counts as a wall-clock time-out
+# A mutant may take this many times the processor time of its test on the
+# unchanged RTL, plus the margin, before it counts as a time-out
 TIME_FACTOR = 5
 TIME_MARGIN = 60
 
@@ -59,6 +59,7 @@ class Outcome:
     result: str
     detail: str = ""
     seconds: float = 0.0
+    cpu: float = 0.0
 
 
 def read_waivers(rows):
@@ -119,57 +120,23 @@ def copy_tree(target):
                         ignore=shutil.ignore_patterns("__pycache__", "*.pyc", "sim_build", "results.xml"))
 
 
-def descendants(pid):
-    children = {}
-    for entry in Path("/proc").iterdir():
-        if not entry.name.isdigit():
-            continue
-        try:
-            fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
-        except OSError:
-            continue
-        children.setdefault(int(fields[1]), []).append(int(entry.name))
-    found = []
-    pending = [pid]
-    while pending:
-        parent = pending.pop()
-        for child in children.get(parent, []):
-            found.append(child)
-            pending.append(child)
-    return found
-
-
-def stop_tree(pid):
-    for process in [pid] + descendants(pid):
-        try:
-            os.kill(process, signal.SIGKILL)
-        except ProcessLookupError:
-            pass
-
-
-def run_test(tree, build, suite, module, test, wrapper, limit, log):
+def run_test(slots, tree, build, suite, module, test, wrapper, limit, log):
     """Run one test through the project runner, and classify what it printed"""
     command = [sys.executable, str(tree / RUNNER), suite, "--filter", f"^{module}\\.{test}$",
                "--build", str(build), "-j", "1"]
     if wrapper is not None:
         command += ["--wrapper", str(wrapper)]
-    started = time.monotonic()
-    with open(log, "w") as log_file:
+    with slots.slot(), open(log, "w") as log_file:
         log_file.write("$ " + " ".join(command) + "\n")
         log_file.flush()
         process = subprocess.Popen(command, cwd=tree, stdin=subprocess.DEVNULL, stdout=log_file,
-                                   stderr=subprocess.STDOUT)
-        try:
-            process.wait(timeout=limit)
-            timed_out = False
-        except subprocess.TimeoutExpired:
-            stop_tree(process.pid)
-            process.wait()
-            timed_out = True
-    seconds = time.monotonic() - started
+                                   stderr=subprocess.STDOUT, env=slots.environment(), start_new_session=True)
+        limits = Limits(process, limit)
+        limits.wait()
+    seconds, cpu = limits.wall, limits.cpu
     text = log.read_text(errors="replace")
-    if timed_out:
-        return Outcome("time-out", f"stopped after {limit:.0f} s of wall-clock time", seconds)
+    if limits.reason is not None:
+        return Outcome("time-out", limits.reason, seconds, cpu)
 
     name = f"{module}.{test}"
     prefix = f"[{suite}] "
@@ -184,32 +151,33 @@ def run_test(tree, build, suite, module, test, wrapper, limit, log):
             failure = body[len(f"FAIL {name}:"):].strip()
         elif body.startswith("FAIL "):
             problems.append(body[len("FAIL "):])
-        match = re.match(r"done in \d+ s: (\d+) passed, (\d+) failed, (\d+) skipped; log (.*)$", body)
+        match = re.match(r"done in \d+ s \(\d+ s of processor time\): (\d+) passed, (\d+) failed, "
+                         r"(\d+) skipped; log (.*)$", body)
         if match:
             done = (int(match.group(1)), int(match.group(2)), int(match.group(3)), Path(match.group(4)))
 
     # A simulator that stops on its own has not been caught by a check
     if failure is not None and "simulation ended prematurely" in failure:
-        return Outcome("sim stopped", f"the simulator stopped the run; see {log}", seconds)
+        return Outcome("sim stopped", f"the simulator stopped the run; see {log}", seconds, cpu)
     if failure is not None:
-        return Outcome("failed", failure or "the test failed", seconds)
+        return Outcome("failed", failure or "the test failed", seconds, cpu)
     if done is None:
-        return Outcome("not run", "the runner gave no result; see " + str(log), seconds)
+        return Outcome("not run", "the runner gave no result; see " + str(log), seconds, cpu)
     passed, failed, skipped, suite_log = done
     if any(p.startswith("timed out") for p in problems):
-        return Outcome("time-out", "; ".join(problems), seconds)
+        return Outcome("time-out", "; ".join(problems), seconds, cpu)
     if any(p == "no results file" for p in problems):
         started_tests = suite_log.is_file() and "cocotb.regression" in suite_log.read_text(errors="replace")
         kind = "no result" if started_tests else "build error"
-        return Outcome(kind, f"{'; '.join(problems)}; see {suite_log}", seconds)
+        return Outcome(kind, f"{'; '.join(problems)}; see {suite_log}", seconds, cpu)
     if passed == 1 and failed == 0:
         if not problems:
-            return Outcome("passed", "", seconds)
+            return Outcome("passed", "", seconds, cpu)
         if all(p.startswith("simulator error outside any test") for p in problems):
-            return Outcome("failed", problems[0], seconds)
+            return Outcome("failed", problems[0], seconds, cpu)
     if passed + failed + skipped == 0:
-        return Outcome("not run", f"the test did not run; see {suite_log}", seconds)
-    return Outcome("not run", "; ".join(problems) or f"unexpected counts; see {suite_log}", seconds)
+        return Outcome("not run", f"the test did not run; see {suite_log}", seconds, cpu)
+    return Outcome("not run", "; ".join(problems) or f"unexpected counts; see {suite_log}", seconds, cpu)
 
 
 def registered_suites(tree):
@@ -226,7 +194,12 @@ def main():
     parser.add_argument("--wrapper", type=Path, help="simulator wrapper, passed on to the runner")
     parser.add_argument("--units", nargs="+", default=list(CI_UNITS), help="units whose rows run")
     parser.add_argument("--ids", nargs="+", help="run only these rows")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1, help="tests run at once")
+    parser.add_argument("-j", "--jobs", type=int, default=cores(),
+                        help="tests run at once, within the jobserver's slots under make")
+    parser.add_argument("--time-factor", type=float, default=TIME_FACTOR,
+                        help="times the processor time of the test on the unchanged RTL that a mutant may take")
+    parser.add_argument("--time-margin", type=float, default=TIME_MARGIN,
+                        help="processor seconds a mutant may take beyond that")
     args = parser.parse_args()
     started = time.monotonic()
 
@@ -284,13 +257,16 @@ def main():
         folder = build / "base" / f"{suite}.{test}"
         folder.mkdir(parents=True, exist_ok=True)
         say(f"[base] {suite}/{module}.{test}: start")
-        outcome = run_test(base_tree, folder / "test", suite, module, test, wrapper_in(base_tree), None,
+        outcome = run_test(slots, base_tree, folder / "test", suite, module, test, wrapper_in(base_tree), None,
                            folder / "run.log")
-        say(f"[base] {suite}/{module}.{test}: {outcome.result} in {outcome.seconds:.0f} s"
+        say(f"[base] {suite}/{module}.{test}: {outcome.result} in {outcome.seconds:.0f} s "
+            f"({outcome.cpu:.0f} s of processor time)"
             + (f": {outcome.detail}" if outcome.detail else ""))
         return key, outcome
 
     jobs = max(1, args.jobs)
+    slots = JobSlots(max(jobs, cores()))
+    say(f"mutants: at most {jobs} tests at once, in {slots.source}")
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         baseline = dict(pool.map(run_baseline, tests))
 
@@ -308,16 +284,20 @@ def main():
         if problem is not None:
             return row["id"], Outcome("stale", problem)
         plant(tree, row)
-        limit = TIME_FACTOR * reference.seconds + TIME_MARGIN
-        say(f"[{row['id']}] start: {row['file']}:{row['line']} {row['operator']}, test {row['test']}")
-        outcome = run_test(tree, folder / "test", *key, wrapper_in(tree), limit, folder / "run.log")
+        limit = args.time_factor * reference.cpu + args.time_margin
+        say(f"[{row['id']}] start: {row['file']}:{row['line']} {row['operator']}, test {row['test']}, "
+            f"limit {limit:.0f} s of processor time")
+        outcome = run_test(slots, tree, folder / "test", *key, wrapper_in(tree), limit, folder / "run.log")
         outcome.result = {"failed": "killed", "passed": "survived"}.get(outcome.result, outcome.result)
-        say(f"[{row['id']}] {outcome.result} in {outcome.seconds:.0f} s"
+        say(f"[{row['id']}] {outcome.result} in {outcome.seconds:.0f} s ({outcome.cpu:.0f} s of processor time)"
             + (f": {outcome.detail}" if outcome.detail else ""))
         return row["id"], outcome
 
-    with ThreadPoolExecutor(max_workers=jobs) as pool:
-        outcomes.update(dict(pool.map(run_mutant, runnable)))
+    try:
+        with ThreadPoolExecutor(max_workers=jobs) as pool:
+            outcomes.update(dict(pool.map(run_mutant, runnable)))
+    finally:
+        slots.close()
 
     # Report
     report = build / "report.tsv"
