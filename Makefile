@@ -71,10 +71,11 @@ lint-slice: lint-waivers
 	@echo "lint: Verilator, one slice without checkers, behavioral RAMs"
 	$(VERILATOR_LINT) --top-module $(SLICE)
 
+# The runners take make's jobserver, so their recipes are marked with +
 test:
 	@echo "test: placement check of the reference model"
 	$(PYTHON) dv/units/model/test_placement.py
-	$(PYTHON) dv/run_tests.py --build $(BUILD)/test --wrapper $(SIM_COCOTB)
+	+$(PYTHON) dv/run_tests.py --build $(BUILD)/test --wrapper $(SIM_COCOTB)
 
 elab: $(ELAB_BUILDS)
 
@@ -87,7 +88,7 @@ $(ELAB_BUILDS): elab-%:
 FORMAL_JOBS ?= 3
 
 formal:
-	$(PYTHON) dv/formal/run --build $(BUILD)/formal -j $(FORMAL_JOBS)
+	+$(PYTHON) dv/formal/run --build $(BUILD)/formal -j $(FORMAL_JOBS)
 
 # Murphi models, outside CI
 model:

@@ -40,7 +40,7 @@ coverage:
 		command -v $$tool >/dev/null || { echo "coverage: $$tool is not on PATH" >&2; exit 1; }; \
 	done
 	@echo "coverage: running $(words $(COVER_SUITES)) suites on Verilator"
-	@status=0; \
+	+@status=0; \
 	$(PYTHON) dv/run_tests.py --build $(COVER_BUILD) --verilator -j $(COVER_JOBS) $(COVER_SUITES) || status=1; \
 	$(PYTHON) dv/cover/report.py --runs $(COVER_BUILD)/verilator --out $(COVER_BUILD) $(COVER_SUITES) || status=1; \
 	exit $$status
