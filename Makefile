@@ -43,7 +43,7 @@ VERILATOR_LINT = $(VERILATOR) --lint-only -Wall $(VERILATOR_WAIVERS) -f $(RTL_LI
 SLANG_LINT = $(SLANG) --top $(TOP) -Wextra -Werror $(addprefix -G ,$(PARAMS_$*)) \
 	-f $(SLANG_WAIVERS) -f $(RTL_LIST) -f $(SIM_LIST) $(CHECKERS)
 
-.PHONY: all lint lint-waivers $(LINT_BUILDS) lint-slice test elab $(ELAB_BUILDS) formal model clean
+.PHONY: all lint lint-waivers $(LINT_BUILDS) lint-slice test test-long elab $(ELAB_BUILDS) formal model clean
 
 all: lint test elab
 
@@ -71,11 +71,21 @@ lint-slice: lint-waivers
 	@echo "lint: Verilator, one slice without checkers, behavioral RAMs"
 	$(VERILATOR_LINT) --top-module $(SLICE)
 
+# Leave the longest suites to make test-long on a machine of fewer than four
+# cores, so that the CI targets end well within two hours there
+LONG_SUITES := random random_reduced random_faults random_faults_reduced model_cases model_cases_reduced \
+	perf isolation stash_grid
+CORES := $(shell nproc)
+TEST_EXCLUDE := $(if $(filter 1 2 3,$(CORES)),$(LONG_SUITES))
+
 # The runners take make's jobserver, so their recipes are marked with +
 test:
 	@echo "test: placement check of the reference model"
 	$(PYTHON) dv/units/model/test_placement.py
-	+$(PYTHON) dv/run_tests.py --build $(BUILD)/test --wrapper $(SIM_COCOTB)
+	+$(PYTHON) dv/run_tests.py --build $(BUILD)/test --wrapper $(SIM_COCOTB) $(if $(TEST_EXCLUDE),--exclude $(TEST_EXCLUDE))
+
+test-long:
+	+$(PYTHON) dv/run_tests.py --build $(BUILD)/test-long --wrapper $(SIM_COCOTB) $(LONG_SUITES)
 
 elab: $(ELAB_BUILDS)
 

@@ -4,6 +4,7 @@ import os
 import select
 import shlex
 import signal
+import sys
 import tempfile
 import threading
 import time
@@ -48,6 +49,9 @@ def inherited_jobserver():
     return None
 
 
+own_jobservers = []
+
+
 class JobSlots:
     """Slots for the jobs that a runner starts at once
 
@@ -74,6 +78,7 @@ class JobSlots:
             os.write(self.write_fd, b"+" * (count - 1))
             self.makeflags = f"-j{count} --jobserver-auth=fifo:{path}"
             self.source = f"{count} slots of its own"
+            own_jobservers.append(self)
 
     def close(self):
         if self.folder is not None:
@@ -257,3 +262,20 @@ class Limits:
         self.cpu = max(self.cpu, usage.ru_utime + usage.ru_stime)
         self.wall = time.monotonic() - self.started
         return self.process.returncode
+
+
+def stop_on_signals():
+    """Stop every watched tree when the runner is stopped, because the trees run in sessions of their own"""
+    def stop(number, frame):
+        with monitor.lock:
+            watched = list(monitor.watched)
+        for limits in watched:
+            limits.stop(limits.process.pid)
+        for slots in own_jobservers:
+            slots.close()
+        sys.stdout.flush()
+        os._exit(128 + number)
+
+    for number in (signal.SIGTERM, signal.SIGINT, signal.SIGHUP):
+        signal.signal(number, stop)
+

@@ -17,7 +17,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
-from jobs import JobSlots, Limits, cores  # noqa: E402
+from jobs import JobSlots, Limits, cores, stop_on_signals  # noqa: E402
 
 DEFAULT_WRAPPER = ROOT / "tools" / "sim_cocotb"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
@@ -580,6 +580,8 @@ def netlist_suites(selected, netlist_list):
 def main():
     parser = argparse.ArgumentParser(description="Run the cocotb suites and check their results.")
     parser.add_argument("suites", nargs="*", help="suites to run (all if none)")
+    parser.add_argument("--exclude", nargs="+", action="extend", default=[], metavar="SUITE",
+                        help="suites to leave out")
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "test", help="build folder")
     parser.add_argument("--wrapper", type=Path, default=DEFAULT_WRAPPER, help="simulator wrapper")
     parser.add_argument("--verilator", action="store_true", help="run on Verilator with coverage and assertions")
@@ -601,10 +603,13 @@ def main():
         return 0
 
     by_name = {suite.name: suite for suite in SUITES}
-    unknown = [name for name in args.suites if name not in by_name]
+    unknown = [name for name in args.suites + args.exclude if name not in by_name]
     if unknown:
         sys.exit(f"unknown suite: {' '.join(unknown)}")
     selected = [by_name[name] for name in args.suites] or SUITES
+    if args.exclude:
+        say(f"leaving out {' '.join(args.exclude)}")
+        selected = [suite for suite in selected if suite.name not in args.exclude]
     if args.netlist:
         selected = netlist_suites(selected, args.netlist.resolve())
     if args.timeout is not None:
@@ -618,6 +623,7 @@ def main():
     args.jobs = max(1, min(args.jobs, len(selected)))
     global job_slots
     job_slots = JobSlots(max(args.jobs, cores()))
+    stop_on_signals()
     env, config = cocotb_env(args.build)
     env = job_slots.environment(env)
 

@@ -16,7 +16,7 @@ sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 from draw import read_table  # noqa: E402
-from jobs import JobSlots, Limits, cores  # noqa: E402
+from jobs import JobSlots, Limits, cores, stop_on_signals  # noqa: E402
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
@@ -266,6 +266,7 @@ def main():
 
     jobs = max(1, args.jobs)
     slots = JobSlots(max(jobs, cores()))
+    stop_on_signals()
     say(f"mutants: at most {jobs} tests at once, in {slots.source}")
     with ThreadPoolExecutor(max_workers=jobs) as pool:
         baseline = dict(pool.map(run_baseline, tests))
