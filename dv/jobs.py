@@ -12,8 +12,8 @@ import time
 POLL_SECONDS = 1.0
 TICKS = os.sysconf("SC_CLK_TCK")
 
-# A process with no processor time limit is still stopped after this many
-# seconds of wall time, so that a run blocked on nothing ends
+# The wall-clock back-stop, in multiples of the limit of processor time, ends
+# a job that waits without using the processor
 WALL_FACTOR = 5
 
 
