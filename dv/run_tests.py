@@ -283,7 +283,9 @@ def run_logged(command, cwd, env, log, timeout, suite_name, echo):
         log_file.write(f"processor time {limits.cpu:.1f} s, wall time {limits.wall:.1f} s\n")
         if limits.reason is not None:
             log_file.write(f"{limits.reason}\n")
-    cpu_used[threading.get_ident()] = cpu_used.get(threading.get_ident(), 0.0) + limits.cpu
+    used = time_used.setdefault(threading.get_ident(), [0.0, 0.0])
+    used[0] += limits.wall
+    used[1] += limits.cpu
     if limits.reason is not None and status != 0:
         return None
     return status
@@ -316,8 +318,9 @@ VERILATOR_OPTIONS = [
 verilator_builds = {}
 verilator_builds_lock = threading.Lock()
 
-# Processor seconds of the commands that each worker thread has run
-cpu_used = {}
+# Wall and processor seconds of the commands that each worker thread has run,
+# leaving out the time spent waiting for a job slot
+time_used = {}
 
 
 def build_on_verilator(suite, run_dir, args_file, env, config, log, build_root):
@@ -510,7 +513,7 @@ def run_suite(suite, args, env, config):
 
     say(f"[{suite.name}] start: {suite.toplevel}, {suite.module}, seed {seed}, {backend}")
     started = time.monotonic()
-    cpu_used[threading.get_ident()] = 0.0
+    time_used[threading.get_ident()] = [0.0, 0.0]
     try:
         if not (test_dir / f"{suite.module}.py").is_file():
             raise FileNotFoundError(f"test module {suite.module}.py is missing in {test_dir.relative_to(ROOT)}")
@@ -524,8 +527,7 @@ def run_suite(suite, args, env, config):
         result.problems.append(str(error))
         result.seconds = time.monotonic() - started
         return result
-    result.seconds = time.monotonic() - started
-    result.cpu = cpu_used.get(threading.get_ident(), 0.0)
+    result.seconds, result.cpu = time_used[threading.get_ident()]
 
     if status is None:
         result.problems.append(f"timed out: {read_stop_reason(result.log)}")
