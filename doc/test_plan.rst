@@ -435,12 +435,14 @@ and single-expression ``assert property``. The same properties are
 concurrent assertions in the bound checkers, so every ``make test`` run
 checks them in simulation as well.
 
-You run every proof with ``make formal``. It runs three proofs at a time
-(``FORMAL_JOBS`` sets how many, and each proof's solver uses one core), prints
-each one's kind, depth, result and wall time, and fails when a proof fails,
-ends undecided, or runs past its limit (1,500 seconds for ``trk_holder``,
-540 for ``trk_victim`` and 300 for the others). Each proof writes its log
-and, on a failure, its trace under ``build/formal/NAME/``. To run one proof,
+You run every proof with ``make formal``. It runs up to three proofs at a
+time (``FORMAL_JOBS`` sets how many), and a full proof runs its base case and
+induction step side by side, each taking a job slot as described in CI run
+below. It prints each proof's kind, depth, result, wall time and processor
+time, and fails when a proof fails, ends undecided, or runs past its limit of
+processor time (900 seconds for ``trk_holder`` and ``trk_victim`` and 300 for
+the others). Each proof writes its log and, on a failure, its trace under
+``build/formal/NAME/``. To run one proof,
 or to run against a copy of the RTL, call ``dv/formal/run`` with the proof's
 name and ``--rtl DIR``. ``-j N`` sets how many proofs run at once.
 
@@ -1601,3 +1603,138 @@ Home states are written as in the Home states section of the specification.
    * - axi
      - write error
      - 2
+
+CI run
+======
+
+``.ci/run`` runs ``make -k -j N lint test elab mutants formal coverage``, where
+N is the number of cores that ``nproc`` reports (a ``taskset`` mask lowers
+it). Make's jobserver then holds N job slots for the whole run. Each make
+recipe takes one, and the test, coverage, proof and mutant runners take one
+more from the jobserver for every suite, model build, proof or mutant test
+that they start beside their first, and give it back when that job ends. The
+Verilator compile and sby, which start jobs of their own side by side, get
+the same jobserver, so the run never has more than N jobs at once. Note that
+the simulator starts a thread for each core and at times uses more than one,
+although it counts as one job. When you
+start a runner by hand, it makes a jobserver of its own with a slot for each
+core (or for each of its ``-j``, where that is more), and ``-j`` still sets how
+many suites, proofs or tests it runs at once.
+
+Limits
+------
+
+Every limit counts the processor time (user and system) of the job's whole
+process tree, which the runner reads from ``/proc`` every second. Other jobs
+on the machine stretch the wall time of a job but change its processor time
+little, so a job fails on its limit only when it does not finish. A job past
+its limit is stopped and fails with a line that gives the processor time it
+used. A job is also stopped when its wall time passes five times its limit,
+which ends a job that waits without using the processor.
+
+The limits were wall-clock limits before. In a CI run on the 8-core machine
+with a load average of 16 to 18, ``trk_victim`` ran past its 540 seconds and
+``random`` past its 1,200 seconds with no results file, although both had
+passed in the run before. Every limit therefore moved to processor time, with
+the values below. The measured times were taken on two cores under load
+averages of 25 to 60. Processor time is not quite free of load either (the
+same suite took 86 s in one run and 139 s in another), so every limit is at
+least about four times the time measured.
+
+.. list-table:: Limits of processor time
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Job
+     - Limit
+     - Measured
+     - Wall-clock limit before
+   * - ``trk_holder``
+     - 900 s
+     - 221 s
+     - 1,500 s
+   * - ``trk_victim``
+     - 900 s
+     - 233 s
+     - 540 s
+   * - ``trk_holder_cover``, ``trk_victim_cover``, ``home_snoop``,
+       ``tagpipe_mask``, ``tagpipe_mask_ecc``
+     - 300 s each
+     - 54, 51, 26, 16 and 30 s
+     - 300 s each
+   * - A top-level suite
+     - 3,600 s
+     - 951 s for ``random``, 322 s for ``errors``, 306 s for ``flush``,
+       166 s for ``model_cases``
+     - 1,200 s
+   * - ``fifo``
+     - 600 s
+     - 15 s
+     - 600 s
+   * - ``tagpipe``, ``tagpipe_noecc``
+     - 1,800 s each
+     - 78 and 40 s
+     - 1,800 s each
+   * - ``trk``, ``trk_noquota``
+     - 3,600 s each
+     - 139 and 138 s
+     - 3,600 s each
+   * - Verilator build of one model, first the verilation and then the compile
+     - 3,600 s each
+     - 94 s and 342 s for the default build
+     - the suite's limit
+   * - A suite on Verilator in ``make coverage``
+     - the suite's limit
+     - 41 s for ``registers``
+     - the suite's limit
+   * - A mutant's test
+     - five times the test's time on the unchanged RTL, plus 60 s
+     - 5 to 73 s on the unchanged RTL
+     - the same in wall time
+
+Within a top-level test, the testbench's cycle watchdog fails the test when it
+runs past its cycle limit (200,000 cycles, 400,000 in the scenario tests) or
+when no transaction completes for 10,000 cycles while requests are
+outstanding. The tracker, tag pipeline and memory port benches have cycle
+limits of their own, and the FIFO bench has none. Compiles, elaboration,
+Python work between clock edges and a simulator that stops advancing time lie
+outside these, and the limit of processor time covers them.
+
+A mutant whose test fails on a cycle watchdog is killed, because the watchdog
+is a check of the testbench. A mutant stopped at its limit of processor time
+or at the wall-clock back-stop is a time-out, which is never killed and fails
+``make mutants``.
+
+Machines with few cores
+-----------------------
+
+On a machine where ``nproc`` reports fewer than four cores, ``make test``
+leaves out the nine longest suites, and ``make test-long`` runs them:
+``random``, ``random_reduced``, ``random_faults``, ``random_faults_reduced``,
+``model_cases``, ``model_cases_reduced``, ``perf``, ``isolation`` and
+``stash_grid``. ``random`` alone took 951 s of processor time and
+``model_cases`` 166 s, and a two-core run with every suite had done 7 of its
+37 suites and 26 of the 30 mutants after 28 minutes, a rate at which it would
+have run well past the two hours that CI allows. On four cores or more, ``make
+test`` runs every suite, and the figures in the README's Results come from
+that run. The lint, synthesis lint, mutation, proof and coverage targets run
+in full on every machine.
+
+The run below was held to two cores while other jobs kept the load average of
+the 8-core machine between 2 and 70, so its jobs got about 1.4 of the two
+cores on average. A two-core machine of its own would give the same processor
+time in about 75 minutes, which is within the two hours of CI but not within
+the aim of half an hour. The run on all eight cores was not made.
+
+.. list-table:: Run times of .ci/run on a clean clone with an empty HOME
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Cores
+     - Wall time
+     - Processor time
+     - Load average of the machine
+   * - 2 (``taskset -c 0,1``)
+     - 6,276 s (all six targets passed)
+     - about 8,700 s
+     - 2 to 70

@@ -68,7 +68,8 @@ You need the programs listed in [Tools](tools/README.rst), which also says which
 | --- | --- |
 | `make lint test elab mutants formal coverage` | The CI targets (what `.ci/run` runs) |
 | `make lint` | Verilator `-Wall` and slang on both shipped builds with the bound checkers, and Verilator on one slice, with the waivers in `rtl/lint.vlt` and `rtl/lint_slang.f` |
-| `make test` | Every unit and top-level cocotb test on the simulator, ending with `N passed, N failed` |
+| `make test` | Every unit and top-level cocotb test on the simulator, ending with `N passed, N failed` (on fewer than four cores, all but the suites of `make test-long`) |
+| `make test-long` | The nine longest suites, which `make test` leaves out on a machine of fewer than four cores (see [Test plan](doc/test_plan.rst), CI run) |
 | `make elab` | Synthesis lint of the whole design, refusing latches, loops and undriven or multiply driven nets |
 | `make mutants` | The mutation check: each row of `dv/mutants/mutants.tsv` planted in a copy of the RTL and run against its test |
 | `make formal` | The SymbiYosys proofs of `dv/formal/` (see [Test plan](doc/test_plan.rst), Formal) |
@@ -93,7 +94,7 @@ Each figure below names the make target that measured it. Tests run two slices o
 | Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.04 / 15.02 cycles = 1.002 | `make test` (`test_isolation.test_isolation`) |
 | Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads over 8 grids | `make test` (`test_stash_grid.test_stash_grid`) |
 
-Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above come from the `make test` run of `.ci/run` on the present RTL, which passed 302 tests, skipped 10 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed 2 known failures. `make test` also runs the placement check of the reference model on hand-made placements before the suites. `.ci/run` on a clean clone with an empty HOME took 1,252 s on this 8-core machine, against an aim of half an hour for the six CI targets, The commits after that run change the text of the README, the test plan and the reasons of the coverage shortfalls in `dv/known_failures.txt`, and move the shared setup of the two write error tests behind the memory port's waiters into one helper, after which both tests were run again on both builds and passed.
+Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above come from the `make test` run of `.ci/run` on the present RTL, which passed 302 tests, skipped 10 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed 2 known failures. `make test` also runs the placement check of the reference model on hand-made placements before the suites. `.ci/run` on a clean clone with an empty HOME took 1,252 s on this 8-core machine, against an aim of half an hour for the six CI targets, before its targets shared make's job slots and their limits moved to processor time. Held to two cores (`taskset -c 0,1`), where `make test` leaves nine long suites to `make test-long`, it took 6,276 s and passed, with about 8,700 s of processor time in all, while other jobs kept the machine's load average between 2 and 70 (see [Test plan](doc/test_plan.rst), CI run). The commits after that run change the text of the README, the test plan and the reasons of the coverage shortfalls in `dv/known_failures.txt`, and move the shared setup of the two write error tests behind the memory port's waiters into one helper, after which both tests were run again on both builds and passed.
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
@@ -180,3 +181,4 @@ Weaknesses found and not yet mended:
 * Verilator reports SYNCASYNCNET once per reset net, at one synchronous use, and drops the report when that use is waived. The waivers for the checkers' `disable iff` and for the reset synchronizer can therefore hide a synchronous use of a reset in the design from the two full-build runs of `make lint`. The slice run reads no checkers and covers every unit, but not the logic of `apl_llc` itself.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
 * `apl_regs.v` holds about 480 lines of logic, near the split guideline.
+* The CI targets share make's job slots, one a core, and the simulator counts as one job, although it starts a thread for each core and at times uses more than one. On fewer than four cores, `make test` leaves nine suites to `make test-long`, outside CI (see [Test plan](doc/test_plan.rst), CI run).
