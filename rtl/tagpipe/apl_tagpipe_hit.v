@@ -59,6 +59,7 @@ module apl_tagpipe_hit #(
   localparam integer MORE_SLOTS = NUM_FENCE - 1;
   localparam integer QUAD_W = 3;
   localparam integer QUADS = NUM_WAYS / 4;
+  localparam integer SUM_W = (WAY_W > QUAD_W) ? WAY_W : QUAD_W + 1;
 
   input wire clk;
 
@@ -140,7 +141,8 @@ module apl_tagpipe_hit #(
   wire [NUM_WAYS-1:0] tp_damage;
   wire [NUM_WAYS-1:0] tp_damage_above;
   wire [QUADS*QUAD_W-1:0] tp_quad_count;
-  reg [WAY_W-1:0] tp_damage_more;
+  reg [SUM_W-1:0] tp_damage_sum;
+  wire [WAY_W-1:0] tp_damage_more;
   wire [MORE_SLOTS-1:0] tp_more_valid;
   wire [MORE_SLOTS*WAY_W-1:0] tp_more_way;
 
@@ -236,13 +238,16 @@ module apl_tagpipe_hit #(
     end
   endgenerate
 
+  // Sum wide enough for a quad count, which is wider than a way index below 8 ways
   always @* begin
-    tp_damage_more = {WAY_W{1'b0}};
+    tp_damage_sum = {SUM_W{1'b0}};
     for (index = 0; index < QUADS; index = index + 1) begin
-      tp_damage_more = tp_damage_more +
-          {{(WAY_W - QUAD_W) {1'b0}}, tp_quad_count[index*QUAD_W+:QUAD_W]};
+      tp_damage_sum = tp_damage_sum +
+          {{(SUM_W - QUAD_W) {1'b0}}, tp_quad_count[index*QUAD_W+:QUAD_W]};
     end
   end
+
+  assign tp_damage_more = tp_damage_sum[WAY_W-1:0];
 
   // Pick the unfenced double errors above the lowest, which S4 fences on its own, lowest first
   assign tp_more_left[NUM_WAYS-1:0] = tp_double & (tp_double - {{(NUM_WAYS - 1) {1'b0}}, 1'b1}) &
