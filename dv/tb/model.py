@@ -202,6 +202,7 @@ class Txn(Op):
         self.undecided = False
         self.own_read = False
         self.proves = False
+        self.prior = None
 
     @property
     def name(self):
@@ -243,7 +244,8 @@ class Txn(Op):
 class LineRec:
     __slots__ = ("line", "slice", "state", "sharers", "ops", "pending", "pending_snoop",
                  "pending_grant", "writes", "open_writes", "last_write", "mem", "failed_writes",
-                 "unmatched_writes", "reads", "log", "ways", "read_cycles", "reads_claimed", "placed_at")
+                 "unmatched_writes", "reads", "log", "ways", "read_cycles", "reads_claimed", "placed_at",
+                 "last_stash")
 
     def __init__(self, line, slice_index):
         self.line = line
@@ -267,6 +269,8 @@ class LineRec:
         # Ways that the line may be in, from the masks of the fills and stashes that placed it
         self.ways = ALL_WAYS
         self.placed_at = None
+        # The Stash that served the line last, while no later operation has acted on it
+        self.last_stash = None
 
     def listed(self, hart):
         if hart in self.sharers or self.pending_snoop[hart] > 0 or hart in self.pending_grant:
@@ -696,6 +700,7 @@ class HomeModel:
         evict.note("moved behind a request served before it")
 
     def _redo_eviction(self, rec, evict):
+        rec.last_stash = None
         state, sharers = rec.state, set(rec.sharers)
         evict.start_state = (state, sharers)
         evict.note(f"evicting {fmt_state(state, sharers)}")
@@ -1205,6 +1210,7 @@ class HomeModel:
         listed = R in sharers
         op = txn.op
         txn.expect = {}
+        rec.last_stash = txn if op == flits.STASH and self.stash_en else None
         self.cover(OP[op], self._state_class(state, sharers, R))
 
         if op == flits.CLEAN_UNIQUE and not listed:
@@ -1298,6 +1304,7 @@ class HomeModel:
                 txn.exp_snoops = {h: (flits.SNP_MAKE_INVALID, 0, 0) for h in sharers}
                 txn.expect["pull"] = True
                 txn.offer_state = "writing"
+                txn.prior = self.value_of(txn.line)
                 txn.branch = "stash"
         self.cover(OP[txn.op], self._state_class(state, sharers, R), txn.branch)
         for snoop in txn.deferred:
@@ -1484,6 +1491,7 @@ class HomeModel:
     def _silent_eviction_before(self, txn, evictable):
         # An M{} line may have been evicted, with its write, before this read was served
         rec = txn.rec
+        rec.last_stash = None
         txn.branch = "miss after eviction of M{}"
         evict = Eviction(self, rec, "M{} victim seen as a miss")
         evict.start_state = (M, set())
@@ -1873,6 +1881,7 @@ class HomeModel:
 
     # Slice evictions
     def _eviction(self, rec, cause):
+        rec.last_stash = None
         evict = Eviction(self, rec, cause)
         position = 0
         for index, op in enumerate(rec.ops):
@@ -2090,6 +2099,10 @@ class HomeModel:
 
     def _infer_write_owner(self, rec, write):
         # A write no known operation explains: a silent victim, or a clean not yet seen
+        stash = self._overtaken_stash(rec, write)
+        if stash is not None:
+            self._evict_before_stash(rec, stash)
+            return
         queued_clean = any(isinstance(op, Txn) and op.status == QUEUED and
                            op.op in (flits.CLEAN_SHARED, flits.CLEAN_INVALID) for op in rec.ops)
         if queued_clean:
@@ -2106,6 +2119,42 @@ class HomeModel:
             return
         self.error(f"memory write of line {rec.line:#x} in {fmt_state(rec.state, rec.sharers)} that no "
                    f"operation explains")
+
+    def _overtaken_stash(self, rec, write):
+        """The Stash whose line this write evicted before the Stash was served, if it can be one
+
+        A Stash served from M{} sends what it would send for an absent line, and it does not wait for
+        the write of its line's eviction, which may reach the port after the Stash has acted or ended.
+        While the Stash holds the line only such an eviction can have written it. Once the Stash has
+        ended, an eviction after it is taken unless the write carries the data from before the Stash.
+        """
+        stash = rec.last_stash
+        if stash is None or stash.start_state != (M, set()) or stash.prior is None or stash.prior is UNKNOWN:
+            return None
+        if any(op is not stash and op.status == ACTIVE and not op.inputs_done() for op in rec.ops):
+            return None
+        holding = stash.status == ACTIVE and not stash.inputs_done()
+        if not holding and (write.value != stash.prior or write.value == self.latest.get(rec.line)):
+            return None
+        return stash
+
+    def _evict_before_stash(self, rec, stash):
+        evict = Eviction(self, rec, "M{} victim chosen before a Stash was served, seen by its late write")
+        evict.start_state = (M, set())
+        evict.status = HELD
+        position = rec.ops.index(stash) if stash in rec.ops else 0
+        rec.ops.insert(position, evict)
+        evict.note("evicting M{} ahead of the Stash")
+        rec.writes.append([stash.prior, evict, None])
+
+        # Serve the Stash again from an absent line, which changes none of its messages
+        stash.start_state = (I, set())
+        stash.note("its line was evicted before it was served, so it is served as a Stash of an absent line")
+        if stash.offer_state == "writing":
+            rec.state, rec.sharers = I, set()
+        rec.last_stash = None
+        self.cover("eviction", "M{} chosen before a Stash was served")
+        self._match_unmatched(rec)
 
     def _line_busy(self, rec):
         return any(op.status == ACTIVE and not op.inputs_done() for op in rec.ops)
