@@ -260,7 +260,7 @@ for the three random tests and 2001 to 2040 for ``test_random_placement``.
      - 16
      - 15
      - 1
-     - Reference model, then an untraced write (seed 1022)
+     - Reference model, twice (seed 1022)
    * - ``test_random``
      - Reduced
      - 17
@@ -284,7 +284,7 @@ for the three random tests and 2001 to 2040 for ``test_random_placement``.
      - 16
      - 15
      - 1
-     - Suspected RTL fault (seed 1016)
+     - Reference model (seed 1016)
    * - ``test_walks_stashes_quotas``
      - Reduced
      - 17
@@ -308,13 +308,20 @@ The failures have three causes:
 
 * Seed 1016, case ``stash_only`` of ``test_walks_stashes_quotas``, default
   build. Slice 0 writes line 0x4d58d0 to memory (AW at cycle 4496) with the
-  data of a Stash whose offer hart 27 declined at cycle 4472, while a second
-  Stash of the line from hart 0 to hart 23, decoded at cycle 4303, has not yet
-  sent its DataPull (cycle 4516). The specification lets no slice eviction of
-  a line proceed while a Stash holds it, so the model reports a write that no
-  operation explains. This is taken as an RTL fault. The seed is kept as case
-  ``stash_wb``, which fails on the present RTL and is listed in
-  ``dv/known_failures.txt``.
+  data of a Stash from hart 23 whose offer hart 27 declined at cycle 4472.
+  That Stash had moved the line into way 0 of set 104, the only way of hart
+  27's mask (0x0001), and evicted line 0x4d76d0 from it. The ports fit the
+  following order. A ReadUnique of line 0x4d70d0 from hart 9, decoded at
+  cycle 3962 with the mask 0x0001, took way 0 once the declined Stash
+  released it, with 0x4d58d0 in M{} as its victim (AR at cycle 4500). A
+  second Stash of 0x4d58d0, from hart 0 to hart 23 (mask 0x0003), decoded at
+  cycle 4302, was still queued behind the first, so it did not keep the way
+  busy. It was then served as a Stash of a line that is not in the slice,
+  and its tracker evicted line 0x4d64d0 (SnpInvalid to hart 23 at cycle
+  4512, AW at cycle 4514) before its DataPull at cycle 4516. The
+  specification allows this order. The model had taken the second Stash as
+  served from M{} at its DataPull, and the write, whose last W beat came at
+  cycle 4519, found the line held. The seed is kept as case ``stash_wb``.
 * Seed 1019, case ``combined`` of ``test_walks_stashes_quotas``, reduced
   build. A clean walk wrote line 0x4d70d1 in slice 1 (O{0,14} to S{0,14})
   ahead of a queued ReadShared, which then got CompData S. The model gave the
@@ -328,12 +335,30 @@ The failures have three causes:
   arrived after the read's CompData. The model took only a CleanInvalid of an
   invalid line as silent, and presumed this one refused. It now takes a
   CleanInvalid of a clean line without holders as silent too. The seed is
-  kept as case ``mixed_l``, which still fails later in the run on a write of
-  line 0x275428 in M{} that no operation explains (cycle 8324). That write
-  was not traced, and the case is listed in ``dv/known_failures.txt``.
+  kept as case ``mixed_l``. Later in the run, slice 1 writes line 0x275428
+  to memory (AW at cycle 8323) with the data of a WriteBack from hart 14
+  that left the line M{} at cycle 8078. A Stash of the line from hart 14 to
+  hart 9 (mask 0xFFFF), decoded at cycle 8247, had sent its DataPull and
+  Comp and was waiting for the answer to its offer. The ports agree with an
+  eviction chosen before the Stash was served, such as by the ReadUnique of
+  line 0x273c29 from hart 31 in the same set (mask 0x0001, CompData at cycle
+  8123). Slice 1 issued no AW between cycles 8088 and 8323 under the
+  bursty memory back-pressure of this case, and then five in five cycles, so
+  the write can have waited there. The model had placed the write behind the
+  Stash and expected the Stash's data.
 
-Seeds 1001 to 1020 ran on the model before these two fixes, and later seeds
-with the walk fix alone. The failures of seeds 1016 and 1019 were run again as
+In both failures a Stash found its line in M{} with no holders, which sends
+the same messages as a Stash of a line that is not in the slice, and the
+eviction's write reached the port after the Stash's first message. The model
+now places such a write ahead of the Stash while the Stash holds the line,
+expects the data from before the Stash, and serves the Stash as one of an
+absent line. After the Stash has ended, it does so only for a write that
+carries the data from before the Stash. Both cases pass on the present RTL,
+and with the model set to expect the Stash's data instead, ``mixed_l``
+failed on that write again.
+
+Seeds 1001 to 1020 ran on the model before the walk and CleanInvalid fixes,
+and later seeds with the walk fix alone. The failures of seeds 1016 and 1019 were run again as
 cases on the fixed model, and that of seed 1022 as above. In
 ``test_random_faults``, seeds 1007 and 1013 of the reduced build needed one
 extra round to see a failed read. In ``test_random_placement``, round 1
@@ -343,9 +368,11 @@ placements (default) and 39 (reduced) met a full union of masks.
 
 The two memory writes left open by earlier runs did not come back as such.
 The write of line 0x272814 in ``test_random_faults`` was not seen in the 33
-runs of that test. The write of line 0x4d66d2 in
-``test_walks_stashes_quotas`` was not seen either, but the failure of seed
-1016 is a write of the same kind in the same test, and may be the same fault.
+runs of that test. It carried the line's data from before a Stash that had
+already been answered with Comp, which is the kind of write that the model
+now places ahead of the Stash. The write of line 0x4d66d2 in
+``test_walks_stashes_quotas`` was not seen either, and may be of the same
+kind. Neither was run again.
 Fewer than the planned 50 seeds per test were run, because each run took
 about 50 to 270 s on the shared machine.
 

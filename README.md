@@ -178,7 +178,7 @@ Weaknesses found and not yet mended:
 * The memory port unit bench takes the cycle in which a failed write's line enters the poisoned-line table from the port's own failed-write report, so only the bound of `a_fail_prompt` and the report deadline of the bench (12 cycles) check that timing. For a forward, the bench cannot see the cycle of the first buffer read, so it accepts either flag on beat 0 when the entry's mark changed between the forwarding decision and beat 0, and checks only that beat 1 repeats it.
 * A failed write is reported to the trackers one cycle after its response. A clean whose Comp is loaded in that cycle misses the report, which is correct, because that clean cannot have waited for the write (its Comp needs its write wait to end first), and the tracker checker (`a_clean_write_error`) checks only a Comp loaded after the cycle of the report, for a clean that had started before it.
 * While a walk of a partition runs, and for 64 cycles after it reports DONE, the reference model lets that partition's requests be refused up to 8 trackers below its quota, because each walk operation holds a tracker against the partition. Its check that no request is refused below quota therefore cannot fail there for a quota of 8 or less.
-* `test_flush.test_walks_stashes_quotas` case `stash_wb` (seed 1016) fails on the default build, and is listed in `dv/known_failures.txt`. Slice 0 writes line 0x4d58d0 to memory (AW at cycle 4496) with the data of a Stash whose offer was declined, while a second Stash of the line, decoded at cycle 4303, has not yet sent its DataPull (cycle 4516). The specification lets no slice eviction of a line proceed while a Stash holds it, so the write is taken as an RTL fault. It was found by the runs on new seeds described in the test plan (Runs on new seeds) and was not traced inside the RTL. A write of line 0x4d66d2 that the model could not explain had been seen once before in this test, and may be the same fault. `test_random` case `mixed_l` (seed 1022) fails on the default build on a write of line 0x275428 in M{} that the model cannot explain (cycle 8324), which was not traced and may be the same fault. It is listed in `dv/known_failures.txt` too. A write of line 0x272814 in `test_random_faults`, which carried the line's data from before a Stash already answered with Comp, was seen once with an earlier model and did not come back in the runs on new seeds.
+* A Stash that finds its line in M{} with no holders sends the same messages as a Stash of a line that is not in the slice, and it does not wait for a memory write of its line. The ports therefore do not tell whether the line was evicted before the Stash was served, which the specification allows, or while the Stash held it, which it forbids. The reference model takes a write of the line that comes while the Stash holds it as the first and expects the data from before the Stash, so only the tracker checker (`a_victim_free`, a victim is never a held line) would catch the second. After the Stash has ended, the model places such a write ahead of it only if the write carries the data from before the Stash and no later request has acted on the line, and it would report a write held back past a later request, which the specification allows too. `test_flush.test_walks_stashes_quotas` case `stash_wb` (seed 1016) and `test_random` case `mixed_l` (seed 1022) failed on writes of this kind before the model placed them, and pass on the present RTL (see the test plan, Runs on new seeds). A write of line 0x272814 in `test_random_faults`, which carried the line's data from before a Stash already answered with Comp, was seen once with an earlier model and did not come back in the runs on new seeds. It is of the same kind, but was not run again.
 * The outcome of a random case can depend on the cases that ran before it in the same simulation, and the error targets of `test_random_faults` come from the model's view of the traffic, so a model change can change what a seed of that test does.
 * Mutation rows M14 and M27 are waived by argument (`dv/mutants/waivers.tsv`), which uses both waivers allowed. M14 changes only snoop fields that the specification lets the sender drive freely, so no test can catch it and the ports are not strictly equal. An equivalence proof of M27 was tried on `apl_evict` alone and did not finish.
 * Line coverage counts Verilator's statement blocks. The random, model-check, performance, isolation and grid suites do not run in `make coverage`, nor do `stash`, `races`, `tagpipe`, `trk`, `trk_noquota` and the other reduced suites, so the coverage figures leave them out. The random and model-check suites were tried under `make coverage` and would each take about half an hour on Verilator, which is the aim for the whole CI run.
