@@ -340,9 +340,9 @@ The failures have three causes:
   that left the line M{} at cycle 8078. A Stash of the line from hart 14 to
   hart 9 (mask 0xFFFF), decoded at cycle 8247, had sent its DataPull and
   Comp and was waiting for the answer to its offer. The ports agree with an
-  eviction chosen before the Stash was served, such as by the ReadUnique of
-  line 0x273c29 from hart 31 in the same set (mask 0x0001, CompData at cycle
-  8123). Slice 1 issued no AW between cycles 8088 and 8323 under the
+  eviction chosen before the Stash arrived, by the ReadUnique of line
+  0x273c29 from hart 31, the only miss in the set after the WriteBack (mask
+  0x0001, CompData at cycle 8123). Slice 1 issued no AW between cycles 8088 and 8323 under the
   bursty memory back-pressure of this case, and then five in five cycles, so
   the write can have waited there. The model had placed the write behind the
   Stash and expected the Stash's data.
