@@ -173,6 +173,8 @@ module apl_trk #(
   wire al_take_granted;
   wire [PART_W-1:0] al_take_part;
   reg [WALK_WAIT_W-1:0] trk_walk_wait_q;
+  reg trk_walk_last_q;
+  wire trk_walk_urgent;
   reg [NUM_TRK-1:0] trk_walk_q;
 
   // Tracker releases and victim line releases
@@ -294,8 +296,11 @@ module apl_trk #(
   genvar entry;
 
   // Give the walk the offered tracker while another stays free, or once it has waited long
-  assign trk_mt_take_o = mt_rsv_req_i &&
-      (al_free_spare || (al_free && (trk_walk_wait_q == WALK_WAIT_MAX)));
+  // Take the last unreserved tracker by the wait only if the walk's previous take was not such a
+  // take. With grant reservations near their limit the REQ head can use no other tracker, and a walk
+  // that always waits would keep it until the walk ends.
+  assign trk_walk_urgent = (trk_walk_wait_q == WALK_WAIT_MAX) && !trk_walk_last_q;
+  assign trk_mt_take_o = mt_rsv_req_i && (al_free_spare || (al_free && trk_walk_urgent));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -304,6 +309,17 @@ module apl_trk #(
       trk_walk_wait_q <= {WALK_WAIT_W{1'b0}};
     end else if (trk_walk_wait_q != WALK_WAIT_MAX) begin
       trk_walk_wait_q <= trk_walk_wait_q + 1'b1;
+    end
+  end
+
+  // Note a walk take of the last unreserved tracker until a new request or a spare take follows
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_walk_last_q <= 1'b0;
+    end else if (trk_mt_take_o) begin
+      trk_walk_last_q <= !al_free_spare;
+    end else if (ig_take_i && !ig_take_granted_i) begin
+      trk_walk_last_q <= 1'b0;
     end
   end
 
