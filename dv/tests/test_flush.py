@@ -10,15 +10,17 @@ from cocotb.triggers import Timer
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
-from tb import apb  # noqa: E402
+from tb import apb, flits  # noqa: E402
 from tb.apb import H  # noqa: E402
 from tb.env import CLOCK_PS  # noqa: E402
 from tb.hart import HartConfig  # noqa: E402
+from tb.memory import MemoryConfig  # noqa: E402
 from tb.mesh import MeshConfig  # noqa: E402
 from tb.reg_access import (check_counters, flush_control, read, start_walk, wait_walk, walk_status,  # noqa: E402
                            write)
-from tb.scenario import directed_config, read_cases, set_masks, start  # noqa: E402
+from tb.scenario import directed_config, gate_from_hart, read_cases, set_masks, start  # noqa: E402
 from tb.traffic import RandomTraffic  # noqa: E402
+from tb.watchers import GrantWatch  # noqa: E402
 
 # Partition of each hart position
 PARTITIONS = (1, 1, 2, 2, 0, 0, 0, 0)
@@ -288,6 +290,82 @@ async def test_flush_under_traffic(dut):
     for line in quiet[2]:
         if env.amap.slice_of(line) == 1 and memory_value(env, line) != env.model.value_of(line):
             raise AssertionError(f"memory does not hold the latest data of cleaned line {line:#x}")
+    await env.finish()
+
+
+@cocotb.test()
+async def test_walk_beside_grants(dut):
+    """A read that owes nothing gets a tracker during a walk while grants reserve 47 trackers"""
+    config = directed_config(106)
+    config.hart = HartConfig(delay=(0, 2), capacity=128, max_outstanding=16, think=(0, 0), stash_accept=1.0)
+    config.memory = MemoryConfig(rd_lat=400, wr_lat=400, backpressure="reorder")
+    config.max_cycles = 600_000
+    hang = config.hang_cycles
+    env = await start(dut, "walk_beside_grants", config)
+    grants = GrantWatch(env)
+    harts = env.agents()
+    holder, refused_harts, owner, outsider = harts[0], harts[1:6], harts[6], harts[7]
+
+    # Set partitions and a quota of one tracker for partition 1
+    for agent in [holder] + refused_harts:
+        await env.apb.set_partition(agent.hart, 1)
+    await env.apb.set_partition(owner.hart, 4)
+    await env.apb.set_partition(outsider.hart, 5)
+    await env.apb.set_quota(1, 1)
+
+    # Build dirty lines of partition 4 in slice 0 for the walk
+    walked = [env.line(0, k % 24, 30_000 + k) for k in range(96)]
+    env.preload(walked)
+    await env.done([owner.op_read_unique(line, store=True) for line in walked], limit=hang)
+    await env.drain()
+
+    # Hold the one tracker of partition 1 by its CompAck
+    ack_gate = gate_from_hart(env, holder.hart, flits.RSPI, flits.COMP_ACK)
+    held_line = env.line(0, 40, 31_000)
+    env.preload([held_line])
+    held = holder.op_load(held_line)
+    await ack_gate.wait_parked(1)
+
+    # Refuse twelve reads from each of five harts
+    loads = [env.line(0, 48 + k % 64, 32_000 + k) for k in range(60)]
+    env.preload(loads)
+    txns = [agent.op_load(line) for index, agent in enumerate(refused_harts) for line in loads[index::5]]
+    await env.sched.cycles(600)
+    refused = sum(txn.refused for txn in txns)
+    env.log.info(f"{refused} of {len(txns)} reads of partition 1 refused")
+
+    # Park the resends, and open the quota so that grants reserve every free tracker
+    resend_gates = [gate_from_hart(env, agent.hart, flits.REQ, flits.RD_SHARED) for agent in refused_harts]
+    await env.apb.set_quota(1, 48)
+    await env.sched.cycles(400)
+    env.log.info(f"{grants.grant_count} credit grants, at most {grants.most_open[0]} open at once in slice 0")
+
+    # Start the walk, put the outsider's read at the head, then free the held tracker
+    await start_walk(env, 0, flush=True, by_part=True, part=4)
+    await env.sched.cycles(100)
+    outside_line = env.line(0, 200, 33_000)
+    env.preload([outside_line])
+    read = outsider.op_load(outside_line)
+    await env.sched.cycles(100)
+    ack_gate.release()
+    await env.done(held, limit=hang)
+    await env.done(read, limit=200_000)
+    wait = read.finished - read.first_sent
+    busy, _ = await walk_status(env, 0)
+    env.log.info(f"the outsider's read took {wait} cycles, walk {'still running' if busy else 'done'}")
+
+    # Let the resends in and finish
+    for gate in resend_gates:
+        gate.release()
+    check_left(await wait_walk(env, 0, limit=200_000), "the flush walk beside grants")
+    await env.done(txns, limit=hang)
+    await env.drain()
+    if env.quota_en and (refused < len(txns) or grants.most_open[0] < 47):
+        raise AssertionError(f"the case was not reached: {refused} refusals, at most {grants.most_open[0]} "
+                             f"grants open")
+    if wait >= hang:
+        raise AssertionError(f"the outsider's read waited {wait} cycles during the walk, at or past the "
+                             f"{hang} cycles of the no-hang rule")
     await env.finish()
 
 
