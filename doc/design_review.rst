@@ -8,7 +8,8 @@ failing case showed it. A second reading of the plan later found six more
 cases, and all six held. Two later changes to the credit rules and to tracker
 release were reviewed the same way, independently of their design (cases 19
 and 20), and a review of the Stash and way choice rules of the specification
-found case 21. The table gives each case, its severity, the fix now in the design and
+found case 21. A review of the walk's tracker rule against credit grants
+found case 22. The table gives each case, its severity, the fix now in the design and
 the test or run that covers it. Every test named here runs in ``make test``,
 and ``make model`` runs outside CI.
 
@@ -227,3 +228,17 @@ and ``make model`` runs outside CI.
      - ``test_stash_relocation_swap``, ``test_stash_relocation_chain`` and
        ``test_stash_relocation_miss`` (``dv/tests/test_stash.py``),
        ``make model``
+   * - 22
+     - Quotas added up to more than 48, every partition owed refused
+       requests, and a partition flush walk was running. Grants reserved 47
+       trackers, and the last one was the only tracker that the request at
+       the head of the REQ buffer could take. The walk always waits for more
+       trackers, so it had waited 15 cycles whenever that tracker came free
+       and took it again. The head request and the granted resends behind it
+       waited for the whole walk, far past the no-hang rule.
+     - High
+     - The walk takes the last unreserved tracker by its 15-cycle rule only
+       if its previous take was not such a take. A take by a request other
+       than a granted resend, or a walk take while another tracker is free,
+       allows the next one.
+     - ``test_walk_beside_grants`` (``dv/tests/test_flush.py``)

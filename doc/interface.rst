@@ -1652,8 +1652,12 @@ buffer entry as a request does.
 The walk and requests share the tag pipeline and the trackers, and neither can
 starve the other. In the tag pipeline the walk gives way to other operations
 at most 15 times in a row. For trackers the walk leaves the last free tracker
-to the request at the head of the REQ buffer unless the walk has waited 15
-cycles for one, and it holds at most 8 trackers.
+that is not reserved for a grant to the request at the head of the REQ
+buffer. The walk takes that tracker only after it has waited 15 cycles for
+one, and only if its previous take was not such a take. A tracker taken by a
+request other than a granted resend, or taken by the walk while another
+tracker is free, allows the next such take. The walk holds at most 8
+trackers.
 
 Second start and reset
 ----------------------
