@@ -189,6 +189,16 @@ because the walk then selected it whichever request was served first.
 in the flushed slice before it compares the counters, and the model settles
 each read by its AXI read as above.
 
+``test_walk_beside_grants`` holds the one tracker that partition 1 may use,
+refuses 60 reads of that partition, parks their resends in the mesh and then
+opens the quota, so that grants reserve 47 trackers of slice 0. A flush walk
+of 96 dirty lines is started, a read of a hart that owes nothing is placed at
+the head of the REQ buffer, and the held tracker is freed. The read must
+complete within the 10,000 cycles of the no-hang rule while the walk runs.
+Before the walk's tracker rule was changed, the walk kept the last unreserved
+tracker and the hang watchdog ended the test with the read still waiting. In the reduced build nothing is refused,
+and the test only checks that the walk and the reads complete.
+
 ``test_walk_with_cleans`` runs a clean walk and then a flush walk in each slice
 while the harts clean, flush and invalidate the same lines, on the seeds in
 ``dv/tests/cases/walk_cleans.txt``. The model orders the walk's operation on a
