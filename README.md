@@ -95,7 +95,7 @@ Each figure below names the make target that measured it. Tests run two slices o
 
 Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above come from the `make test` run of `.ci/run` on the present RTL, which passed 302 tests, skipped 10 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed 2 known failures. `make test` also runs the placement check of the reference model on hand-made placements before the suites. `.ci/run` on a clean clone with an empty HOME took 1,252 s on this 8-core machine, against an aim of half an hour for the six CI targets, The commits after that run change the text of the README, the test plan and the reasons of the coverage shortfalls in `dv/known_failures.txt`, and move the shared setup of the two write error tests behind the memory port's waiters into one helper, after which both tests were run again on both builds and passed. The memory port changes that followed (a failed write puts its line in the poisoned-line table, and a forward takes one error flag for both beats) were run with the `mem` unit suite (23 passed), `test_errors`, `test_integrity`, `test_evictions` and `test_reset` on both builds (all passed, with the 8 ECC tests of the reduced build skipped), the three mutation rows of the memory port (all killed) and `make lint`, but not with the whole of `make test`, `make coverage`, `make formal` or `make synth`. `test_random_faults` fails on both builds after them, as listed below.
 
-After those runs the tag pipeline, the register block and the slice's error report changed, to fence every damaged directory way of a row, count each of them in the error log and add `INJ_WAYS`. On the new RTL the tag pipeline unit suites with and without ECC, the `integrity`, `registers`, `counters`, `errors` and `random_faults` suites, the reduced `integrity` and `registers` suites, `make lint`, the proofs `tagpipe_mask` and `tagpipe_mask_ecc` and the mutation rows M04, M06 and M16 to M18 were run. All of them passed except the two register tests listed under Known issues. `make synth-unit` of `apl_tagpipe` met the clock by the layout estimate (+5.0 ps) and at both corners, with the S3 victim choice still its worst path (-43.0 ps with ideal clocks), and that of `apl_regs` met it with +24.0 ps. Every other figure in this section comes from the RTL before that change and was not measured again.
+After those runs the tag pipeline, the register block and the slice's error report changed, to fence every damaged directory way of a row, count each of them in the error log and add `INJ_WAYS`. On the new RTL the tag pipeline unit suites with and without ECC, the `integrity`, `registers`, `counters`, `errors` and `random_faults` suites, the reduced `integrity` and `registers` suites, `make lint`, the proofs `tagpipe_mask` and `tagpipe_mask_ecc` and the mutation rows M04, M06 and M16 to M18 were run. All of them passed except the two register tests listed under Known issues. `make synth-unit` of `apl_tagpipe` met the clock by the layout estimate (+5.0 ps) and at both corners, with the S3 victim choice still its worst path (-43.0 ps with ideal clocks), and that of `apl_regs` met it with +24.0 ps. Every other figure in this section comes from the RTL before that change and was not measured again. The flush walk's rule for the last unreserved tracker in `apl_trk` changed after that. On the new RTL the `trk` and `trk_noquota` unit suites, the `flush` and `quota` suites of both builds, `make lint` and the proof `trk_holder` were run, and all passed except the known failure `stash_wb` of the flush suite. `make synth-unit` of `apl_trk` met the clock by the layout estimate (+3.0 ps) and at both corners, with +42.0 ps with ideal clocks on a path from the quotas to the partition counts (+58.9 ps before the change, on a path from the quotas to the grant wait counts). Its row below was measured on the new RTL.
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
@@ -108,7 +108,7 @@ After those runs the tag pipeline, the register block and the slice's error repo
 | No fill or stash writes a way outside the mask or a way busy with another tracker | full proof, 8 sets of 16 ways, with and without ECC | `make formal` (`tagpipe_mask`, `tagpipe_mask_ecc`) |
 | Mutation rows caught | 28 of 30 killed, 2 waived (see the known issues) | `make mutants` |
 
-Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). Every run below was made on the present RTL.
+Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). Every run below was made on the present RTL, except that the full design, the slice and the layout were not run again after the change to the walk's tracker rule in `apl_trk`.
 
 | Run | Figure | Measured by |
 | --- | --- | --- |
@@ -125,7 +125,7 @@ Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLIC
 | `apl_ingress` | 11,341 | 3,091 | +31.0 | +118.4 | +34.2 | +11.3 |
 | `apl_tagpipe` | 95,624 | 15,096 | +3.0 | -64.5 | +42.6 | +1.0 |
 | `apl_home` | 19,052 | 4,305 | +2.0 | +131.3 | +55.3 | +14.5 |
-| `apl_trk` | 97,593 | 18,009 | +2.0 | +58.9 | +52.3 | +12.9 |
+| `apl_trk` | 97,728 | 18,010 | +3.0 | +42.0 | +51.3 | +12.3 |
 | `apl_data` | 34,516 | 6,269 | +42.0 | +28.0 | +52.2 | +8.2 |
 | `apl_mem` | 54,217 | 11,529 | +8.0 | -4.3 | +34.2 | +12.5 |
 | `apl_evict` | 23,188 | 4,761 | +58.0 | +162.1 | +54.2 | +14.0 |
