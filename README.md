@@ -96,7 +96,7 @@ Each figure below names the make target that measured it. Tests run two slices o
 
 Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above come from the `make test` run of `.ci/run` on the present RTL, which passed 302 tests, skipped 10 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed 2 known failures. `make test` also runs the placement check of the reference model on hand-made placements before the suites. `.ci/run` on a clean clone with an empty HOME took 1,252 s on this 8-core machine, against an aim of half an hour for the six CI targets, The commits after that run change the text of the README, the test plan and the reasons of the coverage shortfalls in `dv/known_failures.txt`, and move the shared setup of the two write error tests behind the memory port's waiters into one helper, after which both tests were run again on both builds and passed. The memory port changes that followed (a failed write puts its line in the poisoned-line table, and a forward takes one error flag for both beats) were run with the `mem` unit suite (23 passed), `test_errors`, `test_integrity`, `test_evictions` and `test_reset` on both builds (all passed, with the 8 ECC tests of the reduced build skipped), the three mutation rows of the memory port (all killed) and `make lint`, but not with the whole of `make test`, `make coverage`, `make formal` or `make synth`. `test_random_faults` fails on both builds after them, as listed below.
 
-After those runs the tag pipeline, the register block and the slice's error report changed, to fence every damaged directory way of a row, count each of them in the error log and add `INJ_WAYS`. On the new RTL the tag pipeline unit suites with and without ECC, the `integrity`, `registers`, `counters`, `errors` and `random_faults` suites, the reduced `integrity` and `registers` suites, `make lint`, the proofs `tagpipe_mask` and `tagpipe_mask_ecc` and the mutation rows M04, M06 and M16 to M18 were run. All of them passed except the two register tests listed under Known issues. `make synth-unit` of `apl_tagpipe` met the clock by the layout estimate (+5.0 ps) and at both corners, with the S3 victim choice still its worst path (-43.0 ps with ideal clocks), and that of `apl_regs` met it with +24.0 ps. Every other figure in this section comes from the RTL before that change and was not measured again.
+After those runs the tag pipeline, the register block and the slice's error report changed, to fence every damaged directory way of a row, count each of them in the error log and add `INJ_WAYS`. On the new RTL the tag pipeline unit suites with and without ECC, the `integrity`, `registers`, `counters`, `errors` and `random_faults` suites, the reduced `integrity` and `registers` suites, `make lint`, the proofs `tagpipe_mask` and `tagpipe_mask_ecc` and the mutation rows M04, M06 and M16 to M18 were run. All of them passed except the two register tests listed under Known issues. `make synth-unit` of `apl_tagpipe` met the clock by the layout estimate (+5.0 ps) and at both corners, with the S3 victim choice still its worst path (-43.0 ps with ideal clocks), and that of `apl_regs` met it with +24.0 ps. Every other figure in this section comes from the RTL before that change and was not measured again. The flush walk's rule for the last unreserved tracker in `apl_trk` changed after that. On the new RTL the `trk` and `trk_noquota` unit suites, the `flush` and `quota` suites of both builds, `make lint` and the proof `trk_holder` were run, and all passed except the known failure `stash_wb` of the flush suite. `make synth-unit` of `apl_trk` met the clock by the layout estimate (+3.0 ps) and at both corners, with +42.0 ps with ideal clocks on a path from the quotas to the partition counts (+58.9 ps before the change, on a path from the quotas to the grant wait counts). Its row below was measured on the new RTL.
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
@@ -109,7 +109,7 @@ After those runs the tag pipeline, the register block and the slice's error repo
 | No fill or stash writes a way outside the mask or a way busy with another tracker | full proof, 8 sets of 16 ways, with and without ECC | `make formal` (`tagpipe_mask`, `tagpipe_mask_ecc`) |
 | Mutation rows caught | 28 of 30 killed, 2 waived (see the known issues) | `make mutants` |
 
-Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). Every run below was made on the present RTL.
+Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). Every run below was made on the present RTL, except that the full design, the slice and the layout were not run again after the change to the walk's tracker rule in `apl_trk`.
 
 | Run | Figure | Measured by |
 | --- | --- | --- |
@@ -126,7 +126,7 @@ Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLIC
 | `apl_ingress` | 11,341 | 3,091 | +31.0 | +118.4 | +34.2 | +11.3 |
 | `apl_tagpipe` | 95,624 | 15,096 | +3.0 | -64.5 | +42.6 | +1.0 |
 | `apl_home` | 19,052 | 4,305 | +2.0 | +131.3 | +55.3 | +14.5 |
-| `apl_trk` | 97,593 | 18,009 | +2.0 | +58.9 | +52.3 | +12.9 |
+| `apl_trk` | 97,728 | 18,010 | +3.0 | +42.0 | +51.3 | +12.3 |
 | `apl_data` | 34,516 | 6,269 | +42.0 | +28.0 | +52.2 | +8.2 |
 | `apl_mem` | 54,217 | 11,529 | +8.0 | -4.3 | +34.2 | +12.5 |
 | `apl_evict` | 23,188 | 4,761 | +58.0 | +162.1 | +54.2 | +14.0 |
@@ -186,6 +186,8 @@ Weaknesses found and not yet mended:
 * Verilator reports SYNCASYNCNET once per reset net, at one synchronous use, and drops the report when that use is waived. The waivers for the checkers' `disable iff` and for the reset synchronizer can therefore hide a synchronous use of a reset in the design from the two full-build runs of `make lint`. The slice run reads no checkers and covers every unit, but not the logic of `apl_llc` itself.
 * The line of a Stash that waits for a way can be evicted by another miss or Stash in its set (see [Appleby-LLC interface](doc/interface.rst), Stash). Its holders then get SnpInvalid and dirty data is written to memory, although the Stash will replace the line. In `test_stash.test_stash_relocation_swap` one of the two lines is written each time, and in `test_stash.test_stash_relocation_chain` one or two of the three. Emptying the line's way with SnpMakeInvalid before the Stash waits would save that write, but it needs a tracker step that turns an active tracker back into a waiting one, and it was not built.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
+* After the walk takes the last unreserved tracker by its wait, it cannot take another last unreserved tracker that way until a request other than a granted resend takes a tracker, or the walk takes one while another is free. With the REQ buffer empty and one unreserved tracker free, the walk therefore waits for a second tracker to come free. This follows from the rule and was not probed by a test.
+* The bounded proof `trk_victim` (`make formal`) does not elaborate on the present RTL. Elaboration stops at a replication count that is not positive in `rtl/tagpipe/apl_tagpipe_hit.v` (line 243, `WAY_W - QUAD_W`) at the proof's 4 ways. The error is the same without the walk's tracker change, so the proof figure in Results comes from older RTL.
 * `apl_regs.v` holds about 495 lines of logic, near the split guideline, after `INJ_WAYS` added 16.
 * `test_evictions.test_evict_twice_forward` passed in all 16 rounds on the RTL from before only the newest buffer entry of a line forwarded it, with the entry of the first write still holding the line in 15 of them. A longer run of the test there, with 62 more rounds that read the line 0 to 30 cycles after the fill that evicts it the second time, with and without the write responses held, passed as well. The test has therefore not shown the fault that the change mends. It fails when a read returns the data of an older entry.
 * `test_errors.test_poison_clear_during_read` with a double-bit data error gave both beats the same flag at every offset of the clear from 21 cycles before beat 0 to 25 cycles after it, with beat 1 right behind beat 0 and 16 cycles behind it, on the RTL from before both beats were given one flag. A run with reads of other harts hitting the slice during the sweep saw no split either. The split that the earlier RTL was said to make was therefore not reproduced, and the test shows only that the present RTL keeps one flag. The variant with a failed write could not run on that RTL, which did not poison such lines.
