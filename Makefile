@@ -72,7 +72,8 @@ lint-slice: lint-waivers
 	$(VERILATOR_LINT) --top-module $(SLICE)
 
 # Leave the longest suites to make test-long on a machine of fewer than four
-# cores, so that the CI targets end well within two hours there
+# cores, so that the CI targets end well within two hours there, and start
+# them first elsewhere, so that they do not end the run
 LONG_SUITES := random random_reduced random_faults random_faults_reduced model_cases model_cases_reduced \
 	perf isolation stash_grid
 CORES := $(shell nproc)
@@ -82,7 +83,8 @@ TEST_EXCLUDE := $(if $(filter 1 2 3,$(CORES)),$(LONG_SUITES))
 test:
 	@echo "test: placement check of the reference model"
 	$(PYTHON) dv/units/model/test_placement.py
-	+$(PYTHON) dv/run_tests.py --build $(BUILD)/test --wrapper $(SIM_COCOTB) $(if $(TEST_EXCLUDE),--exclude $(TEST_EXCLUDE))
+	+$(PYTHON) dv/run_tests.py --build $(BUILD)/test --wrapper $(SIM_COCOTB) \
+		$(if $(TEST_EXCLUDE),--exclude $(TEST_EXCLUDE),--first $(LONG_SUITES))
 
 test-long:
 	+$(PYTHON) dv/run_tests.py --build $(BUILD)/test-long --wrapper $(SIM_COCOTB) $(LONG_SUITES)

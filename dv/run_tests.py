@@ -582,6 +582,8 @@ def netlist_suites(selected, netlist_list):
 def main():
     parser = argparse.ArgumentParser(description="Run the cocotb suites and check their results.")
     parser.add_argument("suites", nargs="*", help="suites to run (all if none)")
+    parser.add_argument("--first", nargs="+", action="extend", default=[], metavar="SUITE",
+                        help="start these suites ahead of the others, so the longest do not end the run")
     parser.add_argument("--exclude", nargs="+", action="extend", default=[], metavar="SUITE",
                         help="suites to leave out")
     parser.add_argument("--build", type=Path, default=ROOT / "build" / "test", help="build folder")
@@ -605,13 +607,15 @@ def main():
         return 0
 
     by_name = {suite.name: suite for suite in SUITES}
-    unknown = [name for name in args.suites + args.exclude if name not in by_name]
+    unknown = [name for name in args.suites + args.exclude + args.first if name not in by_name]
     if unknown:
         sys.exit(f"unknown suite: {' '.join(unknown)}")
     selected = [by_name[name] for name in args.suites] or SUITES
     if args.exclude:
         say(f"leaving out {' '.join(args.exclude)}")
         selected = [suite for suite in selected if suite.name not in args.exclude]
+    if args.first:
+        selected = sorted(selected, key=lambda suite: suite.name not in args.first)
     if args.netlist:
         selected = netlist_suites(selected, args.netlist.resolve())
     if args.timeout is not None:
