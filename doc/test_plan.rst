@@ -252,8 +252,12 @@ seed was unchanged), so a run on a new seed can be kept as a case row with
 seed N.
 
 Each run below took one case, in turn, on one seed, with even seeds on the
-default build and odd seeds on the reduced build. The seeds were 1001 to 1033
+default build and odd seeds on the reduced build. The seeds were 1001 to 1050
 for the three random tests and 2001 to 2040 for ``test_random_placement``.
+Seeds 1001 to 1033 ran before the reference model fixes described below, and
+seeds 1034 to 1050 ran afterwards on the present RTL and model, taking case
+number N modulo the number of cases for seed N. Every one of those 51 runs
+passed.
 
 .. list-table:: Runs on new seeds
    :header-rows: 1
@@ -267,38 +271,38 @@ for the three random tests and 2001 to 2040 for ``test_random_placement``.
      - Cause
    * - ``test_random``
      - Default
-     - 16
-     - 15
+     - 25
+     - 24
      - 1
      - Reference model, twice (seed 1022)
    * - ``test_random``
      - Reduced
-     - 17
-     - 17
+     - 25
+     - 25
      - 0
      - -
    * - ``test_random_faults``
      - Default
-     - 16
-     - 16
+     - 25
+     - 25
      - 0
      - -
    * - ``test_random_faults``
      - Reduced
-     - 17
-     - 17
+     - 25
+     - 25
      - 0
      - -
    * - ``test_walks_stashes_quotas``
      - Default
-     - 16
-     - 15
+     - 25
+     - 24
      - 1
      - Reference model (seed 1016)
    * - ``test_walks_stashes_quotas``
      - Reduced
-     - 17
-     - 16
+     - 25
+     - 24
      - 1
      - Reference model (seed 1019)
    * - ``test_random_placement``

@@ -13,6 +13,8 @@ COVER_BUILD := $(BUILD)/coverage
 # reduced build at its limit. The random and model-check suites are left out,
 # because each would add more time than CI has to spare.
 COVER_SUITES := \
+	errors \
+	errors_reduced \
 	evictions \
 	evictions_reduced \
 	mem \
@@ -22,8 +24,6 @@ COVER_SUITES := \
 	fifo \
 	integrity \
 	integrity_reduced \
-	errors \
-	errors_reduced \
 	transitions \
 	transitions_reduced \
 	quota \

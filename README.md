@@ -51,14 +51,14 @@ The features below are in the RTL, and `make test` exercises each of them.
 * Line stash (`apl_stash`): a Stash pulls the producer's line, invalidates every private copy, writes the line dirty into the target's ways (in place on a hit inside them, moved on a hit outside them, allocated through the normal miss flow on a miss) and offers it to the target, which may accept or decline.
 * Eight data banks behind one 32-byte read path and two 32-byte write paths, with SECDED on every 64-bit word.
 * An AXI4 master per slice with ARID per tracker and AWID per writeback entry, out-of-order reads, a 16-entry writeback buffer that forwards to later reads of the line, and a 32-entry pending-write table.
-* SECDED on directory ways, with a 4-entry fence table for ways with double-bit errors, and an 8-entry poisoned-line table for double-bit errors in lines written to memory and for lines whose memory write failed.
+* SECDED on directory ways, with a 4-entry fence table that takes every way of a row found with a double-bit error while it has room, and an 8-entry poisoned-line table for double-bit errors in lines written to memory and for lines whose memory write failed.
 * A partition flush walk per slice, started over APB, that cleans or flushes the lines of one partition or of chosen ways alongside requests, using trackers by the same rules as requests.
-* One APB4 register block with identification, configuration, the hart-to-partition map, the tracker quotas, a per-slice error log that drives `irq_o`, error injection into the next directory or data write, fence and poisoned-line clearing, partition flush controls, and per-slice, per-partition hit, miss and occupancy counters. Software sees the block through the register header `sw/apl_llc_regs.h`, from which the testbench also reads its offsets.
+* One APB4 register block with identification, configuration, the hart-to-partition map, the tracker quotas, a per-slice error log that drives `irq_o`, error injection into one or several ways of the next directory write or into the next data write, fence and poisoned-line clearing, partition flush controls, and per-slice, per-partition hit, miss and occupancy counters. Software sees the block through the register header `sw/apl_llc_regs.h`, from which the testbench also reads its offsets.
 * Build options `STASH_EN`, `ECC_EN` and `QUOTA_EN` (default 1). CI lints and tests the default build and the build with all three at 0.
 
 ## Release
 
-This tree is release 1.0. It has every feature listed above and no known data corruption or hang, and `make pnr` passes on its RTL (see Results). It ships with the missed throughput and ideal-clock targets and the weaknesses listed under Known issues.
+The last release is 1.0. Since then the RTL fences every damaged directory way of a row and logs each, puts a line whose memory write failed into the poisoned-line table, gives both beats of a forwarded read one error flag, takes a way mask for error injection (`INJ_WAYS`), and keeps the flush walk from holding the last unreserved tracker against the request at the head of the REQ buffer. The specification now also says that the line of a request that still waits (a Stash waiting for a way among them) may be evicted, which the RTL already did. `make synth`, `make synth-units` and `make pnr` have not been run on the present RTL in full, so this tree is not a release (see Results).
 
 ## Using it
 
@@ -94,14 +94,12 @@ Each figure below names the make target that measured it. Tests run two slices o
 | Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.04 / 15.02 cycles = 1.002 | `make test` (`test_isolation.test_isolation`) |
 | Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads over 8 grids | `make test` (`test_stash_grid.test_stash_grid`) |
 
-Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above come from the `make test` run of `.ci/run` on the present RTL, which passed 302 tests, skipped 10 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed 2 known failures. `make test` also runs the placement check of the reference model on hand-made placements before the suites. `.ci/run` on a clean clone with an empty HOME took 1,252 s on this 8-core machine, against an aim of half an hour for the six CI targets, The commits after that run change the text of the README, the test plan and the reasons of the coverage shortfalls in `dv/known_failures.txt`, and move the shared setup of the two write error tests behind the memory port's waiters into one helper, after which both tests were run again on both builds and passed. The memory port changes that followed (a failed write puts its line in the poisoned-line table, and a forward takes one error flag for both beats) were run with the `mem` unit suite (23 passed), `test_errors`, `test_integrity`, `test_evictions` and `test_reset` on both builds (all passed, with the 8 ECC tests of the reduced build skipped), the three mutation rows of the memory port (all killed) and `make lint`, but not with the whole of `make test`, `make coverage`, `make formal` or `make synth`. `test_random_faults` fails on both builds after them, as listed below.
-
-After those runs the tag pipeline, the register block and the slice's error report changed, to fence every damaged directory way of a row, count each of them in the error log and add `INJ_WAYS`. On the new RTL the tag pipeline unit suites with and without ECC, the `integrity`, `registers`, `counters`, `errors` and `random_faults` suites, the reduced `integrity` and `registers` suites, `make lint`, the proofs `tagpipe_mask` and `tagpipe_mask_ecc` and the mutation rows M04, M06 and M16 to M18 were run. All of them passed except the two register tests listed under Known issues. `make synth-unit` of `apl_tagpipe` met the clock by the layout estimate (+5.0 ps) and at both corners, with the S3 victim choice still its worst path (-43.0 ps with ideal clocks), and that of `apl_regs` met it with +24.0 ps. Every other figure in this section comes from the RTL before that change and was not measured again. The flush walk's rule for the last unreserved tracker in `apl_trk` changed after that. On the new RTL the `trk` and `trk_noquota` unit suites, the `flush` and `quota` suites of both builds, `make lint` and the proof `trk_holder` were run, and all passed except the known failure `stash_wb` of the flush suite. `make synth-unit` of `apl_trk` met the clock by the layout estimate (+3.0 ps) and at both corners, with +42.0 ps with ideal clocks on a path from the quotas to the partition counts (+58.9 ps before the change, on a path from the quotas to the grant wait counts). Its row below was measured on the new RTL.
+Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above and below come from one run of `.ci/run` on a clean clone of the present RTL with an empty HOME on this 8-core machine, which passed in 3,333 s. Its `make test` passed 337 tests, skipped 15 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed the 2 known failures of the stream targets. `make test` also runs the placement check of the reference model on hand-made placements before the suites. The first 25 minutes of that run shared the machine with `make synth-units` and with runs of the random tests on new seeds, and its last 20 minutes were the `errors` suite under coverage on Verilator, which now starts first. The runs of the CI targets share make's job slots, one a core, and their limits count processor time (see [Test plan](doc/test_plan.rst), CI run). Held to two cores (`taskset -c 0,1`), where `make test` leaves nine long suites to `make test-long`, `.ci/run` took 6,276 s and passed on the runner change alone, with about 8,700 s of processor time in all, while other jobs kept the machine's load average between 2 and 70. The commits after the 3,333 s run change the README, the test plan and the order in which the test and coverage suites start.
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
-| Line coverage of the RTL, at least 90% | 99.6% merged (2,528 of 2,539), 99.4% in the default build, 96.6% in the reduced build, 99.6% in slice 0 and 99.4% in slice 1, every unit at 90.3% or more in each of them | `make coverage` |
-| Branch coverage of the RTL, at least 90% | 99.3% merged (898 of 904) with every unit at 98.1% or more, 98.9% in the default build, 94.1% in the reduced build, 98.3% in slice 0 and 98.0% in slice 1. The shared pieces in the reduced build (85.7%) and in slice 1 (85.0%) and `apl_regs` in the reduced build (80.0%) miss 90% (see the known issues) | `make coverage` |
+| Line coverage of the RTL, at least 90% | 99.7% merged (2,573 of 2,582), 99.5% in the default build, 96.6% in the reduced build, every unit at 90% or more in each build and slice | `make coverage` |
+| Branch coverage of the RTL, at least 90% | 99.6% merged (920 of 924), 99.1% in the default build, 94.2% in the reduced build. The shared pieces in the reduced build (85.7%) and `apl_regs` in the reduced build (81.0%) miss 90% (see the known issues). The shared pieces met it in slice 0 and in slice 1 (95.0% each) and in the default build (95.2%) in this run | `make coverage` |
 | Cover points of the test plan | 73 of 73 hit | `make coverage` |
 | No two trackers hold one line | full proof, 8 trackers, 4 sets, assuming the victim relation of the next row, which it takes from the same check (`trk_lines`) that `trk_victim` asserts | `make formal` (`trk_holder`) |
 | A victim is never a held line or another tracker's victim, on the trackers and the tag pipeline together | bounded proof, 16 cycles, 8 trackers, 8 sets of 4 ways, without walk operations or ECC | `make formal` (`trk_victim`) |
@@ -109,7 +107,7 @@ After those runs the tag pipeline, the register block and the slice's error repo
 | No fill or stash writes a way outside the mask or a way busy with another tracker | full proof, 8 sets of 16 ways, with and without ECC | `make formal` (`tagpipe_mask`, `tagpipe_mask_ecc`) |
 | Mutation rows caught | 28 of 30 killed, 2 waived (see the known issues) | `make mutants` |
 
-Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). Every run below was made on the present RTL, except that the full design, the slice and the layout were not run again after the change to the walk's tracker rule in `apl_trk`.
+Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). The runs of the table below were made on the RTL of release 1.0 and were not repeated on the present RTL, whose changes since then are listed under Release. The unit table after it was measured on the present RTL.
 
 | Run | Figure | Measured by |
 | --- | --- | --- |
@@ -119,21 +117,21 @@ Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthes
 | Gate-level test on `apl_llc` at the test size | `test_transitions.test_read_unique_rows` passed on the netlist | `make pnr` (`pnr-gates`) |
 | Reset from an unknown state, every register starting unknown | every control output known in the 1,200 cycles after reset, on the routed slice and on the `apl_llc` netlist | `make pnr` (`pnr-reset-x`) |
 
-Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLICES=2`) by `make synth-units`. Every one of them meets the clock by the layout estimate and by the corner timing of its netlist. Slack is in ps, and hold at the fast corner is left to layout.
+Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLICES=2`) by `make synth-units` on the present RTL. Every one of them meets the clock by the layout estimate and by the corner timing of its netlist. Slack is in ps, and hold at the fast corner is left to layout.
 
 | Unit | Cells | Registers | Layout estimate | Ideal clocks | Hold, slow | Hold, fast |
 | --- | --- | --- | --- | --- | --- | --- |
 | `apl_ingress` | 11,341 | 3,091 | +31.0 | +118.4 | +34.2 | +11.3 |
-| `apl_tagpipe` | 95,624 | 15,096 | +3.0 | -64.5 | +42.6 | +1.0 |
+| `apl_tagpipe` | 95,530 | 15,127 | +5.0 | -43.0 | +42.6 | +8.2 |
 | `apl_home` | 19,052 | 4,305 | +2.0 | +131.3 | +55.3 | +14.5 |
 | `apl_trk` | 97,728 | 18,010 | +3.0 | +42.0 | +51.3 | +12.3 |
 | `apl_data` | 34,516 | 6,269 | +42.0 | +28.0 | +52.2 | +8.2 |
-| `apl_mem` | 54,217 | 11,529 | +8.0 | -4.3 | +34.2 | +12.5 |
+| `apl_mem` | 55,278 | 11,546 | +9.0 | +53.8 | +34.2 | +12.5 |
 | `apl_evict` | 23,188 | 4,761 | +58.0 | +162.1 | +54.2 | +14.0 |
 | `apl_stash` | 12,846 | 3,168 | +291.0 | +328.3 | +57.7 | +16.0 |
 | `apl_maint` | 2,791 | 671 | +176.0 | +379.2 | +53.0 | +13.2 |
-| `apl_regs` | 9,683 | 1,728 | +14.0 | +28.9 | +58.5 | +16.6 |
-| `apl_slice` | 344,054 | 66,589 | +5.0 | -155.3 | +31.7 | -21.0 |
+| `apl_regs` | 9,828 | 1,756 | +24.0 | +39.5 | +58.5 | +16.6 |
+| `apl_slice` | 343,953 | 66,640 | +2.0 | -308.4 | +33.6 | -19.9 |
 
 `make pnr` took about 42 minutes on this 8-core machine, which `.ci/run` shared for part of that time. Its gate-level test runs beside synthesis and layout. `make synth` took about 9 minutes, and `make synth-units` under 3. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
 
@@ -148,9 +146,9 @@ Missed targets, each after three attempts, with its best figure:
 * Two cuts were built and taken out again because random runs changed under them. A read that waits for no write sent straight to the AR register (S4 to AR in 3 cycles, `test_stream` 92.2% and 92.0%) left `test_random.test_random_placement` on the reduced build matching only 4 victims to the request that evicted them, under its guard of 10 (11 to 19 without it). A pass around the memory port's fill queue (R beat to DAT out in 3 cycles) came with a failed memory-write check in `test_random` case `mixed_b` (the reference model expected a CleanShared's write of line 0x1f4c0b, decoded first, to carry the data of a ReadUnique and a Stash whose messages on the line reached the ports before the CleanShared's Comp), which passed again with any one of the three read-path changes taken out. The first was not traced to its cause. The second matches a reference model fault fixed since (a clean queued behind a Stash was matched with a memory write made before the Stash), but the cut was not run again to confirm it.
 * With the reset quota of 48, a partition whose trackers are all held has its reads refused with RetryAck rather than queued, so some REQ slots in the stream tests carry refused reads and resends, and grant reservations hold trackers for a round trip.
 * Coverage shortfalls of single builds and slices (`make coverage`), against 90% for each. Every merged figure meets the target.
-  * Branches of the shared pieces in `rtl/common`: 85.7% in the reduced build and 85.0% in slice 1 (95.2% in the default build and 95.0% in slice 0). The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, takes its RAM path only in slice 0 of the default build, which the coverage run first showed after `test_flush.test_walks_stashes_quotas` joined the flush suite. The default-build and slice 0 lines stay in `dv/known_failures.txt` until more runs show that the path is taken every time. `test_evictions.test_dat_in_burst` sends bursts of WriteData, SnpRespData and Stash data into one slice at one flit a cycle, with the slice's outputs held back, and the buffer never held more than two flits in any of its rounds, because the slice takes a DAT in flit every cycle. The FIFO unit suite takes the RAM path, which brings the merged figure to 100%.
-  * Branches of `apl_regs` in the reduced build: 80.0%. Error injection, fence clearing, the read-out of fenced ways and poisoned lines and the ECC error records are built without ECC but cannot be reached, which accounts for 15 of the 16 missed branches, and no reduced suite clears a poisoned-line entry in the way that the last one needs.
-* Timing with ideal clocks and wires by fan-out, after two attempts at these paths: the full design misses 480 MHz by 202.9 ps (`make synth`), with more than 500 endpoints negative in that view, and the slice run at the test size by 155.3 ps (`make synth-units`, `apl_slice`), where `apl_tagpipe` alone misses by 64.5 ps and `apl_mem` alone by 4.3 ps. In the full design the worst paths run from the partition counts of the tracker allocation to its grant wait, count and reservation registers (-202.9 ps to -106.9 ps), from the S4 operation register of the tag pipeline (a writeback buffer claim) to the buffer's free-entry pick (`mem_free_id_q` in `apl_mem_wbb`, -161.0 ps), from the write-data forwarding job queue of the memory port to the buffer's free and freed flags (-152.2 ps), and from the S4 operation register to the tracker CAM's tail and the eviction unit's state (-137.9 ps and -135.6 ps). The layout estimate and the corner timing meet the clock in every run, and the routed slice meets it at both corners (`make pnr`). The buffer's and the pending-write table's next offers are selected by the late claim, the poisoned-line insert is staged by a cycle and the quota is registered at the slice boundary, which took the quota port and the poisoned-line insert off the list. These figures are the best reached and stand as the final miss of this release. After the later memory port changes (failed writes in the poisoned-line table, one error flag per forward), `make synth-unit UNIT=apl_mem` meets the clock in that view by 53.8 ps, with the claim to `mem_free_id_q` at +56.3 ps (+74.4 ps on the earlier RTL in the same run type) and the forwarding job queue to the free flags at +100.3 ps (-4.3 ps before). The buffer control itself did not change, so the shift of the claim path is a difference in how synthesis built it. The full design and the other units were not synthesized again.
+  * Branches of the shared pieces in `rtl/common`: 85.7% in the reduced build. The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, never holds more than two flits in a reduced-build suite, so its RAM path in `apl_fifo` is not taken there. In the present run of `make coverage` the default build (95.2%) and each slice (95.0%) met the target, and their lines stay in `dv/known_failures.txt` until more runs show that the path is taken every time. The FIFO unit suite takes the path, which brings the merged figure to 100%.
+  * Branches of `apl_regs` in the reduced build: 81.0%. Error injection, fence clearing, the read-out of fenced ways and poisoned lines and the ECC error records are built without ECC but cannot be reached, which accounts for 15 of the 16 missed branches, and no reduced suite clears a poisoned-line entry in the way that the last one needs.
+* Timing with ideal clocks and wires by fan-out, after two attempts at these paths: the full design misses 480 MHz by 202.9 ps (`make synth`), with more than 500 endpoints negative in that view, and the slice run at the test size by 155.3 ps (`make synth-units`, `apl_slice`), where `apl_tagpipe` alone misses by 64.5 ps and `apl_mem` alone by 4.3 ps. In the full design the worst paths run from the partition counts of the tracker allocation to its grant wait, count and reservation registers (-202.9 ps to -106.9 ps), from the S4 operation register of the tag pipeline (a writeback buffer claim) to the buffer's free-entry pick (`mem_free_id_q` in `apl_mem_wbb`, -161.0 ps), from the write-data forwarding job queue of the memory port to the buffer's free and freed flags (-152.2 ps), and from the S4 operation register to the tracker CAM's tail and the eviction unit's state (-137.9 ps and -135.6 ps). The layout estimate and the corner timing meet the clock in every run, and the routed slice meets it at both corners (`make pnr`). The buffer's and the pending-write table's next offers are selected by the late claim, the poisoned-line insert is staged by a cycle and the quota is registered at the slice boundary, which took the quota port and the poisoned-line insert off the list. These figures are the best reached and stand as the final miss of this release. After the later memory port changes (failed writes in the poisoned-line table, one error flag per forward), `make synth-unit UNIT=apl_mem` meets the clock in that view by 53.8 ps, with the claim to `mem_free_id_q` at +56.3 ps (+74.4 ps on the earlier RTL in the same run type) and the forwarding job queue to the free flags at +100.3 ps (-4.3 ps before). The buffer control itself did not change, so the shift of the claim path is a difference in how synthesis built it. On the present RTL, `make synth-units` gives the slice -308.4 ps in that view, on the same family of paths as the worst of the full design (from the partition counts `al_count_q` of the tracker allocation to its grant wait registers `al_wait_q`), against -155.3 ps on release 1.0, while `apl_trk` alone meets it by 42.0 ps and `apl_tagpipe` alone misses by 43.0 ps. Synthesis builds this path differently in the slice and in the unit, and precomputing each partition's quota room a cycle ahead, which would take the counts off it, is not built yet. The full design was not synthesized again.
 
 The hit target is met on the present RTL (91.5% and 91.0%) by a small margin. In `test_perf.test_hit_throughput` slice 0 measured between 89.3% and 92.3% on recent RTL states (89.3% with the AR cut described above, which does not touch hits).
 
@@ -167,7 +165,6 @@ Weaknesses found and not yet mended:
 * The one-holder proof (`make formal`, `trk_holder`) is a full proof at 8 trackers, but assumes that a victim is never a held line or another tracker's victim. That relation is checked on the trackers and the tag pipeline together only to 16 cycles from reset (`trk_victim`), at 8 trackers and 8 sets of 4 ways, and without walk operations or ECC. An unbounded proof of it by PDR was stopped after 9 minutes without a result, and k-induction would need helper properties that tie the directory, its write queue and the rows and busy ways in flight to the CAM entries, which are not written yet. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`). The tracker proof reads internal state of `apl_trk` through helper properties, which must follow changes to the trackers (see [Test plan](doc/test_plan.rst), Formal).
 * A hart that holds a line when a double-bit directory error empties the line's way keeps its copy, and the slice no longer lists it. The specification states this (Errors).
 * Fencing of several damaged ways of one row is checked by the tag pipeline unit bench (`test_double_errors_one_row` and `test_injected_ways`), by the checkers (`a_damaged_fenced`, `a_fenced_in_way_order`, `a_report_fenced`, `a_log_recount`) and at the top level by `test_integrity.test_dir_double_error_row`, which injects into two and three ways of a row through `INJ_WAYS` and reads the fence table, the log and `ERR_COUNT` after each row. The write and read branches of `INJ_WAYS` in `apl_regs` are not reached in `make coverage`, which was not run again.
-* `test_registers.test_register_header` and `test_registers.test_register_access` fail on both builds, because their copy of the register table does not list `INJ_WAYS` (0x0808) yet. They report the three `APL_INJ_WAYS` values of the register header as unknown and 0x0808 as a mapped address.
 * A double-bit data error on a read leaves the requester listed without a copy, because the directory entry was written as for a successful read. The specification states this, so inclusion holds (a listed hart without a copy is allowed), but the sharer vector is wider than needed until the hart is next snooped.
 * The placement check of the reference model judges a fill or stash only against the lines of its set that later requests show were in the slice at the same time (see the test plan, Placement under random traffic). A line known only from its fill counts for nothing, because it may be a victim whose eviction has not yet shown at the ports.
 * A read of a clean line without holders whose last memory write went through a writeback buffer entry that no later write has used may be a hit or a miss filled from that entry, and the ports do not tell which. The model then widens the line's ways, and the counter check accepts either outcome for that read and either partition for the line. The slice does fill such misses from the buffer after the write's response (a flushed line read after the walk and its write responses made no AXI read, and the MISS counter counted a miss). The specification (Memory port) allows this until a later write takes the entry, which the ports show only as a later AW with the same AWID.
@@ -187,7 +184,6 @@ Weaknesses found and not yet mended:
 * The line of a Stash that waits for a way can be evicted by another miss or Stash in its set (see [Appleby-LLC interface](doc/interface.rst), Stash). Its holders then get SnpInvalid and dirty data is written to memory, although the Stash will replace the line. In `test_stash.test_stash_relocation_swap` one of the two lines is written each time, and in `test_stash.test_stash_relocation_chain` one or two of the three. Emptying the line's way with SnpMakeInvalid before the Stash waits would save that write, but it needs a tracker step that turns an active tracker back into a waiting one, and it was not built.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
 * After the walk takes the last unreserved tracker by its wait, it cannot take another last unreserved tracker that way until a request other than a granted resend takes a tracker, or the walk takes one while another is free. With the REQ buffer empty and one unreserved tracker free, the walk therefore waits for a second tracker to come free. This follows from the rule and was not probed by a test.
-* The bounded proof `trk_victim` (`make formal`) does not elaborate on the present RTL. Elaboration stops at a replication count that is not positive in `rtl/tagpipe/apl_tagpipe_hit.v` (line 243, `WAY_W - QUAD_W`) at the proof's 4 ways. The error is the same without the walk's tracker change, so the proof figure in Results comes from older RTL.
 * `apl_regs.v` holds about 495 lines of logic, near the split guideline, after `INJ_WAYS` added 16.
 * `test_evictions.test_evict_twice_forward` passed in all 16 rounds on the RTL from before only the newest buffer entry of a line forwarded it, with the entry of the first write still holding the line in 15 of them. A longer run of the test there, with 62 more rounds that read the line 0 to 30 cycles after the fill that evicts it the second time, with and without the write responses held, passed as well. The test has therefore not shown the fault that the change mends. It fails when a read returns the data of an older entry.
 * `test_errors.test_poison_clear_during_read` with a double-bit data error gave both beats the same flag at every offset of the clear from 21 cycles before beat 0 to 25 cycles after it, with beat 1 right behind beat 0 and 16 cycles behind it, on the RTL from before both beats were given one flag. A run with reads of other harts hitting the slice during the sweep saw no split either. The split that the earlier RTL was said to make was therefore not reproduced, and the test shows only that the present RTL keeps one flag. The variant with a failed write could not run on that RTL, which did not poison such lines.
