@@ -260,12 +260,17 @@ module apl_trk_entry #(
     end
   end
 
+  function is_clean;
+    input [REQ_OP_W-1:0] op;
+    begin
+      is_clean = (op == REQ_CLEAN_SHARED) || (op == REQ_CLEAN_INVALID) || (op == REQ_MAKE_INVALID);
+    end
+  endfunction
+
   // Fail the Comp of a clean whose line had a write fail while the clean may wait for it
   assign en_start_op = tp_start_i[STF_OP_LSB+:REQ_OP_W];
-  assign en_start_clean = (en_start_mode == STM_ACTIVE) && ((en_start_op == REQ_CLEAN_SHARED) ||
-      (en_start_op == REQ_CLEAN_INVALID) || (en_start_op == REQ_MAKE_INVALID));
-  assign en_clean = (en_op_q == REQ_CLEAN_SHARED) || (en_op_q == REQ_CLEAN_INVALID) ||
-      (en_op_q == REQ_MAKE_INVALID);
+  assign en_start_clean = (en_start_mode == STM_ACTIVE) && is_clean(en_start_op);
+  assign en_clean = is_clean(en_op_q);
   assign en_wfail = en_start_plan ? (trk_wfail_start_i && en_start_clean) :
       (trk_wfail_i && en_active && en_clean);
 
