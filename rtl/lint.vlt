@@ -71,3 +71,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk_flow_jobs.v" -match "*'fl_se
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk_issue.v" -match "*'is_load_pad'*" // Padding requesters never request, so their loads are dropped
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk_issue.v" -match "*'is_top_index'*" // Only the one-hot grant of the group arbiter is used
 lint_off -rule VARHIDDEN -file "*rtl/include/apl_one_hot.vh" -match "*'trk_one_hot'*" // On the whole cache with the tracker checker bound, Verilator takes the CAM's copy of this function for a redeclaration of the tracker's, although each module has its own scope
+lint_off -rule VARHIDDEN -file "*rtl/include/apl_one_hot.vh" -match "*'trk_all_one_hot'*" // On the whole cache with the tracker checker bound, Verilator takes the CAM's copy of this function for a redeclaration of the tracker's, although each module has its own scope
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk.v" -match "*'trk_snp_req'*" // Eviction trackers never snoop or read memory, so only the request trackers' snoop and memory jobs reach the issue ports
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk.v" -match "*'trk_snp_data'*" // Eviction trackers never snoop or read memory, so only the request trackers' snoop and memory jobs reach the issue ports
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk.v" -match "*'trk_mjob_req'*" // Eviction trackers never snoop or read memory, so only the request trackers' snoop and memory jobs reach the issue ports
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk.v" -match "*'trk_mjob_data'*" // Eviction trackers never snoop or read memory, so only the request trackers' snoop and memory jobs reach the issue ports
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk.v" -match "*'trk_done_count'*" // The Comp queue's ready decides each direct release, so its count goes unread
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk_alloc.v" -match "*'al_count_dec'*" // Partition count decrements for the checker, whose counts are built from the precomputed values

@@ -210,11 +210,12 @@ module apl_data_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ig_dat_valid_i |-> ##[0:IN_WAIT_MAX] dt_dat_ready_o);
 
-  // Count accepted jobs per kind and tracker so that every completion matches one.
-  // A drop is not counted itself, it retires the tracker's expectation of the same destination.
+  // Count accepted jobs per kind and tracker so that every completion matches one, for request
+  // and eviction trackers alike. A drop is not counted itself, it retires the tracker's
+  // expectation of the same destination.
   localparam int KINDS = 1 << DJK_W;
 
-  logic [1:0] job_count[KINDS][NUM_TRK];
+  logic [1:0] job_count[KINDS][NUM_TRK_ALL];
   logic [DJK_W-1:0] done_kind;
   logic [TRK_W-1:0] done_trk;
   logic done_known;
@@ -241,18 +242,18 @@ module apl_data_chk #(
   assign ev_job_trk = ev_djob_i[DJF_TRK_LSB+:TRK_W];
   assign done_kind = dt_ddone_o[DDF_KIND_LSB+:DJK_W];
   assign done_trk = dt_ddone_o[DDF_TRK_LSB+:TRK_W];
-  assign done_known = (int'(done_trk) < NUM_TRK) && (job_count[done_kind][done_trk] != '0);
+  assign done_known = (int'(done_trk) < NUM_TRK_ALL) && (job_count[done_kind][done_trk] != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int kind = 0; kind < KINDS; kind++) begin
-        for (int trk = 0; trk < NUM_TRK; trk++) begin
+        for (int trk = 0; trk < NUM_TRK_ALL; trk++) begin
           job_count[kind][trk] <= '0;
         end
       end
     end else begin
       for (int kind = 0; kind < KINDS; kind++) begin
-        for (int trk = 0; trk < NUM_TRK; trk++) begin
+        for (int trk = 0; trk < NUM_TRK_ALL; trk++) begin
           job_count[kind][trk] <= job_count[kind][trk] +
               2'(trk_counted && trk_djob_i[DJF_KIND_LSB+:DJK_W] == DJK_W'(kind) &&
                  trk_job_trk == TRK_W'(trk)) +
@@ -286,11 +287,11 @@ module apl_data_chk #(
   // A drop retires an outstanding expectation whose data never comes
   a_trk_drop_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_drop_wbb |-> int'(trk_job_trk) < NUM_TRK && job_count[DJK_EXP_WBB][trk_job_trk] != '0);
+      trk_drop_wbb |-> int'(trk_job_trk) < NUM_TRK_ALL && job_count[DJK_EXP_WBB][trk_job_trk] != '0);
 
   a_trk_drop_array_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_drop_arr |-> int'(trk_job_trk) < NUM_TRK && job_count[DJK_EXP_ARRAY][trk_job_trk] != '0);
+      trk_drop_arr |-> int'(trk_job_trk) < NUM_TRK_ALL && job_count[DJK_EXP_ARRAY][trk_job_trk] != '0);
 
   // Only trackers clear array destinations
   a_ev_no_array_drop :

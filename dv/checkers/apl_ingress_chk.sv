@@ -49,8 +49,11 @@ module apl_ingress_chk (
     trk_free_i,
     trk_free_any_i,
     trk_free_id_i,
+    evt_free_i,
+    evt_free_id_i,
     ig_take_o,
     ig_take_granted_o,
+    ig_evt_take_o,
     ig_refuse_o,
     mask_wr,
     mask_wr_data
@@ -112,8 +115,11 @@ module apl_ingress_chk (
   input wire trk_free_i;
   input wire trk_free_any_i;
   input wire [TRK_W-1:0] trk_free_id_i;
+  input wire evt_free_i;
+  input wire [TRK_W-1:0] evt_free_id_i;
   input wire ig_take_o;
   input wire ig_take_granted_o;
+  input wire ig_evt_take_o;
   input wire ig_refuse_o;
   input wire mask_wr;
   input wire [MASK_W-1:0] mask_wr_data;
@@ -315,8 +321,11 @@ module apl_ingress_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       ig_take_o && ig_take_granted_o |-> trk_free_any_i)
   else $error("tracker taken for a grant while none is free");
+  a_evt_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ig_evt_take_o |-> evt_free_i)
+  else $error("eviction tracker taken while none is free");
   a_one_decision :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({ig_take_o, ig_refuse_o}))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({ig_take_o, ig_evt_take_o, ig_refuse_o}))
   else $error("more than one reservation decision in a cycle");
   a_take_new_id :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -324,6 +333,12 @@ module apl_ingress_chk (
       trk_free_id_i
   ))
   else $error("one tracker taken twice");
+  a_evt_take_new_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ig_evt_take_o ##1 ig_evt_take_o |-> evt_free_id_i != $past(
+      evt_free_id_i
+  ))
+  else $error("one eviction tracker taken twice");
 
   // Never store a zero way mask
   a_mask_nonzero :
@@ -337,6 +352,8 @@ module apl_ingress_chk (
   cover property (@(posedge clk) disable iff (!rst_n) mask_wr);
   c_take_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) ig_take_o ##1 ig_take_o);
+  c_evt_take_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n) ig_evt_take_o ##1 ig_evt_take_o);
   c_rspo_contended :
   cover property (@(posedge clk) disable iff (!rst_n) trk_rspo_valid_i && ig_own_valid);
 

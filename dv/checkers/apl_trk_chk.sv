@@ -10,11 +10,14 @@ module apl_trk_chk #(
     trk_free_o,
     trk_free_any_o,
     trk_free_id_o,
+    evt_free_o,
+    evt_free_id_o,
     trk_part_full_o,
     ig_take_i,
     ig_take_granted_i,
     ig_take_part_i,
     ig_take_hart_i,
+    ig_evt_take_i,
     ig_refuse_i,
     ig_refuse_hart_i,
     ig_refuse_part_i,
@@ -49,6 +52,12 @@ module apl_trk_chk #(
     trk_rel_valid,
     trk_rel_id,
     trk_rel_data,
+    trk_done_direct,
+    trk_drel_valid_q,
+    trk_drel_id_q,
+    trk_drel_part_q,
+    trk_snp_req,
+    trk_mjob_req,
     trk_hold,
     trk_startable,
     trk_updating,
@@ -64,7 +73,11 @@ module apl_trk_chk #(
     waiting,
     count_dec,
     cg_fire,
-    cg_hart
+    cg_hart,
+    free_list,
+    free_offered,
+    evt_free_list,
+    evt_free_offered
 );
 
   `include "apl_cfg.vh"
@@ -87,12 +100,15 @@ module apl_trk_chk #(
   input logic trk_free_o;
   input logic trk_free_any_o;
   input logic [TRK_W-1:0] trk_free_id_o;
+  input logic evt_free_o;
+  input logic [TRK_W-1:0] evt_free_id_o;
   // Partition flags are checked only without quotas
   input logic [NUM_PARTS-1:0] trk_part_full_o;
   input logic ig_take_i;
   input logic ig_take_granted_i;
   input logic [PART_W-1:0] ig_take_part_i;
   input logic [HART_W-1:0] ig_take_hart_i;
+  input logic ig_evt_take_i;
   input logic ig_refuse_i;
   input logic [HART_W-1:0] ig_refuse_hart_i;
   input logic [PART_W-1:0] ig_refuse_part_i;
@@ -123,19 +139,25 @@ module apl_trk_chk #(
   input logic [MJOB_W-1:0] trk_mjob_o;
   input logic mem_wfail_valid_i;
   input logic [LINE_W-1:0] mem_wfail_line_i;
-  input logic [NUM_TRK-1:0] trk_rspo_load;
-  input logic [NUM_TRK*RSPO_FLIT_W-1:0] trk_rspo_data;
+  input logic [NUM_TRK_ALL-1:0] trk_rspo_load;
+  input logic [NUM_TRK_ALL*RSPO_FLIT_W-1:0] trk_rspo_data;
   input logic trk_rel_valid;
   input logic [TRK_W-1:0] trk_rel_id;
   input logic [REL_W-1:0] trk_rel_data;
-  input logic [NUM_TRK-1:0] trk_hold;
-  input logic [NUM_TRK-1:0] trk_startable;
-  input logic [NUM_TRK-1:0] trk_updating;
-  input logic [NUM_TRK-1:0] req_valid;
-  input logic [NUM_TRK*LINE_W-1:0] req_line;
+  input logic trk_done_direct;
+  input logic trk_drel_valid_q;
+  input logic [TRK_W-1:0] trk_drel_id_q;
+  input logic [PART_W-1:0] trk_drel_part_q;
+  input logic [NUM_TRK_ALL-1:0] trk_snp_req;
+  input logic [NUM_TRK_ALL-1:0] trk_mjob_req;
+  input logic [NUM_TRK_ALL-1:0] trk_hold;
+  input logic [NUM_TRK_ALL-1:0] trk_startable;
+  input logic [NUM_TRK_ALL-1:0] trk_updating;
+  input logic [NUM_TRK_ALL-1:0] req_valid;
+  input logic [NUM_TRK_ALL*LINE_W-1:0] req_line;
   input logic [NUM_TRK-1:0] vic_valid;
   input logic [NUM_TRK*LINE_W-1:0] vic_line;
-  input logic [NUM_TRK*TRK_W-1:0] holder;
+  input logic [NUM_TRK_ALL*TRK_W-1:0] holder;
   input logic [NUM_TRK_W-1:0] rsv;
   input logic [NUM_TRK_W-1:0] unrsv;
   input logic [NUM_PARTS*TRK_W-1:0] part_count;
@@ -144,6 +166,10 @@ module apl_trk_chk #(
   input logic [NUM_PARTS*TRK_W-1:0] count_dec;
   input logic cg_fire;
   input logic [HART_W-1:0] cg_hart;
+  input logic [NUM_TRK-1:0] free_list;
+  input logic free_offered;
+  input logic [NUM_EVT-1:0] evt_free_list;
+  input logic evt_free_offered;
 
   logic [TRK_W-1:0] start_trk;
   logic [STM_W-1:0] start_mode;
@@ -151,6 +177,7 @@ module apl_trk_chk #(
   logic two_hold;
   logic replay_behind;
   logic same_set;
+  logic start_decided;
   logic start_hold;
   logic start_owns;
   logic [LINE_W-1:0] start_line;
@@ -161,21 +188,27 @@ module apl_trk_chk #(
   logic start_vic;
   logic [LINE_W-1:0] start_vic_line;
   logic vic_clash;
-  logic [NUM_TRK-1:0] holds_line;
-  logic [NUM_TRK-1:0] owns_way;
-  logic [LINE_W-1:0] held_line[NUM_TRK];
-  logic [WAY_W-1:0] owned_way[NUM_TRK];
+  logic [NUM_TRK_ALL-1:0] holds_line;
+  logic [NUM_TRK_ALL-1:0] owns_way;
+  logic [LINE_W-1:0] held_line[NUM_TRK_ALL];
+  logic [WAY_W-1:0] owned_way[NUM_TRK_ALL];
   logic [REQ_OP_W-1:0] start_op;
   logic start_clean;
-  logic [NUM_TRK-1:0] clean_active;
-  logic [NUM_TRK-1:0] write_failed;
-  int unsigned arrival[NUM_TRK];
+  logic start_evict_op;
+  logic start_evict_trk;
+  logic [NUM_TRK_ALL-1:0] clean_active;
+  logic [NUM_TRK_ALL-1:0] write_failed;
+  int unsigned arrival[NUM_TRK_ALL];
   int unsigned arrivals;
   logic take;
   logic [PART_W-1:0] take_part;
   logic take_granted;
-  logic [NUM_TRK-1:0] allocated;
-  logic [PART_W-1:0] allocated_part[NUM_TRK];
+  logic [NUM_TRK_ALL-1:0] allocated;
+  logic [PART_W-1:0] allocated_part[NUM_TRK_ALL];
+  int held_requests;
+  int held_evictions;
+  int free_requests;
+  int free_evictions;
   logic [PART_W-1:0] refused_part[NUM_HARTS];
   int reserved[NUM_PARTS];
   int expected_count[NUM_PARTS];
@@ -190,7 +223,7 @@ module apl_trk_chk #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arrivals <= 0;
-      for (int t = 0; t < NUM_TRK; t++) begin
+      for (int t = 0; t < NUM_TRK_ALL; t++) begin
         arrival[t] <= 0;
       end
     end else if (start_new && !req_valid[start_trk]) begin
@@ -203,14 +236,14 @@ module apl_trk_chk #(
   always_comb begin
     two_hold = 1'b0;
     replay_behind = 1'b0;
-    for (int i = 0; i < NUM_TRK; i++) begin
-      for (int j = 0; j < NUM_TRK; j++) begin
+    for (int i = 0; i < NUM_TRK_ALL; i++) begin
+      for (int j = 0; j < NUM_TRK_ALL; j++) begin
         if (i != j && trk_hold[i] && req_valid[i]) begin
           if (j > i && trk_hold[j] && req_valid[j] &&
               req_line[i*LINE_W+:LINE_W] == req_line[j*LINE_W+:LINE_W]) begin
             two_hold = 1'b1;
           end
-          if (vic_valid[j] && req_line[i*LINE_W+:LINE_W] == vic_line[j*LINE_W+:LINE_W]) begin
+          if (j < NUM_TRK && vic_valid[j] && req_line[i*LINE_W+:LINE_W] == vic_line[j*LINE_W+:LINE_W]) begin
             two_hold = 1'b1;
           end
         end
@@ -223,9 +256,11 @@ module apl_trk_chk #(
   end
 
   // Record the line and way that each active or completed start holds until its release. These
-  // records are kept apart from the CAM's own, so a start that the CAM misses is still seen.
-  assign start_hold = tp_start_valid_i && ((start_mode == STM_ACTIVE) || (start_mode == STM_DONE));
-  assign start_owns = start_hold && (tp_start_i[STF_HIT_LSB] || tp_start_i[STF_ALLOC_LSB]);
+  // records are kept apart from the CAM's own, so a start that the CAM misses is still seen. A
+  // request completed at S4 whose tracker goes free at once holds nothing past its start.
+  assign start_decided = tp_start_valid_i && ((start_mode == STM_ACTIVE) || (start_mode == STM_DONE));
+  assign start_hold = start_decided && !trk_done_direct;
+  assign start_owns = start_decided && (tp_start_i[STF_HIT_LSB] || tp_start_i[STF_ALLOC_LSB]);
   assign start_line = tp_start_i[STF_LINE_LSB+:LINE_W];
   assign start_set = start_line[SLICE_W+:SET_W];
   assign start_way = tp_start_i[STF_WAY_LSB+:WAY_W];
@@ -234,7 +269,7 @@ module apl_trk_chk #(
     if (!rst_n) begin
       holds_line <= '0;
       owns_way <= '0;
-      for (int t = 0; t < NUM_TRK; t++) begin
+      for (int t = 0; t < NUM_TRK_ALL; t++) begin
         held_line[t] <= '0;
         owned_way[t] <= '0;
       end
@@ -245,7 +280,7 @@ module apl_trk_chk #(
       end
       if (start_new) begin
         holds_line[start_trk] <= start_hold;
-        owns_way[start_trk] <= start_owns;
+        owns_way[start_trk] <= start_owns && !trk_done_direct;
         held_line[start_trk] <= start_line;
         owned_way[start_trk] <= start_way;
       end
@@ -255,7 +290,7 @@ module apl_trk_chk #(
   always_comb begin
     line_taken = 1'b0;
     way_taken = 1'b0;
-    for (int t = 0; t < NUM_TRK; t++) begin
+    for (int t = 0; t < NUM_TRK_ALL; t++) begin
       if (TRK_W'(t) != start_trk && holds_line[t] && held_line[t] == start_line) begin
         line_taken = 1'b1;
       end
@@ -271,19 +306,24 @@ module apl_trk_chk #(
   assign start_op = tp_start_i[STF_OP_LSB+:REQ_OP_W];
   assign start_clean = tp_start_valid_i && (start_mode == STM_ACTIVE) &&
       ((start_op == REQ_CLEAN_SHARED) || (start_op == REQ_CLEAN_INVALID) || (start_op == REQ_MAKE_INVALID));
+  assign start_evict_op = (start_op == REQ_EVICT_CLEAN) || (start_op == REQ_WRITE_BACK);
+  assign start_evict_trk = (start_trk >= TRK_W'(NUM_TRK));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clean_active <= '0;
       write_failed <= '0;
     end else begin
-      for (int t = 0; t < NUM_TRK; t++) begin
+      for (int t = 0; t < NUM_TRK_ALL; t++) begin
         if (mem_wfail_valid_i && holds_line[t] && clean_active[t] && held_line[t] == mem_wfail_line_i) begin
           write_failed[t] <= 1'b1;
         end
       end
       if (trk_rel_valid) begin
         clean_active[trk_rel_id] <= 1'b0;
+      end
+      if (trk_drel_valid_q) begin
+        clean_active[trk_drel_id_q] <= 1'b0;
       end
       if (start_new) begin
         clean_active[start_trk] <= start_clean;
@@ -303,11 +343,11 @@ module apl_trk_chk #(
       if (start_vic_line[SLICE_W+:SET_W] != start_set || start_vic_line == start_line) begin
         vic_clash = 1'b1;
       end
-      for (int t = 0; t < NUM_TRK; t++) begin
+      for (int t = 0; t < NUM_TRK_ALL; t++) begin
         if (trk_hold[t] && req_valid[t] && req_line[t*LINE_W+:LINE_W] == start_vic_line) begin
           vic_clash = 1'b1;
         end
-        if (vic_valid[t] && vic_line[t*LINE_W+:LINE_W] == start_vic_line) begin
+        if (t < NUM_TRK && vic_valid[t] && vic_line[t*LINE_W+:LINE_W] == start_vic_line) begin
           vic_clash = 1'b1;
         end
       end
@@ -315,7 +355,8 @@ module apl_trk_chk #(
   end
 
   // Record the partition that each tracker counts against, from its take to its release. A walk
-  // operation counts against the partition that the walk asks for.
+  // operation counts against the partition that the walk asks for, and an eviction tracker
+  // against none.
   assign take = ig_take_i || trk_mt_take_o;
   assign take_part = trk_mt_take_o ? mt_rsv_part_i : ig_take_part_i;
   assign take_granted = ig_take_i && ig_take_granted_i;
@@ -323,16 +364,23 @@ module apl_trk_chk #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       allocated <= '0;
-      for (int t = 0; t < NUM_TRK; t++) begin
+      for (int t = 0; t < NUM_TRK_ALL; t++) begin
         allocated_part[t] <= '0;
       end
     end else begin
       if (trk_rel_valid) begin
         allocated[trk_rel_id] <= 1'b0;
       end
+      if (trk_drel_valid_q) begin
+        allocated[trk_drel_id_q] <= 1'b0;
+      end
       if (take) begin
         allocated[trk_free_id_o] <= 1'b1;
         allocated_part[trk_free_id_o] <= take_part;
+      end
+      if (ig_evt_take_i) begin
+        allocated[evt_free_id_o] <= 1'b1;
+        allocated_part[evt_free_id_o] <= '0;
       end
     end
   end
@@ -369,6 +417,22 @@ module apl_trk_chk #(
         expected_count[allocated_part[t]] += 1;
       end
     end
+  end
+
+  // Count the held and free trackers of each class. The offered tracker has left the free list.
+  always_comb begin
+    held_requests = 0;
+    held_evictions = 0;
+    for (int t = 0; t < NUM_TRK_ALL; t++) begin
+      if (allocated[t] && t < NUM_TRK) begin
+        held_requests += 1;
+      end
+      if (allocated[t] && t >= NUM_TRK) begin
+        held_evictions += 1;
+      end
+    end
+    free_requests = $countones(free_list) + int'(free_offered);
+    free_evictions = $countones(evt_free_list) + int'(evt_free_offered);
   end
 
   assign rel_set  = trk_rel_data[REL_SET_LSB+:SET_W];
@@ -427,6 +491,63 @@ module apl_trk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) trk_rel_valid |-> req_valid[trk_rel_id])
   else $error("release of a tracker that holds no line");
 
+  a_release_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(trk_rel_valid && trk_drel_valid_q && trk_rel_id == trk_drel_id_q))
+  else $error("one tracker released twice in a cycle");
+
+  // Requests completed at S4 and freed at once
+  a_direct_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_done_direct |-> start_new && start_mode == STM_DONE && !req_valid[start_trk])
+  else $error("direct release of a tracker that is not a first start completed at S4");
+
+  a_direct_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_drel_valid_q |-> allocated[trk_drel_id_q] && !req_valid[trk_drel_id_q] && !trk_startable[trk_drel_id_q])
+  else $error("direct release of a tracker that holds a line or has not started");
+
+  a_direct_part :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_drel_valid_q && trk_drel_id_q < TRK_W'(NUM_TRK) |-> trk_drel_part_q == allocated_part[trk_drel_id_q])
+  else $error("direct release names another partition than its tracker was taken for");
+
+  // Tracker classes
+  a_evict_class :
+  assert property (@(posedge clk) disable iff (!rst_n) start_new |-> start_evict_op == start_evict_trk)
+  else $error("EvictClean or WriteBack on a request tracker, or another request on an eviction tracker");
+
+  a_evict_no_memory :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_new && start_evict_trk |-> tp_start_i[STF_SRC_LSB+:SRC_W] != SRC_MEM && !tp_start_i[STF_FLUSH_WAIT_LSB] &&
+      !tp_start_i[STF_WB_LSB])
+  else $error("an eviction tracker starts a memory read or write");
+
+  a_evict_no_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_new && start_evict_trk |-> !tp_start_i[STF_ALLOC_LSB] && !tp_start_i[STF_VIC_VALID_LSB] &&
+      !tp_start_i[STF_WBB_VALID_LSB])
+  else $error("an eviction tracker chooses a victim");
+
+  a_evict_no_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(start_new && start_evict_trk && tp_start_i[STF_SNP_VALID_LSB]))
+  else $error("an eviction tracker plans a snoop");
+
+  a_evict_jobs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_snp_req[NUM_TRK+:NUM_EVT] == '0 && trk_mjob_req[NUM_TRK+:NUM_EVT] == '0)
+  else $error("an eviction tracker asks for a snoop or memory job");
+
+  a_request_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_requests == NUM_TRK - held_requests && int'(unrsv) + int'(rsv) == free_requests)
+  else $error("free and reserved request trackers differ from their holders");
+
+  a_evict_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) free_evictions == NUM_EVT - held_evictions)
+  else $error("free eviction trackers differ from their holders");
+
   // Release fields, on the fast and the slow path alike
   a_release_set :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -439,7 +560,7 @@ module apl_trk_chk #(
   else $error("release names another partition than its tracker was taken for");
 
   // Write errors
-  for (genvar t = 0; t < NUM_TRK; t++) begin : g_clean
+  for (genvar t = 0; t < NUM_TRK_ALL; t++) begin : g_clean
     a_clean_write_error :
     assert property (@(posedge clk) disable iff (!rst_n)
         trk_rspo_load[t] && write_failed[t] &&
@@ -457,6 +578,22 @@ module apl_trk_chk #(
   a_take_or_refuse :
   assert property (@(posedge clk) disable iff (!rst_n) !(ig_take_i && ig_refuse_i))
   else $error("take and refusal in one cycle");
+
+  a_evict_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ig_evt_take_i |-> evt_free_o && !ig_take_i && !ig_refuse_i && evt_free_id_o >= TRK_W'(NUM_TRK))
+  else $error("eviction take without an eviction tracker offered, or beside another decision");
+
+  a_evict_new_id :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ig_evt_take_i |=> !evt_free_o || (evt_free_id_o != $past(
+      evt_free_id_o
+  )))
+  else $error("the offered eviction tracker did not change after a take");
+
+  a_request_id :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_free_o || trk_free_any_o |-> trk_free_id_o < TRK_W'(NUM_TRK))
+  else $error("a request tracker offered from the eviction range");
 
   a_new_id :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -427,7 +427,7 @@ module apl_data #(
   assign dt_arr_clear_id = {trk_djob_i[DJF_TRK_LSB+:TRK_W], dt_in_in_trk};
 
   apl_data_dest #(
-      .ENTRIES(NUM_TRK),
+      .ENTRIES(NUM_TRK_ALL),
       .ID_W   (TRK_W),
       .WIDTH  (ADEST_W),
       .CLEARS (ARR_CLEARS)

@@ -30,6 +30,9 @@ localparam integer RRPV_INSERT = 2;
 
 // Trackers and memory-side buffers
 localparam integer NUM_TRK = 48;
+localparam integer NUM_EVT = 16;
+localparam integer NUM_TRK_ALL = NUM_TRK + NUM_EVT;
+localparam integer EVT_W = 4;
 localparam integer TRK_W = 6;
 localparam integer NUM_WBB = 16;
 localparam integer WBB_W = 4;

@@ -33,12 +33,15 @@ module apl_ingress #(
     trk_free_i,
     trk_free_any_i,
     trk_free_id_i,
+    evt_free_i,
+    evt_free_id_i,
     trk_part_full_i,
     trk_hart_owed_i,
     ig_take_o,
     ig_take_granted_o,
     ig_take_part_o,
     ig_take_hart_o,
+    ig_evt_take_o,
     ig_refuse_o,
     ig_refuse_hart_o,
     ig_refuse_part_o,
@@ -101,12 +104,15 @@ module apl_ingress #(
   input wire trk_free_i;
   input wire trk_free_any_i;
   input wire [TRK_W-1:0] trk_free_id_i;
+  input wire evt_free_i;
+  input wire [TRK_W-1:0] evt_free_id_i;
   input wire [NUM_PARTS-1:0] trk_part_full_i;
   input wire [NUM_HARTS-1:0] trk_hart_owed_i;
   output wire ig_take_o;
   output wire ig_take_granted_o;
   output wire [PART_W-1:0] ig_take_part_o;
   output wire [HART_W-1:0] ig_take_hart_o;
+  output wire ig_evt_take_o;
   output wire ig_refuse_o;
   output wire [HART_W-1:0] ig_refuse_hart_o;
   output wire [PART_W-1:0] ig_refuse_part_o;
@@ -220,12 +226,15 @@ module apl_ingress #(
       .trk_free_i       (trk_free_i),
       .trk_free_any_i   (trk_free_any_i),
       .trk_free_id_i    (trk_free_id_i),
+      .evt_free_i       (evt_free_i),
+      .evt_free_id_i    (evt_free_id_i),
       .trk_part_full_i  (trk_part_full_i),
       .trk_hart_owed_i  (trk_hart_owed_i),
       .ig_take_o        (ig_take_o),
       .ig_take_granted_o(ig_take_granted_o),
       .ig_take_part_o   (ig_take_part_o),
       .ig_take_hart_o   (ig_take_hart_o),
+      .ig_evt_take_o    (ig_evt_take_o),
       .ig_refuse_o      (ig_refuse_o),
       .ig_refuse_hart_o (ig_refuse_hart_o),
       .ig_refuse_part_o (ig_refuse_part_o),

@@ -14,12 +14,15 @@ module apl_ingress_req #(
     trk_free_i,
     trk_free_any_i,
     trk_free_id_i,
+    evt_free_i,
+    evt_free_id_i,
     trk_part_full_i,
     trk_hart_owed_i,
     ig_take_o,
     ig_take_granted_o,
     ig_take_part_o,
     ig_take_hart_o,
+    ig_evt_take_o,
     ig_refuse_o,
     ig_refuse_hart_o,
     ig_refuse_part_o,
@@ -51,12 +54,15 @@ module apl_ingress_req #(
   input wire trk_free_i;
   input wire trk_free_any_i;
   input wire [TRK_W-1:0] trk_free_id_i;
+  input wire evt_free_i;
+  input wire [TRK_W-1:0] evt_free_id_i;
   input wire [NUM_PARTS-1:0] trk_part_full_i;
   input wire [NUM_HARTS-1:0] trk_hart_owed_i;
   output wire ig_take_o;
   output wire ig_take_granted_o;
   output wire [PART_W-1:0] ig_take_part_o;
   output wire [HART_W-1:0] ig_take_hart_o;
+  output wire ig_evt_take_o;
   output wire ig_refuse_o;
   output wire [HART_W-1:0] ig_refuse_hart_o;
   output wire [PART_W-1:0] ig_refuse_part_o;
@@ -122,6 +128,7 @@ module apl_ingress_req #(
   wire [OUT_COUNT_W-1:0] ig_req_out_count;
   wire [OUT_COUNT_W-1:0] ig_own_out_count;
   reg ig_fire_take_d1;
+  reg ig_fire_evt_d1;
   reg ig_fire_own_d1;
   reg ig_own_retry_d1;
   reg ig_own_err_d1;
@@ -204,7 +211,7 @@ module apl_ingress_req #(
       ig_is_mask_d1 <= ig_is_mask_d0;
       ig_is_stash_d1 <= ig_is_stash_d0;
       ig_is_err_d1 <= ig_is_err_d0;
-      ig_is_evict_d1 <= (ig_op_d0 == REQ_EVICT_CLEAN);
+      ig_is_evict_d1 <= (ig_op_d0 == REQ_EVICT_CLEAN) || (ig_op_d0 == REQ_WRITE_BACK);
       ig_mask_zero_d1 <= (ig_new_mask_d0 == {MASK_W{1'b0}});
     end
   end
@@ -236,8 +243,10 @@ module apl_ingress_req #(
 
   // Decide the head request. A zero mask gets its error Comp even from a hart that owes a
   // request, and a quota refusal needs no free tracker, so other partitions keep moving.
+  // EvictClean and WriteBack wait only for an eviction tracker.
   always @(*) begin
     ig_fire_take_d1 = 1'b0;
+    ig_fire_evt_d1  = 1'b0;
     ig_fire_own_d1  = 1'b0;
     ig_own_retry_d1 = 1'b0;
     ig_own_err_d1   = 1'b0;
@@ -248,6 +257,8 @@ module apl_ingress_req #(
       ig_fire_own_d1  = ig_own_space;
       ig_own_retry_d1 = ig_mask_refuse_d1;
       ig_own_err_d1   = ig_mask_zero_d1;
+    end else if (ig_is_evict_d1) begin
+      ig_fire_evt_d1 = evt_free_i && ig_out_space;
     end else if (ig_granted_d1) begin
       ig_fire_take_d1 = trk_free_any_i && ig_out_space;
     end else if (ig_quota_refuse_d1) begin
@@ -258,7 +269,7 @@ module apl_ingress_req #(
     end
   end
 
-  assign ig_fire_d1 = ig_valid_d1 && (ig_fire_take_d1 || ig_fire_own_d1);
+  assign ig_fire_d1 = ig_valid_d1 && (ig_fire_take_d1 || ig_fire_evt_d1 || ig_fire_own_d1);
   assign ig_mask_wr = ig_valid_d1 && ig_fire_own_d1 && ig_mask_apply_d1;
   assign ig_own_push = ig_valid_d1 && ig_fire_own_d1;
 
@@ -269,6 +280,7 @@ module apl_ingress_req #(
   assign ig_take_granted_o = ig_granted_d1;
   assign ig_take_part_o = ig_part_d1;
   assign ig_take_hart_o = ig_hart_d1;
+  assign ig_evt_take_o = ig_valid_d1 && ig_fire_evt_d1;
 
   // A refused MaskUpdate is not owed, so only quota refusals are reported
   assign ig_refuse_o = ig_valid_d1 && ig_fire_own_d1 && ig_own_retry_d1 && !ig_is_mask_d1;
@@ -286,7 +298,7 @@ module apl_ingress_req #(
   assign ig_op_rec_d1[OPF_PART_LSB+:PART_W] = ig_part_d1;
   assign ig_op_rec_d1[OPF_APART_LSB+:PART_W] = ig_apart_d1;
   assign ig_op_rec_d1[OPF_MASK_LSB+:MASK_W] = ig_mask_d1;
-  assign ig_op_rec_d1[OPF_TRK_LSB+:TRK_W] = trk_free_id_i;
+  assign ig_op_rec_d1[OPF_TRK_LSB+:TRK_W] = ig_is_evict_d1 ? evt_free_id_i : trk_free_id_i;
   assign ig_op_rec_d1[OPF_WAY_LSB+:WAY_W] = {WAY_W{1'b0}};
   assign ig_op_rec_d1[OPF_DSTATE_LSB+:HST_W] = HST_I;
   assign ig_op_rec_d1[OPF_DSHARERS_LSB+:NUM_HARTS] = {NUM_HARTS{1'b0}};
@@ -297,7 +309,7 @@ module apl_ingress_req #(
   ) u_req_out (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid_i(ig_take_o),
+      .in_valid_i(ig_take_o || ig_evt_take_o),
       .in_ready_o(ig_out_space),
       .in_data_i(ig_op_rec_d1),
       .out_valid_o(ig_req_valid_o),

@@ -199,12 +199,15 @@ module apl_slice #(
   wire trk_free;
   wire trk_free_any;
   wire [TRK_W-1:0] trk_free_id;
+  wire evt_free;
+  wire [TRK_W-1:0] evt_free_id;
   wire [NUM_PARTS-1:0] trk_part_full;
   wire [NUM_HARTS-1:0] trk_hart_owed;
   wire ig_take;
   wire ig_take_granted;
   wire [PART_W-1:0] ig_take_part;
   wire [HART_W-1:0] ig_take_hart;
+  wire ig_evt_take;
   wire ig_refuse;
   wire [HART_W-1:0] ig_refuse_hart;
   wire [PART_W-1:0] ig_refuse_part;
@@ -432,12 +435,15 @@ module apl_slice #(
       .trk_free_i       (trk_free),
       .trk_free_any_i   (trk_free_any),
       .trk_free_id_i    (trk_free_id),
+      .evt_free_i       (evt_free),
+      .evt_free_id_i    (evt_free_id),
       .trk_part_full_i  (trk_part_full),
       .trk_hart_owed_i  (trk_hart_owed),
       .ig_take_o        (ig_take),
       .ig_take_granted_o(ig_take_granted),
       .ig_take_part_o   (ig_take_part),
       .ig_take_hart_o   (ig_take_hart),
+      .ig_evt_take_o    (ig_evt_take),
       .ig_refuse_o      (ig_refuse),
       .ig_refuse_hart_o (ig_refuse_hart),
       .ig_refuse_part_o (ig_refuse_part),
@@ -567,12 +573,15 @@ module apl_slice #(
       .trk_free_o          (trk_free),
       .trk_free_any_o      (trk_free_any),
       .trk_free_id_o       (trk_free_id),
+      .evt_free_o          (evt_free),
+      .evt_free_id_o       (evt_free_id),
       .trk_part_full_o     (trk_part_full),
       .trk_hart_owed_o     (trk_hart_owed),
       .ig_take_i           (ig_take),
       .ig_take_granted_i   (ig_take_granted),
       .ig_take_part_i      (ig_take_part),
       .ig_take_hart_i      (ig_take_hart),
+      .ig_evt_take_i       (ig_evt_take),
       .ig_refuse_i         (ig_refuse),
       .ig_refuse_hart_i    (ig_refuse_hart),
       .ig_refuse_part_i    (ig_refuse_part),

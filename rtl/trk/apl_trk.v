@@ -11,12 +11,15 @@ module apl_trk #(
     trk_free_o,
     trk_free_any_o,
     trk_free_id_o,
+    evt_free_o,
+    evt_free_id_o,
     trk_part_full_o,
     trk_hart_owed_o,
     ig_take_i,
     ig_take_granted_i,
     ig_take_part_i,
     ig_take_hart_i,
+    ig_evt_take_i,
     ig_refuse_i,
     ig_refuse_hart_i,
     ig_refuse_part_i,
@@ -86,6 +89,10 @@ module apl_trk #(
   localparam [WALK_WAIT_W-1:0] WALK_WAIT_MAX = {WALK_WAIT_W{1'b1}};
   localparam integer RSPO_WALK_W = RSPO_FLIT_W + 1;
 
+  // Comps of requests completed at S4, sent after their trackers are free
+  localparam integer DONE_DEPTH = 4;
+  localparam integer DONE_COUNT_W = $clog2(DONE_DEPTH + 1);
+
   input wire clk;
   input wire rst_n;
 
@@ -94,12 +101,15 @@ module apl_trk #(
   output wire trk_free_o;
   output wire trk_free_any_o;
   output wire [TRK_W-1:0] trk_free_id_o;
+  output wire evt_free_o;
+  output wire [TRK_W-1:0] evt_free_id_o;
   output wire [NUM_PARTS-1:0] trk_part_full_o;
   output wire [NUM_HARTS-1:0] trk_hart_owed_o;
   input wire ig_take_i;
   input wire ig_take_granted_i;
   input wire [PART_W-1:0] ig_take_part_i;
   input wire [HART_W-1:0] ig_take_hart_i;
+  input wire ig_evt_take_i;
   input wire ig_refuse_i;
   input wire [HART_W-1:0] ig_refuse_hart_i;
   input wire [PART_W-1:0] ig_refuse_part_i;
@@ -179,7 +189,7 @@ module apl_trk #(
   wire trk_rel_valid;
   wire [TRK_W-1:0] trk_rel_id;
   wire [REL_W-1:0] trk_rel_data;
-  wire [NUM_TRK*REL_W-1:0] trk_rel_fields;
+  wire [NUM_TRK_ALL*REL_W-1:0] trk_rel_fields;
   wire trk_vrel_valid;
   wire [TRK_W-1:0] trk_vrel_id;
   wire trk_vrel_next_valid;
@@ -187,15 +197,15 @@ module apl_trk #(
   // Memory job of a start that reads memory with no dirty victim, sent from the start
   wire trk_read_start;
   wire trk_read_direct;
-  wire [NUM_TRK-1:0] trk_read_direct_oh;
+  wire [NUM_TRK_ALL-1:0] trk_read_direct_oh;
   wire [HST_W-1:0] trk_start_vic_state;
   wire [MJOB_W-1:0] trk_read_job;
   wire trk_mjob_issued;
   wire [MJOB_W-1:0] trk_mjob_issue_job;
 
   // Releases taken straight from a CompAck, and releases from the issue port
-  wire [NUM_TRK-1:0] trk_ack_last;
-  wire [NUM_TRK-1:0] trk_rel_fast_oh;
+  wire [NUM_TRK_ALL-1:0] trk_ack_last;
+  wire [NUM_TRK_ALL-1:0] trk_rel_fast_oh;
   wire trk_fast_ok;
   wire trk_fast_load;
   reg [REL_W-1:0] trk_fast_fields;
@@ -214,58 +224,82 @@ module apl_trk #(
   reg [LINE_W-1:0] trk_wfail_prev_line_q;
   wire [LINE_W-1:0] trk_start_line;
   wire trk_wfail_start;
-  wire [NUM_TRK-1:0] trk_wfail;
+  wire [NUM_TRK_ALL-1:0] trk_wfail;
 
   // Registered eviction events
   reg trk_edone_valid_q;
   reg [EDONE_W-1:0] trk_edone_q;
 
-  wire [NUM_TRK-1:0] trk_taken;
+  wire [NUM_TRK_ALL-1:0] trk_taken;
   wire trk_cg_valid;
   wire trk_cg_ready;
   wire [HART_W-1:0] trk_cg_hart;
-  wire [NUM_TRK*LINE_W-1:0] trk_line;
+  wire [NUM_TRK_ALL*LINE_W-1:0] trk_line;
   wire [NUM_TRK*PART_W-1:0] trk_part;
-  wire [NUM_TRK-1:0] trk_wake_line;
-  wire [NUM_TRK-1:0] trk_wake_set;
-  wire [NUM_TRK-1:0] trk_wake_wbb;
+  wire [NUM_TRK_ALL-1:0] trk_wake_line;
+  wire [NUM_TRK_ALL-1:0] trk_wake_set;
+  wire [NUM_TRK_ALL-1:0] trk_wake_wbb;
 
-  // Events decoded per tracker
-  wire [NUM_TRK-1:0] trk_start_oh;
-  wire [NUM_TRK-1:0] trk_ack_oh;
-  wire [NUM_TRK-1:0] trk_sdone_oh;
-  wire [NUM_TRK-1:0] trk_ddone_oh;
-  wire [NUM_TRK-1:0] trk_mdone_oh;
-  wire [NUM_TRK-1:0] trk_edone_oh;
-  wire [NUM_TRK-1:0] trk_rel_oh;
+  // Events decoded per tracker. Eviction trackers get no snoop, memory or victim event.
+  wire [NUM_TRK_ALL-1:0] trk_start_oh;
+  wire [NUM_TRK_ALL-1:0] trk_ack_oh;
+  wire [NUM_TRK_ALL-1:0] trk_sdone_oh;
+  wire [NUM_TRK_ALL-1:0] trk_ddone_oh;
+  wire [NUM_TRK_ALL-1:0] trk_mdone_oh;
+  wire [NUM_TRK_ALL-1:0] trk_edone_oh;
+  wire [NUM_TRK_ALL-1:0] trk_rel_oh;
 
   // Requests, payloads, loads and transfers of each port
-  wire [NUM_TRK-1:0] trk_op_req;
-  wire [NUM_TRK*OP_W-1:0] trk_op_data;
-  wire [NUM_TRK-1:0] trk_op_load;
-  wire [NUM_TRK-1:0] trk_rspo_req;
-  wire [NUM_TRK*RSPO_FLIT_W-1:0] trk_rspo_data;
-  wire [NUM_TRK*RSPO_WALK_W-1:0] trk_rspo_walk_data;
-  wire [NUM_TRK-1:0] trk_rspo_load;
-  wire [NUM_TRK-1:0] trk_snp_req;
-  wire [NUM_TRK*SJOB_W-1:0] trk_snp_data;
-  wire [NUM_TRK-1:0] trk_snp_load;
-  wire [NUM_TRK-1:0] trk_djob_req;
-  wire [NUM_TRK*DJOB_W-1:0] trk_djob_data;
-  wire [NUM_TRK-1:0] trk_djob_load;
-  wire [NUM_TRK-1:0] trk_djob_sent;
-  wire [NUM_TRK-1:0] trk_mjob_req;
-  wire [NUM_TRK*MJOB_W-1:0] trk_mjob_data;
-  wire [NUM_TRK-1:0] trk_mjob_load;
-  wire [NUM_TRK-1:0] trk_rel_req;
-  wire [NUM_TRK-1:0] trk_rel_load;
+  wire [NUM_TRK_ALL-1:0] trk_op_req;
+  wire [NUM_TRK_ALL*OP_W-1:0] trk_op_data;
+  wire [NUM_TRK_ALL-1:0] trk_op_load;
+  wire [NUM_TRK_ALL-1:0] trk_rspo_req;
+  wire [NUM_TRK_ALL*RSPO_FLIT_W-1:0] trk_rspo_data;
+  wire [NUM_TRK_ALL*RSPO_WALK_W-1:0] trk_rspo_walk_data;
+  wire [NUM_TRK_ALL-1:0] trk_rspo_load;
+  wire [NUM_TRK_ALL-1:0] trk_snp_req;
+  wire [NUM_TRK_ALL*SJOB_W-1:0] trk_snp_data;
+  wire [NUM_TRK_ALL-1:0] trk_snp_load;
+  wire [NUM_TRK_ALL-1:0] trk_djob_req;
+  wire [NUM_TRK_ALL*DJOB_W-1:0] trk_djob_data;
+  wire [NUM_TRK_ALL-1:0] trk_djob_load;
+  wire [NUM_TRK_ALL-1:0] trk_djob_sent;
+  wire [NUM_TRK_ALL-1:0] trk_mjob_req;
+  wire [NUM_TRK_ALL*MJOB_W-1:0] trk_mjob_data;
+  wire [NUM_TRK_ALL-1:0] trk_mjob_load;
+  wire [NUM_TRK_ALL-1:0] trk_rel_req;
+  wire [NUM_TRK_ALL-1:0] trk_rel_load;
 
   // Tracker state for the checker
-  wire [NUM_TRK-1:0] trk_hold;
-  wire [NUM_TRK-1:0] trk_startable;
-  wire [NUM_TRK-1:0] trk_updating;
+  wire [NUM_TRK_ALL-1:0] trk_hold;
+  wire [NUM_TRK_ALL-1:0] trk_startable;
+  wire [NUM_TRK_ALL-1:0] trk_updating;
 
-  // RSP out merge of tracker responses and credit grants
+  // Requests completed at S4 whose trackers go free at once, and their Comps
+  wire trk_start_first;
+  wire trk_done_start;
+  wire trk_done_direct;
+  wire trk_done_walk;
+  reg [PART_W-1:0] trk_done_part;
+  wire [RSPO_FLIT_W-1:0] trk_done_flit;
+  wire trk_done_space;
+  wire trk_done_valid;
+  wire trk_done_ready;
+  wire [RSPO_WALK_W-1:0] trk_done_out;
+  wire [DONE_COUNT_W-1:0] trk_done_count;
+  wire trk_done_mesh;
+  wire trk_done_to_walk;
+  reg trk_drel_valid_q;
+  reg [TRK_W-1:0] trk_drel_id_q;
+  reg [PART_W-1:0] trk_drel_part_q;
+  wire [NUM_TRK_ALL-1:0] trk_drel_oh;
+
+  // RSP out merge of tracker responses, S4 Comps and credit grants
+  wire trk_out_valid;
+  wire trk_out_ready;
+  wire [RSPO_FLIT_W-1:0] trk_out_flit;
+  wire trk_pick_done;
+  reg trk_done_last_q;
   wire trk_resp_valid;
   wire trk_resp_ready;
   wire [RSPO_FLIT_W-1:0] trk_resp_flit;
@@ -280,9 +314,9 @@ module apl_trk #(
   reg [RSPO_FLIT_W-1:0] trk_rspo_flit_q;
 
   // Issue outputs that only some ports use
-  wire [NUM_TRK-1:0] trk_rel_sent;
-  wire [NUM_TRK-1:0] trk_op_sent;
-  wire [NUM_TRK-1:0] trk_rspo_sent;
+  wire [NUM_TRK_ALL-1:0] trk_rel_sent;
+  wire [NUM_TRK_ALL-1:0] trk_op_sent;
+  wire [NUM_TRK_ALL-1:0] trk_rspo_sent;
   wire [NUM_TRK-1:0] trk_snp_sent;
   wire [NUM_TRK-1:0] trk_mjob_sent;
   wire [TRK_W-1:0] trk_op_index;
@@ -319,7 +353,8 @@ module apl_trk #(
     if (!rst_n) begin
       trk_walk_q <= {NUM_TRK{1'b0}};
     end else if (al_take) begin
-      trk_walk_q <= (trk_walk_q & ~trk_taken) | (trk_mt_take_o ? trk_taken : {NUM_TRK{1'b0}});
+      trk_walk_q <= (trk_walk_q & ~trk_taken[NUM_TRK-1:0]) |
+          (trk_mt_take_o ? trk_taken[NUM_TRK-1:0] : {NUM_TRK{1'b0}});
     end
   end
 
@@ -334,18 +369,24 @@ module apl_trk #(
       .trk_free_any_o   (al_free_any),
       .trk_free_spare_o (al_free_spare),
       .trk_free_id_o    (trk_free_id_o),
+      .evt_free_o       (evt_free_o),
+      .evt_free_id_o    (evt_free_id_o),
       .trk_part_full_o  (trk_part_full_o),
       .trk_hart_owed_o  (trk_hart_owed_o),
       .ig_take_i        (al_take),
       .ig_take_granted_i(al_take_granted),
       .ig_take_part_i   (al_take_part),
       .ig_take_hart_i   (ig_take_hart_i),
+      .ig_evt_take_i    (ig_evt_take_i),
       .ig_refuse_i      (ig_refuse_i),
       .ig_refuse_hart_i (ig_refuse_hart_i),
       .ig_refuse_part_i (ig_refuse_part_i),
       .trk_rel_valid_i  (trk_rel_valid),
       .trk_rel_id_i     (trk_rel_id),
       .trk_rel_part_i   (trk_rel_data[REL_PART_LSB+:PART_W]),
+      .trk_drel_valid_i (trk_drel_valid_q),
+      .trk_drel_id_i    (trk_drel_id_q),
+      .trk_drel_part_i  (trk_drel_part_q),
       .trk_part_o       (trk_part),
       .trk_taken_o      (trk_taken),
       .trk_cg_valid_o   (trk_cg_valid),
@@ -369,6 +410,8 @@ module apl_trk #(
       .trk_cam_busy_s2_o    (trk_cam_busy_s2_o),
       .tp_start_valid_i     (tp_start_valid_i),
       .tp_start_i           (tp_start_i),
+      .trk_done_direct_i    (trk_done_direct),
+      .trk_start_first_o    (trk_start_first),
       .trk_rel_valid_i      (trk_rel_valid),
       .trk_rel_id_i         (trk_rel_id),
       .trk_rel_set_i        (trk_rel_data[REL_SET_LSB+:SET_W]),
@@ -422,6 +465,7 @@ module apl_trk #(
   assign trk_wfail_start = (mem_wfail_valid_i && (trk_start_line == mem_wfail_line_i)) ||
       (trk_wfail_prev_q && (trk_start_line == trk_wfail_prev_line_q));
 
+  // Only cleans fail on a write, and they take request trackers
   generate
     for (entry = 0; entry < NUM_TRK; entry = entry + 1) begin : g_wfail
       assign trk_wfail[entry] = mem_wfail_valid_i &&
@@ -429,24 +473,82 @@ module apl_trk #(
     end
   endgenerate
 
+  assign trk_wfail[NUM_TRK+:NUM_EVT] = {NUM_EVT{1'b0}};
+
   // Decode events per tracker
-  assign trk_start_oh = trk_one_hot(tp_start_valid_i, tp_start_i[STF_TRK_LSB+:TRK_W]);
-  assign trk_ack_oh = trk_one_hot(
+  assign trk_start_oh = trk_all_one_hot(tp_start_valid_i, tp_start_i[STF_TRK_LSB+:TRK_W]);
+  assign trk_ack_oh = {{NUM_EVT{1'b0}}, trk_one_hot(
       ig_rsp_valid_i && (ig_rsp_i[REF_OP_LSB+:RSPI_OP_W] == RSPI_COMP_ACK),
       ig_rsp_i[REF_TRK_LSB+:TRK_W]
-  );
-  assign trk_sdone_oh = trk_one_hot(
+  )};
+  assign trk_sdone_oh = {{NUM_EVT{1'b0}}, trk_one_hot(
       hm_sdone_valid_i && (hm_sdone_i[SDF_SRC_LSB+:SJS_W] != SJS_EVICT),
       hm_sdone_i[SDF_TRK_LSB+:TRK_W]
+  )};
+  assign trk_ddone_oh = trk_all_one_hot(dt_ddone_valid_i, dt_ddone_i[DDF_TRK_LSB+:TRK_W]);
+  assign trk_mdone_oh = {{NUM_EVT{1'b0}}, trk_one_hot(mem_mdone_valid_i, mem_mdone_i[MDF_TRK_LSB+:TRK_W])};
+  assign trk_edone_oh = {{NUM_EVT{1'b0}}, trk_one_hot(trk_edone_valid_q, trk_edone_q[EDF_TRK_LSB+:TRK_W])};
+  assign trk_rel_oh = trk_all_one_hot(trk_rel_valid, trk_rel_id) | trk_drel_oh;
+
+  // Free the tracker of a first start that completes at S4 in its start cycle, while its Comp
+  // has room in the queue. A replayed one may have others queued behind it on its line, so it
+  // gives its line back through the release port like any other.
+  assign trk_done_start = tp_start_valid_i && (tp_start_i[STF_MODE_LSB+:STM_W] == STM_DONE);
+  assign trk_done_direct = trk_done_start && trk_start_first && trk_done_space;
+  assign trk_done_walk = |(trk_walk_q & trk_start_oh[NUM_TRK-1:0]);
+
+  integer part_entry;
+  always @* begin
+    trk_done_part = {PART_W{1'b0}};
+    for (part_entry = 0; part_entry < NUM_TRK; part_entry = part_entry + 1) begin
+      trk_done_part = trk_done_part |
+          ({PART_W{trk_start_oh[part_entry]}} & trk_part[part_entry*PART_W+:PART_W]);
+    end
+  end
+
+  // Give the counts back in the next cycle, as a second release beside the release port
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_drel_valid_q <= 1'b0;
+      trk_drel_id_q <= {TRK_W{1'b0}};
+      trk_drel_part_q <= {PART_W{1'b0}};
+    end else begin
+      trk_drel_valid_q <= trk_done_direct;
+      if (trk_done_direct) begin
+        trk_drel_id_q <= tp_start_i[STF_TRK_LSB+:TRK_W];
+        trk_drel_part_q <= trk_done_part;
+      end
+    end
+  end
+
+  assign trk_drel_oh = trk_all_one_hot(trk_drel_valid_q, trk_drel_id_q);
+
+  // Queue the Comp with the grant and error of its start
+  assign trk_done_flit[RSPOF_OP_LSB+:RSPO_OP_W] = RSPO_COMP;
+  assign trk_done_flit[RSPOF_HART_LSB+:HART_W] = tp_start_i[STF_HART_LSB+:HART_W];
+  assign trk_done_flit[RSPOF_TXN_LSB+:TXN_W] = tp_start_i[STF_TXN_LSB+:TXN_W];
+  assign trk_done_flit[RSPOF_TRK_LSB+:TRK_W] = tp_start_i[STF_TRK_LSB+:TRK_W];
+  assign trk_done_flit[RSPOF_GRANT_LSB+:GRANT_W] = tp_start_i[STF_GRANT_LSB+:GRANT_W];
+  assign trk_done_flit[RSPOF_ERR_LSB] = tp_start_i[STF_ERR_LSB];
+
+  apl_fifo #(
+      .WIDTH(RSPO_WALK_W),
+      .DEPTH(DONE_DEPTH)
+  ) u_done_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (trk_done_direct),
+      .in_ready_o (trk_done_space),
+      .in_data_i  ({trk_done_walk, trk_done_flit}),
+      .out_valid_o(trk_done_valid),
+      .out_ready_i(trk_done_ready),
+      .out_data_o (trk_done_out),
+      .count_o    (trk_done_count)
   );
-  assign trk_ddone_oh = trk_one_hot(dt_ddone_valid_i, dt_ddone_i[DDF_TRK_LSB+:TRK_W]);
-  assign trk_mdone_oh = trk_one_hot(mem_mdone_valid_i, mem_mdone_i[MDF_TRK_LSB+:TRK_W]);
-  assign trk_edone_oh = trk_one_hot(trk_edone_valid_q, trk_edone_q[EDF_TRK_LSB+:TRK_W]);
-  assign trk_rel_oh = trk_one_hot(trk_rel_valid, trk_rel_id);
 
   // Trackers
   generate
-    for (entry = 0; entry < NUM_TRK; entry = entry + 1) begin : g_entry
+    for (entry = 0; entry < NUM_TRK_ALL; entry = entry + 1) begin : g_entry
       apl_trk_entry #(
           .ENTRY(entry)
       ) u_entry (
@@ -454,6 +556,7 @@ module apl_trk #(
           .rst_n           (rst_n),
           .trk_taken_i     (trk_taken[entry]),
           .trk_start_i     (trk_start_oh[entry]),
+          .trk_done_direct_i(trk_done_direct),
           .tp_start_i      (tp_start_i),
           .trk_line_i      (trk_line[entry*LINE_W+:LINE_W]),
           .trk_wake_line_i (trk_wake_line[entry]),
@@ -501,7 +604,7 @@ module apl_trk #(
 
   // Re-entries
   apl_trk_issue #(
-      .NUM_REQ   (NUM_TRK),
+      .NUM_REQ   (NUM_TRK_ALL),
       .GROUP_SIZE(ISSUE_GROUP),
       .WIDTH     (OP_W)
   ) u_op_issue (
@@ -520,15 +623,21 @@ module apl_trk #(
   // Comp and DataPull. A walk tracker's Comp carries its mark, because the tracker may be
   // released and taken again while the Comp waits in the issue registers.
   generate
-    for (entry = 0; entry < NUM_TRK; entry = entry + 1) begin : g_rspo_walk
-      assign trk_rspo_walk_data[entry*RSPO_WALK_W+:RSPO_WALK_W] = {
-        trk_walk_q[entry], trk_rspo_data[entry*RSPO_FLIT_W+:RSPO_FLIT_W]
-      };
+    for (entry = 0; entry < NUM_TRK_ALL; entry = entry + 1) begin : g_rspo_walk
+      if (entry < NUM_TRK) begin : g_request
+        assign trk_rspo_walk_data[entry*RSPO_WALK_W+:RSPO_WALK_W] = {
+          trk_walk_q[entry], trk_rspo_data[entry*RSPO_FLIT_W+:RSPO_FLIT_W]
+        };
+      end else begin : g_evict
+        assign trk_rspo_walk_data[entry*RSPO_WALK_W+:RSPO_WALK_W] = {
+          1'b0, trk_rspo_data[entry*RSPO_FLIT_W+:RSPO_FLIT_W]
+        };
+      end
     end
   endgenerate
 
   apl_trk_issue #(
-      .NUM_REQ   (NUM_TRK),
+      .NUM_REQ   (NUM_TRK_ALL),
       .GROUP_SIZE(ISSUE_GROUP),
       .WIDTH     (RSPO_WALK_W)
   ) u_rspo_issue (
@@ -544,12 +653,14 @@ module apl_trk #(
       .trk_index_o(trk_resp_index)
   );
 
-  // Send a walk operation's Comp to apl_maint, never to the mesh
+  // Send a walk operation's Comp to apl_maint, never to the mesh, the issue port's first
   assign trk_resp_valid = trk_resp_any && !trk_resp_walk;
   assign trk_resp_issue_ready = trk_resp_walk || trk_resp_ready;
-  assign trk_mt_done_o = trk_resp_any && trk_resp_walk;
+  assign trk_done_mesh = trk_done_valid && !trk_done_out[RSPO_FLIT_W];
+  assign trk_done_to_walk = trk_done_valid && trk_done_out[RSPO_FLIT_W] && !(trk_resp_any && trk_resp_walk);
+  assign trk_mt_done_o = (trk_resp_any && trk_resp_walk) || trk_done_to_walk;
 
-  // Snoop jobs
+  // Snoop jobs, which only request trackers send
   apl_trk_issue #(
       .NUM_REQ   (NUM_TRK),
       .GROUP_SIZE(ISSUE_GROUP),
@@ -557,9 +668,9 @@ module apl_trk #(
   ) u_snp_issue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .trk_req_i  (trk_snp_req),
-      .trk_data_i (trk_snp_data),
-      .trk_load_o (trk_snp_load),
+      .trk_req_i  (trk_snp_req[NUM_TRK-1:0]),
+      .trk_data_i (trk_snp_data[NUM_TRK*SJOB_W-1:0]),
+      .trk_load_o (trk_snp_load[NUM_TRK-1:0]),
       .trk_sent_o (trk_snp_sent),
       .trk_valid_o(trk_snp_valid_o),
       .trk_ready_i(hm_trk_snp_ready_i),
@@ -567,9 +678,11 @@ module apl_trk #(
       .trk_index_o(trk_snp_index)
   );
 
+  assign trk_snp_load[NUM_TRK+:NUM_EVT] = {NUM_EVT{1'b0}};
+
   // Data jobs
   apl_trk_issue #(
-      .NUM_REQ   (NUM_TRK),
+      .NUM_REQ   (NUM_TRK_ALL),
       .GROUP_SIZE(ISSUE_GROUP),
       .WIDTH     (DJOB_W)
   ) u_djob_issue (
@@ -585,7 +698,7 @@ module apl_trk #(
       .trk_index_o(trk_djob_index)
   );
 
-  // Memory jobs
+  // Memory jobs, which only request trackers send
   apl_trk_issue #(
       .NUM_REQ   (NUM_TRK),
       .GROUP_SIZE(ISSUE_GROUP),
@@ -593,9 +706,9 @@ module apl_trk #(
   ) u_mjob_issue (
       .clk        (clk),
       .rst_n      (rst_n),
-      .trk_req_i  (trk_mjob_req),
-      .trk_data_i (trk_mjob_data),
-      .trk_load_o (trk_mjob_load),
+      .trk_req_i  (trk_mjob_req[NUM_TRK-1:0]),
+      .trk_data_i (trk_mjob_data[NUM_TRK*MJOB_W-1:0]),
+      .trk_load_o (trk_mjob_load[NUM_TRK-1:0]),
       .trk_sent_o (trk_mjob_sent),
       .trk_valid_o(trk_mjob_issued),
       .trk_ready_i(mem_trk_mjob_ready_i),
@@ -611,7 +724,9 @@ module apl_trk #(
       (tp_start_i[STF_SRC_LSB+:SRC_W] == SRC_MEM) && !(tp_start_i[STF_VIC_VALID_LSB] &&
       ((trk_start_vic_state == HST_M) || (trk_start_vic_state == HST_O)));
   assign trk_read_direct = trk_read_start && !trk_mjob_issued && mem_rd_ready_i;
-  assign trk_read_direct_oh = trk_start_oh & {NUM_TRK{trk_read_direct}};
+  assign trk_mjob_load[NUM_TRK+:NUM_EVT] = {NUM_EVT{1'b0}};
+
+  assign trk_read_direct_oh = trk_start_oh & {NUM_TRK_ALL{trk_read_direct}};
 
   assign trk_read_job[MJF_KIND_LSB+:MJK_W] = MJK_READ;
   assign trk_read_job[MJF_TRK_LSB+:TRK_W] = tp_start_i[STF_TRK_LSB+:TRK_W];
@@ -621,17 +736,22 @@ module apl_trk #(
   assign trk_mjob_valid_o = trk_mjob_issued || trk_read_direct;
   assign trk_mjob_o = trk_mjob_issued ? trk_mjob_issue_job : trk_read_job;
 
-  // Load each release with its tracker's partition and set
+  // Load each release with its tracker's partition and set. Eviction trackers count against no
+  // partition.
   generate
-    for (entry = 0; entry < NUM_TRK; entry = entry + 1) begin : g_rel_fields
+    for (entry = 0; entry < NUM_TRK_ALL; entry = entry + 1) begin : g_rel_fields
       assign trk_rel_fields[entry*REL_W+REL_SET_LSB+:SET_W] = trk_line[entry*LINE_W+SLICE_W+:SET_W];
-      assign trk_rel_fields[entry*REL_W+REL_PART_LSB+:PART_W] = trk_part[entry*PART_W+:PART_W];
+      if (entry < NUM_TRK) begin : g_request
+        assign trk_rel_fields[entry*REL_W+REL_PART_LSB+:PART_W] = trk_part[entry*PART_W+:PART_W];
+      end else begin : g_evict
+        assign trk_rel_fields[entry*REL_W+REL_PART_LSB+:PART_W] = {PART_W{1'b0}};
+      end
     end
   endgenerate
 
   // Releases of other trackers, through the issue port
   apl_trk_issue #(
-      .NUM_REQ   (NUM_TRK),
+      .NUM_REQ   (NUM_TRK_ALL),
       .GROUP_SIZE(ISSUE_GROUP),
       .WIDTH     (REL_W)
   ) u_rel_issue (
@@ -652,14 +772,14 @@ module apl_trk #(
   // the issue port. The two sources alternate when both wait, so neither starves.
   assign trk_fast_pick = trk_fast_valid_q && (!trk_slow_valid || !trk_fast_last_q);
   assign trk_fast_ok = !trk_fast_valid_q || trk_fast_pick;
-  assign trk_rel_fast_oh = (trk_ack_oh & trk_ack_last) & {NUM_TRK{trk_fast_ok}};
+  assign trk_rel_fast_oh = (trk_ack_oh & trk_ack_last) & {NUM_TRK_ALL{trk_fast_ok}};
   assign trk_fast_load = |trk_rel_fast_oh;
   assign trk_slow_ready = !trk_fast_pick;
 
   integer fast_entry;
   always @* begin
     trk_fast_fields = {REL_W{1'b0}};
-    for (fast_entry = 0; fast_entry < NUM_TRK; fast_entry = fast_entry + 1) begin
+    for (fast_entry = 0; fast_entry < NUM_TRK_ALL; fast_entry = fast_entry + 1) begin
       trk_fast_fields = trk_fast_fields |
           ({REL_W{trk_ack_oh[fast_entry]}} & trk_rel_fields[fast_entry*REL_W+:REL_W]);
     end
@@ -692,6 +812,21 @@ module apl_trk #(
   assign trk_rel_id = trk_fast_pick ? trk_fast_id_q : trk_slow_id;
   assign trk_rel_data = trk_fast_pick ? trk_fast_data_q : trk_slow_data;
 
+  // Merge S4 Comps with tracker responses, alternating when both wait
+  assign trk_pick_done = trk_done_mesh && (!trk_resp_valid || !trk_done_last_q);
+  assign trk_out_valid = trk_resp_valid || trk_done_mesh;
+  assign trk_out_flit = trk_pick_done ? trk_done_out[RSPO_FLIT_W-1:0] : trk_resp_flit;
+  assign trk_resp_ready = trk_out_ready && !trk_pick_done;
+  assign trk_done_ready = (trk_out_ready && trk_pick_done) || trk_done_to_walk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_done_last_q <= 1'b0;
+    end else if (trk_out_ready && trk_resp_valid && trk_done_mesh) begin
+      trk_done_last_q <= trk_pick_done;
+    end
+  end
+
   // Merge credit grants into RSP out, alternating when both wait
   assign trk_cg_flit[RSPOF_OP_LSB+:RSPO_OP_W] = RSPO_CREDIT_GRANT;
   assign trk_cg_flit[RSPOF_HART_LSB+:HART_W] = trk_cg_hart;
@@ -701,17 +836,17 @@ module apl_trk #(
   assign trk_cg_flit[RSPOF_ERR_LSB] = 1'b0;
 
   assign trk_merge_load = !trk_rspo_valid_q || ig_rspo_ready_i;
-  assign trk_merge_pick_cg = trk_cg_valid && (!trk_resp_valid || !trk_merge_cg_last_q);
+  assign trk_merge_pick_cg = trk_cg_valid && (!trk_out_valid || !trk_merge_cg_last_q);
   assign trk_cg_ready = trk_merge_load && trk_merge_pick_cg;
-  assign trk_resp_ready = trk_merge_load && !trk_merge_pick_cg;
+  assign trk_out_ready = trk_merge_load && !trk_merge_pick_cg;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_rspo_valid_q <= 1'b0;
       trk_merge_cg_last_q <= 1'b0;
     end else if (trk_merge_load) begin
-      trk_rspo_valid_q <= trk_cg_valid || trk_resp_valid;
-      if (trk_cg_valid || trk_resp_valid) begin
+      trk_rspo_valid_q <= trk_cg_valid || trk_out_valid;
+      if (trk_cg_valid || trk_out_valid) begin
         trk_merge_cg_last_q <= trk_merge_pick_cg;
       end
     end
@@ -719,7 +854,7 @@ module apl_trk #(
 
   always @(posedge clk) begin
     if (trk_merge_load) begin
-      trk_rspo_flit_q <= trk_merge_pick_cg ? trk_cg_flit : trk_resp_flit;
+      trk_rspo_flit_q <= trk_merge_pick_cg ? trk_cg_flit : trk_out_flit;
     end
   end
 

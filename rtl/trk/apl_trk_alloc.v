@@ -10,18 +10,24 @@ module apl_trk_alloc #(
     trk_free_any_o,
     trk_free_spare_o,
     trk_free_id_o,
+    evt_free_o,
+    evt_free_id_o,
     trk_part_full_o,
     trk_hart_owed_o,
     ig_take_i,
     ig_take_granted_i,
     ig_take_part_i,
     ig_take_hart_i,
+    ig_evt_take_i,
     ig_refuse_i,
     ig_refuse_hart_i,
     ig_refuse_part_i,
     trk_rel_valid_i,
     trk_rel_id_i,
     trk_rel_part_i,
+    trk_drel_valid_i,
+    trk_drel_id_i,
+    trk_drel_part_i,
     trk_part_o,
     trk_taken_o,
     trk_cg_valid_o,
@@ -48,6 +54,7 @@ module apl_trk_alloc #(
   localparam integer LAST_PART_ID = NUM_PARTS - 1;
   localparam [HART_W-1:0] LAST_HART = LAST_HART_ID[HART_W-1:0];
   localparam [PART_W-1:0] LAST_PART = LAST_PART_ID[PART_W-1:0];
+  localparam [TRK_W-1:0] FIRST_EVT = NUM_TRK[TRK_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -59,22 +66,28 @@ module apl_trk_alloc #(
   output wire trk_free_any_o;
   output wire trk_free_spare_o;
   output wire [TRK_W-1:0] trk_free_id_o;
+  output wire evt_free_o;
+  output wire [TRK_W-1:0] evt_free_id_o;
   output wire [NUM_PARTS-1:0] trk_part_full_o;
   output wire [NUM_HARTS-1:0] trk_hart_owed_o;
   input wire ig_take_i;
   input wire ig_take_granted_i;
   input wire [PART_W-1:0] ig_take_part_i;
   input wire [HART_W-1:0] ig_take_hart_i;
+  input wire ig_evt_take_i;
   input wire ig_refuse_i;
   input wire [HART_W-1:0] ig_refuse_hart_i;
   input wire [PART_W-1:0] ig_refuse_part_i;
 
-  // Tracker returned with its partition, partition of every tracker, and tracker taken
+  // Trackers returned with their partitions, partition of every tracker, and tracker taken
   input wire trk_rel_valid_i;
   input wire [TRK_W-1:0] trk_rel_id_i;
   input wire [PART_W-1:0] trk_rel_part_i;
+  input wire trk_drel_valid_i;
+  input wire [TRK_W-1:0] trk_drel_id_i;
+  input wire [PART_W-1:0] trk_drel_part_i;
   output wire [NUM_TRK*PART_W-1:0] trk_part_o;
-  output wire [NUM_TRK-1:0] trk_taken_o;
+  output wire [NUM_TRK_ALL-1:0] trk_taken_o;
 
   // Credit grants to send
   output wire trk_cg_valid_o;
@@ -91,7 +104,29 @@ module apl_trk_alloc #(
   reg [NUM_TRK_W-1:0] al_unrsv_q;
   reg [NUM_TRK_W-1:0] al_rsv_q;
 
-  // Partition counts, owed and ungranted refusals per hart
+  // Eviction trackers and the one offered
+  reg [NUM_EVT-1:0] al_evt_free_q;
+  reg al_evt_cur_valid_q;
+  reg [EVT_W-1:0] al_evt_cur_q;
+  wire al_evt_load;
+  wire al_evt_pick_valid;
+  wire [EVT_W-1:0] al_evt_pick;
+  wire [NUM_EVT-1:0] al_evt_pick_oh;
+  wire [NUM_EVT-1:0] al_evt_rel_oh;
+  wire [NUM_TRK_ALL-1:0] al_rel_all_oh;
+  wire [NUM_TRK_ALL-1:0] al_drel_all_oh;
+
+  // Releases of request trackers
+  wire al_rel_req;
+  wire al_drel_req;
+
+  // Partitions below quota after this cycle, and quotas unchanged since the last cycle
+  reg [NUM_PARTS-1:0] al_below_q;
+  reg [NUM_PARTS*TRK_W-1:0] al_quota_q;
+  wire [NUM_PARTS-1:0] al_below_d;
+  wire [NUM_PARTS-1:0] al_quota_same;
+
+  // Partition counts, their decrements for the checker, owed and ungranted refusals per hart
   reg [NUM_PARTS*TRK_W-1:0] al_count_q;
   wire [NUM_PARTS*TRK_W-1:0] al_count_dec;
   reg [NUM_HARTS*OWED_W-1:0] al_owed_q;
@@ -113,6 +148,7 @@ module apl_trk_alloc #(
   wire [TRK_W-1:0] al_pick_id;
   wire [NUM_TRK-1:0] al_pick_oh;
   wire [NUM_TRK-1:0] al_rel_oh;
+  wire [NUM_TRK-1:0] al_drel_oh;
   wire al_take_new;
   wire al_take_granted;
   wire [PART_W-1:0] al_granted_part;
@@ -182,16 +218,22 @@ module apl_trk_alloc #(
       .index_o(al_pick_id)
   );
 
+  // Split the releases by class
+  assign al_rel_all_oh = {{(NUM_TRK_ALL - 1) {1'b0}}, trk_rel_valid_i} << trk_rel_id_i;
+  assign al_drel_all_oh = {{(NUM_TRK_ALL - 1) {1'b0}}, trk_drel_valid_i} << trk_drel_id_i;
+  assign al_rel_req = trk_rel_valid_i && (trk_rel_id_i < FIRST_EVT);
+  assign al_drel_req = trk_drel_valid_i && (trk_drel_id_i < FIRST_EVT);
+
   assign al_load = ig_take_i || !al_cur_valid_q;
   assign al_pick_oh = (al_load && al_pick_valid) ? ({{(NUM_TRK - 1) {1'b0}}, 1'b1} << al_pick_id) :
       {NUM_TRK{1'b0}};
-  assign al_rel_oh = (trk_rel_valid_i && !al_rel_direct) ?
-      ({{(NUM_TRK - 1) {1'b0}}, 1'b1} << trk_rel_id_i) : {NUM_TRK{1'b0}};
+  assign al_rel_oh = al_rel_all_oh[NUM_TRK-1:0] & {NUM_TRK{!al_rel_direct}};
+  assign al_drel_oh = al_drel_all_oh[NUM_TRK-1:0];
 
   // Offer a returning tracker at once when none is free, rather than after the free list
-  assign al_rel_direct = al_load && !al_pick_valid && trk_rel_valid_i;
-  assign trk_taken_o = ig_take_i ? ({{(NUM_TRK - 1) {1'b0}}, 1'b1} << al_cur_id_q) :
-      {NUM_TRK{1'b0}};
+  assign al_rel_direct = al_load && !al_pick_valid && al_rel_req;
+  assign trk_taken_o = ({{(NUM_TRK_ALL - 1) {1'b0}}, ig_take_i} << al_cur_id_q) |
+      ({{(NUM_TRK_ALL - 1) {1'b0}}, ig_evt_take_i} << (FIRST_EVT + {{(TRK_W - EVT_W) {1'b0}}, al_evt_cur_q}));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,7 +241,7 @@ module apl_trk_alloc #(
       al_cur_valid_q <= 1'b0;
       al_cur_id_q <= {TRK_W{1'b0}};
     end else begin
-      al_free_q <= (al_free_q & ~al_pick_oh) | al_rel_oh;
+      al_free_q <= (al_free_q & ~al_pick_oh) | al_rel_oh | al_drel_oh;
       if (al_load) begin
         al_cur_valid_q <= al_pick_valid || al_rel_direct;
         al_cur_id_q <= al_pick_valid ? al_pick_id : trk_rel_id_i;
@@ -211,6 +253,37 @@ module apl_trk_alloc #(
   assign trk_free_any_o = al_cur_valid_q;
   assign trk_free_spare_o = al_cur_valid_q && (al_unrsv_q >= TWO_TRK);
   assign trk_free_id_o = al_cur_id_q;
+
+  // Offer the lowest free eviction tracker, and replace it the cycle after a take
+  apl_prio_enc #(
+      .WIDTH(NUM_EVT)
+  ) u_evt_enc (
+      .in_i   (al_evt_free_q),
+      .valid_o(al_evt_pick_valid),
+      .index_o(al_evt_pick)
+  );
+
+  assign al_evt_load = ig_evt_take_i || !al_evt_cur_valid_q;
+  assign al_evt_pick_oh = (al_evt_load && al_evt_pick_valid) ?
+      ({{(NUM_EVT - 1) {1'b0}}, 1'b1} << al_evt_pick) : {NUM_EVT{1'b0}};
+  assign al_evt_rel_oh = al_rel_all_oh[NUM_TRK+:NUM_EVT] | al_drel_all_oh[NUM_TRK+:NUM_EVT];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      al_evt_free_q <= {NUM_EVT{1'b1}};
+      al_evt_cur_valid_q <= 1'b0;
+      al_evt_cur_q <= {EVT_W{1'b0}};
+    end else begin
+      al_evt_free_q <= (al_evt_free_q & ~al_evt_pick_oh) | al_evt_rel_oh;
+      if (al_evt_load) begin
+        al_evt_cur_valid_q <= al_evt_pick_valid;
+        al_evt_cur_q <= al_evt_pick;
+      end
+    end
+  end
+
+  assign evt_free_o = al_evt_cur_valid_q;
+  assign evt_free_id_o = FIRST_EVT + {{(TRK_W - EVT_W) {1'b0}}, al_evt_cur_q};
 
   // Record the partition that each taken tracker counts against
   generate
@@ -232,8 +305,8 @@ module apl_trk_alloc #(
   assign al_take_granted = ig_take_i && ig_take_granted_i;
 
   // The grant comes last, so it only flips the bits that a step down would flip
-  assign al_unrsv_base = al_unrsv_q + {{(NUM_TRK_W - 1) {1'b0}}, trk_rel_valid_i} -
-      {{(NUM_TRK_W - 1) {1'b0}}, al_take_new};
+  assign al_unrsv_base = al_unrsv_q + {{(NUM_TRK_W - 1) {1'b0}}, al_rel_req} +
+      {{(NUM_TRK_W - 1) {1'b0}}, al_drel_req} - {{(NUM_TRK_W - 1) {1'b0}}, al_take_new};
 
   generate
     for (bit_index = 0; bit_index < NUM_TRK_W; bit_index = bit_index + 1) begin : g_unrsv_step
@@ -269,23 +342,35 @@ module apl_trk_alloc #(
       localparam [PART_W-1:0] PART_ID = part;
       wire [TRK_W-1:0] count;
       wire [TRK_W-1:0] quota;
-      wire count_up;
       wire count_cg;
       wire count_down;
+      wire count_done;
       wire count_moved;
+      wire count_take_up;
+      wire count_take_moved;
       wire [TRK_W-1:0] count_minus;
       wire [TRK_W-1:0] count_base;
       wire [TRK_W-1:0] count_up_bits;
+      wire [TRK_W-1:0] count_kept;
+      wire [TRK_W-1:0] count_taken;
 
       assign count = al_count_q[part*TRK_W+:TRK_W];
       assign quota = cfg_quota_i[part*TRK_W+:TRK_W];
-      assign count_up = ig_take_i && (ig_take_part_i == PART_ID);
+      assign count_take_up = (ig_take_part_i == PART_ID);
+      assign count_take_moved = ig_take_granted_i && (al_granted_part == PART_ID);
       assign count_cg = al_cg_fire && al_cg_oh[part];
-      assign count_down = trk_rel_valid_i && (trk_rel_part_i == PART_ID);
-      assign count_moved = al_take_granted && (al_granted_part == PART_ID);
-      assign count_minus = {{(TRK_W - 1) {1'b0}}, count_down} + {{(TRK_W - 1) {1'b0}}, count_moved};
+      assign count_down = al_rel_req && (trk_rel_part_i == PART_ID);
+      assign count_done = al_drel_req && (trk_drel_part_i == PART_ID);
+      assign count_moved = ig_take_i && count_take_moved;
+      assign count_minus = {{(TRK_W - 1) {1'b0}}, count_down} + {{(TRK_W - 1) {1'b0}}, count_done} +
+          {{(TRK_W - 1) {1'b0}}, count_moved};
       assign al_count_dec[part*TRK_W+:TRK_W] = count_minus;
-      assign count_base = count + {{(TRK_W - 1) {1'b0}}, count_up} - al_count_dec[part*TRK_W+:TRK_W];
+
+      // Work out the count with and without a take, so the late take only selects
+      assign count_kept = count - {{(TRK_W - 1) {1'b0}}, count_down} - {{(TRK_W - 1) {1'b0}}, count_done};
+      assign count_taken = count_kept + {{(TRK_W - 1) {1'b0}}, count_take_up} -
+          {{(TRK_W - 1) {1'b0}}, count_take_moved};
+      assign count_base = ig_take_i ? count_taken : count_kept;
 
       // Add the grant last, as the bits that a step up would flip
       for (bit_index = 0; bit_index < TRK_W; bit_index = bit_index + 1) begin : g_step
@@ -305,14 +390,20 @@ module apl_trk_alloc #(
       end
 
       // Report quota, and allow a grant only below it
+      // The grant compares next cycle's count, made before any grant because a grant blocks the
+      // following cycle, and a changed quota holds grants off for a cycle.
       if (QUOTA_EN != 0) begin : g_quota
         assign trk_part_full_o[part] = (count >= quota);
-        assign al_part_ok[part] = al_cand_valid_q[part] && (count < quota);
+        assign al_below_d[part] = ig_take_i ? (count_taken < quota) : (count_kept < quota);
+        assign al_quota_same[part] = (al_quota_q[part*TRK_W+:TRK_W] == quota);
+        assign al_part_ok[part] = al_cand_valid_q[part] && al_below_q[part] && al_quota_same[part];
       end else begin : g_no_quota
         // Without quotas, the quota inputs go unread
         wire quota_unused;
-        assign quota_unused = ^{quota, al_cand_valid_q[part]};
+        assign quota_unused = ^{quota, al_cand_valid_q[part], al_below_q[part], al_quota_q[part*TRK_W+:TRK_W]};
         assign trk_part_full_o[part] = 1'b0;
+        assign al_below_d[part] = 1'b0;
+        assign al_quota_same[part] = 1'b0;
         assign al_part_ok[part] = 1'b0;
       end
     end
@@ -421,15 +512,19 @@ module apl_trk_alloc #(
     end
   endgenerate
 
-  // Candidates are one cycle old, so a grant blocks the next cycle's decision
+  // Candidates and quota room are one cycle old, so a grant blocks the next cycle's decision
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       al_cand_valid_q <= {NUM_PARTS{1'b0}};
       al_cand_hart_q <= {NUM_PARTS * HART_W{1'b0}};
+      al_below_q <= {NUM_PARTS{1'b0}};
+      al_quota_q <= {NUM_PARTS * TRK_W{1'b0}};
       al_block_q <= 1'b0;
     end else begin
       al_cand_valid_q <= al_cand_valid_d;
       al_cand_hart_q <= al_cand_hart_d;
+      al_below_q <= al_below_d;
+      al_quota_q <= cfg_quota_i;
       al_block_q <= al_cg_fire;
     end
   end

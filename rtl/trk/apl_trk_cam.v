@@ -15,6 +15,8 @@ module apl_trk_cam #(
     trk_cam_busy_s2_o,
     tp_start_valid_i,
     tp_start_i,
+    trk_done_direct_i,
+    trk_start_first_o,
     trk_rel_valid_i,
     trk_rel_id_i,
     trk_rel_set_i,
@@ -53,6 +55,8 @@ module apl_trk_cam #(
   // Starts, line releases and freed writeback entries
   input wire tp_start_valid_i;
   input wire [START_W-1:0] tp_start_i;
+  input wire trk_done_direct_i;
+  output wire trk_start_first_o;
   input wire trk_rel_valid_i;
   input wire [TRK_W-1:0] trk_rel_id_i;
   input wire [SET_W-1:0] trk_rel_set_i;
@@ -63,27 +67,27 @@ module apl_trk_cam #(
   input wire mem_wbb_freed_i;
 
   // Request lines, and wait reasons gone since each tracker's last lookup
-  output wire [NUM_TRK*LINE_W-1:0] trk_line_o;
-  output wire [NUM_TRK-1:0] trk_wake_line_o;
-  output wire [NUM_TRK-1:0] trk_wake_set_o;
-  output wire [NUM_TRK-1:0] trk_wake_wbb_o;
+  output wire [NUM_TRK_ALL*LINE_W-1:0] trk_line_o;
+  output wire [NUM_TRK_ALL-1:0] trk_wake_line_o;
+  output wire [NUM_TRK_ALL-1:0] trk_wake_set_o;
+  output wire [NUM_TRK_ALL-1:0] trk_wake_wbb_o;
 
-  // Entries
-  reg [NUM_TRK-1:0] cm_req_valid_q;
-  reg [NUM_TRK*LINE_W-1:0] cm_req_line_q;
+  // Entries. Only request trackers hold victims.
+  reg [NUM_TRK_ALL-1:0] cm_req_valid_q;
+  reg [NUM_TRK_ALL*LINE_W-1:0] cm_req_line_q;
   reg [NUM_TRK-1:0] cm_vic_valid_q;
   reg [NUM_TRK*LINE_W-1:0] cm_vic_line_q;
-  reg [NUM_TRK-1:0] cm_way_valid_q;
-  reg [NUM_TRK*WAY_W-1:0] cm_way_q;
-  reg [NUM_TRK-1:0] cm_tail_q;
+  reg [NUM_TRK_ALL-1:0] cm_way_valid_q;
+  reg [NUM_TRK_ALL*WAY_W-1:0] cm_way_q;
+  reg [NUM_TRK_ALL-1:0] cm_tail_q;
 
   // Lookup records and the reasons gone since
-  reg [NUM_TRK*TRK_W-1:0] cm_holder_q;
-  reg [NUM_TRK-1:0] cm_holder_vic_q;
-  reg [NUM_TRK*SET_W-1:0] cm_set_q;
-  reg [NUM_TRK-1:0] cm_gone_line_q;
-  reg [NUM_TRK-1:0] cm_gone_set_q;
-  reg [NUM_TRK-1:0] cm_gone_wbb_q;
+  reg [NUM_TRK_ALL*TRK_W-1:0] cm_holder_q;
+  reg [NUM_TRK_ALL-1:0] cm_holder_vic_q;
+  reg [NUM_TRK_ALL*SET_W-1:0] cm_set_q;
+  reg [NUM_TRK_ALL-1:0] cm_gone_line_q;
+  reg [NUM_TRK_ALL-1:0] cm_gone_set_q;
+  reg [NUM_TRK_ALL-1:0] cm_gone_wbb_q;
 
   // Answer details kept with the S2 outputs
   reg cm_valid_s2_q;
@@ -107,16 +111,16 @@ module apl_trk_cam #(
   reg cm_freed_d_q;
 
   wire [SET_W-1:0] cm_look_set;
-  wire [NUM_TRK-1:0] cm_self;
-  wire [NUM_TRK-1:0] cm_match_req;
+  wire [NUM_TRK_ALL-1:0] cm_self;
+  wire [NUM_TRK_ALL-1:0] cm_match_req;
   wire [NUM_TRK-1:0] cm_match_vic;
-  wire [NUM_TRK-1:0] cm_match_tail;
-  wire [NUM_TRK-1:0] cm_tail_pick;
+  wire [NUM_TRK_ALL-1:0] cm_match_tail;
+  wire [NUM_TRK_ALL-1:0] cm_tail_pick;
   wire cm_tail_any;
   wire cm_hit_d;
   wire cm_tail_valid;
   wire [TRK_W-1:0] cm_tail_d;
-  wire [NUM_TRK*NUM_WAYS-1:0] cm_way_busy;
+  wire [NUM_TRK_ALL*NUM_WAYS-1:0] cm_way_busy;
   reg [NUM_WAYS-1:0] cm_busy_d;
 
   wire [TRK_W-1:0] cm_start_trk;
@@ -127,12 +131,12 @@ module apl_trk_cam #(
   wire cm_start_first;
   wire cm_start_vic;
   wire cm_start_holder_vic;
-  wire [NUM_TRK-1:0] cm_start_sel;
-  wire [NUM_TRK-1:0] cm_start_oh;
-  wire [NUM_TRK-1:0] cm_untail_oh;
-  wire [NUM_TRK-1:0] cm_rel_oh;
+  wire [NUM_TRK_ALL-1:0] cm_start_sel;
+  wire [NUM_TRK_ALL-1:0] cm_start_oh;
+  wire [NUM_TRK_ALL-1:0] cm_untail_oh;
+  wire [NUM_TRK_ALL-1:0] cm_rel_oh;
   wire [NUM_TRK-1:0] cm_vrel_oh;
-  wire [NUM_TRK-1:0] cm_look_oh;
+  wire [NUM_TRK_ALL-1:0] cm_look_oh;
   wire [NUM_TRK-1:0] cm_vrel_next_oh;
   reg cm_vrel_next_set_valid;
   reg [SET_W-1:0] cm_vrel_next_set;
@@ -157,17 +161,19 @@ module apl_trk_cam #(
 
   // Compare every request and victim line with the lookup
   assign cm_look_set = set_of(tp_cam_line_s1_i);
-  assign cm_self = trk_one_hot(1'b1, tp_cam_trk_s1_i);
+  assign cm_self = trk_all_one_hot(1'b1, tp_cam_trk_s1_i);
 
   generate
-    for (trk = 0; trk < NUM_TRK; trk = trk + 1) begin : g_look
+    for (trk = 0; trk < NUM_TRK_ALL; trk = trk + 1) begin : g_look
       wire [SET_W-1:0] entry_set;
 
       assign entry_set = set_of(cm_req_line_q[trk*LINE_W+:LINE_W]);
       assign cm_match_req[trk] = cm_req_valid_q[trk] && !cm_self[trk] &&
           !tp_cam_replay_s1_i && (cm_req_line_q[trk*LINE_W+:LINE_W] == tp_cam_line_s1_i);
-      assign cm_match_vic[trk] = cm_vic_valid_q[trk] && !cm_self[trk] &&
-          (cm_vic_line_q[trk*LINE_W+:LINE_W] == tp_cam_line_s1_i);
+      if (trk < NUM_TRK) begin : g_vic
+        assign cm_match_vic[trk] = cm_vic_valid_q[trk] && !cm_self[trk] &&
+            (cm_vic_line_q[trk*LINE_W+:LINE_W] == tp_cam_line_s1_i);
+      end
       assign cm_way_busy[trk*NUM_WAYS+:NUM_WAYS] =
           (cm_way_valid_q[trk] && !cm_self[trk] && (entry_set == cm_look_set)) ?
           ({{(NUM_WAYS - 1) {1'b0}}, 1'b1} << cm_way_q[trk*WAY_W+:WAY_W]) : {NUM_WAYS{1'b0}};
@@ -178,11 +184,11 @@ module apl_trk_cam #(
   // request queues behind the youngest request on the line, else behind the victim hold.
   assign cm_match_tail = cm_match_req & cm_tail_q;
   assign cm_tail_any = |cm_match_tail;
-  assign cm_tail_pick = cm_tail_any ? cm_match_tail : cm_match_vic;
+  assign cm_tail_pick = cm_tail_any ? cm_match_tail : {{NUM_EVT{1'b0}}, cm_match_vic};
   assign cm_hit_d = (|cm_match_req) || (|cm_match_vic);
 
   apl_prio_enc #(
-      .WIDTH(NUM_TRK)
+      .WIDTH(NUM_TRK_ALL)
   ) u_tail_enc (
       .in_i   (cm_tail_pick),
       .valid_o(cm_tail_valid),
@@ -192,7 +198,7 @@ module apl_trk_cam #(
   integer way_trk;
   always @* begin
     cm_busy_d = {NUM_WAYS{1'b0}};
-    for (way_trk = 0; way_trk < NUM_TRK; way_trk = way_trk + 1) begin
+    for (way_trk = 0; way_trk < NUM_TRK_ALL; way_trk = way_trk + 1) begin
       cm_busy_d = cm_busy_d | cm_way_busy[way_trk*NUM_WAYS+:NUM_WAYS];
     end
   end
@@ -225,29 +231,33 @@ module apl_trk_cam #(
   assign cm_start_wait = tp_start_valid_i && ((cm_start_mode == STM_WAIT_LINE) ||
       (cm_start_mode == STM_WAIT_SET) || (cm_start_mode == STM_WAIT_WBB));
   assign cm_start_done = tp_start_valid_i && (cm_start_mode == STM_DONE);
-  assign cm_start_sel = trk_one_hot(1'b1, cm_start_trk);
+  assign cm_start_sel = trk_all_one_hot(1'b1, cm_start_trk);
   assign cm_start_first = ~|(cm_req_valid_q & cm_start_sel);
   assign cm_start_holder_vic = |(cm_holder_vic_q & cm_start_sel);
-  assign cm_start_oh = trk_one_hot(cm_start_active || cm_start_wait || cm_start_done, cm_start_trk);
+  assign trk_start_first_o = cm_start_first;
+
+  // A request completed at S4 whose tracker goes free at once never enters the CAM
+  assign cm_start_oh = trk_all_one_hot(
+      cm_start_active || cm_start_wait || (cm_start_done && !trk_done_direct_i), cm_start_trk
+  );
   assign cm_start_vic = tp_start_i[STF_VIC_VALID_LSB] &&
       (tp_start_i[STF_VIC_STATE_LSB+:HST_W] != HST_I);
 
   // A new request queued behind a request takes over the tail
-  assign cm_untail_oh = trk_one_hot(
+  assign cm_untail_oh = trk_all_one_hot(
       tp_start_valid_i && (cm_start_mode == STM_WAIT_LINE) && cm_start_first && !cm_start_holder_vic,
       tp_start_i[STF_HOLDER_LSB+:TRK_W]
   );
 
-  assign cm_rel_oh = trk_one_hot(trk_rel_valid_i, trk_rel_id_i);
+  assign cm_rel_oh = trk_all_one_hot(trk_rel_valid_i, trk_rel_id_i);
   assign cm_vrel_oh = trk_one_hot(trk_vrel_valid_i, trk_vrel_id_i);
 
   // Update the entries
   generate
-    for (trk = 0; trk < NUM_TRK; trk = trk + 1) begin : g_entry
+    for (trk = 0; trk < NUM_TRK_ALL; trk = trk + 1) begin : g_entry
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           cm_req_valid_q[trk] <= 1'b0;
-          cm_vic_valid_q[trk] <= 1'b0;
           cm_way_valid_q[trk] <= 1'b0;
           cm_tail_q[trk] <= 1'b0;
         end else begin
@@ -266,12 +276,6 @@ module apl_trk_cam #(
           end else if (cm_untail_oh[trk]) begin
             cm_tail_q[trk] <= 1'b0;
           end
-
-          if (cm_rel_oh[trk] || cm_vrel_oh[trk]) begin
-            cm_vic_valid_q[trk] <= 1'b0;
-          end else if (cm_start_oh[trk]) begin
-            cm_vic_valid_q[trk] <= cm_start_active && cm_start_vic;
-          end
         end
       end
 
@@ -279,7 +283,25 @@ module apl_trk_cam #(
         if (cm_start_oh[trk]) begin
           cm_req_line_q[trk*LINE_W+:LINE_W] <= tp_start_i[STF_LINE_LSB+:LINE_W];
           cm_way_q[trk*WAY_W+:WAY_W] <= tp_start_i[STF_WAY_LSB+:WAY_W];
-          cm_vic_line_q[trk*LINE_W+:LINE_W] <= tp_start_i[STF_VIC_LINE_LSB+:LINE_W];
+        end
+      end
+
+      // Keep the victim line of a request tracker
+      if (trk < NUM_TRK) begin : g_vic
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) begin
+            cm_vic_valid_q[trk] <= 1'b0;
+          end else if (cm_rel_oh[trk] || cm_vrel_oh[trk]) begin
+            cm_vic_valid_q[trk] <= 1'b0;
+          end else if (cm_start_oh[trk]) begin
+            cm_vic_valid_q[trk] <= cm_start_active && cm_start_vic;
+          end
+        end
+
+        always @(posedge clk) begin
+          if (cm_start_oh[trk]) begin
+            cm_vic_line_q[trk*LINE_W+:LINE_W] <= tp_start_i[STF_VIC_LINE_LSB+:LINE_W];
+          end
         end
       end
     end
@@ -356,11 +378,11 @@ module apl_trk_cam #(
       (cm_rel_set_valid && (cm_rel_set == cm_set_s2_q)) ||
       (cm_vrel_set_valid && (cm_vrel_set == cm_set_s2_q));
   assign cm_init_wbb = cm_freed_d_q || mem_wbb_freed_i;
-  assign cm_look_oh = trk_one_hot(cm_valid_s2_q, cm_trk_s2_q);
+  assign cm_look_oh = trk_all_one_hot(cm_valid_s2_q, cm_trk_s2_q);
 
   // Keep each tracker's lookup record and collect the releases since
   generate
-    for (trk = 0; trk < NUM_TRK; trk = trk + 1) begin : g_wake
+    for (trk = 0; trk < NUM_TRK_ALL; trk = trk + 1) begin : g_wake
       wire [TRK_W-1:0] holder;
       wire holder_vic;
       wire [SET_W-1:0] wait_set;

@@ -7,6 +7,7 @@ module apl_trk_entry #(
     rst_n,
     trk_taken_i,
     trk_start_i,
+    trk_done_direct_i,
     tp_start_i,
     trk_line_i,
     trk_wake_line_i,
@@ -77,6 +78,7 @@ module apl_trk_entry #(
   // Take, start and wakeups
   input wire trk_taken_i;
   input wire trk_start_i;
+  input wire trk_done_direct_i;
   input wire [START_W-1:0] tp_start_i;
   input wire [LINE_W-1:0] trk_line_i;
   input wire trk_wake_line_i;
@@ -156,6 +158,13 @@ module apl_trk_entry #(
   wire en_clean;
   wire en_wfail;
 
+  function automatic is_clean;
+    input [REQ_OP_W-1:0] op;
+    begin
+      is_clean = (op == REQ_CLEAN_SHARED) || (op == REQ_CLEAN_INVALID) || (op == REQ_MAKE_INVALID);
+    end
+  endfunction
+
   // Decode the start
   assign en_start_mode = tp_start_i[STF_MODE_LSB+:STM_W];
   assign en_start_plan = trk_start_i && (en_start_mode != STM_UPDATED);
@@ -179,7 +188,7 @@ module apl_trk_entry #(
             STM_WAIT_LINE: en_state_d = trk_wake_line_i ? EST_REPLAY : EST_WAIT_LINE;
             STM_WAIT_SET: en_state_d = trk_wake_set_i ? EST_REPLAY : EST_WAIT_SET;
             STM_WAIT_WBB: en_state_d = trk_wake_wbb_i ? EST_REPLAY : EST_WAIT_WBB;
-            default: en_state_d = EST_DONE;
+            default: en_state_d = trk_done_direct_i ? EST_REL_SENT : EST_DONE;
           endcase
         end
       end
@@ -262,10 +271,8 @@ module apl_trk_entry #(
 
   // Fail the Comp of a clean whose line had a write fail while the clean may wait for it
   assign en_start_op = tp_start_i[STF_OP_LSB+:REQ_OP_W];
-  assign en_start_clean = (en_start_mode == STM_ACTIVE) && ((en_start_op == REQ_CLEAN_SHARED) ||
-      (en_start_op == REQ_CLEAN_INVALID) || (en_start_op == REQ_MAKE_INVALID));
-  assign en_clean = (en_op_q == REQ_CLEAN_SHARED) || (en_op_q == REQ_CLEAN_INVALID) ||
-      (en_op_q == REQ_MAKE_INVALID);
+  assign en_start_clean = (en_start_mode == STM_ACTIVE) && is_clean(en_start_op);
+  assign en_clean = is_clean(en_op_q);
   assign en_wfail = en_start_plan ? (trk_wfail_start_i && en_start_clean) :
       (trk_wfail_i && en_active && en_clean);
 
