@@ -497,14 +497,13 @@ module apl_trk_chk #(
   else $error("one tracker released twice in a cycle");
 
   // Requests completed at S4 and freed at once
-  a_direct_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      trk_done_direct |-> start_new && start_mode == STM_DONE && !req_valid[start_trk])
-  else $error("direct release of a tracker that is not a first start completed at S4");
+  a_direct_done :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_done_direct |-> start_new && start_mode == STM_DONE)
+  else $error("direct release of a tracker that did not complete at S4");
 
   a_direct_release :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_drel_valid_q |-> allocated[trk_drel_id_q] && !req_valid[trk_drel_id_q] && !trk_startable[trk_drel_id_q])
+      trk_drel_valid_q |-> allocated[trk_drel_id_q] && !trk_hold[trk_drel_id_q] && !trk_startable[trk_drel_id_q])
   else $error("direct release of a tracker that holds a line or has not started");
 
   a_direct_part :

@@ -290,6 +290,7 @@ module apl_trk #(
   wire trk_done_mesh;
   wire trk_done_to_walk;
   reg trk_drel_valid_q;
+  reg trk_drel_line_q;
   reg [TRK_W-1:0] trk_drel_id_q;
   reg [PART_W-1:0] trk_drel_part_q;
   wire [NUM_TRK_ALL-1:0] trk_drel_oh;
@@ -412,6 +413,8 @@ module apl_trk #(
       .tp_start_i           (tp_start_i),
       .trk_done_direct_i    (trk_done_direct),
       .trk_start_first_o    (trk_start_first),
+      .trk_drel_valid_i     (trk_drel_line_q),
+      .trk_drel_id_i        (trk_drel_id_q),
       .trk_rel_valid_i      (trk_rel_valid),
       .trk_rel_id_i         (trk_rel_id),
       .trk_rel_set_i        (trk_rel_data[REL_SET_LSB+:SET_W]),
@@ -490,11 +493,10 @@ module apl_trk #(
   assign trk_edone_oh = {{NUM_EVT{1'b0}}, trk_one_hot(trk_edone_valid_q, trk_edone_q[EDF_TRK_LSB+:TRK_W])};
   assign trk_rel_oh = trk_all_one_hot(trk_rel_valid, trk_rel_id) | trk_drel_oh;
 
-  // Free the tracker of a first start that completes at S4 in its start cycle, while its Comp
-  // has room in the queue. A replayed one may have others queued behind it on its line, so it
-  // gives its line back through the release port like any other.
+  // Free the tracker of a start that completes at S4 while its Comp has room in the queue, and
+  // keep it until its Comp is sent otherwise
   assign trk_done_start = tp_start_valid_i && (tp_start_i[STF_MODE_LSB+:STM_W] == STM_DONE);
-  assign trk_done_direct = trk_done_start && trk_start_first && trk_done_space;
+  assign trk_done_direct = trk_done_start && trk_done_space;
   assign trk_done_walk = |(trk_walk_q & trk_start_oh[NUM_TRK-1:0]);
 
   integer part_entry;
@@ -506,14 +508,17 @@ module apl_trk #(
     end
   end
 
-  // Give the counts back in the next cycle, as a second release beside the release port
+  // Give the counts back in the next cycle, as a second release beside the release port. A
+  // replayed tracker also leaves the CAM then, and wakes the requests queued behind it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_drel_valid_q <= 1'b0;
+      trk_drel_line_q <= 1'b0;
       trk_drel_id_q <= {TRK_W{1'b0}};
       trk_drel_part_q <= {PART_W{1'b0}};
     end else begin
       trk_drel_valid_q <= trk_done_direct;
+      trk_drel_line_q <= trk_done_direct && !trk_start_first;
       if (trk_done_direct) begin
         trk_drel_id_q <= tp_start_i[STF_TRK_LSB+:TRK_W];
         trk_drel_part_q <= trk_done_part;

@@ -120,11 +120,9 @@ module apl_trk_alloc #(
   wire al_rel_req;
   wire al_drel_req;
 
-  // Partitions below quota after this cycle, and quotas unchanged since the last cycle
+  // Partitions below quota after this cycle
   reg [NUM_PARTS-1:0] al_below_q;
-  reg [NUM_PARTS*TRK_W-1:0] al_quota_q;
   wire [NUM_PARTS-1:0] al_below_d;
-  wire [NUM_PARTS-1:0] al_quota_same;
 
   // Partition counts, their decrements for the checker, owed and ungranted refusals per hart
   reg [NUM_PARTS*TRK_W-1:0] al_count_q;
@@ -390,20 +388,18 @@ module apl_trk_alloc #(
       end
 
       // Report quota, and allow a grant only below it
-      // The grant compares next cycle's count, made before any grant because a grant blocks the
-      // following cycle, and a changed quota holds grants off for a cycle.
+      // The grant compares this cycle's count with last cycle's quota, both worked out a cycle
+      // ahead. The count is taken before any grant, because a grant blocks the following cycle.
       if (QUOTA_EN != 0) begin : g_quota
         assign trk_part_full_o[part] = (count >= quota);
         assign al_below_d[part] = ig_take_i ? (count_taken < quota) : (count_kept < quota);
-        assign al_quota_same[part] = (al_quota_q[part*TRK_W+:TRK_W] == quota);
-        assign al_part_ok[part] = al_cand_valid_q[part] && al_below_q[part] && al_quota_same[part];
+        assign al_part_ok[part] = al_cand_valid_q[part] && al_below_q[part];
       end else begin : g_no_quota
         // Without quotas, the quota inputs go unread
         wire quota_unused;
-        assign quota_unused = ^{quota, al_cand_valid_q[part], al_below_q[part], al_quota_q[part*TRK_W+:TRK_W]};
+        assign quota_unused = ^{quota, al_cand_valid_q[part], al_below_q[part]};
         assign trk_part_full_o[part] = 1'b0;
         assign al_below_d[part] = 1'b0;
-        assign al_quota_same[part] = 1'b0;
         assign al_part_ok[part] = 1'b0;
       end
     end
@@ -518,13 +514,11 @@ module apl_trk_alloc #(
       al_cand_valid_q <= {NUM_PARTS{1'b0}};
       al_cand_hart_q <= {NUM_PARTS * HART_W{1'b0}};
       al_below_q <= {NUM_PARTS{1'b0}};
-      al_quota_q <= {NUM_PARTS * TRK_W{1'b0}};
       al_block_q <= 1'b0;
     end else begin
       al_cand_valid_q <= al_cand_valid_d;
       al_cand_hart_q <= al_cand_hart_d;
       al_below_q <= al_below_d;
-      al_quota_q <= cfg_quota_i;
       al_block_q <= al_cg_fire;
     end
   end

@@ -17,6 +17,8 @@ module apl_trk_cam #(
     tp_start_i,
     trk_done_direct_i,
     trk_start_first_o,
+    trk_drel_valid_i,
+    trk_drel_id_i,
     trk_rel_valid_i,
     trk_rel_id_i,
     trk_rel_set_i,
@@ -57,6 +59,8 @@ module apl_trk_cam #(
   input wire [START_W-1:0] tp_start_i;
   input wire trk_done_direct_i;
   output wire trk_start_first_o;
+  input wire trk_drel_valid_i;
+  input wire [TRK_W-1:0] trk_drel_id_i;
   input wire trk_rel_valid_i;
   input wire [TRK_W-1:0] trk_rel_id_i;
   input wire [SET_W-1:0] trk_rel_set_i;
@@ -109,6 +113,8 @@ module apl_trk_cam #(
   reg cm_vrel_set_valid_d_q;
   reg [SET_W-1:0] cm_vrel_set_d_q;
   reg cm_freed_d_q;
+  reg cm_drel_d_q;
+  reg [TRK_W-1:0] cm_drel_id_d_q;
 
   wire [SET_W-1:0] cm_look_set;
   wire [NUM_TRK_ALL-1:0] cm_self;
@@ -135,6 +141,7 @@ module apl_trk_cam #(
   wire [NUM_TRK_ALL-1:0] cm_start_oh;
   wire [NUM_TRK_ALL-1:0] cm_untail_oh;
   wire [NUM_TRK_ALL-1:0] cm_rel_oh;
+  wire [NUM_TRK_ALL-1:0] cm_drel_oh;
   wire [NUM_TRK-1:0] cm_vrel_oh;
   wire [NUM_TRK_ALL-1:0] cm_look_oh;
   wire [NUM_TRK-1:0] cm_vrel_next_oh;
@@ -236,7 +243,8 @@ module apl_trk_cam #(
   assign cm_start_holder_vic = |(cm_holder_vic_q & cm_start_sel);
   assign trk_start_first_o = cm_start_first;
 
-  // A request completed at S4 whose tracker goes free at once never enters the CAM
+  // A request completed at S4 whose tracker goes free at once is not written. A replayed one
+  // leaves with its release in the next cycle.
   assign cm_start_oh = trk_all_one_hot(
       cm_start_active || cm_start_wait || (cm_start_done && !trk_done_direct_i), cm_start_trk
   );
@@ -250,6 +258,7 @@ module apl_trk_cam #(
   );
 
   assign cm_rel_oh = trk_all_one_hot(trk_rel_valid_i, trk_rel_id_i);
+  assign cm_drel_oh = trk_all_one_hot(trk_drel_valid_i, trk_drel_id_i);
   assign cm_vrel_oh = trk_one_hot(trk_vrel_valid_i, trk_vrel_id_i);
 
   // Update the entries
@@ -261,7 +270,7 @@ module apl_trk_cam #(
           cm_way_valid_q[trk] <= 1'b0;
           cm_tail_q[trk] <= 1'b0;
         end else begin
-          if (cm_rel_oh[trk]) begin
+          if (cm_rel_oh[trk] || cm_drel_oh[trk]) begin
             cm_req_valid_q[trk] <= 1'b0;
             cm_way_valid_q[trk] <= 1'b0;
             cm_tail_q[trk] <= 1'b0;
@@ -353,6 +362,8 @@ module apl_trk_cam #(
       cm_vrel_set_valid_d_q <= 1'b0;
       cm_vrel_set_d_q <= {SET_W{1'b0}};
       cm_freed_d_q <= 1'b0;
+      cm_drel_d_q <= 1'b0;
+      cm_drel_id_d_q <= {TRK_W{1'b0}};
     end else begin
       cm_rel_d_q <= trk_rel_valid_i;
       cm_rel_id_d_q <= trk_rel_id_i;
@@ -363,6 +374,8 @@ module apl_trk_cam #(
       cm_vrel_set_valid_d_q <= cm_vrel_set_valid;
       cm_vrel_set_d_q <= cm_vrel_set;
       cm_freed_d_q <= mem_wbb_freed_i;
+      cm_drel_d_q <= trk_drel_valid_i;
+      cm_drel_id_d_q <= trk_drel_id_i;
     end
   end
 
@@ -372,7 +385,9 @@ module apl_trk_cam #(
       ((cm_vrel_d_q && (cm_vrel_id_d_q == trk_cam_tail_s2_o)) ||
        (trk_vrel_valid_i && (trk_vrel_id_i == trk_cam_tail_s2_o))) :
       ((cm_rel_d_q && (cm_rel_id_d_q == trk_cam_tail_s2_o)) ||
-       (trk_rel_valid_i && (trk_rel_id_i == trk_cam_tail_s2_o))));
+       (trk_rel_valid_i && (trk_rel_id_i == trk_cam_tail_s2_o)) ||
+       (cm_drel_d_q && (cm_drel_id_d_q == trk_cam_tail_s2_o)) ||
+       (trk_drel_valid_i && (trk_drel_id_i == trk_cam_tail_s2_o))));
   assign cm_init_set = (cm_rel_set_valid_d_q && (cm_rel_set_d_q == cm_set_s2_q)) ||
       (cm_vrel_set_valid_d_q && (cm_vrel_set_d_q == cm_set_s2_q)) ||
       (cm_rel_set_valid && (cm_rel_set == cm_set_s2_q)) ||
@@ -393,7 +408,7 @@ module apl_trk_cam #(
       assign holder_vic = cm_holder_vic_q[trk];
       assign wait_set = cm_set_q[trk*SET_W+:SET_W];
       assign line_now = holder_vic ? (trk_vrel_valid_i && (trk_vrel_id_i == holder)) :
-          (trk_rel_valid_i && (trk_rel_id_i == holder));
+          ((trk_rel_valid_i && (trk_rel_id_i == holder)) || (trk_drel_valid_i && (trk_drel_id_i == holder)));
       assign set_now = (cm_rel_set_valid && (cm_rel_set == wait_set)) ||
           (cm_vrel_set_valid && (cm_vrel_set == wait_set));
 

@@ -71,6 +71,7 @@ module apl_trk_entry #(
   localparam [EST_W-1:0] EST_DONE = 4'd8;
   localparam [EST_W-1:0] EST_REL = 4'd9;
   localparam [EST_W-1:0] EST_REL_SENT = 4'd10;
+  localparam [EST_W-1:0] EST_FREEING = 4'd11;
 
   input wire clk;
   input wire rst_n;
@@ -188,7 +189,7 @@ module apl_trk_entry #(
             STM_WAIT_LINE: en_state_d = trk_wake_line_i ? EST_REPLAY : EST_WAIT_LINE;
             STM_WAIT_SET: en_state_d = trk_wake_set_i ? EST_REPLAY : EST_WAIT_SET;
             STM_WAIT_WBB: en_state_d = trk_wake_wbb_i ? EST_REPLAY : EST_WAIT_WBB;
-            default: en_state_d = trk_done_direct_i ? EST_REL_SENT : EST_DONE;
+            default: en_state_d = trk_done_direct_i ? EST_FREEING : EST_DONE;
           endcase
         end
       end
@@ -227,7 +228,7 @@ module apl_trk_entry #(
           en_state_d = EST_REL_SENT;
         end
       end
-      EST_REL_SENT: begin
+      EST_REL_SENT, EST_FREEING: begin
         if (trk_rel_i) begin
           en_state_d = EST_FREE;
         end
