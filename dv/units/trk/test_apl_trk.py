@@ -287,8 +287,9 @@ def holder_of(env, hart, line):
 
 
 @cocotb.test()
-async def test_done_holds_way(dut):
-    """A replayed request completed at S4 keeps its way busy until its Comp is out"""
+async def test_done_frees_way(dut):
+    """A replayed request completed at S4 frees its tracker and way at once while its Comp waits,
+    and one completed with the Comp queue full keeps its tracker until the Comp is sent"""
     env = await start(dut, 10, generate=False)
     env.p_fence = 0.0
     env.p_fill_err = 0.0
@@ -312,32 +313,164 @@ async def test_done_holds_way(dut):
     env.request(writer, WB, line)
     await env.run_until(lambda: holder_of(env, writer, line) is not None and
                         holder_of(env, writer, line).state == "waiting", 500, "the WriteBack waiting on its line")
+    stale = holder_of(env, writer, line)
 
-    # Stall RSP out and fill its queue with Comps of misses in other sets
-    env.log.info("RSP out stalled behind %d Comps", len(fillers))
+    # Stall RSP out behind the Comps of two EvictCleans in other sets
+    env.log.info("RSP out stalled behind two Comps")
     env.ready["rspo"] = 0.0
     done = env.model.stats.get("DONE", 0)
-    for index, hart in enumerate(fillers):
+    for index, hart in enumerate(fillers[:2]):
         env.request(hart, EC, env.amap.line_of(0, (set_index + 1 + index) % env.sets, 500 + index))
-    await env.run_until(lambda: env.model.stats.get("DONE", 0) >= done + len(fillers), 500, "the filler Comps")
+    await env.run_until(lambda: env.model.stats.get("DONE", 0) >= done + 2, 500, "the filler Comps")
 
     # Release the owner, so the WriteBack replays and completes at S4 with its Comp held up
+    direct = env.model.stats.get("direct", 0)
     env.hold_acks.discard(owner)
     env.release_acks(owner)
-    await env.run_until(lambda: holder_of(env, writer, line) is not None and
-                        holder_of(env, writer, line).state == "done", 500, "the WriteBack completed at S4")
-    stale = holder_of(env, writer, line)
-    env.log.info("WriteBack completed at S4 on tracker %d, way %s", stale.ident, stale.way)
-    assert stale.way == 0, f"the WriteBack names way {stale.way}, expected way 0"
+    await env.run_until(lambda: stale.state in ("freeing", "free"), 500, "the WriteBack completed at S4")
+    assert env.model.stats.get("direct", 0) == direct + 1, "the WriteBack kept its tracker"
+    assert any(entry[0] == stale.ident for entry in env.model.orphans), "the WriteBack's Comp already left"
+    env.log.info("WriteBack completed at S4 on tracker %d and freed it", stale.ident)
 
-    # A miss in the set with the same one-way mask must wait while the WriteBack holds the way
+    # A miss in the set with the same one-way mask takes way 0 while the Comp still waits
     waits = env.model.stats.get("WAIT_SET", 0)
+    active = env.model.stats.get("ACTIVE", 0)
     env.request(reader, RS, other)
-    await env.run_until(lambda: env.model.stats.get("WAIT_SET", 0) > waits, 200, "the miss waiting for its set")
-    assert stale.state == "done", "the WriteBack was released before the miss looked up its set"
-    env.log.info("the miss waits for its set while tracker %d holds way 0", stale.ident)
+    await env.run_until(lambda: env.model.stats.get("ACTIVE", 0) > active, 200, "the miss starting")
+    assert env.model.stats.get("WAIT_SET", 0) == waits, "the miss waited for a way that no tracker holds"
+    assert any(entry[0] == stale.ident for entry in env.model.orphans), "the WriteBack's Comp left first"
+    env.log.info("the miss took way 0 while the WriteBack's Comp waits at RSP out")
 
-    # Let RSP out go, then the miss takes way 0 once the WriteBack is released
+    # Fill the Comp queue, so further EvictCleans completed at S4 keep their trackers
+    kept = env.model.stats.get("done_kept", 0)
+    for index in range(8):
+        hart = fillers[index % len(fillers)]
+        env.request(hart, EC, env.amap.line_of(0, (set_index + 3 + index) % env.sets, 520 + index))
+    await env.run_until(lambda: env.model.stats.get("done_kept", 0) > kept, 500, "an EvictClean keeping its tracker")
+    env.log.info("with the Comp queue full an EvictClean keeps its tracker until its Comp is sent")
+
+    # Let RSP out go, then everything drains
     env.ready["rspo"] = 0.8
     await env.drain()
-    report(env, "DONE", "WAIT_LINE", "WAIT_SET", "replays")
+    report(env, "DONE", "WAIT_LINE", "replays", "direct", "done_kept")
+
+
+def counts_held(env):
+    return sum(env.model.count)
+
+
+@cocotb.test()
+async def test_evict_beside_busy_trackers(dut):
+    """An EvictClean at the head of the REQ buffer takes an eviction tracker at once while every
+    request tracker is busy"""
+    env = await start(dut, 11, generate=False)
+    env.max_cycles = 20000
+    for index, hart in enumerate(HARTS):
+        env.hart_part[hart] = index % 2
+    env.delays["mem"] = (300, 400)
+    env.sets_used = list(range(env.sets))
+    for index in range(P.NUM_TRK + 4):
+        hart = HARTS[index % len(HARTS)]
+        env.request(hart, RS, env.amap.line_of(0, index % env.sets, 300 + index))
+    await env.run_until(lambda: env.model.free_count() == 0, 3000, "every request tracker in use")
+    await env.run(10)
+    assert env.req_fifo and env.req_fifo[0].op == RS, "the reads did not wait with every request tracker in use"
+
+    # Put an EvictClean and a WriteBack of lines no request holds at the head, one after the other
+    held = counts_held(env)
+    for op, tag in ((EC, 900), (WB, 901)):
+        takes = env.stats.get("evt_takes", 0)
+        env.log.info("%s at the head with %d request trackers held", "EvictClean" if op == EC else "WriteBack", held)
+        env.request(HARTS[7], op, env.amap.line_of(0, 9, tag), front=True)
+        await env.step()
+        assert env.stats.get("evt_takes", 0) == takes + 1, "the eviction was not taken in its first cycle at the head"
+        assert env.model.free_count() == 0, "a request tracker came free, so the test proves nothing"
+        assert counts_held(env) == held, "an eviction changed the partition counts"
+        assert env.req_fifo and env.req_fifo[0].op == RS, "the reads behind did not stay at the head"
+    await env.drain()
+    report(env, "evt_takes", "direct")
+
+
+@cocotb.test()
+async def test_evict_trackers_exhausted(dut):
+    """Every eviction tracker busy on a slow WriteData stops EvictClean at the head, and requests
+    still take request trackers"""
+    env = await start(dut, 12, generate=False)
+    env.max_cycles = 20000
+    env.p_fill_err = 0.0
+    env.p_fence = 0.0
+    env.p_look = 0.0
+    env.sets_used = list(range(env.sets))
+    lines = [(HARTS[index % len(HARTS)], env.amap.line_of(0, index % env.sets, 700 + index))
+             for index in range(P.NUM_EVT)]
+
+    # Make each hart the owner of its lines
+    env.log.info("owners read %d lines unique", len(lines))
+    for hart, line in lines:
+        env.request(hart, RU, line)
+    await env.drain()
+
+    # Hold every eviction tracker on a WriteData that comes late
+    env.delays["pull"] = (500, 600)
+    for hart, line in lines:
+        env.request(hart, WB, line)
+    await env.run_until(lambda: env.model.evt_free_count() == 0, 2000, "every eviction tracker in use")
+    env.log.info("every eviction tracker waits for its WriteData")
+
+    # A read at the head still gets a request tracker
+    takes = env.model.stats.get("takes", 0)
+    env.request(HARTS[1], RS, env.amap.line_of(0, 3, 800), front=True)
+    await env.run(3)
+    assert env.model.stats.get("takes", 0) == takes + 1, "a read waited while only eviction trackers were busy"
+
+    # An EvictClean at the head waits, with a request tracker on offer all the while
+    env.request(HARTS[2], EC, env.amap.line_of(0, 4, 801), front=True)
+    waits = env.stats.get("evt_waits", 0)
+    for _ in range(40):
+        await env.step()
+        assert env.last_reservation["free"], "no request tracker offered while the EvictClean waits"
+    assert env.req_fifo and env.req_fifo[0].op == EC, "the EvictClean did not wait at the head"
+    assert env.stats.get("evt_waits", 0) >= waits + 40, "the EvictClean did not wait for an eviction tracker"
+    assert env.model.evt_free_count() == 0, "an eviction tracker came free during the wait"
+    await env.drain(limit=3000)
+    report(env, "evt_takes", "evt_waits")
+
+
+@cocotb.test()
+async def test_evict_counts(dut):
+    """EvictClean and WriteBack of a partition at its quota are taken and never counted against it"""
+    env = await start(dut, 13, generate=False)
+    env.max_cycles = 20000
+    env.p_fill_err = 0.0
+    env.p_fence = 0.0
+    quota_hart = HARTS[3]
+    env.hart_part[quota_hart] = 2
+    env.quota[2] = 2
+    env.sets_used = list(range(env.sets))
+
+    # Two reads hold the partition at its quota of two on their CompAcks
+    env.hold_acks.add(quota_hart)
+    for tag in (600, 601):
+        env.request(quota_hart, RS, env.amap.line_of(0, tag % env.sets, tag))
+    await env.run_until(lambda: env.model.count[2] == 2 and env.acks_held(quota_hart), 2000,
+                        "partition 2 at its quota")
+    refusals = env.stats.get("refusals", 0)
+
+    # Evictions of that partition's hart are taken and leave the count alone
+    for op, tag in ((EC, 610), (WB, 611), (EC, 612), (WB, 613)):
+        env.request(quota_hart, op, env.amap.line_of(0, tag % env.sets, tag))
+    for _ in range(30):
+        await env.step()
+        assert env.model.count[2] == 2, f"partition 2 count {env.model.count[2]} while its evictions run"
+    assert not env.req_fifo, "an eviction of a partition at its quota waited"
+    assert env.stats.get("refusals", 0) == refusals, "an eviction was refused"
+    assert env.stats.get("evt_takes", 0) >= 4, "the evictions took no eviction tracker"
+
+    # A read of the partition is refused while the count stays at the quota
+    if env.quota_en:
+        env.request(quota_hart, RS, env.amap.line_of(0, 5, 620))
+        await env.run_until(lambda: env.stats.get("refusals", 0) > refusals, 100, "the read refused at quota")
+    env.hold_acks.discard(quota_hart)
+    env.release_acks(quota_hart)
+    await env.drain()
+    report(env, "evt_takes", "direct")

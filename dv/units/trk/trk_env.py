@@ -9,7 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, ReadWrite, RisingEdge
 
 from tb.address import AddressMap
-from trk_model import (CI, CS, CU, DDONE_FIELDS, DJOB_FIELDS, E, EC, EDONE_FIELDS, I, M, MDONE_FIELDS,
+from trk_model import (CI, CS, CU, DDONE_FIELDS, DJOB_FIELDS, E, EC, EDONE_FIELDS, EVICTIONS, I, M, MDONE_FIELDS,
                        MI, MJOB_FIELDS, MODE_NAMES, O, OP_FIELDS, RS, RSPO_FIELDS, RU, REVT_FIELDS,
                        SDONE_FIELDS, SJOB_FIELDS, START_FIELDS, WB, ModelError, P, TrackerModel, bits,
                        pack, plan, unpack)
@@ -20,7 +20,8 @@ CLOCK_NS = 2
 HARTS = (0, 5, 9, 14, 18, 23, 27, 31)
 
 INPUT_ZERO = (
-    "ig_take_i", "ig_take_granted_i", "ig_take_part_i", "ig_take_hart_i", "ig_refuse_i", "ig_refuse_hart_i",
+    "ig_take_i", "ig_take_granted_i", "ig_take_part_i", "ig_take_hart_i", "ig_evt_take_i", "ig_refuse_i",
+    "ig_refuse_hart_i",
     "ig_refuse_part_i", "tp_cam_valid_s1_i", "tp_cam_line_s1_i", "tp_cam_trk_s1_i", "tp_cam_replay_s1_i",
     "tp_start_valid_i", "tp_start_i", "tp_trk_op_ready_i", "ig_rspo_ready_i", "ig_rsp_valid_i", "ig_rsp_i",
     "hm_trk_snp_ready_i", "hm_sdone_valid_i", "hm_sdone_i", "dt_trk_djob_ready_i", "dt_ddone_valid_i",
@@ -185,7 +186,10 @@ class TrkEnv:
         dut = self.dut
         return dict(free=self._int(dut.trk_free_o), free_any=self._int(dut.trk_free_any_o),
                     free_id=self._int(dut.trk_free_id_o), part_full=self._int(dut.trk_part_full_o),
-                    owed=self._int(dut.trk_hart_owed_o))
+                    owed=self._int(dut.trk_hart_owed_o), evt_free=self._int(dut.evt_free_o),
+                    evt_free_id=self._int(dut.evt_free_id_o), counts=self._int(dut.u_alloc.al_count_q),
+                    evt_free_count=bin(self._int(dut.u_alloc.al_evt_free_q)).count("1") +
+                    self._int(dut.u_alloc.al_evt_cur_valid_q))
 
     def _read_outputs(self):
         dut = self.dut
@@ -203,6 +207,9 @@ class TrkEnv:
         out["rel_id"] = self._int(dut.trk_rel_id)
         out["vrel_valid"] = self._int(dut.trk_vrel_valid)
         out["vrel_id"] = self._int(dut.trk_vrel_id)
+        out["drel_valid"] = self._int(dut.trk_drel_valid_q)
+        out["drel_id"] = self._int(dut.trk_drel_id_q)
+        out["done_direct"] = self._int(dut.trk_done_direct)
         out["cg_fire"] = self._int(dut.u_alloc.al_cg_fire)
         out["cg_hart"] = self._int(dut.u_alloc.al_cg_hart)
         return out
@@ -343,7 +350,18 @@ class TrkEnv:
             return
         head = self.req_fifo[0]
         part = self.hart_part[head.hart] if not head.granted else head.part
-        refusable = not head.granted and head.op != EC
+        refusable = not head.granted and head.op not in EVICTIONS
+        if head.op in EVICTIONS:
+            # EvictClean and WriteBack wait only for an eviction tracker
+            if res["evt_free"]:
+                self.req_fifo.popleft()
+                head.part = part
+                self.drive.update(ig_evt_take_i=1, ig_take_part_i=part, ig_take_hart_i=head.hart)
+                self.pending_take = (res["evt_free_id"], head)
+                self.stats.add("evt_takes")
+            else:
+                self.stats.add("evt_waits")
+            return
         if refusable and (res["part_full"] >> part & 1):
             self.req_fifo.popleft()
             head.refused += 1
@@ -568,8 +586,10 @@ class TrkEnv:
         refuse = getattr(self, "pending_refuse", None)
         self.pending_refuse = None
         if out["cg_fire"]:
-            model.grant(out["cg_hart"], now, bool(take and not take[1].granted), take[1].part if take else None,
-                        self.quota_driven)
+            request_take = take is not None and take[0] < P.NUM_TRK
+            # The grant decision compares the count with the quota a cycle late, as the full flags do
+            model.grant(out["cg_hart"], now, bool(request_take and not take[1].granted),
+                        take[1].part if request_take else None, self.quota_seen)
         if take is not None:
             ident, req = take
             model.take(ident, bool(req.granted), req.part, req.hart, now)
@@ -590,6 +610,10 @@ class TrkEnv:
         if out["rel_valid"]:
             ident = out["rel_id"]
             model.release(ident, now)
+            self._finish(ident)
+        if out["drel_valid"]:
+            ident = out["drel_id"]
+            model.direct_release(ident, now)
             self._finish(ident)
         if self.events_now.get("freed"):
             model.wbb_freed(now)
@@ -615,7 +639,7 @@ class TrkEnv:
         # Start at S4
         if self.stage[4] is not None:
             rec = self.stage[4]["start"]
-            model.start(rec, now)
+            model.start(rec, now, bool(out["done_direct"]))
             self._after_start(rec)
 
         # Transfers out of the trackers

@@ -11,6 +11,9 @@ RS, RU, CU = P.REQ_READ_SHARED, P.REQ_READ_UNIQUE, P.REQ_CLEAN_UNIQUE
 WB, EC = P.REQ_WRITE_BACK, P.REQ_EVICT_CLEAN
 CS, CI, MI = P.REQ_CLEAN_SHARED, P.REQ_CLEAN_INVALID, P.REQ_MAKE_INVALID
 READS = (RS, RU, CU)
+EVICTIONS = (WB, EC)
+# Comps of requests completed at S4 that the slice queues after freeing their trackers
+DONE_DEPTH = 4
 OP_NAMES = {RS: "ReadShared", RU: "ReadUnique", CU: "CleanUnique", WB: "WriteBack", EC: "EvictClean",
             CS: "CleanShared", CI: "CleanInvalid", MI: "MakeInvalid"}
 STATE_NAMES = {I: "I", S: "S", E: "E", O: "O", M: "M"}
@@ -482,6 +485,7 @@ class Tracker:
     wake_at: int = None
     comp: dict = None
     taken_at: int = 0
+    in_chain: bool = False
     history: list = field(default_factory=list)
 
 
@@ -493,7 +497,7 @@ class TrackerModel:
         self.quota_en = quota_en
         self.log = log
         self.cycle = 0
-        self.trk = [Tracker(t) for t in range(P.NUM_TRK)]
+        self.trk = [Tracker(t) for t in range(P.NUM_TRK_ALL)]
         self.chain = {}
         self.vic_hold = {}
         self.quota = [P.NUM_TRK] * P.NUM_PARTS
@@ -512,7 +516,10 @@ class TrackerModel:
         self.wait_history = []
         self.free_idle = 0
         self.unrsv_idle = 0
+        self.evt_idle = 0
+        self.direct_pending = 0
         self.last_take = None
+        self.last_evt_take = None
         self.set_events = []
         self.wbb_events = []
         self.released_line = []
@@ -527,7 +534,14 @@ class TrackerModel:
     # Reservation side
 
     def free_count(self):
-        return sum(1 for t in self.trk if t.state == "free")
+        return sum(1 for t in self.trk[:P.NUM_TRK] if t.state == "free")
+
+    def evt_free_count(self):
+        return sum(1 for t in self.trk[P.NUM_TRK:] if t.state == "free")
+
+    @staticmethod
+    def is_evt(ident):
+        return ident >= P.NUM_TRK
 
     def check_reservation(self, out, quotas):
         """Compare the reservation outputs of this cycle with the counts"""
@@ -540,6 +554,11 @@ class TrackerModel:
             check(bool(out["part_full"] >> part & 1) == full,
                   f"partition {part} full flag {out['part_full'] >> part & 1}, count {self.count[part]}, "
                   f"quota {self.quota[part]}")
+        for part in range(P.NUM_PARTS):
+            held = out["counts"] >> (part * P.TRK_W) & ((1 << P.TRK_W) - 1)
+            check(held == self.count[part], f"partition {part} count {held}, expected {self.count[part]}")
+        check(out["evt_free_count"] == self.evt_free_count(),
+              f"{out['evt_free_count']} eviction trackers free, expected {self.evt_free_count()}")
         free = self.free_count()
         unrsv = free - self.rsv
         if out["free_any"]:
@@ -554,6 +573,17 @@ class TrackerModel:
         self.unrsv_idle = self.unrsv_idle + 1 if (unrsv > 0 and not out["free"]) else 0
         check(self.free_idle <= 4, "a free tracker has not been offered for 4 cycles")
         check(self.unrsv_idle <= 4, "an unreserved free tracker has not been offered for 4 cycles")
+        evt_free = self.evt_free_count()
+        if out["evt_free"]:
+            check(self.is_evt(out["evt_free_id"]), f"eviction offer names request tracker {out['evt_free_id']}")
+            check(self.trk[out["evt_free_id"]].state == "free",
+                  f"eviction tracker {out['evt_free_id']} is offered but is {self.trk[out['evt_free_id']].state}")
+        if self.last_evt_take is not None and self.last_evt_take == self.cycle - 1 and out["evt_free"]:
+            check(out["evt_free_id"] != self.last_evt_id, "the offered eviction tracker did not change after a take")
+        if out["free_any"]:
+            check(not self.is_evt(out["free_id"]), f"request offer names eviction tracker {out['free_id']}")
+        self.evt_idle = self.evt_idle + 1 if (evt_free > 0 and not out["evt_free"]) else 0
+        check(self.evt_idle <= 4, "a free eviction tracker has not been offered for 4 cycles")
         self.wait_history.append(list(self.waiting))
         if len(self.wait_history) > 4:
             self.wait_history.pop(0)
@@ -561,6 +591,18 @@ class TrackerModel:
     def take(self, ident, granted, part, hart, cycle):
         tracker = self.trk[ident]
         check(tracker.state == "free", f"take of tracker {ident}, which is {tracker.state}")
+        if self.is_evt(ident):
+            # An eviction tracker counts against no partition and needs no reservation
+            tracker.state = "reserved"
+            tracker.part = None
+            tracker.hart = hart
+            tracker.granted = False
+            tracker.taken_at = cycle
+            tracker.history = [f"{cycle}: taken by hart {hart} for an eviction"]
+            self.last_evt_take = cycle
+            self.last_evt_id = ident
+            self.add("evt_takes")
+            return
         free = self.free_count()
         if granted:
             check(self.owed[hart] > 0, f"granted resend from hart {hart}, which owes nothing")
@@ -588,7 +630,7 @@ class TrackerModel:
         self.add("refusals")
 
     def grant(self, hart, cycle, take_new, take_part, quota):
-        """A grant decision, seen inside the design, against the quotas of its own cycle"""
+        """A grant decision, seen inside the design, against the quotas of the previous cycle"""
         check(self.quota_en, "credit grant with quotas off")
         self.quota = list(quota)
         part = self.hart_part[hart]
@@ -653,7 +695,7 @@ class TrackerModel:
 
     # Starts
 
-    def start(self, rec, cycle):
+    def start(self, rec, cycle, direct=False):
         ident = rec["trk"]
         tracker = self.trk[ident]
         mode = rec["mode"]
@@ -665,6 +707,46 @@ class TrackerModel:
             return
         check(tracker.state in ("reserved", "pipe"), f"start of tracker {ident} in state {tracker.state}")
         first = tracker.state == "reserved"
+        check(self.is_evt(ident) == (rec["op"] in EVICTIONS),
+              f"{OP_NAMES.get(rec['op'], rec['op'])} started on tracker {ident}")
+        if self.is_evt(ident):
+            check(not rec["snp_valid"] and rec["src"] != P.SRC_MEM and not rec["alloc"] and not rec["vic_valid"]
+                  and not rec["wb"] and not rec["flush_wait"],
+                  f"eviction tracker {ident} plans a snoop, a memory access or a victim")
+        # A start completed at S4 frees its tracker at once while the Comp queue has room. A
+        # replayed one leaves its line with the release in the next cycle.
+        if direct:
+            check(mode == P.STM_DONE, f"tracker {ident} freed at S4 but did not complete there")
+        elif mode == P.STM_DONE:
+            check(self.direct_pending >= DONE_DEPTH,
+                  f"tracker {ident} completed at S4 kept its tracker with {self.direct_pending} Comps queued")
+            self.add("done_kept")
+        if direct:
+            lookup = tracker.lookup
+            check(lookup is not None and lookup["line"] == rec["line"], f"start of tracker {ident} without its lookup")
+            chain = self.chain.get(rec["line"], [])
+            if first:
+                check(not chain, f"tracker {ident} completed at S4 on a held line")
+            else:
+                check(chain and chain[0] == ident, f"tracker {ident} completed at S4 behind {chain[:1]}")
+                check(self.vic_hold.get(rec["line"]) is None, f"tracker {ident} completed at S4 on a victim line")
+            tracker.in_chain = not first
+            self.add(MODE_NAMES[mode])
+            self.add("direct")
+            tracker.op = {k: rec[k] for k in ("op", "hart", "txn", "line", "granted", "target", "part", "apart",
+                                             "mask")}
+            tracker.start = rec
+            tracker.state = "freeing"
+            tracker.line = rec["line"]
+            tracker.way = None
+            tracker.flow = None
+            tracker.wait = None
+            tracker.done_at = cycle
+            self.orphans.append((ident, dict(op=P.RSPO_COMP, hart=rec["hart"], txn=rec["txn"], grant=rec["grant"],
+                                             err=rec["err"]), None, True))
+            self.direct_pending += 1
+            tracker.history.append(f"{cycle}: freed at S4")
+            return
         tracker.op = {k: rec[k] for k in ("op", "hart", "txn", "line", "granted", "target", "part", "apart",
                                          "mask")}
         tracker.start = rec
@@ -753,10 +835,10 @@ class TrackerModel:
                             f"({tracker.flow.describe()})")
         # A Comp may still wait in the RSP out queue, and leaves before any later one
         if tracker.state == "done" and tracker.comp is not None:
-            self.orphans.append((ident, tracker.comp, None))
+            self.orphans.append((ident, tracker.comp, None, False))
         elif tracker.state == "active" and "comp" in tracker.flow.needs and \
                 tracker.flow.needs["comp"].sent is None:
-            self.orphans.append((ident, None, tracker.flow))
+            self.orphans.append((ident, None, tracker.flow, False))
         line = tracker.line
         if line is not None:
             chain = self.chain[line]
@@ -769,8 +851,9 @@ class TrackerModel:
             self._wake(line, cycle)
             self._wake_set(self.amap.set_of(line), cycle)
         check(tracker.vic_line is None, f"tracker {ident} released while holding its victim line")
-        self.count[tracker.part] -= 1
-        check(self.count[tracker.part] >= 0, f"partition {tracker.part} count below zero")
+        if not self.is_evt(ident):
+            self.count[tracker.part] -= 1
+            check(self.count[tracker.part] >= 0, f"partition {tracker.part} count below zero")
         tracker.state = "free"
         tracker.flow = None
         tracker.line = None
@@ -780,6 +863,31 @@ class TrackerModel:
         self.releases += 1
         self.add("releases")
         self._trim(cycle)
+
+    def direct_release(self, ident, cycle):
+        """The counts of a tracker freed at S4 come back the cycle after its start"""
+        tracker = self.trk[ident]
+        check(tracker.state == "freeing" and tracker.done_at == cycle - 1,
+              f"direct release of tracker {ident} in state {tracker.state}")
+        if not self.is_evt(ident):
+            self.count[tracker.part] -= 1
+            check(self.count[tracker.part] >= 0, f"partition {tracker.part} count below zero")
+        if tracker.in_chain:
+            # The waiters behind it wake, and it held no way, so no set waiter does
+            line = tracker.line
+            chain = self.chain[line]
+            check(chain[0] == ident, f"tracker {ident} released ahead of {chain[0]}")
+            chain.pop(0)
+            if not chain:
+                del self.chain[line]
+            self.released_line.append((cycle, ident, False))
+            self._wake(line, cycle)
+            tracker.in_chain = False
+        tracker.state = "free"
+        tracker.line = None
+        tracker.lookup = None
+        self.releases += 1
+        self.add("releases")
 
     def victim_release(self, ident, cycle):
         tracker = self.trk[ident]
@@ -876,16 +984,23 @@ class TrackerModel:
         ident = flit["trk"]
         tracker = self.trk[ident]
         if flit["op"] == P.RSPO_COMP:
-            for index, (orphan, comp, flow) in enumerate(self.orphans):
-                if orphan == ident:
-                    del self.orphans[index]
-                    if flow is not None:
-                        flow.take("comp", flit, cycle)
-                    else:
-                        for key, value in comp.items():
-                            check(flit[key] == value,
-                                  f"Comp of tracker {ident}: {key} = {flit[key]}, expected {value}")
-                    return
+            # A tracker freed twice can have two Comps queued on separate paths, told apart by
+            # their transaction
+            matches = [index for index, entry in enumerate(self.orphans) if entry[0] == ident]
+            exact = [index for index in matches if self.orphans[index][1] is None or
+                     (self.orphans[index][1]["hart"], self.orphans[index][1]["txn"]) == (flit["hart"], flit["txn"])]
+            if matches:
+                index = (exact or matches)[0]
+                orphan, comp, flow, direct = self.orphans.pop(index)
+                if direct:
+                    self.direct_pending -= 1
+                if flow is not None:
+                    flow.take("comp", flit, cycle)
+                else:
+                    for key, value in comp.items():
+                        check(flit[key] == value,
+                              f"Comp of tracker {ident}: {key} = {flit[key]}, expected {value}")
+                return
         if flit["op"] == P.RSPO_COMP and tracker.state == "done":
             comp = tracker.comp
             check(comp is not None, f"second Comp from tracker {ident}")
