@@ -6,6 +6,7 @@ module trk_holder (
     clk,
     rst_n,
     ig_take_i,
+    evt_take_i,
     mt_rsv_req_i,
     mt_rsv_part_i,
     pick_op_i,
@@ -32,6 +33,7 @@ module trk_holder (
 
   // Reservation by apl_ingress and the walk
   input wire ig_take_i;
+  input wire evt_take_i;
   input wire mt_rsv_req_i;
   input wire [PART_W-1:0] mt_rsv_part_i;
 
@@ -55,6 +57,8 @@ module trk_holder (
   // Tracker outputs
   wire trk_free;
   wire [TRK_W-1:0] trk_free_id;
+  wire evt_free;
+  wire [TRK_W-1:0] evt_free_id;
   wire trk_cam_hit_s2;
   wire [TRK_W-1:0] trk_cam_tail_s2;
   wire [NUM_WAYS-1:0] trk_cam_busy_s2;
@@ -98,8 +102,8 @@ module trk_holder (
   wire start_vic;
   wire [LINE_W-1:0] start_vic_line;
 
-  // Trackers out of the free pool, the offered one included. The full proof sets the limit above
-  // NUM_TRK, so every tracker is usable.
+  // Trackers of both classes out of the free pools, the offered ones included. The full proof sets
+  // the limit above NUM_TRK_ALL, so every tracker is usable.
   parameter integer IN_USE_MAX = 4;
   reg [TRK_W:0] in_use;
   wire room;
@@ -119,6 +123,9 @@ module trk_holder (
       .trk_free_o        (trk_free),
       .trk_free_id_o     (trk_free_id),
       .ig_take_i         (ig_take_i && trk_free && room),
+      .evt_free_o        (evt_free),
+      .evt_free_id_o     (evt_free_id),
+      .ig_evt_take_i     (evt_take_i && evt_free && room && !(ig_take_i && trk_free)),
       .mt_rsv_req_i      (mt_rsv_req_i && room),
       .mt_rsv_part_i     (mt_rsv_part_i),
       .tp_cam_valid_s1_i (look_valid),
@@ -143,6 +150,9 @@ module trk_holder (
     in_use = {(TRK_W + 1) {1'b0}};
     for (slot = 0; slot < NUM_TRK; slot = slot + 1) begin
       in_use = in_use + {{TRK_W{1'b0}}, !dut.u_alloc.al_free_q[slot]};
+    end
+    for (slot = 0; slot < NUM_EVT; slot = slot + 1) begin
+      in_use = in_use + {{TRK_W{1'b0}}, !dut.u_alloc.al_evt_free_q[slot]};
     end
   end
 
@@ -181,7 +191,7 @@ module trk_holder (
       (s4_valid_q && (s4_trk_q == new_trk_i));
 
   // A new request comes only with a tracker reserved for it and not yet started
-  assign new_take = s1_load && !op_take && new_valid_i && (new_trk_i < NUM_TRK) &&
+  assign new_take = s1_load && !op_take && new_valid_i && (new_trk_i < NUM_TRK_ALL) &&
       dut.trk_startable[new_trk_i] && !dut.u_cam.cm_req_valid_q[new_trk_i] && !in_pipe;
 
   always @(posedge clk or negedge rst_n) begin
@@ -227,16 +237,18 @@ module trk_holder (
     s4_tail_q <= s3_tail_q;
   end
 
-  // Start at S4: wait behind the CAM's tail on a hit, otherwise any outcome of the lookup
+  // Start at S4: wait behind the CAM's tail on a hit, otherwise any outcome of the lookup. An
+  // eviction tracker never allocates, so it never waits for its set or a buffer entry.
   assign start_valid = s4_valid_q;
+  wire start_evict = (s4_trk_q >= NUM_TRK);
 
   always @* begin
     if (s4_kind_q == KIND_DIRUPD) begin
       start_mode = STM_UPDATED;
     end else if (s4_hit_q) begin
       start_mode = STM_WAIT_LINE;
-    end else if (pick_mode_i == STM_WAIT_SET || pick_mode_i == STM_WAIT_WBB ||
-                 pick_mode_i == STM_DONE) begin
+    end else if (pick_mode_i == STM_DONE ||
+                 (!start_evict && (pick_mode_i == STM_WAIT_SET || pick_mode_i == STM_WAIT_WBB))) begin
       start_mode = pick_mode_i;
     end else begin
       start_mode = STM_ACTIVE;
@@ -244,14 +256,15 @@ module trk_holder (
   end
 
   // Keep only the plan fields that decide how long a tracker holds its line: the CompAck it
-  // waits for, the victim it evicts, and the way it takes
+  // waits for, the victim it evicts, and the way it takes. An eviction needs neither a CompAck
+  // nor a victim.
   always @* begin
     start = {START_W{1'b0}};
     start[STF_HIT_LSB] = start_free_i[STF_HIT_LSB];
-    start[STF_ALLOC_LSB] = start_free_i[STF_ALLOC_LSB];
+    start[STF_ALLOC_LSB] = start_free_i[STF_ALLOC_LSB] && !start_evict;
     start[STF_WAY_LSB+:WAY_W] = start_free_i[STF_WAY_LSB+:WAY_W];
-    start[STF_ACK_LSB] = start_free_i[STF_ACK_LSB];
-    start[STF_VIC_VALID_LSB] = start_free_i[STF_VIC_VALID_LSB];
+    start[STF_ACK_LSB] = start_free_i[STF_ACK_LSB] && !start_evict;
+    start[STF_VIC_VALID_LSB] = start_free_i[STF_VIC_VALID_LSB] && !start_evict;
     start[STF_VIC_LINE_LSB+:LINE_W] = start_free_i[STF_VIC_LINE_LSB+:LINE_W];
     start[STF_VIC_STATE_LSB+:HST_W] = start_free_i[STF_VIC_STATE_LSB+:HST_W];
     start[STF_TRK_LSB+:TRK_W] = s4_trk_q;
@@ -307,25 +320,33 @@ module trk_holder (
   localparam [STATE_W-1:0] ST_WAIT_LINE = 4'd3;
   localparam [STATE_W-1:0] ST_ACTIVE = 4'd7;
   localparam [STATE_W-1:0] ST_REL_SENT = 4'd10;
+  localparam [STATE_W-1:0] ST_FREEING = 4'd11;
 
-  // Collect the per-tracker state
-  wire [NUM_TRK*STATE_W-1:0] state;
-  wire [NUM_TRK-1:0] member = dut.u_cam.cm_req_valid_q;
-  wire [NUM_TRK-1:0] tail = dut.u_cam.cm_tail_q;
-  wire [NUM_TRK-1:0] vic_valid = dut.u_cam.cm_vic_valid_q;
-  wire [NUM_TRK-1:0] holder_vic = dut.u_cam.cm_holder_vic_q;
-  wire [NUM_TRK-1:0] gone_line = dut.u_cam.cm_gone_line_q;
-  wire [NUM_TRK*LINE_W-1:0] req_line = dut.u_cam.cm_req_line_q;
-  wire [NUM_TRK*LINE_W-1:0] vic_line = dut.u_cam.cm_vic_line_q;
-  wire [NUM_TRK*TRK_W-1:0] holder = dut.u_cam.cm_holder_q;
-  wire [NUM_TRK-1:0] holding;
-  wire [NUM_TRK-1:0] blocked;
+  // Collect the per-tracker state of both classes. Eviction trackers hold no victim.
+  wire [NUM_TRK_ALL*STATE_W-1:0] state;
+  wire [NUM_TRK_ALL-1:0] member = dut.u_cam.cm_req_valid_q;
+  wire [NUM_TRK_ALL-1:0] tail = dut.u_cam.cm_tail_q;
+  wire [NUM_TRK_ALL-1:0] vic_valid = {{NUM_EVT{1'b0}}, dut.u_cam.cm_vic_valid_q};
+  wire [NUM_TRK_ALL-1:0] holder_vic = dut.u_cam.cm_holder_vic_q;
+  wire [NUM_TRK_ALL-1:0] gone_line = dut.u_cam.cm_gone_line_q;
+  wire [NUM_TRK_ALL*LINE_W-1:0] req_line = dut.u_cam.cm_req_line_q;
+  wire [NUM_TRK_ALL*LINE_W-1:0] vic_line = {{(NUM_EVT * LINE_W) {1'b0}}, dut.u_cam.cm_vic_line_q};
+  wire [NUM_TRK_ALL*TRK_W-1:0] holder = dut.u_cam.cm_holder_q;
+  wire [NUM_TRK_ALL-1:0] holding;
+  wire [NUM_TRK_ALL-1:0] blocked;
+
+  // A tracker freed at S4 waits a cycle for its counts to come back. A replayed one stays in
+  // the CAM until then, a first start never enters it.
+  wire [NUM_TRK_ALL-1:0] direct = dut.trk_drel_valid_q ?
+      ({{(NUM_TRK_ALL - 1) {1'b0}}, 1'b1} << dut.trk_drel_id_q) : {NUM_TRK_ALL{1'b0}};
+  wire [NUM_TRK_ALL-1:0] direct_line = dut.trk_drel_line_q ? direct : {NUM_TRK_ALL{1'b0}};
 
   genvar index;
   generate
-    for (index = 0; index < NUM_TRK; index = index + 1) begin : g_state
+    for (index = 0; index < NUM_TRK_ALL; index = index + 1) begin : g_state
       assign state[index*STATE_W+:STATE_W] = dut.g_entry[index].u_entry.en_state_q;
-      assign holding[index] = state[index*STATE_W+:STATE_W] >= ST_ACTIVE;
+      assign holding[index] = state[index*STATE_W+:STATE_W] >= ST_ACTIVE &&
+          state[index*STATE_W+:STATE_W] != ST_FREEING;
       assign blocked[index] = state[index*STATE_W+:STATE_W] == ST_WAIT_LINE &&
           !holder_vic[index] && !gone_line[index];
     end
@@ -359,24 +380,24 @@ module trk_holder (
 
 
   // Order of arrival on the CAM, kept by the harness. Row t holds the trackers that were already
-  // in the CAM when t first started.
-  reg [NUM_TRK*NUM_TRK-1:0] before_q;
-  wire first_start = start_valid && start_mode != STM_UPDATED && !member[s4_trk_q];
-  wire [NUM_TRK-1:0] released = dut.trk_rel_valid ? ({{(NUM_TRK - 1) {1'b0}}, 1'b1} << dut.trk_rel_id) :
-      {NUM_TRK{1'b0}};
+  // in the CAM when t first started. A start freed at S4 never enters the CAM.
+  reg [NUM_TRK_ALL*NUM_TRK_ALL-1:0] before_q;
+  wire first_start = start_valid && start_mode != STM_UPDATED && !member[s4_trk_q] && !dut.trk_done_direct;
+  wire [NUM_TRK_ALL-1:0] released = (dut.trk_rel_valid ?
+      ({{(NUM_TRK_ALL - 1) {1'b0}}, 1'b1} << dut.trk_rel_id) : {NUM_TRK_ALL{1'b0}}) | direct_line;
 
   integer row;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      before_q <= {(NUM_TRK * NUM_TRK) {1'b0}};
+      before_q <= {(NUM_TRK_ALL * NUM_TRK_ALL) {1'b0}};
     end else begin
-      for (row = 0; row < NUM_TRK; row = row + 1) begin
+      for (row = 0; row < NUM_TRK_ALL; row = row + 1) begin
         if (released[row]) begin
-          before_q[row*NUM_TRK+:NUM_TRK] <= {NUM_TRK{1'b0}};
+          before_q[row*NUM_TRK_ALL+:NUM_TRK_ALL] <= {NUM_TRK_ALL{1'b0}};
         end else if (first_start && s4_trk_q == row) begin
-          before_q[row*NUM_TRK+:NUM_TRK] <= member & ~released;
+          before_q[row*NUM_TRK_ALL+:NUM_TRK_ALL] <= member & ~released;
         end else begin
-          before_q[row*NUM_TRK+:NUM_TRK] <= before_q[row*NUM_TRK+:NUM_TRK] & ~released;
+          before_q[row*NUM_TRK_ALL+:NUM_TRK_ALL] <= before_q[row*NUM_TRK_ALL+:NUM_TRK_ALL] & ~released;
         end
       end
     end
@@ -415,33 +436,36 @@ module trk_holder (
     inv_stage = 1'b1;
     inv_look = 1'b1;
 
-    for (one = 0; one < NUM_TRK; one = one + 1) begin
+    for (one = 0; one < NUM_TRK_ALL; one = one + 1) begin
       // CAM entries follow the tracker states
-      if (state[one*STATE_W+:STATE_W] > ST_REL_SENT) inv_state = 1'b0;
-      if (member[one] != (state[one*STATE_W+:STATE_W] >= ST_PIPE)) inv_state = 1'b0;
+      if (state[one*STATE_W+:STATE_W] > ST_FREEING) inv_state = 1'b0;
+      if (direct[one] != (state[one*STATE_W+:STATE_W] == ST_FREEING)) inv_state = 1'b0;
+      if (member[one] != (direct[one] ? direct_line[one] : state[one*STATE_W+:STATE_W] >= ST_PIPE)) begin
+        inv_state = 1'b0;
+      end
       if (vic_valid[one] && !holding[one]) inv_state = 1'b0;
       if (tail[one] && !member[one]) inv_state = 1'b0;
 
 
       // Arrival order is a strict order on the trackers in the CAM, and a waiter arrived later
-      for (two = 0; two < NUM_TRK; two = two + 1) begin
-        if (before_q[one*NUM_TRK+two] && (!member[one] || !member[two] || one == two ||
-            before_q[two*NUM_TRK+one])) begin
+      for (two = 0; two < NUM_TRK_ALL; two = two + 1) begin
+        if (before_q[one*NUM_TRK_ALL+two] && (!member[one] || !member[two] || one == two ||
+            before_q[two*NUM_TRK_ALL+one])) begin
           inv_before = 1'b0;
         end
-        for (later = 0; later < NUM_TRK; later = later + 1) begin
-          if (before_q[one*NUM_TRK+two] && before_q[two*NUM_TRK+later] &&
-              !before_q[one*NUM_TRK+later]) begin
+        for (later = 0; later < NUM_TRK_ALL; later = later + 1) begin
+          if (before_q[one*NUM_TRK_ALL+two] && before_q[two*NUM_TRK_ALL+later] &&
+              !before_q[one*NUM_TRK_ALL+later]) begin
             inv_before = 1'b0;
           end
         end
       end
-      if (blocked[one] && !before_q[one*NUM_TRK+holder[one*TRK_W+:TRK_W]]) inv_before = 1'b0;
+      if (blocked[one] && !before_q[one*NUM_TRK_ALL+holder[one*TRK_W+:TRK_W]]) inv_before = 1'b0;
 
       // Every line in the CAM has one tail
       if (member[one]) begin
         found = 1'b0;
-        for (two = 0; two < NUM_TRK; two = two + 1) begin
+        for (two = 0; two < NUM_TRK_ALL; two = two + 1) begin
           if (member[two] && tail[two] &&
               req_line[two*LINE_W+:LINE_W] == req_line[one*LINE_W+:LINE_W]) begin
             found = 1'b1;
@@ -459,7 +483,7 @@ module trk_holder (
         end
       end
 
-      for (two = 0; two < NUM_TRK; two = two + 1) begin
+      for (two = 0; two < NUM_TRK_ALL; two = two + 1) begin
         if (one != two) begin
           if (member[one] && member[two] &&
               req_line[one*LINE_W+:LINE_W] == req_line[two*LINE_W+:LINE_W]) begin
@@ -500,6 +524,10 @@ module trk_holder (
     if (rel_cand_valid && rel_out_valid && rel_cand_trk == rel_out_trk) inv_issue = 1'b0;
     if (rel_fast_valid && rel_cand_valid && rel_fast_trk == rel_cand_trk) inv_issue = 1'b0;
     if (rel_fast_valid && rel_out_valid && rel_fast_trk == rel_out_trk) inv_issue = 1'b0;
+    if ((rel_cand_valid && direct[rel_cand_trk]) || (rel_out_valid && direct[rel_out_trk]) ||
+        (rel_fast_valid && direct[rel_fast_trk])) begin
+      inv_issue = 1'b0;
+    end
 
     // The CAM answer at S2 belongs to the S2 operation
     if (dut.u_cam.cm_valid_s2_q != (s2_valid_q && s2_kind_q != KIND_DIRUPD)) inv_stage = 1'b0;
@@ -537,7 +565,8 @@ module trk_holder (
           look_tail = stage_tail[stage*TRK_W+:TRK_W];
           if (stage == 1) begin
             look_vic = dut.u_cam.cm_tail_vic_s2_q;
-            look_gone = dut.u_cam.cm_rel_d_q && dut.u_cam.cm_rel_id_d_q == look_tail;
+            look_gone = (dut.u_cam.cm_rel_d_q && dut.u_cam.cm_rel_id_d_q == look_tail) ||
+                (dut.u_cam.cm_drel_d_q && dut.u_cam.cm_drel_id_d_q == look_tail);
           end else begin
             look_vic = holder_vic[trk_a];
             look_gone = gone_line[trk_a];
@@ -546,7 +575,7 @@ module trk_holder (
           if (stage_kind[stage*KIND_W+:KIND_W] == KIND_REPLAY && look_hit && !look_vic) begin
             inv_look = 1'b0;
           end
-          for (two = 0; two < NUM_TRK; two = two + 1) begin
+          for (two = 0; two < NUM_TRK_ALL; two = two + 1) begin
             if (!look_hit && vic_valid[two] && vic_line[two*LINE_W+:LINE_W] == line_a) begin
               inv_look = 1'b0;
             end
@@ -610,6 +639,8 @@ module trk_holder (
       c_wait_line : cover (start_valid && start_mode == STM_WAIT_LINE);
       c_replay_holds : cover (start_valid && s4_kind_q == KIND_REPLAY && start_mode == STM_ACTIVE);
       c_fast_release : cover (dut.trk_fast_pick);
+      c_direct_release : cover (dut.trk_drel_valid_q);
+      c_evict_waits : cover (start_valid && start_evict && start_mode == STM_WAIT_LINE);
     end
   end
 

@@ -21,10 +21,10 @@ module trk_lines #(
   localparam integer SLICE_W = $clog2(NUM_SLICES);
   localparam integer SET_W = $clog2(SETS);
 
-  // Holding trackers and CAM entries
-  input wire [NUM_TRK-1:0] hold_i;
-  input wire [NUM_TRK-1:0] req_valid_i;
-  input wire [NUM_TRK*LINE_W-1:0] req_line_i;
+  // Holding trackers and CAM entries, of both classes. Only request trackers hold victims.
+  input wire [NUM_TRK_ALL-1:0] hold_i;
+  input wire [NUM_TRK_ALL-1:0] req_valid_i;
+  input wire [NUM_TRK_ALL*LINE_W-1:0] req_line_i;
   input wire [NUM_TRK-1:0] vic_valid_i;
   input wire [NUM_TRK*LINE_W-1:0] vic_line_i;
 
@@ -43,14 +43,14 @@ module trk_lines #(
     if (start_vic_i) begin
       if (start_vic_line_i[SLICE_W+:SET_W] != start_line_i[SLICE_W+:SET_W]) vic_clash_o = 1'b1;
       if (start_vic_line_i == start_line_i) vic_clash_o = 1'b1;
-      for (other = 0; other < NUM_TRK; other = other + 1) begin
+      for (other = 0; other < NUM_TRK_ALL; other = other + 1) begin
         // A holding tracker's line is not resident or sits in a busy way
         if (hold_i[other] && req_valid_i[other] &&
             req_line_i[other*LINE_W+:LINE_W] == start_vic_line_i) begin
           vic_clash_o = 1'b1;
         end
         // A victim's way was written with the new line, so it is not resident any more
-        if (vic_valid_i[other] && vic_line_i[other*LINE_W+:LINE_W] == start_vic_line_i) begin
+        if (other < NUM_TRK && vic_valid_i[other] && vic_line_i[other*LINE_W+:LINE_W] == start_vic_line_i) begin
           vic_clash_o = 1'b1;
         end
       end
@@ -62,14 +62,14 @@ module trk_lines #(
   integer second;
   always @* begin
     two_hold_o = 1'b0;
-    for (first = 0; first < NUM_TRK; first = first + 1) begin
-      for (second = 0; second < NUM_TRK; second = second + 1) begin
+    for (first = 0; first < NUM_TRK_ALL; first = first + 1) begin
+      for (second = 0; second < NUM_TRK_ALL; second = second + 1) begin
         if (first != second && hold_i[first] && req_valid_i[first]) begin
           if (hold_i[second] && req_valid_i[second] &&
               req_line_i[first*LINE_W+:LINE_W] == req_line_i[second*LINE_W+:LINE_W]) begin
             two_hold_o = 1'b1;
           end
-          if (vic_valid_i[second] &&
+          if (second < NUM_TRK && vic_valid_i[second] &&
               req_line_i[first*LINE_W+:LINE_W] == vic_line_i[second*LINE_W+:LINE_W]) begin
             two_hold_o = 1'b1;
           end

@@ -7,6 +7,7 @@ module trk_victim (
     clk,
     rst_n,
     ig_take_i,
+    ig_evt_take_i,
     ig_req_valid_i,
     ig_req_i,
     mem_wbb_look_hit_s2_i,
@@ -40,6 +41,7 @@ module trk_victim (
 
   // Reservation and new requests of apl_ingress
   input wire ig_take_i;
+  input wire ig_evt_take_i;
   input wire ig_req_valid_i;
   input wire [OP_W-1:0] ig_req_i;
 
@@ -55,6 +57,8 @@ module trk_victim (
   // Tracker and tag pipeline links
   wire trk_free;
   wire [TRK_W-1:0] trk_free_id;
+  wire evt_free;
+  wire [TRK_W-1:0] evt_free_id;
   wire tp_cam_valid_s1;
   wire [LINE_W-1:0] tp_cam_line_s1;
   wire [TRK_W-1:0] tp_cam_trk_s1;
@@ -77,6 +81,9 @@ module trk_victim (
       .trk_free_o        (trk_free),
       .trk_free_id_o     (trk_free_id),
       .ig_take_i         (ig_take_i && trk_free),
+      .evt_free_o        (evt_free),
+      .evt_free_id_o     (evt_free_id),
+      .ig_evt_take_i     (ig_evt_take_i && evt_free && !(ig_take_i && trk_free)),
       .mt_rsv_req_i      (1'b0),
       .mt_rsv_part_i     ({PART_W{1'b0}}),
       .tp_cam_valid_s1_i (tp_cam_valid_s1),
@@ -184,20 +191,25 @@ module trk_victim (
     end
   endfunction
 
-  // Trackers reserved by apl_ingress whose request is not sent yet
-  reg [NUM_TRK-1:0] reserved_q;
+  // Trackers of both classes reserved by apl_ingress whose request is not sent yet
+  reg [NUM_TRK_ALL-1:0] reserved_q;
   wire [TRK_W-1:0] req_trk = ig_req_i[OPF_TRK_LSB+:TRK_W];
+  wire [REQ_OP_W-1:0] req_op = ig_req_i[OPF_OP_LSB+:REQ_OP_W];
   wire req_sent = ig_req_valid_i && tp_req_ready;
+  wire evt_take = ig_evt_take_i && evt_free && !(ig_take_i && trk_free);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reserved_q <= {NUM_TRK{1'b0}};
+      reserved_q <= {NUM_TRK_ALL{1'b0}};
     end else begin
       if (req_sent) begin
         reserved_q[req_trk] <= 1'b0;
       end
       if (ig_take_i && trk_free) begin
         reserved_q[trk_free_id] <= 1'b1;
+      end
+      if (evt_take) begin
+        reserved_q[evt_free_id] <= 1'b1;
       end
     end
   end
@@ -220,7 +232,8 @@ module trk_victim (
       if (ig_req_valid_i) begin
         assume (ig_req_i[OPF_KIND_LSB+:OPK_W] == OPK_NEW);
         assume (ig_req_i[OPF_OP_LSB+:REQ_OP_W] <= REQ_MASK_UPDATE);
-        assume (req_trk < NUM_TRK && reserved_q[req_trk]);
+        assume (req_trk < NUM_TRK_ALL && reserved_q[req_trk]);
+        assume ((req_trk >= NUM_TRK) == (req_op == REQ_EVICT_CLEAN || req_op == REQ_WRITE_BACK));
         assume (in_slice(ig_req_i[OPF_LINE_LSB+:LINE_W]));
         assume (ig_req_i[OPF_WAY_LSB+:WAY_W] == {WAY_W{1'b0}});
         assume (ig_req_i[OPF_DSTATE_LSB+:HST_W] == HST_I);
