@@ -23,7 +23,7 @@ Two features are specific to this cache:
   has a 16-bit way mask in each slice, set by a message from the hart. Hits
   may use any way, but a fill allocates only within the mask of the hart it is
   made for. Each partition may hold at most its quota of a slice's 48
-  trackers, so one stream cannot starve the others.
+  request trackers, so one stream cannot starve the others.
 * Stash. A hart can push a full line to another hart. The home invalidates
   every private copy, writes the line dirty into the target hart's ways and
   offers it to the target's private cache, which may accept or decline.
@@ -78,8 +78,10 @@ The following sizes are fixed.
      - 32, 5 bits
    * - Partitions
      - 8 (partition number 3 bits)
-   * - Trackers per slice
+   * - Request trackers per slice
      - 48
+   * - Eviction trackers per slice
+     - 16
    * - Writeback buffer entries per slice
      - 16
    * - Requester transaction ID
@@ -251,7 +253,7 @@ and bits ``[s*W +: W]`` of a port of width ``NUM_SLICES*W``.
    * - ``m_axi_arid``
      - out
      - ``NUM_SLICES`` x 6
-     - AXI read address ID, the tracker (0 to 47)
+     - AXI read address ID, the request tracker (0 to 47)
    * - ``m_axi_araddr``
      - out
      - ``NUM_SLICES`` x 48
@@ -877,9 +879,9 @@ transactions at that slice. The slice copies ``txn`` into every response.
      - Upgrade of a copy held in S. Comp with grant E or M while the hart is
        listed, otherwise served as ReadUnique. Then CompAck
    * - WriteBack
-     - hart, txn, line, granted
+     - hart, txn, line
      - Eviction of a dirty line. DataPull and WriteData, then Comp. A stale
-       WriteBack gets Comp alone
+       WriteBack gets Comp alone. Never refused
    * - EvictClean
      - hart, txn, line
      - Eviction of a clean line. Comp. Never refused
@@ -1429,27 +1431,58 @@ exactly only when no other transaction holds a line of that set.
 Trackers, retry and credit grants
 ---------------------------------
 
-Each slice has 48 trackers. Every request takes one at decode and gives it
-back when its transaction ends, except a MaskUpdate and a request answered
-with an error at decode. A request that finds its line held by a transaction
-waits behind it, and requests for one line are served in the order in which
-they were decoded.
+Each slice has 48 request trackers and 16 eviction trackers. An EvictClean or
+a WriteBack takes an eviction tracker at decode and never a request tracker.
+Every other request takes a request tracker at decode, except a MaskUpdate and
+a request answered with an error at decode, which take none. A tracker is
+given back when its transaction ends. Trackers of both classes are looked up
+by line together, so a request that finds its line held by a transaction of
+either class waits behind it, and requests for one line are served in the
+order in which they were decoded, whatever their class. An eviction tracker
+never reads memory, chooses a victim or sends a snoop.
 
-Each partition may hold at most its quota of a slice's trackers (register
-``QUOTA_p``). The count of a partition at a slice is the number of trackers
-held by its requests plus the trackers reserved for its credit grants. A
-request is *refusable* unless it is an EvictClean, a MaskUpdate, a granted
-resend or a request answered with an error at decode. Decode of the request at
-the head of the REQ buffer works as follows:
+The ``trk`` field of a message names a tracker of either class by its index.
+
+.. list-table:: Tracker indices
+   :header-rows: 1
+   :widths: 24 12 16 48
+
+   * - Class
+     - Count
+     - ``trk``
+     - Named by
+   * - Request trackers
+     - 48
+     - 0 to 47
+     - Snoops and their answers, CompData and CompAck, the Comp of a
+       CleanUnique, StashOffer and its answer, the DataPull and WriteData of
+       a Stash, and ``m_axi_arid``
+   * - Eviction trackers
+     - 16
+     - 48 to 63
+     - The DataPull of a WriteBack and the WriteData that answers it
+
+Each partition may hold at most its quota of a slice's request trackers
+(register ``QUOTA_p``). The count of a partition at a slice is the number of
+request trackers held by its requests plus the request trackers reserved for
+its credit grants. Eviction trackers are never counted against a partition. A
+request is *refusable* unless it is an EvictClean, a WriteBack, a MaskUpdate,
+a granted resend or a request answered with an error at decode. Decode of the
+request at the head of the REQ buffer works as follows:
 
 #. A refusable request whose partition is at or above its quota is answered
    with RetryAck and dropped, whether or not a tracker is free. This needs no
    free tracker, so other partitions' requests behind it keep moving.
-#. A granted resend takes the tracker reserved for its grant.
-#. Any other request waits at the head until a tracker is free for it and
-   takes it. While it waits, the REQ buffer is not drained and no further
-   REQ credit is earned, but credits already owed are still returned at one
-   a cycle.
+#. A granted resend takes the request tracker reserved for its grant.
+#. An EvictClean or WriteBack waits at the head until an eviction tracker is
+   free and takes it. It does not wait for a request tracker, so it is decoded
+   also while every request tracker is held or reserved.
+#. Any other request waits at the head until a request tracker is free and not
+   reserved for a grant, and takes it.
+
+While the head request waits for a tracker of its class, the REQ buffer is not
+drained, also when trackers of the other class are free, and no further REQ
+credit is earned, but credits already owed are still returned at one a cycle.
 
 The REQ credit of a decoded request is returned in the cycle after its decode
 when no earlier REQ credit is still owed. Otherwise it follows the owed
@@ -1460,26 +1493,41 @@ returned at most 16 cycles after its decode.
 
 The partition is checked in every cycle in which the head request waits, so
 its decode cycle is the cycle of its RetryAck decision or of its tracker
-take. EvictClean may raise a partition's count above its quota. A tracker is
-held from its decode until its release. The release comes after the last
-inbound message that the transaction waits for (its CompAck, its second
-WriteData beat, its last snoop answer or the write response that a clean
-waits for). It comes no later than 32 cycles after the last message of the
-transaction at the slice ports in either direction, counting the snoops and
-answers of its victim and its AXI traffic. With ``QUOTA_EN`` = 0 nothing is
-refused and no CreditGrant is ever sent.
+take. A tracker is held from its decode until its release. The release comes
+after the last inbound message that the transaction waits for (its CompAck,
+its second WriteData beat, its last snoop answer or the write response that a
+clean waits for). It comes no later than 32 cycles after the last message of
+the transaction at the slice ports in either direction, counting the snoops
+and answers of its victim and its AXI traffic.
+
+A transaction that completes when the slice decides it (an EvictClean, a
+stale WriteBack, a WriteBack served as an EvictClean, or a clean of a line
+with nothing to snoop or write and no write to wait for) releases its tracker,
+of either class, in the cycle of that decision, before its Comp leaves the
+slice. A WriteBack from the listed owner releases its eviction tracker once
+both WriteData beats are written into the data array, before its Comp leaves
+the slice. A WriteBack whose WriteData is slow therefore holds its eviction
+tracker, and the line, until the second beat arrives, while requests for
+other lines go on.
+
+With ``QUOTA_EN`` = 0 nothing is refused and no CreditGrant is ever sent.
 
 The slice counts the refused requests that each hart owes it. A request stays
 owed from its RetryAck until its granted resend is decoded. When a partition
 has harts with refused requests not yet granted, its count is below its quota,
-and a tracker is free, the slice reserves the tracker and sends a CreditGrant
-to one of those harts. It picks the harts of one partition in round-robin
-order of hart ID, starting after the hart it granted last in that partition
-(hart 0 first after reset), and each grant answers one refused request. The
-order between partitions is free. At most 47 trackers of a slice are reserved
-for grants whose resends have not been decoded, over all partitions, so one
-tracker is always left for the request at the head of the REQ buffer, which
-may be blocking the resends behind it.
+and a request tracker is free, the slice reserves that tracker and sends a
+CreditGrant to one of those harts. It picks the harts of one partition in
+round-robin order of hart ID, starting after the hart it granted last in that
+partition (hart 0 first after reset), and each grant answers one refused
+request. The order between partitions is free. At most 47 request trackers of
+a slice are reserved for grants whose resends have not been decoded, over all
+partitions, so one request tracker is always left for the request at the head
+of the REQ buffer, which may be blocking the resends behind it. Eviction
+trackers are never reserved.
+
+A hart that owes the slice a refused request may still send it EvictClean and
+WriteBack requests. They are decoded and answered as usual, are never counted
+as owed and change neither the hart's owed count nor the order of grants.
 
 A MaskUpdate from a hart that owes the slice a refused request is refused with
 RetryAck and is not counted as owed. It earns no CreditGrant. The hart resends
@@ -1627,19 +1675,21 @@ is served first. When the walk is first, the walk writes the data to memory.
 The memory write, or SnpMakeInvalid in place of SnpInvalid, shows which was
 served first.
 
-Each of the walk's operations holds one of the slice's trackers, and its
-tracker counts against the line's allocating partition. A walk operation is
-never refused and never gets a RetryAck. Like an EvictClean it may raise its
-partition's count above the quota, and while it holds the tracker that
-partition's requests are refused earlier. The walk takes only a tracker that
-is free and not reserved for a credit grant, and it waits for a writeback
-buffer entry as a request does.
+Each of the walk's operations holds one of the slice's request trackers, and
+its tracker counts against the line's allocating partition. A walk operation
+is never refused and never gets a RetryAck. It may raise its partition's count
+above the quota, and while it holds the tracker that partition's requests are
+refused earlier. The walk takes only a request tracker that is free and not
+reserved for a credit grant, and it waits for a writeback buffer entry as a
+request does. A walk operation on a line held by an eviction tracker waits
+behind it, and an EvictClean or WriteBack decoded after the walk operation
+waits behind the walk operation.
 
-The walk and requests share the tag pipeline and the trackers, and neither can
-starve the other. In the tag pipeline the walk gives way to other operations
-at most 15 times in a row. For trackers the walk leaves the last free tracker
-to the request at the head of the REQ buffer unless the walk has waited 15
-cycles for one, and it holds at most 8 trackers.
+The walk and requests share the tag pipeline and the request trackers, and
+neither can starve the other. In the tag pipeline the walk gives way to other
+operations at most 15 times in a row. For trackers the walk leaves the last
+free request tracker to the request at the head of the REQ buffer unless the
+walk has waited 15 cycles for one, and it holds at most 8 trackers.
 
 Second start and reset
 ----------------------
@@ -1692,10 +1742,12 @@ rules, because the slice relies on them.
   no room for the line. After StashAccept it installs the line in S.
 * Refusal. After a RetryAck for a request other than MaskUpdate, a hart sends
   that slice no refusable request and no MaskUpdate until it has resent every
-  refused request there. On each CreditGrant it resends its oldest refused
-  request to that slice, unchanged except that ``granted`` is set and
-  ``txn`` may be new. Every refused request is resent, and a hart sets
-  ``granted`` only on a resend that answers a CreditGrant.
+  refused request there. It may send EvictClean and WriteBack to that slice
+  meanwhile, for lines on which it has no transaction outstanding. On each
+  CreditGrant it resends its oldest refused request to that slice, unchanged
+  except that ``granted`` is set and ``txn`` may be new. Every refused request
+  is resent, and a hart sets ``granted`` only on a resend that answers a
+  CreditGrant. It never sets ``granted`` on an EvictClean or WriteBack.
 * Mask updates. A hart sends its MaskUpdate to every slice and sends that
   slice nothing else until the MaskUpdate's Comp or RetryAck arrives. After a
   RetryAck it resends the MaskUpdate once it has resent every refused request
@@ -1741,9 +1793,12 @@ Ordering and conflicts
 
 The slice serializes requests for one line in their decode order, which is
 their arrival order at the REQ port, a refused request counting at its
-granted resend. A request waits until the transaction ahead of it on the line
-has released its tracker, so its first snoop, DataPull, response or AXI read
-comes after the last inbound message that the one ahead waits for (see
+granted resend. This holds across both tracker classes, so an EvictClean or
+WriteBack on an eviction tracker is ordered with requests, snoops, stashes and
+walk operations on its line exactly as a request on a request tracker would
+be, and every row below that names a WriteBack or EvictClean applies to it. A
+request waits until the transaction ahead of it on the line has released its
+tracker, so its first snoop, DataPull, response or AXI read comes after the last inbound message that the one ahead waits for (see
 `Trackers, retry and credit grants`_). Requests for different lines
 are served independently, and their order is free. The table gives the
 outcome wherever two requests, or a request and a snoop, meet on one line,
@@ -1831,18 +1886,35 @@ set, tracker or buffer.
    * - Every allowed way of a set busy
      - The miss waits without a response and goes on after a line of its set
        is released. Hits in that set and requests for other lines go on.
-   * - No tracker free
+   * - No tracker of the class that the head request needs is free
      - The REQ buffer stops draining and earns no further REQ credits, while
-       credits already owed still go out at one a cycle. Requests are
+       credits already owed still go out at one a cycle. Requests behind the
+       head wait with it, also those that need the other class. Requests are
        later served in arrival order. Snoop answers, CompAcks and data keep
        flowing.
+   * - EvictClean or WriteBack at the head while every request tracker is
+       held or reserved
+     - Decoded as soon as an eviction tracker is free and answered without
+       waiting for a request tracker.
+   * - Every eviction tracker held by a WriteBack waiting for its WriteData
+     - Requests that need a request tracker are still decoded and served. An
+       EvictClean or WriteBack that reaches the head waits until one of those
+       WriteBacks releases its tracker, and the REQ buffer stops behind it.
+   * - EvictClean or WriteBack from a hart that owes a refused request
+     - Decoded and answered as from any hart. The owed request, its grant
+       and its resend are unchanged, and the resend is served after the
+       eviction if it arrives later.
+   * - A walk operation and an EvictClean or WriteBack on one line
+     - Served in decode order, the walk operation counting as decoded when
+       the walk issues it. A WriteBack served second after a clean or flush
+       that snooped its hart is stale and gets Comp alone.
    * - Partition at its quota
      - RetryAck at decode, later a CreditGrant, then the granted resend,
        which is never refused.
    * - Grants and a blocked head request
-     - At most 47 trackers are reserved for grants, so the request at the
-       head of the REQ buffer always gets a tracker once one is released,
-       and the resends behind it follow.
+     - At most 47 request trackers are reserved for grants, so the request
+       at the head of the REQ buffer always gets a request tracker once one
+       is released, and the resends behind it follow.
    * - A miss of a line whose earlier eviction is still in the writeback
        buffer or waiting for its write response
      - Either it is filled from the writeback buffer with no AXI read, or its
@@ -1889,8 +1961,9 @@ Decisions) had to settle the rules below. Each of them holds at the ports.
   producer's snoop answer and its WriteData can be in flight together.
 * MakeInvalid discards dirty data. Once every holder has answered, the line's
   value is the one in memory.
-* EvictClean is never refused for quota, but it takes a tracker at decode like
-  any request and waits at the head of the REQ buffer while none is free.
+* EvictClean and WriteBack are never refused and are never counted against a
+  quota. Each takes an eviction tracker at decode and waits at the head of
+  the REQ buffer only while no eviction tracker is free.
 * A CreditGrant can reach the hart before the RetryAck of the request that it
   answers. The hart keeps the grant and makes the granted resend once it has
   the RetryAck.
@@ -1900,8 +1973,8 @@ Memory port
 
 Each slice has its own AXI4 master. Every burst is one line: two beats of 32
 bytes, INCR, line aligned, beat 0 first, with all write strobes set. ARID is
-the tracker, so a slice has at most one read outstanding per ARID, and AWID is
-the writeback buffer entry.
+the request tracker, so a slice has at most one read outstanding per ARID,
+and AWID is the writeback buffer entry.
 
 The slice reads memory only for a miss of ReadShared, ReadUnique or
 CleanUnique whose line it cannot take from the writeback buffer. A written
@@ -2255,8 +2328,8 @@ word, so a write with ``PSTRB`` all zero does nothing.
      - ``CONFIG0``
      - RO
      - build
-     - [7:0] ``NUM_SLICES``, [15:8] ways (16), [23:16] trackers per slice
-       (48), [31:24] writeback buffer entries per slice (16)
+     - [7:0] ``NUM_SLICES``, [15:8] ways (16), [23:16] request trackers per
+       slice (48), [31:24] writeback buffer entries per slice (16)
    * - 0x000C
      - ``CONFIG1``
      - RO
@@ -2276,8 +2349,8 @@ word, so a write with ``PSTRB`` all zero does nothing.
      - ``QUOTA_p``
      - RW
      - 0x00000030
-     - [5:0] trackers that partition p may hold in each slice, 1 to 48,
-       [31:6] reserved
+     - [5:0] request trackers that partition p may hold in each slice, 1 to
+       48, [31:6] reserved
    * - 0x0300
      - ``IRQ_STATUS``
      - RO
@@ -2432,9 +2505,10 @@ and ``8n + 2j + 1``. Change a hart's partition only while it has no request
 outstanding or owed at any slice. The outcome of a change at any other time is
 not specified, and the testbench never makes one.
 
-``QUOTA_p``. The same quota applies in every slice and counts the trackers
-reserved for the partition's credit grants. The merged write value is checked
-as a 32-bit unsigned number. A value of 0 or above 48, including any value
+``QUOTA_p``. The same quota applies in every slice. It counts request
+trackers, including those reserved for the partition's credit grants, and
+never eviction trackers. The merged write value is checked as a 32-bit
+unsigned number. A value of 0 or above 48, including any value
 with a reserved bit set, is refused with ``PSLVERR`` and the register keeps
 its old value. Lowering a quota below a partition's count takes no tracker
 away, and the partition's requests are refused until its count falls below
