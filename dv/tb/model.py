@@ -17,6 +17,9 @@ READS = (flits.RD_SHARED, flits.RD_UNIQUE, flits.CLEAN_UNIQUE)
 CLEANS = (flits.CLEAN_SHARED, flits.CLEAN_INVALID, flits.MAKE_INVALID)
 DEFINED_OPS = set(OP)
 
+# Requests on eviction trackers, never refused and never counted against a quota
+EVICTIONS = (flits.EVICT_CLEAN, flits.WRITE_BACK)
+
 # Cycles that a credit grant may wait at the RSP out port before it is seen
 GRANT_SLACK = 64
 
@@ -615,7 +618,7 @@ class HomeModel:
                 self._evict_hart_first(rec, op, upto_trk)
             if self._start_silent(op):
                 continue
-            if op.op not in (flits.EVICT_CLEAN,) and not op.granted and self.quota_en:
+            if op.op not in EVICTIONS and not op.granted and self.quota_en:
                 op.status = PRESUMED_REFUSED
                 op.note("presumed refused: a later operation on the line acted first")
             else:
@@ -1725,6 +1728,8 @@ class HomeModel:
                 continue
             if other.op == flits.MASK_UPDATE or other.op not in DEFINED_OPS or other.status == REFUSED:
                 continue
+            if other.op in EVICTIONS:
+                continue
             if other.status == DONE and other.last_msg is not None and other.last_msg + 36 < decode:
                 continue
             if other.op == flits.STASH and not self.stash_en:
@@ -1757,7 +1762,7 @@ class HomeModel:
     def _check_served_quota(self, txn):
         if not self.quota_en or txn.decode is None or txn.part is None or txn.granted:
             return
-        if txn.op in (flits.EVICT_CLEAN, flits.MASK_UPDATE) or txn.op not in DEFINED_OPS:
+        if txn.op in EVICTIONS or txn.op == flits.MASK_UPDATE or txn.op not in DEFINED_OPS:
             return
         surely, _ = self._partition_counts(txn)
         low, high = self._quota_range(txn.part, txn.decode)
@@ -1784,7 +1789,7 @@ class HomeModel:
     @staticmethod
     def _refusable_unanswered(txn, hart):
         return txn.hart == hart and txn.status == QUEUED and not txn.granted and txn.op in DEFINED_OPS and \
-            txn.op not in (flits.EVICT_CLEAN, flits.MASK_UPDATE)
+            txn.op not in EVICTIONS and txn.op != flits.MASK_UPDATE
 
     def _retry(self, txn, msg):
         state = self.slices[txn.slice]
@@ -1801,7 +1806,7 @@ class HomeModel:
             return
         if not self.quota_en:
             self.error("RetryAck with quotas left out", txn)
-        if txn.op == flits.EVICT_CLEAN or txn.granted or txn.op not in DEFINED_OPS:
+        if txn.op in EVICTIONS or txn.granted or txn.op not in DEFINED_OPS:
             self.error(f"RetryAck for a request that is never refused: {txn.describe()}", txn)
         if txn.status not in (QUEUED, PRESUMED_REFUSED):
             self.error(f"RetryAck for a request that was already served ({txn.status})", txn)

@@ -252,8 +252,8 @@ class GrantWatch(Listener):
 
     def _check_count(self, slice_index, part, cycle, decided_after):
         # Compare with the highest quota since decided_after. The count rises only at a decision taken
-        # below the quota in force, and the latest such decision came after decided_after. EvictClean can
-        # pass the quota, which is why no EvictClean is counted.
+        # below the quota in force, and the latest such decision came after decided_after. EvictClean and
+        # WriteBack hold eviction trackers, which no quota counts.
         grants, held = self.counted(slice_index, part)
         counted = len(grants) + len(held)
         quota = self.quota_high(part, decided_after, cycle)
