@@ -20,6 +20,10 @@ DEFINED_OPS = set(OP)
 # Requests on eviction trackers, never refused and never counted against a quota
 EVICTIONS = (flits.EVICT_CLEAN, flits.WRITE_BACK)
 
+# Tracker indices of each class as named in flits
+REQUEST_TRACKERS = range(0, 48)
+EVICTION_TRACKERS = range(48, 64)
+
 # Cycles that a credit grant may wait at the RSP out port before it is seen
 GRANT_SLACK = 64
 
@@ -729,6 +733,8 @@ class HomeModel:
                           flits.SNP_MAKE_INVALID):
             self.error(f"undefined snoop opcode in {msg}")
             return
+        if msg.trk not in REQUEST_TRACKERS:
+            self.error(f"{msg} names tracker {msg.trk}, which is not a request tracker")
         snoop = Snoop(msg)
         index_key = (slice_index, msg.trk, msg.hart)
         if index_key in self.snoop_index:
@@ -987,6 +993,8 @@ class HomeModel:
         if txn.op not in READS:
             self.error(f"CompData for {txn.describe()}", txn)
             return
+        if msg.trk not in REQUEST_TRACKERS:
+            self.error(f"CompData names tracker {msg.trk}, which is not a request tracker", txn)
         if txn.status in (QUEUED, PRESUMED_REFUSED):
             self._activate(txn, msg.trk)
         if txn.trk is not None and msg.trk != txn.trk:
@@ -1535,6 +1543,10 @@ class HomeModel:
             return
         if txn.got_pull:
             self.error("second DataPull", txn)
+        trackers = EVICTION_TRACKERS if txn.op in EVICTIONS else REQUEST_TRACKERS
+        if msg.trk not in trackers:
+            self.error(f"DataPull names tracker {msg.trk}, outside {trackers.start} to {trackers.stop - 1} for "
+                       f"{txn.name}", txn)
         txn.got_pull = True
         if txn.trk is None:
             self._bind(txn, msg.trk)
@@ -1954,8 +1966,8 @@ class HomeModel:
         state = self.slices[slice_index]
         if self.amap.slice_of(line) != slice_index:
             self.error(f"slice {slice_index} read line {line:#x}, which is homed in another slice")
-        if arid >= P.NUM_TRK:
-            self.error(f"slice {slice_index} ARID {arid} is not a tracker")
+        if arid not in REQUEST_TRACKERS:
+            self.error(f"slice {slice_index} ARID {arid} is not a request tracker")
         if arid in state.reads_by_id:
             self.error(f"slice {slice_index} issued a second read with ARID {arid} before the first ended")
         if state.axi_lines[line]:
