@@ -14,7 +14,8 @@ I, S, E, M = "I", "S", "E", "M"
 GRANT_STATE = {flits.GRANT_S: S, flits.GRANT_E: E, flits.GRANT_M: M}
 
 READ_OPS = (flits.RD_SHARED, flits.RD_UNIQUE, flits.CLEAN_UNIQUE)
-UNREFUSED_OPS = (flits.EVICT_CLEAN, flits.MASK_UPDATE)
+EVICTION_OPS = (flits.EVICT_CLEAN, flits.WRITE_BACK)
+UNREFUSED_OPS = EVICTION_OPS + (flits.MASK_UPDATE,)
 
 
 def unique_value(line, hart, sequence):
@@ -25,13 +26,14 @@ def unique_value(line, hart, sequence):
 
 class HartConfig:
     def __init__(self, delay=(0, 6), capacity=16, max_outstanding=8, think=(0, 4),
-                 stash_accept=0.7, snp_clean_state=S):
+                 stash_accept=0.7, snp_clean_state=S, write_back_delay=0):
         self.delay = delay
         self.capacity = capacity
         self.max_outstanding = max_outstanding
         self.think = think
         self.stash_accept = stash_accept
         self.snp_clean_state = snp_clean_state
+        self.write_back_delay = write_back_delay
 
 
 class HartTxn:
@@ -217,6 +219,12 @@ class HartAgent:
             if txn.op == flits.MASK_UPDATE:
                 break
 
+        # Let evictions pass requests held only by a refusal, because they are never refused
+        if held and self.refused[slice_index]:
+            for txn in [item for item in held if item.op in EVICTION_OPS and self._may_send(item)]:
+                held.remove(txn)
+                self._send_req(txn)
+
     def _finish(self, txn, grant=None, err=0):
         txn.grant = grant
         txn.err = err
@@ -362,7 +370,7 @@ class HartAgent:
             return
         self._note_answer(txn)
         if msg.op == flits.RETRY_ACK:
-            if txn.op == flits.EVICT_CLEAN or txn.granted:
+            if txn.op in EVICTION_OPS or txn.granted:
                 self.fail(f"{txn.name} refused: {msg}")
             txn.refused += 1
             if txn.op == flits.MASK_UPDATE:
@@ -433,11 +441,12 @@ class HartAgent:
         else:
             self.fail(f"DataPull for {txn.name}")
             return
-        self._send_line(DATI, flits.WRITE_DATA, txn.line, msg.trk, value)
+        extra = self.config.write_back_delay if txn.op == flits.WRITE_BACK else 0
+        self._send_line(DATI, flits.WRITE_DATA, txn.line, msg.trk, value, extra=extra)
 
-    def _send_line(self, ch, op, line, trk, value, state=0, dirty=0, fwd=0):
+    def _send_line(self, ch, op, line, trk, value, state=0, dirty=0, fwd=0, extra=0):
         slice_index = self.amap.slice_of(line)
-        delay = self._delay()
+        delay = self._delay() + extra
         for beat in range(2):
             msg = Msg(ch, op=op, hart=self.hart, trk=trk, beat=beat, state=state, dirty=dirty, fwd=fwd,
                       data=flits.beat_of(value, beat))
