@@ -413,7 +413,7 @@ module apl_trk #(
       .tp_start_i           (tp_start_i),
       .trk_done_direct_i    (trk_done_direct),
       .trk_start_first_o    (trk_start_first),
-      .trk_drel_valid_i     (trk_drel_line_q),
+      .trk_drel_valid_i     (trk_drel_valid_q && trk_drel_line_q),
       .trk_drel_id_i        (trk_drel_id_q),
       .trk_rel_valid_i      (trk_rel_valid),
       .trk_rel_id_i         (trk_rel_id),
