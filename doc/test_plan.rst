@@ -470,16 +470,19 @@ Proofs
      - No two trackers that hold a line (active, done or releasing) have
        the same request line, and no holding tracker's request line is
        another tracker's victim line
-     - 8 trackers, all usable, 4 harts, 2 slices, 4 sets, 16 line addresses
-     - Full proof (k-induction, depth 2, with helper assertions)
+     - 8 request and 2 eviction trackers, all usable, 4 harts, 2 slices, 4
+       sets, 16 line addresses
+     - Full proof (k-induction, depth 2, with helper assertions) on release
+       1.0. Not finished within its limit with eviction trackers (see below)
    * - ``trk_victim`` (``apl_trk`` and ``apl_tagpipe``)
      - An active start's victim is another line of the request's set, is
        not the request line of a holding tracker and is not another
        tracker's victim. No two trackers hold one line, as in
        ``trk_holder``
-     - 8 trackers, all usable, 4 harts, 2 slices, 8 sets of 4 ways, 4 tags,
-       ECC off
-     - Bounded, 16 cycles from reset (SAT-based BMC)
+     - 8 request and 2 eviction trackers, all usable, 4 harts, 2 slices, 8
+       sets of 4 ways, 4 tags, ECC off
+     - Bounded, 16 cycles from reset (SAT-based BMC) on release 1.0. Cycle 13
+       reached at its limit with eviction trackers
    * - ``home_snoop`` (``apl_home``)
      - Every snoop goes out once, to a target of its job. A job completes
        exactly once, and only after every target has answered. An answer
@@ -535,8 +538,16 @@ run.
 
 The sizes are set in a copy of the configuration that ``dv/formal/run``
 writes into the build folder, so the RTL is proven as it is. The tracker
-harnesses keep eight trackers because the tracker issue arbiters take groups
-of eight. ``trk_holder`` and ``trk_victim`` let every tracker be used.
+harnesses keep eight request trackers because the tracker issue arbiters take
+groups of eight, and two eviction trackers, so that two evictions can queue on
+one line. The eviction trackers form a second group of the issue ports, and
+the tracker field grows to 4 bits, so the harness also proves that every
+tracker index held in a register names a tracker that exists.
+``trk_holder`` and ``trk_victim`` let every tracker be used. An eviction
+tracker in ``trk_holder`` never allocates, never has a victim and waits for
+no CompAck, as the tag pipeline plans it, and ``trk_victim`` sends EvictClean
+and WriteBack on eviction trackers and every other request on request
+trackers.
 ``trk_holder_cover`` keeps at most four in use, which is enough for two
 requests on one line and a third request whose victim is that line. The
 joint harness takes four ways instead of sixteen, so that a set fills after
@@ -566,6 +577,16 @@ the tracker harness with all eight usable.
      - A release sent from the fast register, in the cycle after the
        tracker's last CompAck
      - Cycle 10
+   * - ``trk_holder_cover``, 20 cycles, at most 4 trackers in use
+     - A tracker freed at S4 giving its counts back
+     - Cycle 9
+   * - ``trk_holder_cover``, 20 cycles, at most 4 trackers in use
+     - A replayed tracker freed at S4, leaving the CAM and waking the
+       requests behind it
+     - Cycle 16
+   * - ``trk_holder_cover``, 20 cycles, at most 4 trackers in use
+     - An eviction tracker that waits behind a holder of its line
+     - Cycle 12
    * - ``trk_victim_cover``, 12 cycles
      - An active start that evicts a valid line
      - Cycle 8
@@ -594,6 +615,8 @@ They are proven together with the property, never assumed:
   different sets.
 * What a lookup found still holds when its operation starts, and a tail
   that was released since the lookup has not started again.
+* A tracker freed at S4 is the one whose release the direct release register
+  holds, and it is in the CAM then only if it was a replay.
 
 A tracker whose last step is its CompAck is released in the cycle after
 the CompAck, from a fast release register beside the release issue port.
@@ -604,6 +627,18 @@ cannot be reached from reset, and the unchanged harness passed a bounded
 run of 21 cycles from reset (steps 0 to 20) with every tracker usable. The
 release helper property was then extended to the fast register, and the
 full proof passes again.
+
+With two eviction trackers the induction step was harder. On the way to
+the present helper properties, induction failed five times on states that
+cannot be reached from reset: a second group of the issue ports left free,
+tracker indices beyond the tenth tracker in the lookup records and stage
+registers, and a direct release register whose CAM flag was set without its
+valid bit. The RTL now gates that flag with the valid bit, and the helper
+properties cover the other three. The next run passed its base case and was
+still solving the induction step when it was stopped at 1,500 seconds, at a
+load average of about 33. A bounded run of the same harness from reset, with
+``abc bmc3`` and every tracker usable, was started outside ``make formal`` to
+look for a real failure (see the README's known issues for how far it came).
 
 Circular waits are ruled out with an order of arrival that the harness keeps
 for the trackers in the CAM. The helper properties speak of the harness's

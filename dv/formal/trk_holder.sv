@@ -353,18 +353,26 @@ module trk_holder (
   endgenerate
 
   // Re-entries in the issue registers
-  wire op_cand_valid = dut.u_op_issue.is_cand_valid_q[0];
-  wire [TRK_W-1:0] op_cand_trk = dut.u_op_issue.is_cand_index_q;
-  wire [OP_W-1:0] op_cand = dut.u_op_issue.is_cand_data_q;
+  // The issue ports take their requesters in groups of eight, each with a candidate register
+  localparam integer GROUPS = (NUM_TRK_ALL + 7) / 8;
+  wire [GROUPS-1:0] op_cands_valid = dut.u_op_issue.is_cand_valid_q;
+  wire [GROUPS*TRK_W-1:0] op_cands_trk = dut.u_op_issue.is_cand_index_q;
+  wire [GROUPS*OP_W-1:0] op_cands = dut.u_op_issue.is_cand_data_q;
+  wire [GROUPS-1:0] rel_cands_valid = dut.u_rel_issue.is_cand_valid_q;
+  wire [GROUPS*TRK_W-1:0] rel_cands_trk = dut.u_rel_issue.is_cand_index_q;
+  reg op_cand_valid;
+  reg [TRK_W-1:0] op_cand_trk;
+  reg [OP_W-1:0] op_cand;
+  reg op_cand_replay;
+  reg rel_cand_valid;
+  reg [TRK_W-1:0] rel_cand_trk;
+  integer group;
   wire op_out_valid = dut.u_op_issue.is_out_valid_q;
   wire [TRK_W-1:0] op_out_trk = dut.u_op_issue.is_out_index_q;
   wire [OP_W-1:0] op_out = dut.u_op_issue.is_out_data_q;
-  wire op_cand_replay = op_cand_valid && op_cand[OPF_KIND_LSB+:OPK_W] != OPK_DIRUPD;
   wire op_out_replay = op_out_valid && op_out[OPF_KIND_LSB+:OPK_W] != OPK_DIRUPD;
 
   // Releases in the issue registers
-  wire rel_cand_valid = dut.u_rel_issue.is_cand_valid_q[0];
-  wire [TRK_W-1:0] rel_cand_trk = dut.u_rel_issue.is_cand_index_q;
   wire rel_out_valid = dut.u_rel_issue.is_out_valid_q;
   wire [TRK_W-1:0] rel_out_trk = dut.u_rel_issue.is_out_index_q;
   wire rel_fast_valid = dut.trk_fast_valid_q;
@@ -412,6 +420,7 @@ module trk_holder (
   reg inv_issue;
   reg inv_stage;
   reg inv_look;
+  reg inv_range;
 
   integer one;
   integer two;
@@ -435,6 +444,26 @@ module trk_holder (
     inv_issue = 1'b1;
     inv_stage = 1'b1;
     inv_look = 1'b1;
+    inv_range = 1'b1;
+
+    // Tracker indices held in registers name trackers that exist, and a victim hold a request
+    // tracker
+    for (one = 0; one < NUM_TRK_ALL; one = one + 1) begin
+      if (state[one*STATE_W+:STATE_W] == ST_WAIT_LINE && holder[one*TRK_W+:TRK_W] >= NUM_TRK_ALL) inv_range = 1'b0;
+      if (holder_vic[one] && holder[one*TRK_W+:TRK_W] >= NUM_TRK) inv_range = 1'b0;
+    end
+    for (stage = 0; stage < 4; stage = stage + 1) begin
+      if (stage_valid[stage] && stage_trk[stage*TRK_W+:TRK_W] >= NUM_TRK_ALL) inv_range = 1'b0;
+      if (stage >= 1 && stage_valid[stage] && stage_kind[stage*KIND_W+:KIND_W] != KIND_DIRUPD && stage_hit[stage] &&
+          stage_tail[stage*TRK_W+:TRK_W] >= NUM_TRK_ALL) begin
+        inv_range = 1'b0;
+      end
+    end
+    if (dut.u_cam.cm_tail_vic_s2_q && dut.u_cam.trk_cam_tail_s2_o >= NUM_TRK) inv_range = 1'b0;
+    if (rel_fast_valid && rel_fast_trk >= NUM_TRK_ALL) inv_range = 1'b0;
+    if (dut.trk_drel_valid_q && dut.trk_drel_id_q >= NUM_TRK_ALL) inv_range = 1'b0;
+    if (dut.u_cam.cm_rel_d_q && dut.u_cam.cm_rel_id_d_q >= NUM_TRK_ALL) inv_range = 1'b0;
+    if (dut.u_cam.cm_drel_d_q && dut.u_cam.cm_drel_id_d_q >= NUM_TRK_ALL) inv_range = 1'b0;
 
     for (one = 0; one < NUM_TRK_ALL; one = one + 1) begin
       // CAM entries follow the tracker states
@@ -504,29 +533,49 @@ module trk_holder (
       end
     end
 
-    // Re-entries in the issue registers name a tracker in the pipe on its own line
-    if (op_cand_valid && op_cand[OPF_TRK_LSB+:TRK_W] != op_cand_trk) inv_issue = 1'b0;
-    if (op_out_valid && op_out[OPF_TRK_LSB+:TRK_W] != op_out_trk) inv_issue = 1'b0;
-    if (op_cand_replay && (state[op_cand_trk*STATE_W+:STATE_W] != ST_PIPE ||
-        op_cand[OPF_LINE_LSB+:LINE_W] != req_line[op_cand_trk*LINE_W+:LINE_W])) begin
-      inv_issue = 1'b0;
-    end
+    // Re-entries and releases in the issue registers name a tracker of their group in the
+    // matching state, once each
+    if (op_out_valid && (op_out[OPF_TRK_LSB+:TRK_W] != op_out_trk || op_out_trk >= NUM_TRK_ALL)) inv_issue = 1'b0;
     if (op_out_replay && (state[op_out_trk*STATE_W+:STATE_W] != ST_PIPE ||
         op_out[OPF_LINE_LSB+:LINE_W] != req_line[op_out_trk*LINE_W+:LINE_W])) begin
       inv_issue = 1'b0;
     end
-    if (op_cand_replay && op_out_replay && op_cand_trk == op_out_trk) inv_issue = 1'b0;
-
-    // Releases in the issue and fast registers name a tracker that sent its release, once
-    if (rel_cand_valid && state[rel_cand_trk*STATE_W+:STATE_W] != ST_REL_SENT) inv_issue = 1'b0;
-    if (rel_out_valid && state[rel_out_trk*STATE_W+:STATE_W] != ST_REL_SENT) inv_issue = 1'b0;
-    if (rel_fast_valid && state[rel_fast_trk*STATE_W+:STATE_W] != ST_REL_SENT) inv_issue = 1'b0;
-    if (rel_cand_valid && rel_out_valid && rel_cand_trk == rel_out_trk) inv_issue = 1'b0;
-    if (rel_fast_valid && rel_cand_valid && rel_fast_trk == rel_cand_trk) inv_issue = 1'b0;
-    if (rel_fast_valid && rel_out_valid && rel_fast_trk == rel_out_trk) inv_issue = 1'b0;
-    if ((rel_cand_valid && direct[rel_cand_trk]) || (rel_out_valid && direct[rel_out_trk]) ||
-        (rel_fast_valid && direct[rel_fast_trk])) begin
+    if (rel_out_valid && (rel_out_trk >= NUM_TRK_ALL || state[rel_out_trk*STATE_W+:STATE_W] != ST_REL_SENT)) begin
       inv_issue = 1'b0;
+    end
+    if (rel_fast_valid && state[rel_fast_trk*STATE_W+:STATE_W] != ST_REL_SENT) inv_issue = 1'b0;
+    if (rel_fast_valid && rel_out_valid && rel_fast_trk == rel_out_trk) inv_issue = 1'b0;
+
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      op_cand_valid = op_cands_valid[group];
+      op_cand_trk = op_cands_trk[group*TRK_W+:TRK_W];
+      op_cand = op_cands[group*OP_W+:OP_W];
+      op_cand_replay = op_cand_valid && op_cand[OPF_KIND_LSB+:OPK_W] != OPK_DIRUPD;
+      rel_cand_valid = rel_cands_valid[group];
+      rel_cand_trk = rel_cands_trk[group*TRK_W+:TRK_W];
+
+      if (op_cand_valid && (op_cand[OPF_TRK_LSB+:TRK_W] != op_cand_trk || op_cand_trk / 8 != group ||
+          op_cand_trk >= NUM_TRK_ALL)) begin
+        inv_issue = 1'b0;
+      end
+      if (op_cand_replay && (state[op_cand_trk*STATE_W+:STATE_W] != ST_PIPE ||
+          op_cand[OPF_LINE_LSB+:LINE_W] != req_line[op_cand_trk*LINE_W+:LINE_W])) begin
+        inv_issue = 1'b0;
+      end
+      if (op_cand_replay && op_out_replay && op_cand_trk == op_out_trk) inv_issue = 1'b0;
+      for (stage = 0; stage < 4; stage = stage + 1) begin
+        if (op_cand_replay && stage_valid[stage] && stage_kind[stage*KIND_W+:KIND_W] != KIND_DIRUPD &&
+            stage_trk[stage*TRK_W+:TRK_W] == op_cand_trk) begin
+          inv_issue = 1'b0;
+        end
+      end
+
+      if (rel_cand_valid && (rel_cand_trk / 8 != group || rel_cand_trk >= NUM_TRK_ALL ||
+          state[rel_cand_trk*STATE_W+:STATE_W] != ST_REL_SENT)) begin
+        inv_issue = 1'b0;
+      end
+      if (rel_cand_valid && rel_out_valid && rel_cand_trk == rel_out_trk) inv_issue = 1'b0;
+      if (rel_fast_valid && rel_cand_valid && rel_fast_trk == rel_cand_trk) inv_issue = 1'b0;
     end
 
     // The CAM answer at S2 belongs to the S2 operation
@@ -548,8 +597,8 @@ module trk_holder (
           inv_stage = 1'b0;
         end
 
-        // A tracker has one operation in flight
-        if ((op_cand_replay && op_cand_trk == trk_a) || (op_out_replay && op_out_trk == trk_a)) begin
+        // A tracker has one operation in flight (the candidates are checked with the issue port)
+        if (op_out_replay && op_out_trk == trk_a) begin
           inv_stage = 1'b0;
         end
         for (later = stage + 1; later < 4; later = later + 1) begin
@@ -629,17 +678,19 @@ module trk_holder (
       p_inv_issue : assert (inv_issue);
       p_inv_stage : assert (inv_stage);
       p_inv_look : assert (inv_look);
+      p_inv_range : assert (inv_range);
     end
   end
 
-  // Reach a wait behind a holder, a replay that then holds its line, and a release sent the cycle
-  // after its CompAck
+  // Reach a wait behind a holder, a replay that then holds its line, a release sent the cycle
+  // after its CompAck, releases of starts completed at S4, and an eviction waiting on its line
   always @(posedge clk) begin
     if (rst_n) begin
       c_wait_line : cover (start_valid && start_mode == STM_WAIT_LINE);
       c_replay_holds : cover (start_valid && s4_kind_q == KIND_REPLAY && start_mode == STM_ACTIVE);
       c_fast_release : cover (dut.trk_fast_pick);
       c_direct_release : cover (dut.trk_drel_valid_q);
+      c_direct_replay : cover (dut.trk_drel_valid_q && dut.trk_drel_line_q);
       c_evict_waits : cover (start_valid && start_evict && start_mode == STM_WAIT_LINE);
     end
   end

@@ -21,7 +21,7 @@ The interface is specified in [Appleby-LLC interface](doc/interface.rst). That d
    +----+----------^----+  |               | fill beats      | victim beats
         | starts   | CAM   |          +----+-----------------v-----+
    +----v----------+----+  |          | apl_mem  AXI4 master,      |
-   | apl_trk 48 trackers|<-+          | writeback buffer (16),     |
+   | apl_trk 64 trackers|<-+          | writeback buffer (16),     |
    +--+---------+-------+             | pending-write table (32)   |
       | snoops  | victims             +-------------+--------------+
    +--v-------+ +v----------+ +-----------+         |
@@ -46,7 +46,7 @@ The features below are in the RTL, and `make test` exercises each of them.
 * One endpoint of the chip's coherent protocol per slice, with REQ, RSP and DAT in and SNP, RSP and DAT out, 256-bit data flits and credits per channel.
 * MOESI home: ReadShared, ReadUnique, CleanUnique (with the rule for a hart that lost its copy), WriteBack with DataPull, EvictClean, forwarding of exclusive lines with deposit into O, the forwarded flag and its fallbacks, back-invalidation of every victim's sharers, and CleanShared, CleanInvalid and MakeInvalid by address, completed after the memory write response.
 * A five-stage tag pipeline that accepts one operation per cycle, with a whole-row read-modify-write, a write queue, a bypass of registered rows and a same-set hold, and masked SRRIP victim choice.
-* 48 trackers per slice with per-line serialization in arrival order, set and writeback-entry waits with race-free wakeups, reservation at decode, per-partition quotas set over APB, RetryAck and CreditGrant with at most 47 grant reservations.
+* 48 request trackers and 16 eviction trackers per slice, with per-line serialization in arrival order across both classes, set and writeback-entry waits with race-free wakeups, reservation at decode, per-partition quotas of request trackers set over APB, RetryAck and CreditGrant with at most 47 grant reservations. EvictClean and WriteBack take an eviction tracker, are never refused and count against no quota, and a request that the tag pipeline completes at S4 frees its tracker at once while its Comp waits in a queue of four.
 * Way partitioning: a 16-bit way mask per hart, updated by MaskUpdate in order behind the hart's earlier requests, with fills allocating only within the mask captured at decode.
 * Line stash (`apl_stash`): a Stash pulls the producer's line, invalidates every private copy, writes the line dirty into the target's ways (in place on a hit inside them, moved on a hit outside them, allocated through the normal miss flow on a miss) and offers it to the target, which may accept or decline.
 * Eight data banks behind one 32-byte read path and two 32-byte write paths, with SECDED on every 64-bit word.
@@ -86,25 +86,25 @@ Each figure below names the make target that measured it. Tests run two slices o
 
 | Target | Figure | Measured by |
 | --- | --- | --- |
-| Data path busy with uniform random hits from eight harts, at least 90% per slice | 91.5% and 91.0% | `make test` (`test_perf.test_hit_throughput`, DAT out flits per cycle) |
+| Data path busy with uniform random hits from eight harts, at least 90% per slice | 91.9% and 92.1% | `make test` (`test_perf.test_hit_throughput`, DAT out flits per cycle) |
 | AXI R busy with streaming misses, at least 90% | 89.2% and 89.3% (missed) | `make test` (`test_perf.test_stream`) |
-| AXI R busy with half the victims dirty, at least 80% | 76.8% and 76.8% (missed) | `make test` (`test_perf.test_stream_dirty`) |
-| Hart 0 hit rate with 4 ways while seven harts stream, at least 99% | 100.00% (1,148 reads, no AXI read) | `make test` (`test_isolation.test_isolation`) |
-| Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.04 / 15.02 cycles = 1.002 | `make test` (`test_isolation.test_isolation`) |
+| AXI R busy with half the victims dirty, at least 80% | 84.9% and 85.0% | `make test` (`test_perf.test_stream_dirty`) |
+| Hart 0 hit rate with 4 ways while seven harts stream, at least 99% | 100.00% (1,327 reads, no AXI read) | `make test` (`test_isolation.test_isolation`) |
+| Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.07 / 15.01 cycles = 1.004 | `make test` (`test_isolation.test_isolation`) |
 | Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads over 8 grids | `make test` (`test_stash_grid.test_stash_grid`) |
 
-Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above come from the `make test` run of `.ci/run` on the present RTL, which passed 302 tests, skipped 10 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed 2 known failures. `make test` also runs the placement check of the reference model on hand-made placements before the suites. `.ci/run` on a clean clone with an empty HOME took 1,252 s on this 8-core machine, against an aim of half an hour for the six CI targets, The commits after that run change the text of the README, the test plan and the reasons of the coverage shortfalls in `dv/known_failures.txt`, and move the shared setup of the two write error tests behind the memory port's waiters into one helper, after which both tests were run again on both builds and passed.
+Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The first five rows above were measured on the RTL with eviction trackers, with the `perf` and `isolation` suites alone (`dv/run_tests.py`), not with a full `make test`. The other figures of this section, the stash grid row included, come from the `make test` run of `.ci/run` on the release 1.0 RTL, before the eviction trackers, which passed 302 tests, skipped 10 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed 2 known failures. `make test` also runs the placement check of the reference model on hand-made placements before the suites. `.ci/run` on a clean clone with an empty HOME took 1,252 s on this 8-core machine, against an aim of half an hour for the six CI targets, The commits after that run change the text of the README, the test plan and the reasons of the coverage shortfalls in `dv/known_failures.txt`, and move the shared setup of the two write error tests behind the memory port's waiters into one helper, after which both tests were run again on both builds and passed.
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
 | Line coverage of the RTL, at least 90% | 99.6% merged (2,528 of 2,539), 99.4% in the default build, 96.6% in the reduced build, 99.6% in slice 0 and 99.4% in slice 1, every unit at 90.3% or more in each of them | `make coverage` |
 | Branch coverage of the RTL, at least 90% | 99.3% merged (898 of 904) with every unit at 98.1% or more, 98.9% in the default build, 94.1% in the reduced build, 98.3% in slice 0 and 98.0% in slice 1. The shared pieces in the reduced build (85.7%) and in slice 1 (85.0%) and `apl_regs` in the reduced build (80.0%) miss 90% (see the known issues) | `make coverage` |
 | Cover points of the test plan | 73 of 73 hit | `make coverage` |
-| No two trackers hold one line | full proof, 8 trackers, 4 sets, assuming the victim relation of the next row, which it takes from the same check (`trk_lines`) that `trk_victim` asserts | `make formal` (`trk_holder`) |
-| A victim is never a held line or another tracker's victim, on the trackers and the tag pipeline together | bounded proof, 16 cycles, 8 trackers, 8 sets of 4 ways, without walk operations or ECC | `make formal` (`trk_victim`) |
+| No two trackers hold one line | not proven on the RTL with eviction trackers: k-induction at 8 request and 2 eviction trackers and 4 sets ran past its limit of 1,500 s (release 1.0, with 8 trackers, was a full proof). Its cover run passes. It assumes the victim relation of the next row, which it takes from the same check (`trk_lines`) that `trk_victim` asserts | `make formal` (`trk_holder`, `trk_holder_cover`) |
+| A victim is never a held line or another tracker's victim, on the trackers and the tag pipeline together | not reached on the RTL with eviction trackers: the bounded proof of 16 cycles at 8 request and 2 eviction trackers and 8 sets of 4 ways ran past its limit of 540 s at cycle 13, without a counterexample (release 1.0 passed 16 cycles at 8 trackers). Its cover run passes | `make formal` (`trk_victim`, `trk_victim_cover`) |
 | Every snoop gets exactly one response | full proof, 2 trackers, 2 harts | `make formal` (`home_snoop`) |
 | No fill or stash writes a way outside the mask or a way busy with another tracker | full proof, 8 sets of 16 ways, with and without ECC | `make formal` (`tagpipe_mask`, `tagpipe_mask_ecc`) |
-| Mutation rows caught | 28 of 30 killed, 2 waived (see the known issues) | `make mutants` |
+| Mutation rows caught | 28 of 30 killed, 2 waived (see the known issues). On the RTL with eviction trackers the 8 rows of the changed files (M01, M02, M03, M07, M09, M20, M21 and M31) were run again and all were killed | `make mutants` (`dv/mutants/run.py --ids`) |
 
 Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). Every run below was made on the present RTL.
 
@@ -116,14 +116,14 @@ Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthes
 | Gate-level test on `apl_llc` at the test size | `test_transitions.test_read_unique_rows` passed on the netlist | `make pnr` (`pnr-gates`) |
 | Reset from an unknown state, every register starting unknown | every control output known in the 1,200 cycles after reset, on the routed slice and on the `apl_llc` netlist | `make pnr` (`pnr-reset-x`) |
 
-Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLICES=2`) by `make synth-units`. Every one of them meets the clock by the layout estimate and by the corner timing of its netlist. Slack is in ps, and hold at the fast corner is left to layout.
+Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLICES=2`) by `make synth-units`. Every one of them meets the clock by the layout estimate and by the corner timing of its netlist. The rows of `apl_ingress` and `apl_trk` come from `make synth-unit` on the RTL with eviction trackers. The other rows come from release 1.0 and were not run again, although `apl_data` and `apl_slice` carry the change as well. Slack is in ps, and hold at the fast corner is left to layout.
 
 | Unit | Cells | Registers | Layout estimate | Ideal clocks | Hold, slow | Hold, fast |
 | --- | --- | --- | --- | --- | --- | --- |
-| `apl_ingress` | 11,341 | 3,091 | +31.0 | +118.4 | +34.2 | +11.3 |
+| `apl_ingress` | 11,371 | 3,091 | +41.0 | +133.3 | +34.2 | +11.3 |
 | `apl_tagpipe` | 95,624 | 15,096 | +3.0 | -64.5 | +42.6 | +1.0 |
 | `apl_home` | 19,052 | 4,305 | +2.0 | +131.3 | +55.3 | +14.5 |
-| `apl_trk` | 97,593 | 18,009 | +2.0 | +58.9 | +52.3 | +12.9 |
+| `apl_trk` | 117,015 | 21,726 | +7.0 | +72.3 | +52.5 | +13.0 |
 | `apl_data` | 34,516 | 6,269 | +42.0 | +28.0 | +52.2 | +8.2 |
 | `apl_mem` | 54,217 | 11,529 | +8.0 | -4.3 | +34.2 | +12.5 |
 | `apl_evict` | 23,188 | 4,761 | +58.0 | +162.1 | +54.2 | +14.0 |
@@ -140,8 +140,7 @@ The list below holds every failing test, missed target, feature not yet built an
 
 Missed targets, each after three attempts, with its best figure:
 
-* `test_perf.test_stream_dirty`: AXI R busy 76.8% and 76.8% (`make test`), against at least 80%. The best figure, 77.7% and 77.6%, came with both cuts described below, which were taken out again. Trackers are still the limit in slice 0 (the head of the REQ buffer waits for a tracker in 19% of cycles). A read with a dirty victim waits until the victim's read-out is queued before its memory job, so S4 to AR takes about 8.7 cycles, and its tracker lives about 99 cycles. WriteBacks hold about 5.6 trackers from decode to their data write, grant reservations about 2, and EvictCleans about 2.1 until their Comp. Holding a WriteBack's tracker only from its DataPull, returning the trackers of requests answered at S4 in the cycle S4 decides, and moving the CompAck wait into a line table were not built.
-* `test_perf.test_stream`: AXI R busy 89.2% and 89.3% (`make test`), against at least 90%. The best figure, 92.2% and 92.0%, came with the AR cut described below, which was taken out again. A read miss holds its tracker for about 93 cycles against the budget of 88. S4 to AR takes 4 cycles against 3, because the read still passes the memory port's job stages and a read waiter, and beat 0 leaves DAT out 4 cycles after its R beat rather than 2. A CompAck release that meets another waiting release goes through the release arbiter, so the tracker is reservable 2.5 cycles after the CompAck on average rather than 2. EvictCleans hold about 4.9 trackers until their Comp.
+* `test_perf.test_stream`: AXI R busy 89.2% and 89.3% (`perf` suite on the RTL with eviction trackers), against at least 90%. EvictClean and WriteBack no longer take request trackers, and reads now hold 42.8 and 41.1 of the 48 on average. A read miss holds its tracker for 96.5 and 92.5 cycles against the budget of 88, because S4 to AR still takes 4 cycles against 3 and beat 0 leaves DAT out 4 cycles after its R beat rather than 2. In slice 0 the stream's partition reaches its reset quota of 48, so grant reservations hold 3.6 trackers and the REQ channel carries 0.99 flits a cycle with refused reads and their resends. An earlier run on this RTL, with the hart agent from before it could send evictions while it owed a resend, measured 90.3% in both slices. The next candidates are reads issued at start beside dirty victims and write waits held in the trackers.
 * Two cuts were built and taken out again because random runs changed under them. A read that waits for no write sent straight to the AR register (S4 to AR in 3 cycles, `test_stream` 92.2% and 92.0%) left `test_random.test_random_placement` on the reduced build matching only 4 victims to the request that evicted them, under its guard of 10 (11 to 19 without it). A pass around the memory port's fill queue (R beat to DAT out in 3 cycles) came with a failed memory-write check in `test_random` case `mixed_b` (the reference model expected a CleanShared's write of line 0x1f4c0b, decoded first, to carry the data of a ReadUnique and a Stash whose messages on the line reached the ports before the CleanShared's Comp), which passed again with any one of the three read-path changes taken out. The first was not traced to its cause. The second matches a reference model fault fixed since (a clean queued behind a Stash was matched with a memory write made before the Stash), but the cut was not run again to confirm it.
 * With the reset quota of 48, a partition whose trackers are all held has its reads refused with RetryAck rather than queued, so some REQ slots in the stream tests carry refused reads and resends, and grant reservations hold trackers for a round trip.
 * Coverage shortfalls of single builds and slices (`make coverage`), against 90% for each. Every merged figure meets the target.
@@ -161,7 +160,11 @@ The table below repeats the three `test_perf` figures on two more seeds (`APL_PE
 
 Weaknesses found and not yet mended:
 
-* The one-holder proof (`make formal`, `trk_holder`) is a full proof at 8 trackers, but assumes that a victim is never a held line or another tracker's victim. That relation is checked on the trackers and the tag pipeline together only to 16 cycles from reset (`trk_victim`), at 8 trackers and 8 sets of 4 ways, and without walk operations or ECC. An unbounded proof of it by PDR was stopped after 9 minutes without a result, and k-induction would need helper properties that tie the directory, its write queue and the rows and busy ways in flight to the CAM entries, which are not written yet. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`). The tracker proof reads internal state of `apl_trk` through helper properties, which must follow changes to the trackers (see [Test plan](doc/test_plan.rst), Formal).
+* The tracker report of the two stream tests (the testbench's step log) sees only takes of request trackers and releases through the release port. It shows no EvictClean or WriteBack trackers, keeps a request freed at S4 as held, and counts as waiting for a tracker every cycle in which an eviction at the head of the REQ buffer finds no request tracker free, which it does not need. The read figures and phases above are not affected.
+* A request that the tag pipeline completes at S4 goes free in that cycle only while the queue of four Comps has room. When RSP out is held back long enough to fill it, the request keeps its tracker until its Comp is loaded for sending, as in release 1.0. The tracker leaves its state in the cycle of the decision, but its partition count and free-list bit come back one cycle later, through a second release register beside the release port. A WriteBack from the owner gives its eviction tracker back once its Comp is loaded, one or two cycles after the second beat is written into the data array, rather than at the write. The specification (Trackers, retry and credit grants) asks for the release in the cycle of the decision and at the data write. The specification bounds a release at 32 cycles after the transaction's last message, and the reference model's quota checks passed in every suite run on this RTL.
+
+* Neither tracker proof finishes within its limit on the RTL with eviction trackers, so `make formal` fails on `trk_holder` and `trk_victim`. The harnesses were given two eviction trackers beside the eight request trackers, which puts the eviction trackers in a second group of the issue ports and widens the tracker field to 4 bits, and the helper properties were extended to the direct release and to the range of every tracker index. The last run of `trk_holder` passed its base case and was still solving its induction step when it was stopped at its limit of 1,500 s, and `trk_victim` reached cycle 13 of 16 without a counterexample at its limit of 540 s, with the machine at a load average of 33 to 54. Release 1.0 passed each of them in under 260 s. Whether the proofs close at a lower load or need further helper properties was not found out. The cover runs of both harnesses pass, including a direct release, a replayed request freed at S4 and an eviction waiting on its line.
+* The one-holder proof (`make formal`, `trk_holder`) assumes that a victim is never a held line or another tracker's victim. That relation is checked on the trackers and the tag pipeline together only to 16 cycles from reset on release 1.0, and to 13 on the RTL with eviction trackers (`trk_victim`), at 8 request and 2 eviction trackers and 8 sets of 4 ways, and without walk operations or ECC. An unbounded proof of it by PDR was stopped after 9 minutes without a result, and k-induction would need helper properties that tie the directory, its write queue and the rows and busy ways in flight to the CAM entries, which are not written yet. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`). The tracker proof reads internal state of `apl_trk` through helper properties, which must follow changes to the trackers (see [Test plan](doc/test_plan.rst), Formal).
 * A hart that holds a line when a double-bit directory error empties the line's way keeps its copy, and the slice no longer lists it. The specification states this (Errors).
 * When one read finds double-bit errors in two or more ways of a row, every damaged way is written invalid and taken off the occupancy counters, but only the lowest of them is fenced and reported to the error log. The specification fences every damaged way while the fence table has room and logs every error. Injection through the ports reaches one way per row write, so only a flip in the RAM itself (`test_double_errors_one_row` in the tag pipeline unit) can show this. That test fills the fence table first, so it checks the counters and the written row but not the fencing.
 * A double-bit data error on a read leaves the requester listed without a copy, because the directory entry was written as for a successful read. The specification states this, so inclusion holds (a listed hart without a copy is allowed), but the sharer vector is wider than needed until the hart is next snooped.
