@@ -637,8 +637,9 @@ valid bit. The RTL now gates that flag with the valid bit, and the helper
 properties cover the other three. The next run passed its base case and was
 still solving the induction step when it was stopped at 1,500 seconds, at a
 load average of about 33. A bounded run of the same harness from reset, with
-``abc bmc3`` and every tracker usable, was started outside ``make formal`` to
-look for a real failure (see the README's known issues for how far it came).
+``abc bmc3`` and every tracker usable, was run outside ``make formal`` to
+look for a real failure. It found none in cycles 0 to 12 and was stopped after
+30 minutes.
 
 Circular waits are ruled out with an order of arrival that the harness keeps
 for the trackers in the CAM. The helper properties speak of the harness's

@@ -163,7 +163,7 @@ Weaknesses found and not yet mended:
 * The tracker report of the two stream tests (the testbench's step log) sees only takes of request trackers and releases through the release port. It shows no EvictClean or WriteBack trackers, keeps a request freed at S4 as held, and counts as waiting for a tracker every cycle in which an eviction at the head of the REQ buffer finds no request tracker free, which it does not need. The read figures and phases above are not affected.
 * A request that the tag pipeline completes at S4 goes free in that cycle only while the queue of four Comps has room. When RSP out is held back long enough to fill it, the request keeps its tracker until its Comp is loaded for sending, as in release 1.0. The tracker leaves its state in the cycle of the decision, but its partition count and free-list bit come back one cycle later, through a second release register beside the release port. A WriteBack from the owner gives its eviction tracker back once its Comp is loaded, one or two cycles after the second beat is written into the data array, rather than at the write. The specification (Trackers, retry and credit grants) asks for the release in the cycle of the decision and at the data write. The specification bounds a release at 32 cycles after the transaction's last message, and the reference model's quota checks passed in every suite run on this RTL.
 
-* Neither tracker proof finishes within its limit on the RTL with eviction trackers, so `make formal` fails on `trk_holder` and `trk_victim`. The harnesses were given two eviction trackers beside the eight request trackers, which puts the eviction trackers in a second group of the issue ports and widens the tracker field to 4 bits, and the helper properties were extended to the direct release and to the range of every tracker index. The last run of `trk_holder` passed its base case and was still solving its induction step when it was stopped at its limit of 1,500 s, and `trk_victim` reached cycle 13 of 16 without a counterexample at its limit of 540 s, with the machine at a load average of 33 to 54. Release 1.0 passed each of them in under 260 s. Whether the proofs close at a lower load or need further helper properties was not found out. The cover runs of both harnesses pass, including a direct release, a replayed request freed at S4 and an eviction waiting on its line.
+* Neither tracker proof finishes within its limit on the RTL with eviction trackers, so `make formal` fails on `trk_holder` and `trk_victim`. The harnesses were given two eviction trackers beside the eight request trackers, which puts the eviction trackers in a second group of the issue ports and widens the tracker field to 4 bits, and the helper properties were extended to the direct release and to the range of every tracker index. The last run of `trk_holder` passed its base case and was still solving its induction step when it was stopped at its limit of 1,500 s, and `trk_victim` reached cycle 13 of 16 without a counterexample at its limit of 540 s, with the machine at a load average of 33 to 54. Release 1.0 passed each of them in under 260 s. A bounded run of the `trk_holder` harness from reset, outside `make formal`, found no failure before it was stopped (see [Test plan](doc/test_plan.rst), Formal). Whether the proofs close at a lower load or need further helper properties was not found out. The cover runs of both harnesses pass, including a direct release, a replayed request freed at S4 and an eviction waiting on its line.
 * The one-holder proof (`make formal`, `trk_holder`) assumes that a victim is never a held line or another tracker's victim. That relation is checked on the trackers and the tag pipeline together only to 16 cycles from reset on release 1.0, and to 13 on the RTL with eviction trackers (`trk_victim`), at 8 request and 2 eviction trackers and 8 sets of 4 ways, and without walk operations or ECC. An unbounded proof of it by PDR was stopped after 9 minutes without a result, and k-induction would need helper properties that tie the directory, its write queue and the rows and busy ways in flight to the CAM entries, which are not written yet. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`). The tracker proof reads internal state of `apl_trk` through helper properties, which must follow changes to the trackers (see [Test plan](doc/test_plan.rst), Formal).
 * A hart that holds a line when a double-bit directory error empties the line's way keeps its copy, and the slice no longer lists it. The specification states this (Errors).
 * When one read finds double-bit errors in two or more ways of a row, every damaged way is written invalid and taken off the occupancy counters, but only the lowest of them is fenced and reported to the error log. The specification fences every damaged way while the fence table has room and logs every error. Injection through the ports reaches one way per row write, so only a flip in the RAM itself (`test_double_errors_one_row` in the tag pipeline unit) can show this. That test fills the fence table first, so it checks the counters and the written row but not the fencing.
