@@ -106,11 +106,11 @@ Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every s
 | No fill or stash writes a way outside the mask or a way busy with another tracker | full proof, 8 sets of 16 ways, with and without ECC | `make formal` (`tagpipe_mask`, `tagpipe_mask_ecc`) |
 | Mutation rows caught | 28 of 30 killed, 2 waived (see the known issues). On the RTL with eviction trackers the 8 rows of the changed files (M01, M02, M03, M07, M09, M20, M21 and M31) were run again and all were killed | `make mutants` (`dv/mutants/run.py --ids`) |
 
-Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). Every run below was made on the present RTL.
+Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). The first row was made on the RTL with eviction trackers, the layout rows on release 1.0, and layout was not run again.
 
 | Run | Figure | Measured by |
 | --- | --- | --- |
-| Full default design, 8 slices of 2 MiB | 3.24 million cells (536,356 registers), no latch, setup met with 19 ps to spare by the layout estimate at the slow corner, and by +333.6 ps (slow) and +891.5 ps (fast) in the corner timing of the netlist, hold +31.7 ps (slow) and -21.0 ps (fast, left to layout to repair); -202.9 ps with ideal clocks and wires by fan-out alone (see the known issues) | `make synth` |
+| Full default design, 8 slices of 2 MiB, with eviction trackers | 3.41 million cells (568,060 registers), no latch, setup met with 8 ps to spare by the layout estimate at the slow corner, and by +330.3 ps (slow) and +902.4 ps (fast) in the corner timing of the netlist, hold +31.6 ps (slow) and -21.1 ps (fast, left to layout to repair); -389.7 ps with ideal clocks and wires by fan-out alone (see the known issues). Release 1.0 had 3.24 million cells and -202.9 ps | `make synth` |
 | One slice at 256 KiB, routed | every net routed (438,929), 0 router DRC violations, setup slack +125.5 ps (slow) and +756.4 ps (fast), hold slack +26.5 ps (slow) and +4.6 ps (fast) | `make pnr` |
 | Routed slice against its RTL | equivalent, through the synthesized netlist, with the 100 RAM macros compared at their pins | `make pnr` (`pnr-equiv`) |
 | Gate-level test on `apl_llc` at the test size | `test_transitions.test_read_unique_rows` passed on the netlist | `make pnr` (`pnr-gates`) |
@@ -147,6 +147,7 @@ Missed targets, each after three attempts, with its best figure:
   * Branches of the shared pieces in `rtl/common`: 85.7% in the reduced build and 85.0% in slice 1 (95.2% in the default build and 95.0% in slice 0). The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, takes its RAM path only in slice 0 of the default build, which the coverage run first showed after `test_flush.test_walks_stashes_quotas` joined the flush suite. The default-build and slice 0 lines stay in `dv/known_failures.txt` until more runs show that the path is taken every time. `test_evictions.test_dat_in_burst` sends bursts of WriteData, SnpRespData and Stash data into one slice at one flit a cycle, with the slice's outputs held back, and the buffer never held more than two flits in any of its rounds, because the slice takes a DAT in flit every cycle. The FIFO unit suite takes the RAM path, which brings the merged figure to 100%.
   * Branches of `apl_regs` in the reduced build: 80.0%. Error injection, fence clearing, the read-out of fenced ways and poisoned lines and the ECC error records are built without ECC but cannot be reached, which accounts for 15 of the 16 missed branches, and no reduced suite clears a poisoned-line entry in the way that the last one needs.
 * Timing with ideal clocks and wires by fan-out, after two attempts at these paths: the full design misses 480 MHz by 202.9 ps (`make synth`), with more than 500 endpoints negative in that view, and the slice run at the test size by 155.3 ps (`make synth-units`, `apl_slice`), where `apl_tagpipe` alone misses by 64.5 ps and `apl_mem` alone by 4.3 ps. In the full design the worst paths run from the partition counts of the tracker allocation to its grant wait, count and reservation registers (-202.9 ps to -106.9 ps), from the S4 operation register of the tag pipeline (a writeback buffer claim) to the buffer's free-entry pick (`mem_free_id_q` in `apl_mem_wbb`, -161.0 ps), from the write-data forwarding job queue of the memory port to the buffer's free and freed flags (-152.2 ps), and from the S4 operation register to the tracker CAM's tail and the eviction unit's state (-137.9 ps and -135.6 ps). The layout estimate and the corner timing meet the clock in every run, and the routed slice meets it at both corners (`make pnr`). The buffer's and the pending-write table's next offers are selected by the late claim, the poisoned-line insert is staged by a cycle and the quota is registered at the slice boundary, which took the quota port and the poisoned-line insert off the list. These figures are the best reached and stand as the final miss of this release.
+* Timing with ideal clocks on the RTL with eviction trackers (`make synth`, one run): the full design misses 480 MHz by 389.7 ps in that view, with a total negative slack of 121,326.5 ps. The tracker allocation no longer reads the partition counts on its way to a grant, because the quota room of each partition is worked out a cycle ahead, and no path among the 500 worst starts at a partition count. The grant pick itself, from the registered candidates and the last partition granted to the grant wait and count registers, still misses by up to 186.1 ps in the full design (151 of the 500 worst endpoints), although `apl_trk` alone meets the clock with 72.3 ps to spare in that view. The worst paths of this run are in the memory port (from the write-data forwarding job queue to the buffer's free flag, -389.7 ps, and from the S4 operation register to `mem_free_id_q`, -213.7 ps). Synthesis trades spare time for area until its layout estimate is met (+8 ps here), so the ideal-clock figures of one unit move from run to run.
 
 The hit target is met on the present RTL (91.5% and 91.0%) by a small margin. In `test_perf.test_hit_throughput` slice 0 measured between 89.3% and 92.3% on recent RTL states (89.3% with the AR cut described above, which does not touch hits).
 
