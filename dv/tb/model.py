@@ -17,6 +17,13 @@ READS = (flits.RD_SHARED, flits.RD_UNIQUE, flits.CLEAN_UNIQUE)
 CLEANS = (flits.CLEAN_SHARED, flits.CLEAN_INVALID, flits.MAKE_INVALID)
 DEFINED_OPS = set(OP)
 
+# Requests on eviction trackers, never refused and never counted against a quota
+EVICTIONS = (flits.EVICT_CLEAN, flits.WRITE_BACK)
+
+# Tracker indices of each class as named in flits
+REQUEST_TRACKERS = range(0, 48)
+EVICTION_TRACKERS = range(48, 64)
+
 # Cycles that a credit grant may wait at the RSP out port before it is seen
 GRANT_SLACK = 64
 
@@ -619,7 +626,7 @@ class HomeModel:
                 self._evict_hart_first(rec, op, upto_trk)
             if self._start_silent(op):
                 continue
-            if op.op not in (flits.EVICT_CLEAN,) and not op.granted and self.quota_en:
+            if op.op not in EVICTIONS and not op.granted and self.quota_en:
                 op.status = PRESUMED_REFUSED
                 op.note("presumed refused: a later operation on the line acted first")
             else:
@@ -734,6 +741,8 @@ class HomeModel:
                           flits.SNP_MAKE_INVALID):
             self.error(f"undefined snoop opcode in {msg}")
             return
+        if msg.trk not in REQUEST_TRACKERS:
+            self.error(f"{msg} names tracker {msg.trk}, which is not a request tracker")
         snoop = Snoop(msg)
         index_key = (slice_index, msg.trk, msg.hart)
         if index_key in self.snoop_index:
@@ -992,6 +1001,8 @@ class HomeModel:
         if txn.op not in READS:
             self.error(f"CompData for {txn.describe()}", txn)
             return
+        if msg.trk not in REQUEST_TRACKERS:
+            self.error(f"CompData names tracker {msg.trk}, which is not a request tracker", txn)
         if txn.status in (QUEUED, PRESUMED_REFUSED):
             self._activate(txn, msg.trk)
         if txn.trk is not None and msg.trk != txn.trk:
@@ -1550,6 +1561,10 @@ class HomeModel:
             return
         if txn.got_pull:
             self.error("second DataPull", txn)
+        trackers = EVICTION_TRACKERS if txn.op in EVICTIONS else REQUEST_TRACKERS
+        if msg.trk not in trackers:
+            self.error(f"DataPull names tracker {msg.trk}, outside {trackers.start} to {trackers.stop - 1} for "
+                       f"{txn.name}", txn)
         txn.got_pull = True
         if txn.trk is None:
             self._bind(txn, msg.trk)
@@ -1743,6 +1758,8 @@ class HomeModel:
                 continue
             if other.op == flits.MASK_UPDATE or other.op not in DEFINED_OPS or other.status == REFUSED:
                 continue
+            if other.op in EVICTIONS:
+                continue
             if other.status == DONE and other.last_msg is not None and other.last_msg + 36 < decode:
                 continue
             if other.op == flits.STASH and not self.stash_en:
@@ -1775,7 +1792,7 @@ class HomeModel:
     def _check_served_quota(self, txn):
         if not self.quota_en or txn.decode is None or txn.part is None or txn.granted:
             return
-        if txn.op in (flits.EVICT_CLEAN, flits.MASK_UPDATE) or txn.op not in DEFINED_OPS:
+        if txn.op in EVICTIONS or txn.op == flits.MASK_UPDATE or txn.op not in DEFINED_OPS:
             return
         surely, _ = self._partition_counts(txn)
         low, high = self._quota_range(txn.part, txn.decode)
@@ -1802,7 +1819,7 @@ class HomeModel:
     @staticmethod
     def _refusable_unanswered(txn, hart):
         return txn.hart == hart and txn.status == QUEUED and not txn.granted and txn.op in DEFINED_OPS and \
-            txn.op not in (flits.EVICT_CLEAN, flits.MASK_UPDATE)
+            txn.op not in EVICTIONS and txn.op != flits.MASK_UPDATE
 
     def _retry(self, txn, msg):
         state = self.slices[txn.slice]
@@ -1819,7 +1836,7 @@ class HomeModel:
             return
         if not self.quota_en:
             self.error("RetryAck with quotas left out", txn)
-        if txn.op == flits.EVICT_CLEAN or txn.granted or txn.op not in DEFINED_OPS:
+        if txn.op in EVICTIONS or txn.granted or txn.op not in DEFINED_OPS:
             self.error(f"RetryAck for a request that is never refused: {txn.describe()}", txn)
         if txn.status not in (QUEUED, PRESUMED_REFUSED):
             self.error(f"RetryAck for a request that was already served ({txn.status})", txn)
@@ -1968,8 +1985,8 @@ class HomeModel:
         state = self.slices[slice_index]
         if self.amap.slice_of(line) != slice_index:
             self.error(f"slice {slice_index} read line {line:#x}, which is homed in another slice")
-        if arid >= P.NUM_TRK:
-            self.error(f"slice {slice_index} ARID {arid} is not a tracker")
+        if arid not in REQUEST_TRACKERS:
+            self.error(f"slice {slice_index} ARID {arid} is not a request tracker")
         if arid in state.reads_by_id:
             self.error(f"slice {slice_index} issued a second read with ARID {arid} before the first ended")
         if state.axi_lines[line]:

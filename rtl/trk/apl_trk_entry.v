@@ -7,6 +7,7 @@ module apl_trk_entry #(
     rst_n,
     trk_taken_i,
     trk_start_i,
+    trk_done_direct_i,
     tp_start_i,
     trk_line_i,
     trk_wake_line_i,
@@ -70,6 +71,7 @@ module apl_trk_entry #(
   localparam [EST_W-1:0] EST_DONE = 4'd8;
   localparam [EST_W-1:0] EST_REL = 4'd9;
   localparam [EST_W-1:0] EST_REL_SENT = 4'd10;
+  localparam [EST_W-1:0] EST_FREEING = 4'd11;
 
   input wire clk;
   input wire rst_n;
@@ -77,6 +79,7 @@ module apl_trk_entry #(
   // Take, start and wakeups
   input wire trk_taken_i;
   input wire trk_start_i;
+  input wire trk_done_direct_i;
   input wire [START_W-1:0] tp_start_i;
   input wire [LINE_W-1:0] trk_line_i;
   input wire trk_wake_line_i;
@@ -156,6 +159,13 @@ module apl_trk_entry #(
   wire en_clean;
   wire en_wfail;
 
+  function automatic is_clean;
+    input [REQ_OP_W-1:0] op;
+    begin
+      is_clean = (op == REQ_CLEAN_SHARED) || (op == REQ_CLEAN_INVALID) || (op == REQ_MAKE_INVALID);
+    end
+  endfunction
+
   // Decode the start
   assign en_start_mode = tp_start_i[STF_MODE_LSB+:STM_W];
   assign en_start_plan = trk_start_i && (en_start_mode != STM_UPDATED);
@@ -179,7 +189,7 @@ module apl_trk_entry #(
             STM_WAIT_LINE: en_state_d = trk_wake_line_i ? EST_REPLAY : EST_WAIT_LINE;
             STM_WAIT_SET: en_state_d = trk_wake_set_i ? EST_REPLAY : EST_WAIT_SET;
             STM_WAIT_WBB: en_state_d = trk_wake_wbb_i ? EST_REPLAY : EST_WAIT_WBB;
-            default: en_state_d = EST_DONE;
+            default: en_state_d = trk_done_direct_i ? EST_FREEING : EST_DONE;
           endcase
         end
       end
@@ -218,7 +228,7 @@ module apl_trk_entry #(
           en_state_d = EST_REL_SENT;
         end
       end
-      EST_REL_SENT: begin
+      EST_REL_SENT, EST_FREEING: begin
         if (trk_rel_i) begin
           en_state_d = EST_FREE;
         end
