@@ -188,6 +188,45 @@ quotas refused nothing. A walk holds up to 8 trackers against its partition,
 so while a walk of a partition runs the model lets that partition's refusals
 come up to 8 trackers early.
 
+Request and eviction trackers
+-----------------------------
+
+``test_trackers.py`` checks the two tracker classes at the ports. Its seeds
+are in ``dv/tests/cases/trackers.txt``.
+
+.. list-table:: Tracker tests
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - What it checks
+   * - ``test_eviction_beside_busy_request_trackers``
+     - In each slice, 48 reads hold every request tracker with their CompAcks
+       parked. An EvictClean and a WriteBack from another hart must then be
+       answered within 400 cycles.
+   * - ``test_evictions_while_resend_owed``
+     - In each slice, a hart of a partition held at its quota of one has a
+       read refused. Its WriteBack and EvictClean must be answered within 400
+       cycles while the read is still owed, and the read is granted once the
+       quota frees. The reduced build refuses nothing, so there only the
+       evictions are checked.
+   * - ``test_slow_writebacks_hold_eviction_trackers``
+     - Sixteen WriteBacks whose harts delay their WriteData by 2,500 cycles
+       hold every eviction tracker of slice 0. Reads of 24 other lines must
+       be served meanwhile, and a further EvictClean and a read that arrives
+       behind it must both still wait 300 cycles later.
+   * - ``test_grant_limit_quotas_past_48``
+     - Four partitions with quotas of 12, 12, 12 and 13 (49 in all) each owe
+       refused reads, with the resends parked in the mesh. Once the 48 held
+       reads end, exactly 47 grants must be open, and a read from a hart of
+       partition 0 must be served within 600 cycles. The reduced build has no
+       quotas and only checks that every read ends.
+
+Every test also runs under the reference model, which checks that an
+EvictClean or WriteBack is never refused, that a WriteBack's DataPull names an
+eviction tracker (48 to 63) and that snoops, CompData and ARID name request
+trackers (0 to 47).
+
 Faults under random traffic
 ---------------------------
 

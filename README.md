@@ -159,6 +159,11 @@ The table below repeats the three `test_perf` figures on two more seeds (`APL_PE
 | 1 | 91.3%, 90.7% | 89.5%, 89.5% | 76.8%, 76.7% |
 | 2 | 91.8%, 91.1% | 89.1%, 89.6% | 76.9%, 76.8% |
 
+Eviction trackers are specified but not yet built. The specification gives each slice 16 eviction trackers beside the 48 request trackers (see [Appleby-LLC interface](doc/interface.rst), Trackers, retry and credit grants), and the RTL in this tree still puts EvictClean and WriteBack on request trackers. Until it follows:
+
+* `test_trackers.test_eviction_beside_busy_request_trackers`, `test_trackers.test_evictions_while_resend_owed` and `test_trackers.test_slow_writebacks_hold_eviction_trackers` fail on both builds. The EvictClean and WriteBack wait for a request tracker, a WriteBack of a partition at its quota is refused, and a WriteBack's DataPull names a request tracker where the specification gives 48 to 63.
+* The reference model reports the last two faults in every test that makes the slice refuse or pull a WriteBack, so other suites with WriteBacks fail on this RTL for the same reasons.
+
 Weaknesses found and not yet mended:
 
 * The one-holder proof (`make formal`, `trk_holder`) is a full proof at 8 trackers, but assumes that a victim is never a held line or another tracker's victim. That relation is checked on the trackers and the tag pipeline together only to 16 cycles from reset (`trk_victim`), at 8 trackers and 8 sets of 4 ways, and without walk operations or ECC. An unbounded proof of it by PDR was stopped after 9 minutes without a result, and k-induction would need helper properties that tie the directory, its write queue and the rows and busy ways in flight to the CAM entries, which are not written yet. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`). The tracker proof reads internal state of `apl_trk` through helper properties, which must follow changes to the trackers (see [Test plan](doc/test_plan.rst), Formal).
