@@ -7,7 +7,8 @@ Concrete cases were worked through it, and a fault was reported only when a
 failing case showed it. A second reading of the plan later found six more
 cases, and all six held. Two later changes to the credit rules and to tracker
 release were reviewed the same way, independently of their design (cases 19
-and 20). The table gives each case, its severity, the fix now in the design and
+and 20), and so was the split of the trackers into request and eviction
+trackers (cases 21 and 22). The table gives each case, its severity, the fix now in the design and
 the test or run that covers it. Every test named here runs in ``make test``,
 and ``make model`` runs outside CI.
 
@@ -210,3 +211,28 @@ and ``make model`` runs outside CI.
        An early release built later must leave out CleanUnique and every
        clean that waits for a write of its line.
      - None, because the change was not built
+   * - 21
+     - With quotas adding up to more than 48 and every partition owing
+       refused requests, each released request tracker could be reserved for
+       a grant until all 48 were. A request that owed nothing then reached the
+       head of the REQ buffer and found no tracker, and the granted resends
+       behind it never arrived.
+     - High
+     - At most 47 request trackers are reserved for grants whose resends have
+       not been decoded. Eviction trackers are never reserved, and EvictClean
+       and WriteBack take only eviction trackers.
+     - ``test_grant_limit_quotas_past_48`` (``dv/tests/test_trackers.py``),
+       ``test_grant_reservation_limit`` (``dv/units/trk/test_apl_trk.py``),
+       ``make model``
+   * - 22
+     - Clean evictions and write-backs held request trackers, so the 48
+       trackers could not carry the streaming targets at the read lives
+       measured on release 1.0 (93 and 99 cycles).
+     - High (target)
+     - EvictClean and WriteBack take one of 16 eviction trackers. The 48
+       request trackers then carry the clean and dirty targets (about 42 and
+       40 held), and the dirty stream needs about 7 eviction trackers.
+     - ``test_stream`` and ``test_stream_dirty`` (``dv/tests/test_perf.py``),
+       ``test_slow_writebacks_hold_eviction_trackers`` and
+       ``test_eviction_beside_busy_request_trackers``
+       (``dv/tests/test_trackers.py``)
