@@ -4,9 +4,11 @@ const
   HART_COUNT: 3;
   LINE_COUNT: 2;
   TRACKER_COUNT: 2;
+  EVICT_TRACKER_COUNT: 1;
   VALUE_COUNT: 2;
   QUEUE_DEPTH: 6;
   OUTSTANDING: 1;
+  EVICTIONS_BESIDE: false;
   TXN_LIMIT: 2;
   SPECIAL_LIMIT: 1;
   UPGRADES: true;
@@ -19,15 +21,15 @@ const
 type
   Hart: scalarset(HART_COUNT);
   Line: scalarset(LINE_COUNT);
-  Trk: scalarset(TRACKER_COUNT);
+  Trk: scalarset(TRACKER_COUNT + EVICT_TRACKER_COUNT);
   Val: 0..VALUE_COUNT-1;
   Count: 0..TRACKER_COUNT;
   Small: 0..2;
   HartCount: 0..HART_COUNT;
   QueueIndex: 0..QUEUE_DEPTH-1;
   QueueLength: 0..QUEUE_DEPTH;
-  ChainIndex: 0..TRACKER_COUNT-1;
-  ChainLength: 0..TRACKER_COUNT;
+  ChainIndex: 0..TRACKER_COUNT+EVICT_TRACKER_COUNT-1;
+  ChainLength: 0..TRACKER_COUNT+EVICT_TRACKER_COUNT;
 
   CacheState: enum { C_I, C_S, C_E, C_M };
   HomeState: enum { H_S, H_E, H_O, H_M };
@@ -84,6 +86,7 @@ type
   end;
 
   TrkState: enum { T_FREE, T_GRANT, T_CHAINED, T_SET_WAIT, T_REENTRY, T_ACTIVE };
+  TrkClass: enum { K_REQUEST, K_EVICTION };
   StashPhase: enum { SP_COLLECT, SP_OFFER, SP_DONE };
 
   TrkRec: record
@@ -121,6 +124,7 @@ var
   fifo: array [QueueIndex] of ReqEntry;
   fifo_len: QueueLength;
   trk: array [Trk] of TrkRec;
+  trk_class: array [Trk] of TrkClass;
   chain: array [Line] of array [ChainIndex] of Trk;
   chain_len: array [Line] of ChainLength;
   way: WayRec;
@@ -167,9 +171,22 @@ begin
   return n;
 end;
 
+function Eviction(o: Op): boolean;
+begin
+  return o = EVICT_CLEAN | o = WRITE_BACK;
+end;
+
 function Refusable(o: Op): boolean;
 begin
-  return o != EVICT_CLEAN;
+  return !Eviction(o);
+end;
+
+function ClassOf(o: Op): TrkClass;
+begin
+  if Eviction(o) then
+    return K_EVICTION;
+  endif;
+  return K_REQUEST;
 end;
 
 -- Directory queries
@@ -344,7 +361,9 @@ end;
 
 procedure FreeTracker(t: Trk);
 begin
-  used := used - 1;
+  if trk_class[t] = K_REQUEST then
+    used := used - 1;
+  endif;
   undefine trk[t];
   trk[t].state := T_FREE;
 end;
@@ -920,6 +939,10 @@ begin
   if Special(o) & SpecialOutstanding() >= SPECIAL_LIMIT then
     return false;
   endif;
+  -- An eviction may go beside the hart's other requests, for example a refused one
+  if EVICTIONS_BESIDE & Eviction(o) then
+    return Outstanding(h) <= OUTSTANDING & TotalOutstanding() < TXN_LIMIT;
+  endif;
   return Outstanding(h) < OUTSTANDING & TotalOutstanding() < TXN_LIMIT;
 end;
 
@@ -963,7 +986,7 @@ var n: Count;
 begin
   n := 0;
   for t: Trk do
-    if trk[t].state != T_FREE then
+    if trk[t].state != T_FREE & trk_class[t] = K_REQUEST then
       n := n + 1;
     endif;
   endfor;
@@ -1017,6 +1040,7 @@ begin
 end;
 
 startstate
+var n: 0..TRACKER_COUNT+EVICT_TRACKER_COUNT;
 begin
   for h: Hart do
     for l: Line do
@@ -1033,9 +1057,16 @@ begin
   endfor;
   undefine fifo;
   fifo_len := 0;
+  n := 0;
   for t: Trk do
     undefine trk[t];
     trk[t].state := T_FREE;
+    if n < TRACKER_COUNT then
+      trk_class[t] := K_REQUEST;
+    else
+      trk_class[t] := K_EVICTION;
+    endif;
+    n := n + 1;
   endfor;
   for l: Line do
     undefine chain[l];
@@ -1233,7 +1264,7 @@ ruleset h: Hart; l: Line do
     assert harts[h].line[l].phase = P_OUT "response to a refused request";
     switch m.kind
     case M_RETRY_ACK:
-      assert Refusable(o) "EvictClean refused";
+      assert Refusable(o) "eviction refused";
       harts[h].line[l].phase := P_REFUSED;
     case M_DATA_PULL:
       if o = WRITE_BACK then
@@ -1295,10 +1326,30 @@ endruleset;
 
 -- Slice actions
 
+function Refused(e: ReqEntry): boolean;
+begin
+  return !e.granted & Refusable(e.op) & used >= Quota();
+end;
+
+-- A refusal needs no free tracker, so it never waits for one
+rule "slice refuses a request"
+  fifo_len > 0 & Refused(fifo[0])
+==>
+var e: ReqEntry;
+begin
+  e := fifo[0];
+  PopFifo();
+  assert isundefined(rsp[e.hart][e.line].kind) "two responses in one slot";
+  rsp[e.hart][e.line].kind := M_RETRY_ACK;
+  owed[e.hart] := owed[e.hart] + 1;
+endrule;
+
 ruleset t: Trk do
 
   rule "slice decodes a request"
     fifo_len > 0
+    & !Refused(fifo[0])
+    & trk_class[t] = ClassOf(fifo[0].op)
     & (fifo[0].granted -> (trk[t].state = T_GRANT & trk[t].hart = fifo[0].hart))
     & (!fifo[0].granted -> trk[t].state = T_FREE)
   ==>
@@ -1307,16 +1358,12 @@ ruleset t: Trk do
     e := fifo[0];
     PopFifo();
     if e.granted then
+      assert Refusable(e.op) "granted resend of an eviction";
       owed[e.hart] := owed[e.hart] - 1;
-      Start(t, e);
-    elsif Refusable(e.op) & used >= Quota() then
-      SendRsp(e.hart, e.line, M_RETRY_ACK, t);
-      undefine rsp[e.hart][e.line].trk;
-      owed[e.hart] := owed[e.hart] + 1;
-    else
+    elsif trk_class[t] = K_REQUEST then
       used := used + 1;
-      Start(t, e);
     endif;
+    Start(t, e);
   endrule;
 
   rule "slice re-enters a woken tracker"
@@ -1331,6 +1378,7 @@ endruleset;
 ruleset h: Hart; t: Trk do
   rule "slice sends CreditGrant"
     trk[t].state = T_FREE
+    & trk_class[t] = K_REQUEST
     & owed[h] > GrantsFor(h)
     & used < Quota()
     & GrantCount() < GRANT_LIMIT
@@ -1482,3 +1530,15 @@ invariant "the directory entry is well formed"
 
 invariant "the slice never drops the latest write"
   forall l: Line do !LineHeld(l) -> StableDataOk(l) endforall;
+
+invariant "every tracker holds a request of its class"
+  forall t: Trk do
+    (trk[t].state != T_FREE & trk[t].state != T_GRANT)
+      -> trk_class[t] = ClassOf(trk[t].op)
+  endforall;
+
+invariant "an eviction tracker reads nothing and snoops no hart"
+  forall t: Trk do
+    (trk_class[t] = K_EVICTION & trk[t].state = T_ACTIVE)
+      -> (!AnySnoop(t) & isundefined(trk[t].victim) & !trk[t].ack)
+  endforall;
