@@ -156,7 +156,7 @@ and ``make model`` runs outside CI.
      - At most 47 trackers are reserved for grants whose resends have not
        been decoded, over all partitions.
      - ``test_grant_reservation_limit`` (``dv/units/trk/test_apl_trk.py``),
-       ``make model``
+       ``test_grant_limit_quotas_past_48`` (``dv/tests/test_trackers.py``)
    * - 16
      - A tracker released between a request's S1 lookup and its S4 start,
        with no pipeline pass, left the request waiting behind it for a wakeup
@@ -222,8 +222,7 @@ and ``make model`` runs outside CI.
        not been decoded. Eviction trackers are never reserved, and EvictClean
        and WriteBack take only eviction trackers.
      - ``test_grant_limit_quotas_past_48`` (``dv/tests/test_trackers.py``),
-       ``test_grant_reservation_limit`` (``dv/units/trk/test_apl_trk.py``),
-       ``make model``
+       ``test_grant_reservation_limit`` (``dv/units/trk/test_apl_trk.py``)
    * - 22
      - Clean evictions and write-backs held request trackers, so the 48
        trackers could not carry the streaming targets at the read lives
