@@ -1526,8 +1526,10 @@ of the REQ buffer, which may be blocking the resends behind it. Eviction
 trackers are never reserved.
 
 A hart that owes the slice a refused request may still send it EvictClean and
-WriteBack requests. They are decoded and answered as usual, are never counted
-as owed and change neither the hart's owed count nor the order of grants.
+WriteBack requests for lines on which it has no transaction outstanding, so
+never for the line of a refused request (see `Obligations of a private
+cache`_). They are decoded and answered as usual, are never counted as owed
+and change neither the hart's owed count nor the order of grants.
 
 A MaskUpdate from a hart that owes the slice a refused request is refused with
 RetryAck and is not counted as owed. It earns no CreditGrant. The hart resends
@@ -1894,16 +1896,17 @@ set, tracker or buffer.
        flowing.
    * - EvictClean or WriteBack at the head while every request tracker is
        held or reserved
-     - Decoded as soon as an eviction tracker is free and answered without
-       waiting for a request tracker.
+     - Decoded as soon as an eviction tracker is free. It needs no request
+       tracker, but it still waits behind any transaction that holds its
+       line.
    * - Every eviction tracker held by a WriteBack waiting for its WriteData
      - Requests that need a request tracker are still decoded and served. An
        EvictClean or WriteBack that reaches the head waits until one of those
        WriteBacks releases its tracker, and the REQ buffer stops behind it.
    * - EvictClean or WriteBack from a hart that owes a refused request
      - Decoded and answered as from any hart. The owed request, its grant
-       and its resend are unchanged, and the resend is served after the
-       eviction if it arrives later.
+       and its resend are unchanged. The eviction is never for the line of
+       the owed request, so the order between the two is free.
    * - A walk operation and an EvictClean or WriteBack on one line
      - Served in decode order, the walk operation counting as decoded when
        the walk issues it. A WriteBack served second after a clean or flush
