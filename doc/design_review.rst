@@ -8,9 +8,11 @@ failing case showed it. A second reading of the plan later found six more
 cases, and all six held. Two later changes to the credit rules and to tracker
 release were reviewed the same way, independently of their design (cases 19
 and 20), and so was the split of the trackers into request and eviction
-trackers (cases 21 and 22). The table gives each case, its severity, the fix now in the design and
-the test or run that covers it. Every test named here runs in ``make test``,
-and ``make model`` runs outside CI.
+trackers (cases 21 to 27). Cases 23, 24 and 27 are still open, and case 27
+does not come from the split. The table gives each case, its severity, the
+fix now in the design or the fix still needed, and the test or run that
+covers it. Every test named here runs in ``make test``, and ``make model``
+runs outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -236,3 +238,85 @@ and ``make model`` runs outside CI.
        ``test_slow_writebacks_hold_eviction_trackers`` and
        ``test_eviction_beside_busy_request_trackers``
        (``dv/tests/test_trackers.py``)
+   * - 23
+     - Quotas add up past 48, every partition owes refused requests, and a
+       partition flush walk is running. Grants reserve 47 request trackers,
+       whose resends wait behind a ReadShared at the head of the REQ buffer
+       that owes nothing, and the 48th tracker is held by a walk operation.
+       When that operation releases it, the walk's next operation has waited
+       more than 15 cycles for a tracker, so the walk may take it again, and
+       so on each time. The head request may then wait until the walk ends,
+       which for a walk of a few hundred dirty lines is far past the
+       10,000-cycle hang limit, and the resends behind it wait as long.
+     - High
+     - Open. Partition flush (Requests during a walk) must keep the walk off
+       the last request tracker that is neither held nor reserved while 47
+       are reserved for grants and the head request needs a request tracker.
+       The head is then decoded, the resends behind it take their
+       reservations, and the walk goes on.
+     - None yet. It needs a walk of many dirty lines beside the case of
+       ``test_grant_limit_quotas_past_48``.
+   * - 24
+     - Sixteen WriteBacks from listed owners hold every eviction tracker, and
+       an EvictClean waits at the head of the REQ buffer. The second WriteData
+       beat of one WriteBack arrives. The only bound on a release is 32
+       cycles after the last message of the transaction, and for this
+       WriteBack that message is its own Comp, which leaves after the
+       release. A slice that keeps the tracker until an RSP out credit lets
+       the Comp go, or for several thousand cycles, still meets the
+       specification, so no test can check how long the EvictClean and the
+       requests behind it wait. EvictClean and stale WriteBacks, which
+       release at their decision, have the same gap.
+     - Moderate
+     - Open. Trackers, retry and credit grants must bound, in cycles, the
+       release of an eviction tracker once nothing that it waits for is
+       outstanding (its second WriteData beat, or the release of the
+       transaction ahead of it on its line), whatever the outbound credits.
+       The number must come from the design.
+     - None yet. Once the bound is given, the REQ credit of the waiting
+       EvictClean in ``test_slow_writebacks_hold_eviction_trackers`` shows
+       it.
+   * - 25
+     - A hart holds line X in S, and its CleanUnique of X is refused. The
+       tracker section let a hart that owes a refused request send
+       EvictClean and WriteBack with no condition on the line, and the
+       conflicts table said that the resend is served after the eviction,
+       which means something only when both are for X. The obligations of a
+       private cache forbid an eviction of X here, because the refused
+       request stays outstanding on X. A hart model written from the first
+       two would send the EvictClean of X, which a checker written from the
+       third calls a protocol error.
+     - Low
+     - Trackers, retry and credit grants now allows only evictions of lines
+       on which the hart has no transaction outstanding, never the line of a
+       refused request, and the conflicts row in Ordering and conflicts says
+       that the order of the eviction and the resend is free.
+     - None. The tests were not read in this review, so whether the hart
+       agent keeps the rule was not checked.
+   * - 26
+     - Every request tracker is held, one of them by a ReadShared from R
+       forwarded to B on E{B}. B's WriteBack of that line reaches the head,
+       takes an eviction tracker at once, and gets its Comp (stale, with no
+       DataPull) only after R's CompAck and B's answer release R's tracker.
+       The conflicts table said that such an eviction is answered without
+       waiting for a request tracker, so a test written from it would expect
+       the Comp early.
+     - Low
+     - The row in Ordering and conflicts now says that the eviction needs no
+       free request tracker but still waits behind any transaction that
+       holds its line.
+     - None
+   * - 27
+     - In one set, line Y1 is in way 1 and Y2 in way 2. Hart T1 has the way
+       mask 0x0004 and hart T2 the mask 0x0002. A Stash of Y1 for T1 and a
+       Stash of Y2 for T2 are decoded in consecutive cycles. Each holds its
+       line from decode, so both ways are busy, and each must move its line
+       into the way that the other holds. Each waits with no candidate for a
+       release in the set that only the other can make, sends no DataPull,
+       and both hang. The tracker classes play no part.
+     - High
+     - Open. Stash (placement of a stashed line) must not let a Stash that
+       hits outside its target's mask wait for a way, for example by writing
+       it in place when the mask has no candidate, at the cost of the
+       placement of case 17 for that line.
+     - None yet. It needs a directed test of the two Stashes above.

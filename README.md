@@ -185,3 +185,6 @@ Weaknesses found and not yet mended:
 * Verilator reports SYNCASYNCNET once per reset net, at one synchronous use, and drops the report when that use is waived. The waivers for the checkers' `disable iff` and for the reset synchronizer can therefore hide a synchronous use of a reset in the design from the two full-build runs of `make lint`. The slice run reads no checkers and covers every unit, but not the logic of `apl_llc` itself.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
 * `apl_regs.v` holds about 480 lines of logic, near the split guideline.
+* The specification lets a partition flush walk take the last request tracker after waiting 15 cycles, also while grants hold the other 47, so with quotas past 48 and every partition owing, the head request and the resends behind it can wait for the whole walk (Design review, case 23). No test makes this case.
+* The specification gives no bound on the release of an eviction tracker that a test can check, because its only bound counts from the transaction's own Comp, which follows the release (Design review, case 24).
+* Two Stashes of lines in one set, each of which must move into the way that the other holds because of their targets' masks, wait for each other forever under the specification's placement rules (Design review, case 27). No test makes this case.
