@@ -270,13 +270,6 @@ module apl_trk_entry #(
     end
   end
 
-  function is_clean;
-    input [REQ_OP_W-1:0] op;
-    begin
-      is_clean = (op == REQ_CLEAN_SHARED) || (op == REQ_CLEAN_INVALID) || (op == REQ_MAKE_INVALID);
-    end
-  endfunction
-
   // Fail the Comp of a clean whose line had a write fail while the clean may wait for it
   assign en_start_op = tp_start_i[STF_OP_LSB+:REQ_OP_W];
   assign en_start_clean = (en_start_mode == STM_ACTIVE) && is_clean(en_start_op);
