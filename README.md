@@ -21,7 +21,7 @@ The interface is specified in [Appleby-LLC interface](doc/interface.rst). That d
    +----+----------^----+  |               | fill beats      | victim beats
         | starts   | CAM   |          +----+-----------------v-----+
    +----v----------+----+  |          | apl_mem  AXI4 master,      |
-   | apl_trk 48 trackers|<-+          | writeback buffer (16),     |
+   | apl_trk 64 trackers|<-+          | writeback buffer (16),     |
    +--+---------+-------+             | pending-write table (32)   |
       | snoops  | victims             +-------------+--------------+
    +--v-------+ +v----------+ +-----------+         |
@@ -46,7 +46,7 @@ The features below are in the RTL, and `make test` exercises each of them.
 * One endpoint of the chip's coherent protocol per slice, with REQ, RSP and DAT in and SNP, RSP and DAT out, 256-bit data flits and credits per channel.
 * MOESI home: ReadShared, ReadUnique, CleanUnique (with the rule for a hart that lost its copy), WriteBack with DataPull, EvictClean, forwarding of exclusive lines with deposit into O, the forwarded flag and its fallbacks, back-invalidation of every victim's sharers, and CleanShared, CleanInvalid and MakeInvalid by address, completed after the memory write response.
 * A five-stage tag pipeline that accepts one operation per cycle, with a whole-row read-modify-write, a write queue, a bypass of registered rows and a same-set hold, and masked SRRIP victim choice.
-* 48 trackers per slice with per-line serialization in arrival order, set and writeback-entry waits with race-free wakeups, reservation at decode, per-partition quotas set over APB, RetryAck and CreditGrant with at most 47 grant reservations.
+* 48 request trackers and 16 eviction trackers per slice, with per-line serialization in arrival order across both classes, set and writeback-entry waits with race-free wakeups, reservation at decode, per-partition quotas of request trackers set over APB, RetryAck and CreditGrant with at most 47 grant reservations. EvictClean and WriteBack take an eviction tracker, are never refused and count against no quota, and a request that the tag pipeline completes at S4 frees its tracker at once while its Comp waits in a queue of four.
 * Way partitioning: a 16-bit way mask per hart, updated by MaskUpdate in order behind the hart's earlier requests, with fills allocating only within the mask captured at decode.
 * Line stash (`apl_stash`): a Stash pulls the producer's line, invalidates every private copy, writes the line dirty into the target's ways (in place on a hit inside them, moved on a hit outside them, allocated through the normal miss flow on a miss) and offers it to the target, which may accept or decline.
 * Eight data banks behind one 32-byte read path and two 32-byte write paths, with SECDED on every 64-bit word.
