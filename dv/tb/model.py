@@ -197,6 +197,7 @@ class Txn(Op):
         self.branch = None
         self.deferred = []
         self.comp_cycle = None
+        self.comp_seen = None
         self.read_failed = False
         self.err_mode = None
         self.target_part = None
@@ -252,7 +253,7 @@ class LineRec:
     __slots__ = ("line", "slice", "state", "sharers", "ops", "pending", "pending_snoop",
                  "pending_grant", "writes", "open_writes", "last_write", "mem", "failed_writes",
                  "unmatched_writes", "reads", "log", "ways", "read_cycles", "reads_claimed", "placed_at",
-                 "last_stash")
+                 "last_stash", "axi_writes")
 
     def __init__(self, line, slice_index):
         self.line = line
@@ -269,6 +270,8 @@ class LineRec:
         self.mem = None
         self.failed_writes = []
         self.unmatched_writes = []
+        # Every AXI write of the line in AW order, kept for the tests' own checks
+        self.axi_writes = []
         self.reads = 0
         self.read_cycles = []
         self.reads_claimed = 0
@@ -1521,6 +1524,7 @@ class HomeModel:
             return
         if txn.got_comp:
             self.error("second Comp", txn)
+        txn.comp_seen = self.now()
         grant, err = expect
         if txn.op == flits.CLEAN_UNIQUE:
             if msg.grant != grant:
@@ -2031,6 +2035,7 @@ class HomeModel:
         write = AxiWrite(line, awid, self.now())
         state.aw_queue.append(write)
         state.writes_by_id[awid].append(write)
+        self._rec(line).axi_writes.append(write)
         if state.axi_lines[line]:
             self.error(f"slice {slice_index} wrote line {line:#x} while another AXI transaction of it is "
                        f"outstanding")
