@@ -510,6 +510,53 @@ The test counts the rounds in which the line was read from the buffer while
 the entry of its first write was still unused by a later write, and fails
 when there is none. Its seed is in ``dv/tests/cases/evict_twice.txt``.
 
+Write waits and dirty victims
+-----------------------------
+
+These tests in ``test_evictions.py`` check when a read may go to memory while
+writes of lines are outstanding, and what a dirty victim carries when the
+fill of its miss is ready first. Their seeds are in
+``dv/tests/cases/write_waits.txt``, and each test checks the data with its own
+assertions beside the reference model.
+
+.. list-table:: Write wait and victim tests
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - What it checks
+   * - ``test_victim_behind_busy_read_path``
+     - Five harts read 256 resident lines of slice 0 over and over, so the
+       data array's read path stays busy, while a miss evicts a dirty victim
+       from a one-way mask. In ten rounds the miss is for a line that another
+       miss has just evicted dirty, sent 0 to 40 cycles after that miss or
+       after it ends, so the fill can come from the writeback buffer. In
+       eight more rounds the line comes from memory with a read latency of 1
+       to 16 cycles. The fill must carry the line's newest data and the
+       victim's memory write the data that its owner wrote. The test fails
+       when DAT out was busy in less than 70% of the cycles or when no round
+       was filled from the buffer.
+   * - ``test_read_beside_slow_write_waits``
+     - Nine dirty lines of slice 0 are evicted with write responses that take
+       8,000 cycles, then written again and cleaned, so nine CleanInvalids
+       wait for their second writes. A miss into an empty way, a miss with a
+       dirty victim and a hit, sent one after the other, must each complete
+       within ``READ_BESIDE_WAITS_BOUND`` (300 cycles), and no clean may end
+       before its writes are answered.
+   * - ``test_write_response_beside_read_lookup``
+     - A line is evicted dirty with its write response held, and sixteen
+       CleanShareds of other lines write through the buffer entries until
+       none holds the line. A read of the line is sent, and the response is
+       let go 0 to 21 cycles after the read reaches the slice, one more
+       cycle in each of 22 rounds. The read must make exactly one AXI read,
+       after the B response, and get the written data.
+   * - ``test_clean_behind_two_writes``
+     - A line is evicted dirty, read back, written and evicted again while
+       the first write waits 600 cycles for its response, and a CleanInvalid
+       of the line follows. Its Comp must leave the slice after the response
+       of the second write. The test fails when no round had the first write
+       still outstanding at the clean's arrival.
+
 Ping-pong grid
 --------------
 

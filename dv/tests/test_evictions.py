@@ -13,6 +13,7 @@ from tb.hart import HartConfig  # noqa: E402
 from tb.memory import MemoryConfig  # noqa: E402
 from tb.mesh import MeshConfig  # noqa: E402
 from tb.params import P  # noqa: E402
+from tb.traffic import HitTraffic  # noqa: E402
 from tb.scenario import (States, arrived, covered, directed_config, gate_from_hart, gate_req,  # noqa: E402
                          read_cases, set_masks, start)
 
@@ -723,4 +724,342 @@ async def test_dat_in_burst(dut):
     seen["victim SnpRespData and WriteData"] = depth.stop()
 
     env.log.info(f"largest DAT in flits unreturned at slice {slice_index}: {seen}")
+    await env.finish()
+
+
+WAIT_SEEDS = {row[0]: int(row[1]) for row in read_cases("write_waits.txt")}
+
+# Cycles within which a read of a line with no write pending must complete while other lines' cleans wait
+# for slow writes
+READ_BESIDE_WAITS_BOUND = 300
+
+
+def set_read_latency(env, slice_index, cycles):
+    getattr(env.dut, f"s{slice_index}_shim_rd_lat").value = cycles
+
+
+def dato_busy(env, slice_index, start_values):
+    values = env.counters()
+    cycles = values["cycles"] - start_values["cycles"]
+    return (values["dato"][slice_index] - start_values["dato"][slice_index]) / max(cycles, 1)
+
+
+async def start_hits(env, agents, slice_index, count, tag):
+    """Make count lines resident in the slice and have the agents read them over and over"""
+    lines = [env.line(slice_index, index % 64, tag + index // 64) for index in range(count)]
+    env.preload(lines)
+    for first in range(0, count, 32):
+        batch = lines[first:first + 32]
+        await env.done([txn for txn in (agents[k % len(agents)].op_load(line) for k, line in enumerate(batch))
+                        if txn is not None])
+    for agent in agents:
+        await env.done([txn for txn in (agent.op_evict(line) for line in list(agent.lines)) if txn is not None])
+    await env.drain()
+    traffic = HitTraffic(env, lines, 10 ** 9)
+    for agent in agents:
+        agent.start_traffic(traffic)
+
+
+async def stop_hits(env, agents):
+    for agent in agents:
+        agent.stop_traffic()
+    await env.drain()
+
+
+def check_victim_write(env, line, value, what):
+    rec = env.model.lines.get(line)
+    written = [write.value for write in (rec.axi_writes if rec else []) if write.value is not None]
+    if not written or written[-1] != value:
+        seen = f"{written[-1] & 0xFFFF_FFFF:08x}.." if written else "no write"
+        raise AssertionError(f"{what}: memory write of victim {line:#x} carries {seen}, expected "
+                             f"{value & 0xFFFF_FFFF:08x}..")
+
+
+def check_fill(txn, value, what):
+    received = flits.join_beats(txn.beats[0].data, txn.beats[1].data)
+    if txn.err or received != value:
+        raise AssertionError(f"{what}: fill of line {txn.line:#x} carries {received & 0xFFFF_FFFF:08x}.. with "
+                             f"error flags {tuple(txn.beats[beat].err for beat in range(2))}, expected "
+                             f"{value & 0xFFFF_FFFF:08x}..")
+
+
+@cocotb.test()
+async def test_victim_behind_busy_read_path(dut):
+    """A dirty victim's read-out waits behind hits from other harts on the data array's read path while the
+    fill of its miss comes back early, from the writeback buffer and from memory with a short latency"""
+    env = await start(dut, "victim_behind_busy_read_path", directed_config(WAIT_SEEDS["victim_busy_read_path"]))
+    harts = env.agents()
+    dirtier, mover, misser, hitters = harts[0], harts[1], harts[2], harts[3:]
+    slice_index = 0
+    await env.done(dirtier.op_mask(0x0001))
+    await env.done(mover.op_mask(0x0002))
+    await env.done(misser.op_mask(0x0001))
+
+    # Keep the read path busy with hits from five harts
+    await start_hits(env, hitters, slice_index, 256, 7000)
+    await env.sched.cycles(200)
+    start_values = env.counters()
+    from_buffer = 0
+
+    # Fill from the writeback buffer, the miss sent at several gaps after the miss that evicts its line
+    for round_index, gap in enumerate((None, 0, 2, 4, 6, 8, 12, 16, 24, 40)):
+        set_index = 200 + round_index
+        victim, line, other = (env.line(slice_index, set_index, 8000 + 100 * k + round_index) for k in range(3))
+        env.preload([victim, line, other])
+        await env.done(dirtier.op_read_unique(victim, store=True))
+        victim_value = dirtier.data[victim]
+        await env.done(dirtier.op_evict(victim))
+        await env.done(mover.op_read_unique(line, store=True))
+        line_value = mover.data[line]
+        await env.done(mover.op_evict(line))
+        reads = reads_of(env, line)
+
+        # The mover's miss evicts the line dirty, and the misser's miss of it evicts the victim
+        evicting = mover.op_load(other)
+        if gap is None:
+            await env.done(evicting)
+        else:
+            await env.sched.cycles(gap)
+        fill = misser.op_load(line)
+        await env.done([evicting, fill], limit=5000)
+        await env.sched.cycles(300)
+        buffered = reads_of(env, line) == reads
+        from_buffer += buffered
+        env.log.info(f"buffer round {round_index}: miss sent {'after' if gap is None else f'{gap} cycles after'} "
+                     f"the evicting miss, line {line:#x} filled from "
+                     f"{'the writeback buffer' if buffered else 'memory'}, victim {victim:#x}")
+        check_fill(fill, line_value, f"buffer round {round_index}")
+        check_victim_write(env, victim, victim_value, f"buffer round {round_index}")
+        await env.done(misser.op_evict(line))
+        await env.done(mover.op_evict(other))
+
+    # Fill from memory with a short read latency
+    for round_index, latency in enumerate((1, 2, 3, 4, 6, 8, 12, 16)):
+        set_index = 220 + round_index
+        victim, line = (env.line(slice_index, set_index, 8500 + 100 * k + round_index) for k in range(2))
+        env.preload([victim, line])
+        await env.done(dirtier.op_read_unique(victim, store=True))
+        victim_value = dirtier.data[victim]
+        await env.done(dirtier.op_evict(victim))
+        reads = reads_of(env, line)
+        set_read_latency(env, slice_index, latency)
+        fill = await env.done(misser.op_load(line), limit=5000)
+        await env.sched.cycles(300)
+        set_read_latency(env, slice_index, env.config.memory.rd_lat)
+        env.log.info(f"memory round {round_index}: read latency {latency}, line {line:#x}, "
+                     f"{reads_of(env, line) - reads} AXI read(s), victim {victim:#x}")
+        if reads_of(env, line) != reads + 1:
+            raise AssertionError(f"memory round {round_index}: line {line:#x} was read {reads_of(env, line) - reads} "
+                                 f"times from memory, expected once")
+        check_fill(fill, env.initial_memory(line), f"memory round {round_index}")
+        check_victim_write(env, victim, victim_value, f"memory round {round_index}")
+        await env.done(misser.op_evict(line))
+
+    # The hits must have kept the read path busy
+    busy = dato_busy(env, slice_index, start_values)
+    await stop_hits(env, hitters)
+    env.log.info(f"DAT out busy {100 * busy:.1f}% of cycles over the rounds, {from_buffer} of 10 buffer rounds "
+                 f"filled from the writeback buffer")
+    if busy < 0.7:
+        raise AssertionError(f"the hits kept DAT out busy only {100 * busy:.1f}% of cycles, so the read path "
+                             f"was not saturated")
+    if not from_buffer:
+        raise AssertionError("no buffer round was filled from the writeback buffer, so that case was not reached")
+    await env.finish()
+
+
+async def make_written(env, agent, lines):
+    """Dirty each line in the agent and write it back, leaving it M{}"""
+    await env.done([agent.op_read_unique(line, store=True) for line in lines])
+    await env.done([agent.op_evict(line) for line in lines])
+
+
+@cocotb.test()
+async def test_read_beside_slow_write_waits(dut):
+    """Reads of lines with no write pending complete within a bound while cleans of nine other lines wait for
+    writes whose responses take thousands of cycles"""
+    latency = 8000
+    # Allow the hang watchdog four write latencies, so that a stalled read reaches the bound check below
+    config = directed_config(WAIT_SEEDS["read_beside_waits"], hang_cycles=4 * latency,
+                             memory=MemoryConfig(wr_lat=latency, backpressure="none"))
+    env = await start(dut, "read_beside_slow_write_waits", config)
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    slice_index = 0
+    lines = [env.line(slice_index, 60 + k, 5300 + k) for k in range(9)]
+    others = [env.line(slice_index, 60 + k, 5350 + k) for k in range(9)]
+    env.preload(lines + others)
+
+    # Place a resident clean line and a dirty victim for the reads
+    empty_line = env.line(slice_index, 90, 5400)
+    victim = env.line(slice_index, 91, 5401)
+    dirty_miss = env.line(slice_index, 91, 5402)
+    resident = env.line(slice_index, 92, 5403)
+    env.preload([empty_line, victim, dirty_miss, resident])
+    await env.done(harts[6].op_load(resident))
+    await env.done(harts[6].op_evict(resident))
+    await make_written(env, harts[7], [victim])
+
+    # Evict nine dirty lines, so nine writes wait for their responses
+    await make_written(env, harts[0], lines)
+    await env.done([harts[5].op_load(other) for other in others])
+    state = env.model.slices[slice_index]
+    await env.wait_for(lambda: state.open_writes >= len(lines), limit=2000)
+
+    # Dirty each line again and clean it, so its second write and the clean wait behind the first
+    await make_written(env, harts[0], lines)
+    cleans = [harts[1 + k % 3].op_clean_invalid(line) for k, line in enumerate(lines)]
+    await env.sched.cycles(400)
+    if any(txn.done.is_set() for txn in cleans):
+        raise AssertionError("a CleanInvalid completed before the writes of its line were answered")
+    env.log.info(f"{state.open_writes} writes outstanding and {len(cleans)} CleanInvalids waiting at cycle "
+                 f"{env.sched.now()}")
+
+    # Send a miss into an empty way, a miss with a dirty victim and a hit together
+    sent = env.sched.now()
+    reads = (("miss into an empty way", harts[4].op_load(empty_line)),
+             ("miss with a dirty victim", harts[4].op_load(dirty_miss)),
+             ("hit", harts[6].op_load(resident)))
+    failures = []
+    for name, txn in reads:
+        await env.done(txn, limit=4 * latency)
+        took = txn.finished - sent
+        waiting = sum(1 for clean in cleans if clean.finished is None or clean.finished > txn.finished)
+        env.log.info(f"{name} of line {txn.line:#x} completed in {took} cycles (bound "
+                     f"{READ_BESIDE_WAITS_BOUND}), with {waiting} CleanInvalids still waiting")
+        if took > READ_BESIDE_WAITS_BOUND:
+            failures.append(f"{name} of line {txn.line:#x} took {took} cycles")
+
+    # Every clean ends after its second write
+    await env.done(cleans, limit=4 * latency)
+    await env.drain()
+    if failures:
+        raise AssertionError(f"reads beside {len(lines)} waiting cleans exceeded {READ_BESIDE_WAITS_BOUND} "
+                             f"cycles: {'; '.join(failures)}")
+    await env.finish()
+
+
+def line_writes(env, line):
+    rec = env.model.lines.get(line)
+    return list(rec.axi_writes) if rec else []
+
+
+@cocotb.test()
+async def test_write_response_beside_read_lookup(dut):
+    """The B response of a line's eviction write comes 0 to 21 cycles after a read of the line arrives, one
+    cycle further each round. The read's AR must follow the B, and its data must be the written data"""
+    config = directed_config(WAIT_SEEDS["b_against_lookup"], memory=MemoryConfig(backpressure="none"))
+    config.mesh = MeshConfig(latency=(1, 1), stall_chance=0.0, credit_delay=(0, 0), first_credit_delay=(1, 1))
+    env = await start(dut, "write_response_beside_read_lookup", config)
+    states = States(env)
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    filler, churner, churn_filler, reader = harts[5], harts[2], harts[3], harts[6]
+    slice_index = 0
+    memory = env.memories[slice_index]
+
+    # Pairs of lines in sixteen other sets, one of each dirtied and evicted by a fill of the other in every
+    # round. Their writes take the line's buffer entry, so the read cannot be filled from it. They are
+    # victims rather than cleans, so that no clean holds a write wait beside the read.
+    churn = [[env.line(slice_index, 100 + k, 6000 + k), env.line(slice_index, 100 + k, 6050 + k)]
+             for k in range(16)]
+    env.preload([line for pair in churn for line in pair])
+
+    for offset in range(22):
+        line = env.line(slice_index, 130 + offset, 6100 + offset)
+        other = env.line(slice_index, 130 + offset, 6200 + offset)
+        env.preload([line, other])
+        await states.make(line, "M{}", harts)
+        value = env.model.value_of(line)
+
+        # Evict the line dirty with its write response held
+        memory.hold_write_responses()
+        await env.done(filler.op_load(other))
+        await env.wait_for(lambda: any(write.value is not None and not write.done
+                                       for write in line_writes(env, line)), limit=2000)
+        write = line_writes(env, line)[-1]
+
+        # Evict sixteen other lines dirty, so the line's entry is taken again
+        dirtied = [pair[offset % 2] for pair in churn]
+        await make_written(env, churner, dirtied)
+        await env.done([churn_filler.op_load(pair[1 - offset % 2]) for pair in churn])
+        await env.wait_for(lambda: all(any(item.value is not None for item in line_writes(env, churned)
+                                           if item.cycle > write.cycle) for churned in dirtied), limit=3000)
+        if env.model.buffered(line):
+            raise AssertionError(f"offset {offset}: the buffer entry of line {line:#x} was not taken by the "
+                                 f"sixteen later writes")
+
+        # Send the read and let the B response go the chosen number of cycles after it arrives
+        read = reader.op_load(line)
+        await arrived(env, reader.hart, flits.RD_SHARED, line)
+        request = env.model.txns[(slice_index, reader.hart, read.txn)]
+        await env.wait_for(lambda: env.sched.now() >= request.arrival + offset, limit=100)
+        memory.hold_write_responses(False)
+        await env.done(read, limit=3000)
+        await env.drain()
+
+        # The read's own AR must come after the B response of the write
+        ars = [cycle for cycle in env.model.lines[line].read_cycles if cycle >= request.arrival]
+        env.log.info(f"offset {offset}: read of line {line:#x} arrived at cycle {request.arrival}, B at "
+                     f"{write.done_at} (+{write.done_at - request.arrival}), AR at {ars} "
+                     f"({request.branch})")
+        if len(ars) != 1:
+            raise AssertionError(f"offset {offset}: the read of line {line:#x} made {len(ars)} AXI reads, "
+                                 f"expected one")
+        if ars[0] <= write.done_at:
+            raise AssertionError(f"offset {offset}: the AR of line {line:#x} at cycle {ars[0]} does not follow "
+                                 f"the B response of its write at cycle {write.done_at}")
+        check_fill(read, value, f"offset {offset}")
+        await env.done(reader.op_evict(line))
+    await env.finish()
+
+
+@cocotb.test()
+async def test_clean_behind_two_writes(dut):
+    """A CleanInvalid of a line with an eviction write outstanding and a second one waiting behind it
+    completes only after the second write's response"""
+    latency = 600
+    config = directed_config(WAIT_SEEDS["clean_two_writes"], memory=MemoryConfig(wr_lat=latency,
+                                                                                 backpressure="reorder"))
+    env = await start(dut, "clean_behind_two_writes", config)
+    states = States(env)
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    owner, filler, cleaner = harts[0], harts[5], harts[3]
+    reached = 0
+    for index in range(4):
+        slice_index = index % 2
+        line = env.line(slice_index, 160 + index, 6300 + index)
+        fills = [env.line(slice_index, 160 + index, 6400 + 100 * k + index) for k in range(2)]
+        env.preload([line] + fills)
+
+        # Evict the line dirty, read it back, dirty it and evict it again
+        await states.make(line, "M{}", harts)
+        await env.done(filler.op_load(fills[0]))
+        await env.done(owner.op_read_unique(line, store=True))
+        await env.done(owner.op_evict(line))
+        await env.done(filler.op_load(fills[1]))
+        newest = env.model.value_of(line)
+
+        # Clean it while both writes are outstanding
+        clean = cleaner.op_clean_invalid(line)
+        await env.done(clean, limit=4 * latency)
+        await env.drain()
+        writes = line_writes(env, line)
+        request = env.model.txns[(slice_index, cleaner.hart, clean.txn)]
+        env.log.info(f"round {index}: clean of line {line:#x} arrived at cycle {request.arrival}, writes issued at "
+                     f"{[write.cycle for write in writes]} and answered at {[write.done_at for write in writes]}, "
+                     f"Comp at cycle {request.comp_seen}")
+        if len(writes) < 2 or writes[-1].value != newest:
+            raise AssertionError(f"round {index}: the last write of line {line:#x} is not the second eviction's")
+
+        # Both writes were outstanding at the clean's arrival when the first was answered after it
+        if writes[-2].done_at > request.arrival:
+            reached += 1
+        if request.comp_seen is None or request.comp_seen <= writes[-1].done_at:
+            raise AssertionError(f"round {index}: the CleanInvalid's Comp at cycle {request.comp_seen} does not "
+                                 f"follow the response of the younger write at {writes[-1].done_at}")
+        await env.done(filler.op_evict(fills[1]))
+    if not reached:
+        raise AssertionError("no round had two writes of the line pending when the clean was sent")
     await env.finish()
