@@ -175,7 +175,7 @@ Weaknesses found and not yet mended:
 * The placement check of the reference model judges a fill or stash only against the lines of its set that later requests show were in the slice at the same time (see the test plan, Placement under random traffic). A line known only from its fill counts for nothing, because it may be a victim whose eviction has not yet shown at the ports.
 * A read of a clean line without holders whose last memory write went through a writeback buffer entry that no later write has used may be a hit or a miss filled from that entry, and the ports do not tell which. The model then widens the line's ways, and the counter check accepts either outcome for that read and either partition for the line. The slice does fill such misses from the buffer after the write's response (a flushed line read after the walk and its write responses made no AXI read, and the MISS counter counted a miss). The specification (Memory port) allows this until a later write takes the entry, which the ports show only as a later AW with the same AWID.
 * After a flush walk, the model takes a clean line without holders as invalid only if the line was placed before the walk started and its stored partition is the walk's. Other such lines stay S{} in the model until a later read settles them, or stay unsettled as above.
-* A clean's write wait and a read's memory job share the memory port's 8 waiters. While every waiter holds a wait for slow writes of other lines, reads and waits of lines with nothing pending queue behind them (about 3,800 cycles in `test_errors.test_own_write_error_behind_waiters`, whose writes take 8,000 cycles). This is a performance limit, not a hang, because the waits end with the writes' responses.
+* A clean's write wait and a read's memory job share the memory port's 8 waiters. While every waiter holds a wait for slow writes of other lines, reads and waits of lines with nothing pending queue behind them (about 3,800 cycles in `test_errors.test_own_write_error_behind_waiters`, whose writes take 8,000 cycles). This is a performance limit, not a hang, because the waits end with the writes' responses. `test_evictions.test_read_beside_slow_write_waits` fails on it in both builds. With nine CleanInvalids waiting for such writes, a miss into an empty way and a miss with a dirty victim took 15,503 and 15,502 cycles and ended only after every clean, while a hit took 23 cycles. The test holds such reads to 300 cycles (`READ_BESIDE_WAITS_BOUND`), a figure of the test alone until the specification gives one.
 * A memory write answered with SLVERR or DECERR while the poisoned-line table is full is logged, but its line does not enter the table, so a later read of the line from memory gets the older data without err. The specification names this case an uncontained error.
 * A line stays in the poisoned-line table after a later write of it succeeds, so its reads fail until a Stash, a MakeInvalid or `POISON_CLEAR` removes it, although memory then holds the newest data.
 * A read decoded after a failed write's B response gets err because its forwarding decision in the memory port comes at least 6 cycles after its decode (tag pipeline stages S0 to S4, then 2 job stages), while the failed line is in the table from at most 7 cycles after the response, so a read decoded in the cycle after the response still finds it. The memory port checker bounds the second figure (`a_fail_prompt`, 6 cycles to the report). The first was read from the RTL and has no assertion, so a shorter path from decode to the memory port would break the rule without a local failure.
