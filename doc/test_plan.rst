@@ -242,6 +242,14 @@ are in ``dv/tests/cases/trackers.txt``.
        cycles while the read is still owed, and the read is granted once the
        quota frees. The reduced build refuses nothing, so there only the
        evictions are checked.
+   * - ``test_evictions_while_granted_resend_owed``
+     - As above, but the holder's tracker is freed first, so the slice
+       reserves it and sends the hart a CreditGrant, which the mesh parks.
+       The WriteBack and EvictClean must be answered within 400 cycles while
+       the granted resend is owed, and the read must then end as a granted
+       resend. The grant is parked rather than the resend, because the mesh
+       keeps a hart's requests to a slice in order. The reduced build only
+       checks the evictions.
    * - ``test_slow_writebacks_hold_eviction_trackers``
      - Sixteen WriteBacks whose harts delay their WriteData by 2,500 cycles
        hold every eviction tracker of slice 0. Reads of 24 other lines must

@@ -128,6 +128,74 @@ async def test_evictions_while_resend_owed(dut):
 
 
 @cocotb.test()
+async def test_evictions_while_granted_resend_owed(dut):
+    """The slice has granted a hart's refused read, and while the grant is parked in the mesh the hart sends a
+    WriteBack and an EvictClean, which are answered before the resend"""
+    env = await start(dut, "evictions_grant_owed", directed_config(SEEDS["evictions_grant_owed"]))
+    harts = env.agents()
+    hart, holder = harts[0], harts[1]
+    if not env.quota_en:
+        env.log.info("quotas are not built, so nothing is refused or granted and only the evictions are checked")
+    await env.apb.set_partition(hart.hart, 1)
+    await env.apb.set_partition(holder.hart, 1)
+    await env.apb.set_quota(1, 1)
+
+    for slice_index in range(env.amap.num_slices):
+        clean_line, dirty_line, refused_line = (env.line(slice_index, 50 + k, 9500 + k) for k in range(3))
+        held_line = env.line(slice_index, 56, 9510)
+        env.preload([clean_line, dirty_line, refused_line, held_line])
+
+        # The hart holds one clean and one dirty line
+        await env.done(hart.op_load(clean_line))
+        await env.done(hart.op_read_unique(dirty_line, store=True))
+        await env.drain()
+
+        # The holder keeps partition 1 at its quota of one
+        ack_gate = gate_from_hart(env, holder.hart, flits.RSPI, flits.COMP_ACK)
+        held = holder.op_load(held_line)
+        await ack_gate.wait_parked(1)
+
+        # The hart's read is refused, and without quotas only the evictions beside it are checked
+        read = hart.op_load(refused_line)
+        if not env.quota_en:
+            evictions = [hart.op_evict(dirty_line), hart.op_evict(clean_line)]
+            took = await wait_done(env, evictions, 400, f"slice {slice_index}, evictions beside a read")
+            env.log.info(f"slice {slice_index}: WriteBack and EvictClean answered within {took} cycles")
+            ack_gate.release()
+            await env.done([held, read])
+            await env.drain()
+            continue
+        await env.wait_for(lambda: read.refused > 0, limit=2000)
+
+        # Free the holder's tracker, so the slice reserves it and grants it to the hart. The grant is parked
+        # rather than the resend, because a parked request would hold back the hart's later requests.
+        grant_gate = env.mesh.hold(lambda kind, msg, src, dst: kind == flits.RSPO and dst == hart.hart
+                                   and msg.op == flits.CREDIT_GRANT, f"CreditGrant to hart {hart.hart}")
+        ack_gate.release()
+        await env.done(held)
+        await grant_gate.wait_parked(1)
+        env.log.info(f"slice {slice_index}: CreditGrant sent and parked at cycle {env.sched.now()}")
+
+        # Both evictions are answered while the granted resend is owed
+        evictions = [hart.op_evict(dirty_line), hart.op_evict(clean_line)]
+        took = await wait_done(env, evictions, 400,
+                               f"slice {slice_index}, evictions from a hart owing a granted resend")
+        if read.done.is_set() or not hart.refused[slice_index]:
+            raise AssertionError(f"slice {slice_index}: the read was resent or answered while its grant was "
+                                 f"parked")
+        env.log.info(f"slice {slice_index}: WriteBack and EvictClean answered within {took} cycles while the "
+                     f"granted resend was owed")
+
+        # The resend then takes its reserved tracker
+        grant_gate.release()
+        await env.done(read, limit=2000)
+        if not read.granted:
+            raise AssertionError(f"slice {slice_index}: the read completed without a granted resend")
+        await env.drain()
+    await env.finish()
+
+
+@cocotb.test()
 async def test_slow_writebacks_hold_eviction_trackers(dut):
     """Sixteen WriteBacks with slow data hold every eviction tracker, reads are still served, and a further
     eviction waits for one of them with the REQ buffer stopped behind it"""
