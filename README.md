@@ -160,10 +160,8 @@ The table below repeats the three `test_perf` figures on two more seeds (`APL_PE
 | 1 | 91.3%, 90.7% | 89.5%, 89.5% | 76.8%, 76.7% |
 | 2 | 91.8%, 91.1% | 89.1%, 89.6% | 76.9%, 76.8% |
 
-Eviction trackers are specified but not yet built. The specification gives each slice 16 eviction trackers beside the 48 request trackers (see [Appleby-LLC interface](doc/interface.rst), Trackers, retry and credit grants), and the RTL in this tree still puts EvictClean and WriteBack on request trackers. Until it follows:
+The eviction trackers are built. `test_trackers.test_eviction_beside_busy_request_trackers`, `test_trackers.test_evictions_while_resend_owed` and `test_trackers.test_slow_writebacks_hold_eviction_trackers`, which failed on the RTL without them, pass on the present RTL in both builds, and so does `test_trackers.test_evictions_while_granted_resend_owed`. Other suites with WriteBacks were not run again on it for this change. One point of the tracker classes is still open:
 
-* `test_trackers.test_eviction_beside_busy_request_trackers`, `test_trackers.test_evictions_while_resend_owed` and `test_trackers.test_slow_writebacks_hold_eviction_trackers` fail on both builds. The EvictClean and WriteBack wait for a request tracker, a WriteBack of a partition at its quota is refused, and a WriteBack's DataPull names a request tracker where the specification gives 48 to 63.
-* The reference model reports the last two faults in every test that makes the slice refuse or pull a WriteBack, so other suites with WriteBacks fail on this RTL for the same reasons.
 * The Murphi models gained the tracker classes and passed every check that was run (see [Model checks](doc/model_check.rst), Results), but the stash check of the protocol model was not run on them, and the protocol checks together would now take about nine minutes on a quiet machine, past the five-minute limit of `make model`, so that model still has to be cut down. The protocol model has one partition, so it cannot show the hang that the limit of 47 grant reservations prevents. Only `test_trackers.test_grant_limit_quotas_past_48` covers that.
 
 Weaknesses found and not yet mended:
