@@ -7,11 +7,16 @@ Concrete cases were worked through it, and a fault was reported only when a
 failing case showed it. A second reading of the plan later found six more
 cases, and all six held. Two later changes to the credit rules and to tracker
 release were reviewed the same way, independently of their design (cases 19
-and 20), and a review of the Stash and way choice rules of the specification
-found case 21. A review of the walk's tracker rule against credit grants
-found case 22. The table gives each case, its severity, the fix now in the design and
-the test or run that covers it. Every test named here runs in ``make test``,
-and ``make model`` runs outside CI.
+and 20). A review of the Stash and way choice rules of the specification found
+case 21, and a review of the walk's tracker rule against credit grants found
+case 22. The split of the trackers into request and eviction trackers was
+reviewed with its design (cases 23 and 24) and then independently of it
+(cases 25 to 29). That independent review found cases 25 and 29 again, which
+were already fixed as cases 22 and 21. Case 26 is still open.
+
+The table gives each case, its severity, the fix now in the design or the fix
+still needed, and the test or run that covers it. Every test named here runs
+in ``make test``, and ``make model`` runs outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -157,7 +162,7 @@ and ``make model`` runs outside CI.
      - At most 47 trackers are reserved for grants whose resends have not
        been decoded, over all partitions.
      - ``test_grant_reservation_limit`` (``dv/units/trk/test_apl_trk.py``),
-       ``make model``
+       ``test_grant_limit_quotas_past_48`` (``dv/tests/test_trackers.py``)
    * - 16
      - A tracker released between a request's S1 lookup and its S4 start,
        with no pipeline pass, left the request waiting behind it for a wakeup
@@ -242,3 +247,109 @@ and ``make model`` runs outside CI.
        than a granted resend, or a walk take while another tracker is free,
        allows the next one.
      - ``test_walk_beside_grants`` (``dv/tests/test_flush.py``)
+   * - 23
+     - With quotas adding up to more than 48 and every partition owing
+       refused requests, each released request tracker could be reserved for
+       a grant until all 48 were. A request that owed nothing then reached the
+       head of the REQ buffer and found no tracker, and the granted resends
+       behind it never arrived.
+     - High
+     - At most 47 request trackers are reserved for grants whose resends have
+       not been decoded. Eviction trackers are never reserved, and EvictClean
+       and WriteBack take only eviction trackers.
+     - ``test_grant_limit_quotas_past_48`` (``dv/tests/test_trackers.py``),
+       ``test_grant_reservation_limit`` (``dv/units/trk/test_apl_trk.py``)
+   * - 24
+     - Clean evictions and write-backs held request trackers, so the 48
+       trackers could not carry the streaming targets at the read lives
+       measured on release 1.0 (93 and 99 cycles).
+     - High (target)
+     - EvictClean and WriteBack take one of 16 eviction trackers. The 48
+       request trackers then carry the clean and dirty targets (about 42 and
+       40 held), and the dirty stream needs about 7 eviction trackers.
+     - ``test_stream`` and ``test_stream_dirty`` (``dv/tests/test_perf.py``),
+       ``test_slow_writebacks_hold_eviction_trackers`` and
+       ``test_eviction_beside_busy_request_trackers``
+       (``dv/tests/test_trackers.py``)
+   * - 25
+     - Quotas add up past 48, every partition owes refused requests, and a
+       partition flush walk is running. Grants reserve 47 request trackers,
+       whose resends wait behind a ReadShared at the head of the REQ buffer
+       that owes nothing, and the 48th tracker is held by a walk operation.
+       When that operation releases it, the walk's next operation has waited
+       more than 15 cycles for a tracker, so the walk may take it again, and
+       so on each time. The head request may then wait until the walk ends,
+       which for a walk of a few hundred dirty lines is far past the
+       10,000-cycle hang limit, and the resends behind it wait as long.
+     - High
+     - Already fixed as case 22, which is the same case. The walk takes the
+       last free request tracker that is not reserved for a grant only if its
+       previous take was not such a take, so the head request is decoded when
+       that tracker next comes free.
+     - ``test_walk_beside_grants`` (``dv/tests/test_flush.py``)
+   * - 26
+     - Sixteen WriteBacks from listed owners hold every eviction tracker, and
+       an EvictClean waits at the head of the REQ buffer. The second WriteData
+       beat of one WriteBack arrives. The only bound on a release is 32
+       cycles after the last message of the transaction, and for this
+       WriteBack that message is its own Comp, which leaves after the
+       release. A slice that keeps the tracker until an RSP out credit lets
+       the Comp go, or for several thousand cycles, still meets the
+       specification, so no test can check how long the EvictClean and the
+       requests behind it wait. EvictClean and stale WriteBacks, which
+       release at their decision, have the same gap.
+     - Moderate
+     - Open. Trackers, retry and credit grants must bound, in cycles, the
+       release of an eviction tracker once nothing that it waits for is
+       outstanding (its second WriteData beat, or the release of the
+       transaction ahead of it on its line), whatever the outbound credits.
+       The number must come from the design.
+     - None yet. Once the bound is given, the REQ credit of the waiting
+       EvictClean in ``test_slow_writebacks_hold_eviction_trackers`` shows
+       it.
+   * - 27
+     - A hart holds line X in S, and its CleanUnique of X is refused. The
+       tracker section let a hart that owes a refused request send
+       EvictClean and WriteBack with no condition on the line, and the
+       conflicts table said that the resend is served after the eviction,
+       which means something only when both are for X. The obligations of a
+       private cache forbid an eviction of X here, because the refused
+       request stays outstanding on X. A hart model written from the first
+       two would send the EvictClean of X, which a checker written from the
+       third calls a protocol error.
+     - Low
+     - Trackers, retry and credit grants now allows only evictions of lines
+       on which the hart has no transaction outstanding, never the line of a
+       refused request, and the conflicts row in Ordering and conflicts says
+       that the order of the eviction and the resend is free.
+     - None. The tests were not read in this review, so whether the hart
+       agent keeps the rule was not checked.
+   * - 28
+     - Every request tracker is held, one of them by a ReadShared from R
+       forwarded to B on E{B}. B's WriteBack of that line reaches the head,
+       takes an eviction tracker at once, and gets its Comp (stale, with no
+       DataPull) only after R's CompAck and B's answer release R's tracker.
+       The conflicts table said that such an eviction is answered without
+       waiting for a request tracker, so a test written from it would expect
+       the Comp early.
+     - Low
+     - The row in Ordering and conflicts now says that the eviction needs no
+       free request tracker but still waits behind any transaction that
+       holds its line.
+     - None
+   * - 29
+     - In one set, line Y1 is in way 1 and Y2 in way 2. Hart T1 has the way
+       mask 0x0004 and hart T2 the mask 0x0002. A Stash of Y1 for T1 and a
+       Stash of Y2 for T2 are decoded in consecutive cycles. Each holds its
+       line from decode, so both ways are busy, and each must move its line
+       into the way that the other holds. Each waits with no candidate for a
+       release in the set that only the other can make, sends no DataPull,
+       and both hang. The tracker classes play no part.
+     - High
+     - Already fixed as case 21, which is the same case. Only a transaction
+       that has stopped waiting makes its line's way busy, so each Stash may
+       evict the line of the other, which then decides again as a Stash of a
+       line that is not in the slice.
+     - ``test_stash_relocation_swap``, ``test_stash_relocation_chain`` and
+       ``test_stash_relocation_miss`` (``dv/tests/test_stash.py``),
+       ``make model``
