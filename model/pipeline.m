@@ -1,7 +1,8 @@
 -- Appleby-LLC tag pipeline and trackers
 
 const
-  TRACKER_COUNT: 3;
+  TRACKER_COUNT: 2;
+  EVICT_TRACKER_COUNT: 1;
   WAY_COUNT: 2;
   LINES_PER_SET: 3;
   QUEUE_DEPTH: 1;
@@ -9,6 +10,7 @@ const
   UPDATES: false;
   STASHES: false;
   REQUEST_SETS: 2;
+  EVICT_BOTH_SETS: false;
 
   -- Set one to false to get its counterexample back
   FIX_READ_BYPASS: true;
@@ -17,7 +19,7 @@ const
   FIX_STASH_WAIT: true;
 
 type
-  Trk: 0..TRACKER_COUNT-1;
+  Trk: 0..TRACKER_COUNT+EVICT_TRACKER_COUNT-1;
   Way: 0..WAY_COUNT-1;
   Set: 0..1;
   Index: scalarset(LINES_PER_SET);
@@ -29,7 +31,7 @@ type
   QueueLength: 0..QUEUE_DEPTH;
   EntryCount: -1..ENTRY_COUNT;
 
-  Req: enum { READ, EVICT, STASH };
+  Req: enum { READ, EVICT, WRITE_BACK, STASH };
   UpdateState: enum { U_NONE, U_ASKED, U_PIPE };
   OpKind: enum { NEW, REENTER, UPDATE };
   TrkState: enum { T_FREE, T_RESERVED, T_ACTIVE, T_WAIT_LINE, T_WAIT_SET,
@@ -117,6 +119,18 @@ end;
 function VictimLine(t: Trk): Line;
 begin
   return MakeLine(trk[t].line.set, trk[t].victim);
+end;
+
+-- Tracker classes, request trackers first
+
+function EvictionTracker(t: Trk): boolean;
+begin
+  return t >= TRACKER_COUNT;
+end;
+
+function EvictionReq(r: Req): boolean;
+begin
+  return r = EVICT | r = WRITE_BACK;
 end;
 
 -- Chain queries
@@ -483,8 +497,12 @@ begin
       Park(t, st, T_ACTIVE);
       trk[t].victim := v.index;
       writes := true;
-    elsif st.req = EVICT then
-      -- Complete a clean eviction in the pipeline
+    elsif st.req = WRITE_BACK & w != WAY_COUNT then
+      -- Pull the data of a dirty eviction and hold the line until it is written
+      Park(t, st, T_ACTIVE);
+      writes := true;
+    elsif EvictionReq(st.req) then
+      -- Complete a clean or stale eviction in the pipeline
       writes := w != WAY_COUNT;
       if st.kind = REENTER then
         ReleaseLine(t, l, false);
@@ -540,7 +558,7 @@ begin
 end;
 
 function ChainedRight(w: Trk): boolean;
-var n: 0..TRACKER_COUNT;
+var n: 0..TRACKER_COUNT+EVICT_TRACKER_COUNT;
 begin
   n := 0;
   for t: Trk do
@@ -594,7 +612,7 @@ begin
   return SetOf(a.line) = SetOf(b.line);
 end;
 
-function FirstWaiting(): 0..TRACKER_COUNT;
+function FirstWaiting(): 0..TRACKER_COUNT+EVICT_TRACKER_COUNT;
 begin
   for t: Trk do
     if trk[t].state = T_PENDING then
@@ -606,17 +624,17 @@ begin
       endif;
     endif;
   endfor;
-  return TRACKER_COUNT;
+  return TRACKER_COUNT + EVICT_TRACKER_COUNT;
 end;
 
-function FirstFree(): 0..TRACKER_COUNT;
+function FirstFree(r: Req): 0..TRACKER_COUNT+EVICT_TRACKER_COUNT;
 begin
   for t: Trk do
-    if trk[t].state = T_FREE then
+    if trk[t].state = T_FREE & EvictionTracker(t) = EvictionReq(r) then
       return t;
     endif;
   endfor;
-  return TRACKER_COUNT;
+  return TRACKER_COUNT + EVICT_TRACKER_COUNT;
 end;
 
 function EmptyStage(): Stage;
@@ -675,7 +693,8 @@ procedure Cycle(ev: Event; et: Trk);
 var
   stall4: boolean; move34: boolean; move23: boolean; move12: boolean;
   hold1: boolean; drain: boolean;
-  n2: Stage; n4: Stage; old4: Stage; pick: 0..TRACKER_COUNT; f: 0..TRACKER_COUNT;
+  n2: Stage; n4: Stage; old4: Stage;
+  pick: 0..TRACKER_COUNT+EVICT_TRACKER_COUNT; f: 0..TRACKER_COUNT+EVICT_TRACKER_COUNT;
   q: 0..QUEUE_DEPTH; out: Row; writes: boolean; l: Line; decide: boolean;
 begin
   -- Work out which stages advance
@@ -739,7 +758,7 @@ begin
   if move12 | !s1.valid then
     s1 := EmptyStage();
     pick := FirstWaiting();
-    if pick < TRACKER_COUNT then
+    if pick < TRACKER_COUNT + EVICT_TRACKER_COUNT then
       s1.valid := true;
       s1.trk := pick;
       s1.line := trk[pick].line;
@@ -755,7 +774,7 @@ begin
         trk[pick].update := U_PIPE;
       endif;
     elsif offer.valid then
-      f := FirstFree();
+      f := FirstFree(offer.req);
       s1.valid := true;
       s1.kind := NEW;
       s1.trk := f;
@@ -825,10 +844,13 @@ ruleset ev: Event; et: Trk do
   endrule;
 endruleset;
 
+-- A request is offered only while a tracker of its class is free, as the
+-- request buffer stops draining otherwise
 ruleset ns: Set; ni: Index; nr: Req; nw: Way; ev: Event; et: Trk do
   rule "cycle with request"
-    FirstFree() < TRACKER_COUNT & ns < REQUEST_SETS & (nr = EVICT -> ns = 0) & EventOk(ev, et)
-      & (nr = STASH -> STASHES & ns = 0) & (nr != STASH -> nw = 0)
+    FirstFree(nr) < TRACKER_COUNT + EVICT_TRACKER_COUNT & ns < REQUEST_SETS
+    & (EvictionReq(nr) -> (ns = 0 | EVICT_BOTH_SETS)) & EventOk(ev, et)
+    & (nr = STASH -> STASHES & ns = 0) & (nr != STASH -> nw = 0)
   ==>
   begin
     offer.valid := true;
@@ -844,7 +866,7 @@ endruleset;
 -- Properties
 
 function OneHolder(s: Set; x: Index): boolean;
-var l: Line; n: 0..TRACKER_COUNT;
+var l: Line; n: 0..TRACKER_COUNT+EVICT_TRACKER_COUNT;
 begin
   l.set := s;
   l.index := x;
@@ -913,3 +935,15 @@ cover "the line of a waiting tracker is a victim" !STASHES | EvictedWhileWaiting
 
 cover "a stash waits behind the victim hold of its line" !STASHES | StashBehindVictim();
 
+invariant "an eviction tracker never chooses a victim or waits for a way or entry"
+  forall t: Trk do
+    EvictionTracker(t)
+      -> (trk[t].state != T_WAIT_SET & trk[t].state != T_WAIT_ENTRY
+          & isundefined(trk[t].victim))
+  endforall;
+
+invariant "every tracker holds a request of its class"
+  forall t: Trk do
+    (trk[t].state != T_FREE & trk[t].state != T_RESERVED)
+      -> EvictionTracker(t) = EvictionReq(trk[t].req)
+  endforall;
