@@ -1395,12 +1395,22 @@ cache stays inclusive.
    * - M{}
      - Slice copy written to memory
 
-A dirty victim is read out of the data array into the writeback buffer while
-the miss's AXI read is in flight. The miss issues its AXI read once the data
-array has taken the read-out, and the data array holds any fill beat for the
-way until the victim has been read. The back-invalidation runs at the same
-time as the memory read, and the requester may receive its CompData before the
-victim's snoops have been answered.
+A miss issues its AXI read when it starts, also when its victim is dirty. The
+slice reads a dirty victim out of the data array into the writeback buffer
+while the miss's AXI read is in flight, and the data array holds every fill
+beat for the way until the same beat of the victim has been read out. This
+holds for a fill from memory and for a fill from the writeback buffer, which
+can come within a few cycles. The memory write of the victim therefore always
+carries the victim's data from before the fill, never the data of the line
+that replaces it. While a fill beat is held, ``RREADY`` can stay low. The
+back-invalidation runs at the same time as the memory read, and an E owner's
+dirty data goes to the writeback buffer and then to memory.
+
+At the ports, the AR of the miss can come before the AW and W beats of its
+victim's write, and so can its R beats and the requester's CompData. The
+victim and the miss are different lines, so the rule of one AXI transaction
+per line (see `Memory port`_) does not order them. The requester may also
+receive its CompData before the victim's snoops have been answered.
 
 Way masks and way choice
 ------------------------
@@ -1517,12 +1527,50 @@ and answers of its victim and its AXI traffic.
 A transaction that completes when the slice decides it (an EvictClean, a
 stale WriteBack, a WriteBack served as an EvictClean, or a clean of a line
 with nothing to snoop or write and no write to wait for) releases its tracker,
-of either class, in the cycle of that decision, before its Comp leaves the
-slice. A WriteBack from the listed owner releases its eviction tracker once
-both WriteData beats are written into the data array, before its Comp leaves
-the slice. A WriteBack whose WriteData is slow therefore holds its eviction
-tracker, and the line, until the second beat arrives, while requests for
-other lines go on.
+of either class, at that decision. Its Comp enters the queue of Comps for RSP
+out in the decision cycle D, and the queue holds 4. The release then takes
+effect as follows:
+
+* Requests decoded in D+1 or later count the partition without the tracker.
+* The tracker can be taken by a request decoded in D+2 or later.
+* The line is free from D+1, so a request of the line that the slice decides
+  from then on does not wait behind the transaction.
+* The Comp leaves the slice in D+1 at the earliest.
+
+When the Comp queue is full, the transaction keeps its tracker until its Comp
+enters the queue, and the cycle in which it does takes the place of D. The
+decision cycle is not visible at the ports. A request that waits at the head
+of the REQ buffer only for an eviction tracker, while an EvictClean completes
+in this way, is decoded in D+2 and therefore no later than the cycle after
+that EvictClean's Comp leaves the slice.
+
+A WriteBack from the listed owner releases its eviction tracker after both
+WriteData beats are written into the data array. With no other release in
+the same cycles, the release comes 5 cycles after the write of the second
+beat, W, and the tracker can be taken by a request decoded in W+7 or later.
+Releases of other trackers can delay it by a cycle or more. Its Comp is sent
+after the write of the second beat and may leave before or after the release.
+A WriteBack whose WriteData is slow therefore holds its eviction tracker, and
+the line, until the second beat arrives, while requests for other lines go
+on.
+
+An eviction tracker is released no later than 428 counted cycles after
+nothing that it waits for is outstanding. For a WriteBack from the listed
+owner that is the write of its second WriteData beat into the data array, and
+for any other eviction it is the release of the transaction ahead of it on
+its line. A cycle counts when the slice holds an RSP out credit and the tag
+pipeline takes the re-entry of a waiting transaction that is offered to it.
+The figure is the worst case of the arbitration between trackers for the tag
+pipeline, for RSP out and for releases.
+
+At the ports you see the release through a request that waits at the head of
+the REQ buffer for an eviction tracker, which takes the released tracker 2
+cycles after the release and returns its REQ credit as described above. The
+write of a beat into the data array follows its arrival on DAT in, but this
+specification gives no cycle bound on that gap, and the tag pipeline's
+choice is not visible either. A test that counts from the arrival of the
+second beat, with an RSP out credit held in every cycle, can therefore check
+the bound only with a margin for that gap.
 
 With ``QUOTA_EN`` = 0 nothing is refused and no CreditGrant is ever sent.
 
@@ -2028,8 +2076,9 @@ by itself.
 
 The slice has at most one AXI transaction per line outstanding, read or
 write. A read counts from its AR handshake to its last R beat, and a write
-from its AW or first W handshake to its B response. A write of a line waits
-for the response of any older write of that line, and a read waits for it too.
+from its AW or first W handshake to its B response. A write is *pending* from
+its decision until its B response. A write of a line issues its AW only after
+the response of any older write of that line.
 
 Every memory write holds a writeback buffer entry and a pending-write record.
 A slice has 16 entries and 32 records, and a write takes one of each when it
@@ -2049,6 +2098,59 @@ responses in any order between IDs. It must keep AXI4 order within one ID.
 The slice may drive W beats before their AW handshake and keeps W beats in AW
 order, as AXI4 requires. Any RRESP or BRESP other than OKAY is an error (see
 `Errors`_).
+
+Waits for writes
+----------------
+
+A read and a clean wait for the pending writes of their line in their own
+trackers. The memory port keeps no shared list of waiting transactions, so
+any number of them can wait at once, and a transaction that waits for a slow
+write never holds up a transaction of another line.
+
+* A miss that cannot be filled from the writeback buffer and whose line has a
+  pending write issues its AR after the B response of that write.
+* A CleanShared, CleanInvalid or MakeInvalid, or an operation of a partition
+  flush walk, that finds a pending write of its line completes after the B
+  response of that write. If the write failed, the Comp carries err (see
+  `Errors`_).
+
+The slice announces every B response, with its line and its result, to every
+waiting transaction. A transaction whose line matches looks its line up
+again, as if it had just started. A read may then be filled from the
+writeback buffer entry of a younger write of the line, wait again for a
+younger pending write, or issue its AR. A clean waits again for a younger
+pending write, or completes when none is left. A clean woken by a failed write
+completes at once, with err, without waiting for a younger write. A line can
+have two pending writes, because a write of a line may be decided while an
+older write of the line still waits for its response, so a transaction woken
+by the older one waits again for the younger, and its AR or Comp follows the
+younger write's B response.
+
+The wait is never lost. A B response that arrives in the cycle in which a
+transaction looks up its line, or in any cycle between that lookup and the
+start of its wait, either is already seen by the lookup, so that the write is
+no longer pending, or wakes the transaction. The lookup cycle is not visible
+at the ports, so a test can vary the B response around it only by its
+distance from the decode, and every such distance must end with the AR or the
+Comp after the response.
+
+A read whose line has no pending write and is not in the writeback buffer
+waits for nothing in the memory port but the AR channel, whether its victim
+is clean or dirty and whatever other transactions wait for writes of other
+lines.
+
+The ports show the following, and no more:
+
+* The AR of a line never comes before the B response of a write of that line
+  whose AW or first W beat came earlier, which follows from the rule of one
+  AXI transaction per line.
+* The Comp of a clean comes after the B response of every write of its line
+  whose AW or first W beat came before the clean was decoded. A clean woken
+  by a failed write completes with err, and its Comp may then come before the
+  B response of a younger write of its line.
+* The ports do not show which response woke a transaction, whether a read
+  waited before it was filled from the writeback buffer (no AR is issued
+  either way), or the cycle of a lookup.
 
 Errors
 ======
