@@ -12,7 +12,7 @@ case 21, and a review of the walk's tracker rule against credit grants found
 case 22. The split of the trackers into request and eviction trackers was
 reviewed with its design (cases 23 and 24) and then independently of it
 (cases 25 to 29). That independent review found cases 25 and 29 again, which
-were already fixed as cases 22 and 21. Case 26 is still open.
+were already fixed as cases 22 and 21. Case 26 is still open in part.
 
 The table gives each case, its severity, the fix now in the design or the fix
 still needed, and the test or run that covers it. Every test named here runs
@@ -299,14 +299,16 @@ in ``make test``, and ``make model`` runs outside CI.
        requests behind it wait. EvictClean and stale WriteBacks, which
        release at their decision, have the same gap.
      - Moderate
-     - Open. Trackers, retry and credit grants must bound, in cycles, the
-       release of an eviction tracker once nothing that it waits for is
-       outstanding (its second WriteData beat, or the release of the
-       transaction ahead of it on its line), whatever the outbound credits.
-       The number must come from the design.
-     - None yet. Once the bound is given, the REQ credit of the waiting
-       EvictClean in ``test_slow_writebacks_hold_eviction_trackers`` shows
-       it.
+     - Open in part. Trackers, retry and credit grants now gives the release
+       cycles and bounds the release of an eviction tracker by 428 counted
+       cycles, a cycle counting when the slice holds an RSP out credit and
+       the tag pipeline takes an offered re-entry. For a WriteBack from the
+       listed owner the count starts at the write of its second beat into the
+       data array, which the ports do not show, and the gap from that beat's
+       arrival on DAT in still needs a bound from the design.
+     - None yet. The REQ credit of the waiting EvictClean in
+       ``test_slow_writebacks_hold_eviction_trackers`` can show the bound
+       once the gap is given.
    * - 27
      - A hart holds line X in S, and its CleanUnique of X is refused. The
        tracker section let a hart that owes a refused request send
