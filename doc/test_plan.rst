@@ -655,8 +655,12 @@ of one request in slice 0.
 The two stream tests also report, per slice and over the measured window,
 where the trackers go. A tracker counts from its take at decode (or by the
 walk) to the first cycle after its release, in which it can be offered again.
-The means are given for reads, EvictClean, WriteBack and other requests, and
-for grant reservations not yet used by their resend. For the read misses
+A release is seen at the tracker release port and, for a transaction that
+ends when S4 decides it, at the trackers' own release register. The means
+are given for each class, for request trackers by reads, EvictClean,
+WriteBack and other requests and by grant reservations not yet used by their
+resend, and for eviction trackers by EvictClean, WriteBack and other
+requests. For the read misses
 decoded in the window, the test reports the mean cycles of each phase below.
 
 .. list-table:: Phases of a read miss
@@ -678,9 +682,16 @@ decoded in the window, the test reports the mean cycles of each phase below.
    * - CompAck decoded to reservable
      - The first cycle after the tracker's release
 
-The tests also report the REQ flits and tracker takes per cycle, the share of
-cycles in which the request at the head of the REQ buffer waits for a
-tracker, and the share in which S0 refuses a new request.
+The tests also report the REQ flits and the takes of each class per cycle,
+and the share of cycles in which S0 refuses a new request. A cycle counts as
+a tracker wait when the request at the head of the REQ buffer is neither
+decoded nor refused and no tracker of its class is free, given separately for
+request and eviction trackers. A head held while a tracker of its class is
+free is counted apart. Every test prints its figures as a row of the table of
+seeds in the README (``README row:`` in the log), with ``not run`` for the
+tests that the run left out. You set the seed offset with ``APL_PERF_SEED``,
+or with ``--seed N`` of the runner for N above 1 when that variable is not
+set.
 
 The figures below were measured with ``make test`` (``test_perf``), slice 0
 then slice 1, on the RTL before and after the change that sends a read's

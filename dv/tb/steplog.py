@@ -200,13 +200,16 @@ class StepLog:
             if bits(event, J.REF_OP_LSB, J.RSPI_OP_W) == flits.COMP_ACK:
                 self._note(bits(event, J.REF_TRK_LSB, J.TRK_W), cycle, "CompAck decoded")
 
-        # Release
+        # Release through the port or when S4 decides the end
         trk_unit = sl.u_trk
-        if read_int(trk_unit.trk_rel_valid) == 1:
-            trk = read_int(trk_unit.trk_rel_id)
+        for valid, index, name in ((trk_unit.trk_rel_valid, trk_unit.trk_rel_id, "release"),
+                                   (trk_unit.trk_drel_valid_q, trk_unit.trk_drel_id_q, "release at its S4 decision")):
+            if read_int(valid) != 1:
+                continue
+            trk = read_int(index)
             rec = self._rec(trk)
             if rec is not None and not rec.released:
-                rec.add(cycle, "release")
+                rec.add(cycle, name)
                 rec.released = True
                 del self.by_trk[trk]
         return False
@@ -230,15 +233,20 @@ def start(env, kind, slice_index=0):
 PHASES = (("decode to S4", "take", "s4"), ("S4 to AR", "s4", "ar"), ("AR to first R beat", "ar", "r0"),
           ("first R beat to DAT out beat 0", "r0", "dat0"), ("DAT out beat 0 to CompAck decoded", "dat0", "ack"),
           ("CompAck decoded to reservable", "ack", "free"))
-HOLD_KINDS = ("read", "EvictClean", "WriteBack", "other", "grant")
+REQUEST_KINDS = ("read", "EvictClean", "WriteBack", "other", "grant")
+EVICTION_KINDS = ("EvictClean", "WriteBack", "other")
+EVICTIONS = (flits.EVICT_CLEAN, flits.WRITE_BACK)
+NUM_REQUEST_TRACKERS = 48
 
 
 class TrackerStats:
-    """Mean trackers held per request kind and mean phases of streaming reads in one slice
+    """Mean trackers held per class and request kind, and mean phases of streaming reads in one slice
 
     A tracker counts from its take at decode (or by the walk) until the cycle after its release,
-    the first cycle in which it can be offered again. A grant reservation counts while the
-    reservation is unused. Phases are taken from reads decoded in the window that missed.
+    the first cycle in which it can be offered again. A release comes through the release port or,
+    for a transaction that ends when S4 decides it, through the tracker's own release register.
+    A grant reservation counts while the reservation is unused. Phases are taken from reads decoded
+    in the window that missed.
     """
 
     def __init__(self, env, slice_index):
@@ -246,13 +254,15 @@ class TrackerStats:
         self.slice_index = slice_index
         self.sl = env.dut.u_llc.g_slice[slice_index].u_slice
         self.kind = {}
-        self.held = dict.fromkeys(HOLD_KINDS, 0)
+        self.held = {"request": dict.fromkeys(REQUEST_KINDS, 0), "eviction": dict.fromkeys(EVICTION_KINDS, 0)}
         self.reads = {}
         self.done = []
         self.cycles = 0
         self.req_flits = 0
         self.decodes = 0
-        self.head_no_trk = 0
+        self.eviction_decodes = 0
+        self.head_waits = {"request": 0, "eviction": 0}
+        self.head_other = 0
         self.s0_stall = 0
         self.freeing = []
 
@@ -264,6 +274,10 @@ class TrackerStats:
             await FallingEdge(clk)
             self._sample(self.env.sched.now())
 
+    @staticmethod
+    def _class(trk):
+        return "request" if trk < NUM_REQUEST_TRACKERS else "eviction"
+
     def _kind(self, op):
         if op in READS:
             return "read"
@@ -273,36 +287,60 @@ class TrackerStats:
             return "WriteBack"
         return "other"
 
+    def _take(self, trk, kind):
+        self.kind[trk] = kind if kind in self.held[self._class(trk)] else "other"
+
+    def _release(self, trk, cycle):
+        self.freeing.append(trk)
+        rec = self.reads.pop(trk, None)
+        if rec is not None:
+            rec["free"] = cycle + 1
+            self.done.append(rec)
+
     def _sample(self, cycle):
         sl = self.sl
+        trk_unit = sl.u_trk
+        ingress = sl.u_ingress
+        u_req = ingress.u_req
         self.cycles += 1
 
-        # Count held trackers, then apply this cycle's releases and takes
-        for kind in self.kind.values():
-            self.held[kind] += 1
-        self.held["grant"] += read_int(sl.u_trk.u_alloc.al_rsv_q)
+        # Count held trackers, then apply the releases of the last cycle
+        for trk, kind in self.kind.items():
+            self.held[self._class(trk)][kind] += 1
+        self.held["request"]["grant"] += read_int(trk_unit.u_alloc.al_rsv_q)
         for trk in self.freeing:
             self.kind.pop(trk, None)
         self.freeing = []
 
         # Follow the REQ channel and the decode stage
         self.req_flits += read_int(sl.req_valid_i)
-        u_req = sl.u_ingress.u_req
-        if read_int(u_req.ig_valid_d1) == 1 and read_int(sl.trk_free) == 0:
-            self.head_no_trk += 1
+        head_op = read_int(u_req.ig_op_d1)
+        take = read_int(ingress.ig_take_o) == 1
+        eviction_take = read_int(ingress.ig_evt_take_o) == 1
+        decided = take or eviction_take or read_int(ingress.ig_refuse_o) == 1 or read_int(ingress.ig_req_decode) == 1
+        if read_int(u_req.ig_valid_d1) == 1 and not decided:
+            if head_op in EVICTIONS and read_int(ingress.evt_free_i) == 0:
+                self.head_waits["eviction"] += 1
+            elif head_op not in EVICTIONS and head_op != flits.MASK_UPDATE and read_int(ingress.trk_free_i) == 0:
+                self.head_waits["request"] += 1
+            else:
+                self.head_other += 1
         if read_int(sl.ig_req_valid) == 1 and read_int(sl.tp_req_ready) == 0:
             self.s0_stall += 1
 
         # Takes at decode and by the walk
-        if read_int(sl.ig_take) == 1:
+        if take:
             self.decodes += 1
-            trk = read_int(sl.trk_free_id)
-            kind = self._kind(read_int(u_req.ig_op_d1))
-            self.kind[trk] = kind
+            trk = read_int(ingress.trk_free_id_i)
+            kind = self._kind(head_op)
+            self._take(trk, kind)
             if kind == "read":
                 self.reads[trk] = {"take": cycle}
         elif read_int(sl.trk_mt_take) == 1:
-            self.kind[read_int(sl.trk_free_id)] = "other"
+            self._take(read_int(sl.trk_free_id), "other")
+        if eviction_take:
+            self.eviction_decodes += 1
+            self._take(read_int(ingress.evt_free_id_i), self._kind(head_op))
 
         # Steps of reads
         if read_int(sl.tp_start_valid) == 1:
@@ -330,25 +368,33 @@ class TrackerStats:
                 if rec is not None:
                     rec.setdefault("ack", cycle)
 
-        # Releases, reservable from the next cycle
-        if read_int(sl.u_trk.trk_rel_valid) == 1:
-            trk = read_int(sl.u_trk.trk_rel_id)
-            self.freeing.append(trk)
-            rec = self.reads.pop(trk, None)
-            if rec is not None:
-                rec["free"] = cycle + 1
-                self.done.append(rec)
+        # Releases through either path, reservable from the next cycle
+        if read_int(trk_unit.trk_rel_valid) == 1:
+            self._release(read_int(trk_unit.trk_rel_id), cycle)
+        if read_int(trk_unit.trk_drel_valid_q) == 1:
+            self._release(read_int(trk_unit.trk_drel_id_q), cycle)
+
+    def figures(self):
+        """Mean trackers held per class and kind, and the head's waits as fractions of the window"""
+        cycles = max(self.cycles, 1)
+        held = {name: {kind: count / cycles for kind, count in kinds.items()} for name, kinds in self.held.items()}
+        waits = {name: count / cycles for name, count in self.head_waits.items()}
+        return held, waits
 
     def report(self, log):
         name = f"tracker use, slice {self.slice_index}"
         if not self.cycles:
-            log.info(f"{name}: nothing sampled")
-            return
-        held = ", ".join(f"{kind} {self.held[kind] / self.cycles:.1f}" for kind in HOLD_KINDS)
-        log.info(f"{name}: mean trackers held over {self.cycles} cycles: {held}")
+            raise AssertionError(f"{name}: nothing was sampled")
+        held, waits = self.figures()
+        for tracker_class, kinds in held.items():
+            text = ", ".join(f"{kind} {value:.1f}" for kind, value in kinds.items())
+            log.info(f"{name}: mean {tracker_class} trackers held over {self.cycles} cycles: {text}")
         log.info(f"{name}: REQ flits {self.req_flits / self.cycles:.3f} a cycle, "
-                 f"takes {self.decodes / self.cycles:.3f} a cycle, "
-                 f"head waiting for a tracker {100 * self.head_no_trk / self.cycles:.1f}% of cycles, "
+                 f"request tracker takes {self.decodes / self.cycles:.3f} a cycle, "
+                 f"eviction tracker takes {self.eviction_decodes / self.cycles:.3f} a cycle")
+        log.info(f"{name}: head waiting for a request tracker {100 * waits['request']:.1f}% of cycles, "
+                 f"for an eviction tracker {100 * waits['eviction']:.1f}%, held with a tracker of its class "
+                 f"free {100 * self.head_other / self.cycles:.1f}%, "
                  f"S0 refusing a new request {100 * self.s0_stall / self.cycles:.1f}% of cycles")
         misses = [rec for rec in self.done if all(step in rec for step in ("take", "s4", "ar", "r0", "dat0", "ack"))]
         if not misses:

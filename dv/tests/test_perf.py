@@ -17,8 +17,14 @@ from tb.traffic import HitTraffic, StreamTraffic  # noqa: E402
 
 MEASURED_CYCLES = 12_500
 
-# Added to every test's seed, to repeat the measurements on other traffic outside CI
-SEED_OFFSET = int(os.environ.get("APL_PERF_SEED", "0"))
+# Added to every test's seed, to repeat the measurements on other traffic outside CI. A runner seed
+# other than its default of 1 is taken when APL_PERF_SEED is not set.
+RUNNER_SEED = cocotb.RANDOM_SEED
+SEED_OFFSET = int(os.environ.get("APL_PERF_SEED", RUNNER_SEED if RUNNER_SEED != 1 else 0))
+
+# Columns of the README's table of figures per seed, filled in as the tests of this run end
+README_COLUMNS = ("Data path busy (hits)", "AXI R busy, clean", "AXI R busy, dirty")
+FIGURES = {}
 
 
 def perf_config(seed):
@@ -57,9 +63,18 @@ def report_latency(env):
                      f"port to the second CompData beat")
 
 
-def report(env, name, window, busy, target):
+def print_readme_row(env, column, busy):
+    """Log the figures in the form of the README's table of seeds, with the columns measured so far"""
+    FIGURES[column] = ", ".join(f"{100 * value:.1f}%" for value in busy)
+    cells = [FIGURES.get(name, "not run") for name in README_COLUMNS]
+    env.log.info(f"README figures, seed offset {SEED_OFFSET}, {column}: {FIGURES[column]}")
+    env.log.info(f"README row: | {SEED_OFFSET} | {' | '.join(cells)} |")
+
+
+def report(env, name, column, window, busy, target):
     figures = ", ".join(f"slice {index} {100 * value:.1f}%" for index, value in enumerate(busy))
     env.log.info(f"{name}: {figures} over {window} cycles (target at least {100 * target:.0f}%)")
+    print_readme_row(env, column, busy)
     missed = [index for index, value in enumerate(busy) if value < target]
     if missed:
         raise AssertionError(f"{name} missed its target of {100 * target:.0f}%: {figures}")
@@ -94,10 +109,10 @@ async def test_hit_throughput(dut):
     misses = env.model.coverage.get(("ReadShared", "I"), 0)
     env.log.info(f"reads that missed the slices during the run: {misses - len(lines)}")
     await env.finish()
-    report(env, "data path busy (DAT out flits per cycle)", window, busy, 0.90)
+    report(env, "data path busy (DAT out flits per cycle)", README_COLUMNS[0], window, busy, 0.90)
 
 
-async def stream(dut, name, seed, write_share, target):
+async def stream(dut, name, column, seed, write_share, target):
     env = await start(dut, name, perf_config(seed))
     harts = env.agents()
     # Four ways per hart so that the slices evict after 1,024 lines per slice
@@ -125,16 +140,16 @@ async def stream(dut, name, seed, write_share, target):
     env.log.info(f"{reads} AXI reads and {writes} AXI writes of dirty victims")
     report_latency(env)
     await env.finish()
-    report(env, "AXI read busy (R beats per cycle)", window, busy, target)
+    report(env, "AXI read busy (R beats per cycle)", column, window, busy, target)
 
 
 @cocotb.test()
 async def test_stream(dut):
     """Streaming misses with 72-cycle memory keep AXI R busy at least 90% of cycles"""
-    await stream(dut, "stream", 62, 0.0, 0.90)
+    await stream(dut, "stream", README_COLUMNS[1], 62, 0.0, 0.90)
 
 
 @cocotb.test()
 async def test_stream_dirty(dut):
     """Streaming misses with half of the victims dirty keep AXI R busy at least 80% of cycles"""
-    await stream(dut, "stream_dirty", 63, 0.5, 0.80)
+    await stream(dut, "stream_dirty", README_COLUMNS[2], 63, 0.5, 0.80)

@@ -94,7 +94,7 @@ Each figure below names the make target that measured it. Tests run two slices o
 | Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.04 / 15.02 cycles = 1.002 | `make test` (`test_isolation.test_isolation`) |
 | Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads over 8 grids | `make test` (`test_stash_grid.test_stash_grid`) |
 
-Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above and below come from one run of `.ci/run` on a clean clone of the present RTL with an empty HOME on this 8-core machine, which passed in 3,333 s. Its `make test` passed 337 tests, skipped 15 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed the 2 known failures of the stream targets. `make test` also runs the placement check of the reference model on hand-made placements before the suites. The first 25 minutes of that run shared the machine with `make synth-units` and with runs of the random tests on new seeds, and its last 20 minutes were the `errors` suite under coverage on Verilator, which now starts first. The runs of the CI targets share make's job slots, one a core, and their limits count processor time (see [Test plan](doc/test_plan.rst), CI run). Held to two cores (`taskset -c 0,1`), where `make test` leaves nine long suites to `make test-long`, `.ci/run` took 6,276 s and passed on the runner change alone, with about 8,700 s of processor time in all, while other jobs kept the machine's load average between 2 and 70. A second run on the full machine, after the longest suites were made to start first, passed in 2,482 s with the same test counts, 28 of 30 mutation rows killed and 2 waived, every proof passed and every coverage figure met or listed. The one commit after that run decodes the clean kinds of a tracker entry with one function, with no change of behaviour, and on it the `trk` and `trk_noquota` unit suites, the `errors` suites of both builds, `make lint-default`, the proofs `trk_holder` and `trk_victim` and mutation row M20 were run and passed.
+Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by class and request kind, the cycles in which the head of the REQ buffer waits for a tracker of either class, and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The figures above and below come from one run of `.ci/run` on a clean clone of the present RTL with an empty HOME on this 8-core machine, which passed in 3,333 s. Its `make test` passed 337 tests, skipped 15 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed the 2 known failures of the stream targets. `make test` also runs the placement check of the reference model on hand-made placements before the suites. The first 25 minutes of that run shared the machine with `make synth-units` and with runs of the random tests on new seeds, and its last 20 minutes were the `errors` suite under coverage on Verilator, which now starts first. The runs of the CI targets share make's job slots, one a core, and their limits count processor time (see [Test plan](doc/test_plan.rst), CI run). Held to two cores (`taskset -c 0,1`), where `make test` leaves nine long suites to `make test-long`, `.ci/run` took 6,276 s and passed on the runner change alone, with about 8,700 s of processor time in all, while other jobs kept the machine's load average between 2 and 70. A second run on the full machine, after the longest suites were made to start first, passed in 2,482 s with the same test counts, 28 of 30 mutation rows killed and 2 waived, every proof passed and every coverage figure met or listed. The one commit after that run decodes the clean kinds of a tracker entry with one function, with no change of behaviour, and on it the `trk` and `trk_noquota` unit suites, the `errors` suites of both builds, `make lint-default`, the proofs `trk_holder` and `trk_victim` and mutation row M20 were run and passed.
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
@@ -152,7 +152,7 @@ Missed targets, each after three attempts, with its best figure:
 
 The hit target is met on the present RTL (91.5% and 91.0%) by a small margin. In `test_perf.test_hit_throughput` slice 0 measured between 89.3% and 92.3% on recent RTL states (89.3% with the AR cut described above, which does not touch hits).
 
-The table below repeats the three `test_perf` figures on two more seeds (`APL_PERF_SEED=1` and `2` with `dv/run_tests.py perf`, outside CI, on the present RTL), slice 0 then slice 1. The isolation and grid tests were not repeated on other seeds.
+The table below repeats the three `test_perf` figures on two more seeds (`APL_PERF_SEED=1` and `2` with `dv/run_tests.py perf`, outside CI, on the present RTL), slice 0 then slice 1. The isolation and grid tests were not repeated on other seeds. Each `test_perf` test logs its figures as a row of this table (`README row:` in the log), and `--seed N` of `dv/run_tests.py` with N above 1 sets the offset when `APL_PERF_SEED` is not set.
 
 | Seed offset | Data path busy (hits) | AXI R busy, clean | AXI R busy, dirty |
 | --- | --- | --- | --- |
