@@ -553,11 +553,13 @@ assertions beside the reference model.
        before its writes are answered.
    * - ``test_write_response_beside_read_lookup``
      - A line is evicted dirty with its write response held, and sixteen
-       CleanShareds of other lines write through the buffer entries until
-       none holds the line. A read of the line is sent, and the response is
-       let go 0 to 21 cycles after the read reaches the slice, one more
-       cycle in each of 22 rounds. The read must make exactly one AXI read,
-       after the B response, and get the written data.
+       dirty victims of other sets are written through the buffer entries
+       until none holds the line. A read of the line is sent, and the
+       response is let go 0 to 25 cycles later, one more cycle in each of 26
+       rounds, with every mesh and hart delay fixed. The read must make
+       exactly one AXI read, after the B response, and get the written data.
+       The test fails unless the B responses came 0 to 19 cycles after the
+       read's decode (``LOOKUP_WINDOW``), each distance at least once.
    * - ``test_clean_behind_two_writes``
      - A line is evicted dirty, read back, written and evicted again while
        the first write waits 600 cycles for its response, and a CleanInvalid

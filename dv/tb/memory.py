@@ -141,6 +141,10 @@ class SliceMemory:
         getattr(self.env.dut, f"s{self.index}_shim_err_addr").value = line * LINE_BYTES
         getattr(self.env.dut, f"s{self.index}_shim_err_wr_en").value = int(enable)
 
+    def set_read_latency(self, cycles):
+        """Answer reads whose AR comes from now on after the given number of cycles"""
+        getattr(self.env.dut, f"s{self.index}_shim_rd_lat").value = cycles
+
     def hold_write_responses(self, hold=True):
         """Keep every B response back until released (one already on the bus still goes out)"""
         getattr(self.env.dut, f"s{self.index}_shim_b_hold").value = int(hold)

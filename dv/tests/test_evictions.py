@@ -734,10 +734,6 @@ WAIT_SEEDS = {row[0]: int(row[1]) for row in read_cases("write_waits.txt")}
 READ_BESIDE_WAITS_BOUND = 300
 
 
-def set_read_latency(env, slice_index, cycles):
-    getattr(env.dut, f"s{slice_index}_shim_rd_lat").value = cycles
-
-
 def dato_busy(env, slice_index, start_values):
     values = env.counters()
     cycles = values["cycles"] - start_values["cycles"]
@@ -766,9 +762,13 @@ async def stop_hits(env, agents):
     await env.drain()
 
 
-def check_victim_write(env, line, value, what):
+def line_writes(env, line):
     rec = env.model.lines.get(line)
-    written = [write.value for write in (rec.axi_writes if rec else []) if write.value is not None]
+    return list(rec.axi_writes) if rec else []
+
+
+def check_victim_write(env, line, value, what):
+    written = [write.value for write in line_writes(env, line) if write.value is not None]
     if not written or written[-1] != value:
         seen = f"{written[-1] & 0xFFFF_FFFF:08x}.." if written else "no write"
         raise AssertionError(f"{what}: memory write of victim {line:#x} carries {seen}, expected "
@@ -791,6 +791,7 @@ async def test_victim_behind_busy_read_path(dut):
     harts = env.agents()
     dirtier, mover, misser, hitters = harts[0], harts[1], harts[2], harts[3:]
     slice_index = 0
+    memory = env.memories[slice_index]
     await env.done(dirtier.op_mask(0x0001))
     await env.done(mover.op_mask(0x0002))
     await env.done(misser.op_mask(0x0001))
@@ -834,6 +835,7 @@ async def test_victim_behind_busy_read_path(dut):
         await env.done(mover.op_evict(other))
 
     # Fill from memory with a short read latency
+    early = 0
     for round_index, latency in enumerate((1, 2, 3, 4, 6, 8, 12, 16)):
         set_index = 220 + round_index
         victim, line = (env.line(slice_index, set_index, 8500 + 100 * k + round_index) for k in range(2))
@@ -842,12 +844,16 @@ async def test_victim_behind_busy_read_path(dut):
         victim_value = dirtier.data[victim]
         await env.done(dirtier.op_evict(victim))
         reads = reads_of(env, line)
-        set_read_latency(env, slice_index, latency)
+        memory.set_read_latency(latency)
         fill = await env.done(misser.op_load(line), limit=5000)
         await env.sched.cycles(300)
-        set_read_latency(env, slice_index, env.config.memory.rd_lat)
+        memory.set_read_latency(env.config.memory.rd_lat)
+        victim_aw = line_writes(env, victim)[-1].cycle if line_writes(env, victim) else None
+        fill_ar = env.model.lines[line].read_cycles[-1] if reads_of(env, line) > reads else None
+        early += fill_ar is not None and victim_aw is not None and fill_ar < victim_aw
         env.log.info(f"memory round {round_index}: read latency {latency}, line {line:#x}, "
-                     f"{reads_of(env, line) - reads} AXI read(s), victim {victim:#x}")
+                     f"{reads_of(env, line) - reads} AXI read(s) (AR at cycle {fill_ar}), victim {victim:#x} "
+                     f"written from cycle {victim_aw}")
         if reads_of(env, line) != reads + 1:
             raise AssertionError(f"memory round {round_index}: line {line:#x} was read {reads_of(env, line) - reads} "
                                  f"times from memory, expected once")
@@ -859,7 +865,8 @@ async def test_victim_behind_busy_read_path(dut):
     busy = dato_busy(env, slice_index, start_values)
     await stop_hits(env, hitters)
     env.log.info(f"DAT out busy {100 * busy:.1f}% of cycles over the rounds, {from_buffer} of 10 buffer rounds "
-                 f"filled from the writeback buffer")
+                 f"filled from the writeback buffer, {early} of 8 memory rounds with the fill's AR ahead of the "
+                 f"victim's AW")
     if busy < 0.7:
         raise AssertionError(f"the hits kept DAT out busy only {100 * busy:.1f}% of cycles, so the read path "
                              f"was not saturated")
@@ -939,17 +946,18 @@ async def test_read_beside_slow_write_waits(dut):
     await env.finish()
 
 
-def line_writes(env, line):
-    rec = env.model.lines.get(line)
-    return list(rec.axi_writes) if rec else []
+# Cycles after the read's decode that the B responses of the sweep must cover, each at least once
+LOOKUP_WINDOW = range(0, 20)
 
 
 @cocotb.test()
 async def test_write_response_beside_read_lookup(dut):
-    """The B response of a line's eviction write comes 0 to 21 cycles after a read of the line arrives, one
-    cycle further each round. The read's AR must follow the B, and its data must be the written data"""
+    """The B response of a line's eviction write comes one cycle later in each round, from before a read of the
+    line is decoded to past the start of its wait. The read's AR must follow the B, and its data must be the
+    written data"""
     config = directed_config(WAIT_SEEDS["b_against_lookup"], memory=MemoryConfig(backpressure="none"))
     config.mesh = MeshConfig(latency=(1, 1), stall_chance=0.0, credit_delay=(0, 0), first_credit_delay=(1, 1))
+    config.hart = HartConfig(delay=(0, 0), capacity=64, max_outstanding=8, stash_accept=1.0)
     env = await start(dut, "write_response_beside_read_lookup", config)
     states = States(env)
     harts = env.agents()
@@ -960,14 +968,15 @@ async def test_write_response_beside_read_lookup(dut):
 
     # Pairs of lines in sixteen other sets, one of each dirtied and evicted by a fill of the other in every
     # round. Their writes take the line's buffer entry, so the read cannot be filled from it. They are
-    # victims rather than cleans, so that no clean holds a write wait beside the read.
+    # victims rather than cleans, so that no clean waits for a write beside the read.
     churn = [[env.line(slice_index, 100 + k, 6000 + k), env.line(slice_index, 100 + k, 6050 + k)]
              for k in range(16)]
     env.preload([line for pair in churn for line in pair])
+    distances = set()
 
-    for offset in range(22):
-        line = env.line(slice_index, 130 + offset, 6100 + offset)
-        other = env.line(slice_index, 130 + offset, 6200 + offset)
+    for delay in range(26):
+        line = env.line(slice_index, 130 + delay, 6100 + delay)
+        other = env.line(slice_index, 130 + delay, 6200 + delay)
         env.preload([line, other])
         await states.make(line, "M{}", harts)
         value = env.model.value_of(line)
@@ -980,37 +989,43 @@ async def test_write_response_beside_read_lookup(dut):
         write = line_writes(env, line)[-1]
 
         # Evict sixteen other lines dirty, so the line's entry is taken again
-        dirtied = [pair[offset % 2] for pair in churn]
+        dirtied = [pair[delay % 2] for pair in churn]
         await make_written(env, churner, dirtied)
-        await env.done([churn_filler.op_load(pair[1 - offset % 2]) for pair in churn])
+        await env.done([churn_filler.op_load(pair[1 - delay % 2]) for pair in churn])
         await env.wait_for(lambda: all(any(item.value is not None for item in line_writes(env, churned)
                                            if item.cycle > write.cycle) for churned in dirtied), limit=3000)
         if env.model.buffered(line):
-            raise AssertionError(f"offset {offset}: the buffer entry of line {line:#x} was not taken by the "
+            raise AssertionError(f"round {delay}: the buffer entry of line {line:#x} was not taken by the "
                                  f"sixteen later writes")
 
-        # Send the read and let the B response go the chosen number of cycles after it arrives
+        # Send the read and let the B response go the chosen number of cycles later
         read = reader.op_load(line)
-        await arrived(env, reader.hart, flits.RD_SHARED, line)
-        request = env.model.txns[(slice_index, reader.hart, read.txn)]
-        await env.wait_for(lambda: env.sched.now() >= request.arrival + offset, limit=100)
+        await env.sched.cycles(delay)
         memory.hold_write_responses(False)
         await env.done(read, limit=3000)
         await env.drain()
 
         # The read's own AR must come after the B response of the write
+        request = env.model.txns[(slice_index, reader.hart, read.txn)]
         ars = [cycle for cycle in env.model.lines[line].read_cycles if cycle >= request.arrival]
-        env.log.info(f"offset {offset}: read of line {line:#x} arrived at cycle {request.arrival}, B at "
-                     f"{write.done_at} (+{write.done_at - request.arrival}), AR at {ars} "
-                     f"({request.branch})")
+        distance = write.done_at - request.decode
+        distances.add(distance)
+        env.log.info(f"round {delay}: read of line {line:#x} decoded at cycle {request.decode}, B at "
+                     f"{write.done_at} (decode {distance:+d}), AR at {ars} ({request.branch})")
         if len(ars) != 1:
-            raise AssertionError(f"offset {offset}: the read of line {line:#x} made {len(ars)} AXI reads, "
+            raise AssertionError(f"round {delay}: the read of line {line:#x} made {len(ars)} AXI reads, "
                                  f"expected one")
         if ars[0] <= write.done_at:
-            raise AssertionError(f"offset {offset}: the AR of line {line:#x} at cycle {ars[0]} does not follow "
+            raise AssertionError(f"round {delay}: the AR of line {line:#x} at cycle {ars[0]} does not follow "
                                  f"the B response of its write at cycle {write.done_at}")
-        check_fill(read, value, f"offset {offset}")
+        check_fill(read, value, f"round {delay}")
         await env.done(reader.op_evict(line))
+
+    # The sweep must have put a B response in every cycle of the window
+    missing = [distance for distance in LOOKUP_WINDOW if distance not in distances]
+    env.log.info(f"B responses came {min(distances):+d} to {max(distances):+d} cycles from the read's decode")
+    if missing:
+        raise AssertionError(f"no B response came {missing} cycles after the read's decode")
     await env.finish()
 
 
