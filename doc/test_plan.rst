@@ -772,6 +772,49 @@ the dirty stream, a read with a dirty victim still waits until the victim's
 read-out is queued before its AR, and WriteBacks hold their trackers from
 decode to their data write.
 
+With eviction trackers, and with the report counting both tracker classes and
+both release paths, the stream tests gave the figures below on seed offset 0
+(with ``dv/run_tests.py perf``), slice 0 then slice 1.
+EvictClean and WriteBack no longer hold request trackers. In slice 0 the REQ
+flits exceed the takes of both classes by about 0.1 a cycle, which are the
+reads refused at the partition's quota, so the head of the REQ buffer seldom
+waits for a tracker.
+
+.. list-table:: Stream figures with eviction trackers
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure
+     - ``test_stream``
+     - ``test_stream_dirty``
+   * - AXI R busy
+     - 89.2%, 89.3%
+     - 84.9%, 85.0%
+   * - Request trackers held by reads
+     - 42.8, 41.1
+     - 43.5, 42.7
+   * - Grant reservations
+     - 3.6, 0.0
+     - 3.7, 0.0
+   * - Eviction trackers held by EvictClean
+     - 3.2, 3.1
+     - 1.5, 1.5
+   * - Eviction trackers held by WriteBack
+     - 0.0, 0.0
+     - 7.6, 6.0
+   * - Head waiting for a request tracker
+     - 0.1%, 0.0%
+     - 0.1%, 0.0%
+   * - Head waiting for an eviction tracker
+     - 0.0%, 0.0%
+     - 0.4%, 0.0%
+   * - S4 to AR
+     - 4.0, 4.0
+     - 9.2, 8.8
+   * - Read miss from decode to reservable
+     - 96.5, 92.5
+     - 103.0, 101.0
+
 Formal
 ======
 
