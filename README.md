@@ -173,7 +173,7 @@ Weaknesses found and not yet mended:
 * The placement check of the reference model judges a fill or stash only against the lines of its set that later requests show were in the slice at the same time (see the test plan, Placement under random traffic). A line known only from its fill counts for nothing, because it may be a victim whose eviction has not yet shown at the ports.
 * A read of a clean line without holders whose last memory write went through a writeback buffer entry that no later write has used may be a hit or a miss filled from that entry, and the ports do not tell which. The model then widens the line's ways, and the counter check accepts either outcome for that read and either partition for the line. The slice does fill such misses from the buffer after the write's response (a flushed line read after the walk and its write responses made no AXI read, and the MISS counter counted a miss). The specification (Memory port) allows this until a later write takes the entry, which the ports show only as a later AW with the same AWID.
 * After a flush walk, the model takes a clean line without holders as invalid only if the line was placed before the walk started and its stored partition is the walk's. Other such lines stay S{} in the model until a later read settles them, or stay unsettled as above.
-* A clean's write wait and a read's memory job share the memory port's 8 waiters. While every waiter holds a wait for slow writes of other lines, reads and waits of lines with nothing pending queue behind them (about 3,800 cycles in `test_errors.test_own_write_error_behind_waiters`, whose writes take 8,000 cycles). This is a performance limit, not a hang, because the waits end with the writes' responses. `test_evictions.test_read_beside_slow_write_waits` fails on it in both builds. With nine CleanInvalids waiting for such writes, a miss into an empty way and a miss with a dirty victim took 15,503 and 15,502 cycles and ended only after every clean, while a hit took 23 cycles. The test holds such reads to 300 cycles (`READ_BESIDE_WAITS_BOUND`), a figure of the test alone until the specification gives one.
+* A clean's write wait and a read's memory job share the memory port's 8 waiters. While every waiter holds a wait for slow writes of other lines, reads and waits of lines with nothing pending queue behind them (about 3,800 cycles in `test_errors.test_own_write_error_behind_waiters`, whose writes take 8,000 cycles). This is a performance limit, not a hang, because the waits end with the writes' responses. `test_evictions.test_read_beside_slow_write_waits` fails on it in both builds. With nine CleanInvalids waiting for such writes, a miss into an empty way and a miss with a dirty victim took 15,503 and 15,502 cycles and ended only after every clean, while a hit took 23 cycles. The specification now has such reads wait for nothing in the memory port but the AR channel (Memory port, Waits for writes), without a cycle figure, so the test holds them to 300 cycles (`READ_BESIDE_WAITS_BOUND`), a figure of the test alone.
 * A memory write answered with SLVERR or DECERR while the poisoned-line table is full is logged, but its line does not enter the table, so a later read of the line from memory gets the older data without err. The specification names this case an uncontained error.
 * A line stays in the poisoned-line table after a later write of it succeeds, so its reads fail until a Stash, a MakeInvalid or `POISON_CLEAR` removes it, although memory then holds the newest data.
 * A read decoded after a failed write's B response gets err because its forwarding decision in the memory port comes at least 6 cycles after its decode (tag pipeline stages S0 to S4, then 2 job stages), while the failed line is in the table from at most 7 cycles after the response, so a read decoded in the cycle after the response still finds it. The memory port checker bounds the second figure (`a_fail_prompt`, 6 cycles to the report). The first was read from the RTL and has no assertion, so a shorter path from decode to the memory port would break the rule without a local failure.
@@ -191,5 +191,6 @@ Weaknesses found and not yet mended:
 * `apl_regs.v` holds about 495 lines of logic, near the split guideline, after `INJ_WAYS` added 16.
 * `test_evictions.test_evict_twice_forward` passed in all 16 rounds on the RTL from before only the newest buffer entry of a line forwarded it, with the entry of the first write still holding the line in 15 of them. A longer run of the test there, with 62 more rounds that read the line 0 to 30 cycles after the fill that evicts it the second time, with and without the write responses held, passed as well. The test has therefore not shown the fault that the change mends. It fails when a read returns the data of an older entry.
 * `test_errors.test_poison_clear_during_read` with a double-bit data error gave both beats the same flag at every offset of the clear from 21 cycles before beat 0 to 25 cycles after it, with beat 1 right behind beat 0 and 16 cycles behind it, on the RTL from before both beats were given one flag. A run with reads of other harts hitting the slice during the sweep saw no split either. The split that the earlier RTL was said to make was therefore not reproduced, and the test shows only that the present RTL keeps one flag. The variant with a failed write could not run on that RTL, which did not poison such lines.
+* The reference model still requires the Comp of a clean to follow the B response of every write of its line. The specification now lets a clean woken by a failed write complete at once with err, before the response of a younger write of its line (Memory port, Waits for writes), so the model would report such a Comp as an error. No test makes that case yet, and this was found by reading the model, not by a run.
 * The reference model requires the error flag only on fills of lines that a failed write surely put in the poisoned-line table. When the table may have been full, or a Stash or MakeInvalid of the line was decoded within 8 cycles of the failed write's response, the flag is allowed but not required. Fills of lines poisoned by double-bit data errors must fail only in the tests that poison them.
 * The CI targets share make's job slots, one a core, and the simulator counts as one job, although it starts a thread for each core and at times uses more than one. On fewer than four cores, `make test` leaves nine suites to `make test-long`, outside CI (see [Test plan](doc/test_plan.rst), CI run).
