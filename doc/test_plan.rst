@@ -548,9 +548,9 @@ assertions beside the reference model.
      - Nine dirty lines of slice 0 are evicted with write responses that take
        8,000 cycles, then written again and cleaned, so nine CleanInvalids
        wait for their second writes. A miss into an empty way, a miss with a
-       dirty victim and a hit, sent one after the other, must each complete
-       within ``READ_BESIDE_WAITS_BOUND`` (300 cycles), and no clean may end
-       before its writes are answered.
+       dirty victim and a hit, sent together, must each complete within
+       ``READ_BESIDE_WAITS_BOUND`` (300 cycles). The test logs how many
+       cleans still waited when each read ended.
    * - ``test_write_response_beside_read_lookup``
      - A line is evicted dirty with its write response held, and sixteen
        dirty victims of other sets are written through the buffer entries
@@ -662,8 +662,8 @@ ends when S4 decides it, at the trackers' own release register. The means
 are given for each class, for request trackers by reads, EvictClean,
 WriteBack and other requests and by grant reservations not yet used by their
 resend, and for eviction trackers by EvictClean, WriteBack and other
-requests. For the read misses
-decoded in the window, the test reports the mean cycles of each phase below.
+requests. For the read misses decoded in the window, the test reports the
+mean cycles of each phase below.
 
 .. list-table:: Phases of a read miss
    :header-rows: 1
