@@ -368,7 +368,7 @@ class TrackerStats:
                 if rec is not None:
                     rec.setdefault("ack", cycle)
 
-        # Releases through either path, reservable from the next cycle
+        # Note releases of either path, reservable from the next cycle
         if read_int(trk_unit.trk_rel_valid) == 1:
             self._release(read_int(trk_unit.trk_rel_id), cycle)
         if read_int(trk_unit.trk_drel_valid_q) == 1:

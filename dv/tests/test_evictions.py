@@ -815,7 +815,7 @@ async def test_victim_behind_busy_read_path(dut):
         await env.done(mover.op_evict(line))
         reads = reads_of(env, line)
 
-        # The mover's miss evicts the line dirty, and the misser's miss of it evicts the victim
+        # Evict the line dirty by the mover's miss, then miss it from the misser against the victim
         evicting = mover.op_load(other)
         if gap is None:
             await env.done(evicting)
@@ -861,7 +861,7 @@ async def test_victim_behind_busy_read_path(dut):
         check_victim_write(env, victim, victim_value, f"memory round {round_index}")
         await env.done(misser.op_evict(line))
 
-    # The hits must have kept the read path busy
+    # Check that the hits kept the read path busy
     busy = dato_busy(env, slice_index, start_values)
     await stop_hits(env, hitters)
     env.log.info(f"DAT out busy {100 * busy:.1f}% of cycles over the rounds, {from_buffer} of 10 buffer rounds "
@@ -937,7 +937,7 @@ async def test_read_beside_slow_write_waits(dut):
         if took > READ_BESIDE_WAITS_BOUND:
             failures.append(f"{name} of line {txn.line:#x} took {took} cycles")
 
-    # Every clean ends after its second write
+    # Let every clean end after its second write
     await env.done(cleans, limit=4 * latency)
     await env.drain()
     if failures:
@@ -1005,7 +1005,7 @@ async def test_write_response_beside_read_lookup(dut):
         await env.done(read, limit=3000)
         await env.drain()
 
-        # The read's own AR must come after the B response of the write
+        # Check that the read's own AR follows the B response of the write
         request = env.model.txns[(slice_index, reader.hart, read.txn)]
         ars = [cycle for cycle in env.model.lines[line].read_cycles if cycle >= request.arrival]
         distance = write.done_at - request.decode
@@ -1021,7 +1021,7 @@ async def test_write_response_beside_read_lookup(dut):
         check_fill(read, value, f"round {delay}")
         await env.done(reader.op_evict(line))
 
-    # The sweep must have put a B response in every cycle of the window
+    # Check that the sweep put a B response in every cycle of the window
     missing = [distance for distance in LOOKUP_WINDOW if distance not in distances]
     env.log.info(f"B responses came {min(distances):+d} to {max(distances):+d} cycles from the read's decode")
     if missing:
@@ -1068,7 +1068,7 @@ async def test_clean_behind_two_writes(dut):
         if len(writes) < 2 or writes[-1].value != newest:
             raise AssertionError(f"round {index}: the last write of line {line:#x} is not the second eviction's")
 
-        # Both writes were outstanding at the clean's arrival when the first was answered after it
+        # Count the round when the first write was still outstanding at the clean's arrival
         if writes[-2].done_at > request.arrival:
             reached += 1
         if request.comp_seen is None or request.comp_seen <= writes[-1].done_at:

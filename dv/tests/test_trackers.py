@@ -145,17 +145,17 @@ async def test_evictions_while_granted_resend_owed(dut):
         held_line = env.line(slice_index, 56, 9510)
         env.preload([clean_line, dirty_line, refused_line, held_line])
 
-        # The hart holds one clean and one dirty line
+        # Give the hart one clean and one dirty line
         await env.done(hart.op_load(clean_line))
         await env.done(hart.op_read_unique(dirty_line, store=True))
         await env.drain()
 
-        # The holder keeps partition 1 at its quota of one
+        # Keep partition 1 at its quota of one with the holder's read
         ack_gate = gate_from_hart(env, holder.hart, flits.RSPI, flits.COMP_ACK)
         held = holder.op_load(held_line)
         await ack_gate.wait_parked(1)
 
-        # The hart's read is refused, and without quotas only the evictions beside it are checked
+        # Have the hart's read refused, and without quotas check only the evictions beside it
         read = hart.op_load(refused_line)
         if not env.quota_en:
             evictions = [hart.op_evict(dirty_line), hart.op_evict(clean_line)]
@@ -176,7 +176,7 @@ async def test_evictions_while_granted_resend_owed(dut):
         await grant_gate.wait_parked(1)
         env.log.info(f"slice {slice_index}: CreditGrant sent and parked at cycle {env.sched.now()}")
 
-        # Both evictions are answered while the granted resend is owed
+        # Evict both lines while the granted resend is owed
         evictions = [hart.op_evict(dirty_line), hart.op_evict(clean_line)]
         took = await wait_done(env, evictions, 400,
                                f"slice {slice_index}, evictions from a hart owing a granted resend")
@@ -186,7 +186,7 @@ async def test_evictions_while_granted_resend_owed(dut):
         env.log.info(f"slice {slice_index}: WriteBack and EvictClean answered within {took} cycles while the "
                      f"granted resend was owed")
 
-        # The resend then takes its reserved tracker
+        # Let the resend take its reserved tracker
         grant_gate.release()
         await env.done(read, limit=2000)
         if not read.granted:
