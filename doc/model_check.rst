@@ -5,10 +5,11 @@ Model checks
 Two Murphi models check the coherence protocol and the tag pipeline of one
 slice. ``model/protocol.m`` contains the messages between three harts and the
 slice. ``model/pipeline.m`` contains the tag pipeline with its directory
-write queue, the tracker line CAM, the line chains and the writeback buffer
-entry count, cycle by cycle. Both are checked with rumur, an explicit-state
-model checker, which explores every reachable state of the model and stops at
-the first state that breaks a property.
+write queue, the tracker line CAM with request and eviction trackers, the
+line chains and the writeback buffer entry count, cycle by cycle. Both are
+checked with rumur, an explicit-state model checker, which explores every
+reachable state of the model and stops at the first state that breaks a
+property.
 
 Running the checks
 ==================
@@ -60,8 +61,16 @@ slice's data value. Trackers hold a line from allocation to their last step
 and hold a victim line until its back-invalidation answers are in. A request
 whose line is held, as request line or as victim, takes a tracker and waits in
 a chain in decode order, so WriteBack and EvictClean are judged only when no
-tracker holds the line. A miss whose way is held waits for the next release.
-The row is written at decision time with the planned outcome and is changed
+tracker holds the line.
+
+The slice has ``TRACKER_COUNT`` request trackers and ``EVICT_TRACKER_COUNT``
+eviction trackers, which share the line chains. WriteBack and EvictClean take
+an eviction tracker at decode and wait at the head of the request buffer only
+while none is free. They are never refused, the partition count leaves them
+out, and a hart may send them while it owes a granted resend. Every other
+request takes a request tracker, a Stash included. A refusal needs no free
+tracker. A miss whose way is held waits for the next release. The row is
+written at decision time with the planned outcome and is changed
 again only when the outcome changes (a forward that found no copy, a stash
 offer's answer). Every read type ends with CompAck.
 
@@ -98,8 +107,10 @@ Properties
   latest value is in memory (line not resident), in the slice (S, O or M, and
   in memory too for S), or with the E owner (in its copy or its writeback
   buffer).
-* No two trackers hold one line, the partition count matches the trackers,
-  and the directory entry is well formed.
+* No two trackers hold one line, the partition count matches the request
+  trackers, and the directory entry is well formed.
+* Every busy tracker holds a request of its own class, and an active eviction
+  tracker has no snoop, victim or CompAck outstanding.
 * No deadlock. A rule can stop new requests at any time. After that the harts
   only answer, acknowledge and resend, and every started transaction must
   finish. A state in which nothing can move before that is a deadlock.
@@ -108,12 +119,13 @@ Configurations
 --------------
 
 The full model does not finish in five minutes, so ``model/run`` checks it in
-four configurations. All use three harts, two trackers and values modulo 2.
-The transaction limit counts the requests outstanding over all harts.
+five configurations. All use two request trackers, one eviction tracker and
+values modulo 2, and all but the evictions check use three harts. The
+transaction limit counts the requests outstanding over all harts.
 
 .. list-table:: Protocol configurations
    :header-rows: 1
-   :widths: 14 8 14 44 20
+   :widths: 14 8 18 40 20
 
    * - Check
      - Lines
@@ -124,23 +136,29 @@ The transaction limit counts the requests outstanding over all harts.
      - 2
      - 2, one per hart
      - reads, CleanUnique, WriteBack, EvictClean
-     - 2,723,588
+     - 9,557,642
    * - stash
      - 2
      - 2, one per hart
      - reads, WriteBack, EvictClean, Stash
-     - 4,031,904
+     - not run
    * - operations
      - 1
      - 3
      - every request type
-     - 937,880
+     - 4,601,876
    * - retry
      - 1
      - 3
      - reads, CleanUnique, WriteBack, EvictClean, with a quota of one
        tracker that software may raise to two
-     - 881,584
+     - 400,388
+   * - evictions
+     - 2
+     - 3, and an EvictClean or WriteBack beside a hart's other request
+     - reads, WriteBack, EvictClean, with a quota of one tracker, two
+       harts
+     - 2,743,449
 
 Left out
 --------
@@ -154,13 +172,23 @@ Left out
   effect at once.
 * Errors (ECC, AXI, fences, poison) and walks.
 * Requests from one slice only. Partitions are one partition with one quota.
+  A request at the head of the buffer is then refused whenever grants hold
+  the quota, so the hang that the limit on grant reservations prevents, which
+  needs a second partition below its quota, cannot occur here (see
+  Counterexamples).
 * A Stash is sent only by a hart holding the line in M, and never to itself.
 * Combinations cut by the configurations above. No check has maintenance or
   CleanUnique together with two lines, and the retry and operations checks
-  have one line. A hart has at most one request outstanding in every check,
-  so the order of one hart's requests and the hold rule after a refusal,
-  which the model contains, are not exercised. With two requests per hart the
-  stash check ran past five minutes on a busy machine.
+  have one line. A hart has at most one request outstanding, except that in
+  the evictions check it may send one EvictClean or WriteBack beside another
+  request, for example a refused one. The hold rule after a refusal is
+  therefore exercised only for evictions, and the order of a hart's other
+  requests is not. With two requests of any kind per hart the stash check ran
+  past five minutes on a busy machine, and the evictions check ran for 12
+  minutes (past 2.4 million states) without a verdict.
+* Tracker indices. Trackers are symmetric identities in the model, so the
+  index ranges of the two classes in flits (0 to 47 and 48 to 63) are left to
+  the reference model.
 
 Pipeline model
 ==============
@@ -174,7 +202,8 @@ tracker finishing (its CompAck or last answer arrives), a tracker's victim
 being done, or a writeback buffer entry being freed.
 
 * S0 picks the operation for S1: a woken tracker first, then the new request
-  (which takes a free tracker as its reservation).
+  (which takes a free tracker of its class as its reservation). A request is
+  offered only while a tracker of its class is free.
 * S1 holds an operation while an older one on the same set is in S2, S3 or
   S4, using the stage contents at the start of the cycle. When it leaves S1 it
   reads the directory row and looks up the trackers, recording the last
@@ -187,28 +216,38 @@ being done, or a writeback buffer entry being freed.
 * S3 takes the newest queued row of its set in place of the row read at S1
   (the bypass of registered rows) and checks the writeback buffer entry count.
   With the first fix below, the read at S1 takes the newest queued row too.
-* S4 decides: chain behind the recorded tracker, complete a clean eviction in
-  the pipeline and return the reservation, serve a hit, fill an invalid way,
-  wait for an entry, wait for a way, or evict the lowest allowed way whose
-  line is not busy and install the line. A woken tracker whose line was
-  evicted while it waited chains behind the victim hold instead.
+* S4 decides: chain behind the recorded tracker, complete a clean or stale
+  eviction in the pipeline and return the reservation, start a WriteBack of a
+  resident line active until its data is written (a finish event), serve a
+  hit, fill an invalid way, wait for an entry, wait for a way, or evict the
+  lowest allowed way whose line is not busy and install the line. A woken
+  tracker whose line was evicted while it waited chains behind the victim hold
+  instead.
 * A release of a line wakes the next tracker on its chain and every tracker
   waiting for a way of that set. A freed entry wakes every tracker waiting for
   an entry.
 
-Sizes are two sets of two ways, three lines per set, three trackers, one
-write queue entry and one writeback buffer entry. Requests to the second set
-may fill only way 0, as with a one-way mask, so evictions happen in both sets.
-Clean evictions are requested only in the first set, and reads in both. The
-lines of a set are symmetric, which rumur uses to cut the states.
+Sizes are two sets of two ways, three lines per set, two request trackers,
+one eviction tracker, one write queue entry and one writeback buffer entry.
+Requests to the second set may fill only way 0, as with a one-way mask, so
+evictions happen in both sets. EvictClean and WriteBack are requested only in
+the first set, and reads in both. The lines of a set are symmetric, which rumur
+uses to cut the states.
+
+A second check (``evictions``) has two lines per set and requests EvictClean
+and WriteBack in both sets. In the second set a WriteBack then holds the only
+allowed way while a miss of the other line waits for it, and reads and
+evictions of one line chain behind each other.
 
 With ``STASHES`` set, a request in the first set may also be a Stash whose
 target has a one-way mask, given as the target's way. A Stash found in that
 way is written in place. Otherwise it moves its line there, or fills it there
 on a miss, and frees the line's old way in the same row write. It evicts the
 line in that way when the line is not busy and waits for the way when it is.
-The stash check sends requests to the first set only (``REQUEST_SETS``), with
-two lines per set, and must reach two cover points: a waiting tracker whose
+A Stash takes a request tracker. The stash check sends requests to the first
+set only (``REQUEST_SETS``), with two lines per set, two request trackers and
+the eviction tracker, so EvictClean and WriteBack meet Stashes on one line,
+and it must reach two cover points: a waiting tracker whose
 line is another tracker's victim, and a Stash chained behind the victim hold of
 its line. Without ``STASHES`` both cover points are met in every state.
 
@@ -230,6 +269,8 @@ Properties
   predecessor on its line, a tracker waiting for a way has every allowed way
   of its set busy, and a tracker waiting for an entry has none free.
 * An active tracker's line is resident.
+* An eviction tracker never chooses a victim or waits for a way or an entry,
+  and every busy tracker holds a request of its own class.
 * No deadlock.
 
 The property on waiting trackers is the check that every started request
@@ -252,72 +293,76 @@ Left out
 * Writeback buffer addresses. The forwarding cases of the buffer (a stale
   entry matching a line, an entry reused while it is a fill source) are left
   to directed tests.
-* More than one tracker event per cycle, and clean evictions in the second
-  set.
-* The hold of a request completed at S4. The model returns its reservation
-  at once. The RTL keeps such a request (start mode DONE) on its line's chain,
-  with its line and its way busy, until its Comp is issued and its tracker is
-  released, because a miss in the same set could otherwise choose the held
-  line as its victim. In the model the completion ends the transaction in the
-  same step, so no state has a line held by a completed request, and the
-  model could not show that case.
+* More than one tracker event per cycle, and evictions in the second set in
+  the default check.
+* A third request tracker. Release 1.0 checked three trackers shared by reads
+  and clean evictions. With three request trackers beside the eviction
+  tracker the check ran for 10 minutes on the loaded machine (past 1.1
+  million states) without a verdict, so the default check has two.
+* The owner test of a WriteBack. A WriteBack of a resident line always pulls
+  its data and holds the line until its finish event, and one of a missing
+  line completes at S4. A stale WriteBack of a resident line acts as an
+  EvictClean, which the model offers on its own.
+* The order of the request buffer. A request is offered whenever a tracker of
+  its class is free, so an eviction can enter while every request tracker is
+  busy even where a read at the head of the buffer would hold it back. This
+  allows more orders than the slice has, not fewer. The protocol model keeps
+  the buffer's order.
+* The cycles between a release at S4 and the Comp. A request completed at S4
+  returns its tracker, of either class, in the step of its decision, as the
+  specification requires, so no state has the Comp still to leave.
 
 Results
 =======
 
-.. list-table:: Runs of ``make model``
+The merged models were run with ``make model`` at a load average near 20 on
+the machine's 8 cores, which other jobs shared. The parallel build of the
+eight verifiers took 340 s, which the script charges to both models, so both
+were past their limit of 300 s before any check started, and the run failed
+in 5 minutes 40 s with no check run. The checks were then run one or two at a
+time from the verifiers that it had built, at load averages between 40 and
+48. The check times below come from those runs and are many times those of a
+quiet machine.
+
+.. list-table:: Checks of the merged models
    :header-rows: 1
-   :widths: 30 25 15 30
+   :widths: 26 20 16 38
 
    * - Check
      - States
      - Check time
      - Result
-   * - protocol, core
-     - 2,723,588
-     - 36 s
-     - passed
-   * - protocol, stash
-     - 4,031,904
-     - 80 s
-     - passed
-   * - protocol, operations
-     - 937,880
-     - 70 s
-     - passed
-   * - protocol, retry
-     - 881,584
-     - 17 s
-     - passed
-   * - pipeline
-     - 4,677,004
-     - 806 s
-     - passed
    * - pipeline, stash
-     - 437,733
-     - 172 s
+     - 146,866
+     - 284 s
+     - passed, both cover points reached (2,132 and 368 hits)
+   * - pipeline, evictions
+     - 633,061
+     - 1,039 s
      - passed
+   * - pipeline, default
+     - not finished
+     - running
+     - no verdict yet
+   * - protocol, stash
+     - past 2,050,000
+     - past 1,441 s
+     - no verdict yet
+   * - protocol, core, operations, retry and evictions
+     - not run
+     - none
+     - The protocol model is unchanged since these checks passed (9,557,642,
+       4,601,876, 400,388 and 2,743,449 states), so they were not run again
 
-The protocol figures come from a run in which the verifiers took 17 s to
-build, the protocol model took 220 s of its 300 s and the pipeline model
-128 s (4,544,408 states in 110 s, before the Stash cases were added). That
-whole ``make model`` took 5.5 minutes of wall time, at a load average between
-5 and 27 on the machine's 8 cores, so the check times vary (the operations
-check took 7 s to 18 s in quieter runs). In an earlier run at a load average
-near 30, with two requests per hart in the stash check, the protocol model ran
-past its limit.
+The pipeline stash check now has two request trackers and the eviction
+tracker in place of three trackers, and it explores 146,866 states in place of
+437,733. Rumur stops at the first error it finds, so a check without a verdict
+met no fault in the states that it explored, but it is no proof.
 
-The pipeline figures come from a later run with the Stash cases, started as
-``MODEL_TIME_LIMIT=3000 make model`` at a load average between 37 and 60. Its
-verifiers took 543 s to build, and the protocol core check passed again with
-the same state count in 622 s. The run was stopped during the protocol stash
-check, because the protocol model had not changed and its checks would not
-have ended in the time available at that load. The two pipeline checks were
-then run from the verifiers that it had built. The stash check reached both
-cover points (in 7,632 and 2,160 states). The default check now explores
-4,677,004 states, because a miss may also evict the line of a read that waits
-to be served again. Both pipeline checks together were not timed at a low
-load, so whether they fit the default limit of 300 s was not measured.
+The protocol checks that passed would take about nine minutes in all on a
+quiet machine, at the rates of the release 1.0 run, past the five-minute
+limit of ``make model``, and the stash check was not finished in this run.
+The protocol model therefore still has to be cut down, which was not done.
 
 Decisions
 =========
@@ -343,8 +388,10 @@ The models had to settle these rules, which the architecture leaves open.
    the line can be in flight together.
 #. MakeInvalid discards dirty data. Once every holder has answered, the
    line's value is memory's.
-#. EvictClean takes a tracker at decode like any request and waits at the head
-   of the request buffer when none is free, although quota never refuses it.
+#. EvictClean and WriteBack take an eviction tracker at decode and wait at the
+   head of the request buffer only while no eviction tracker is free. Quota
+   never refuses them, the partition count leaves them out, and grants never
+   reserve an eviction tracker.
 #. A CreditGrant can overtake the RetryAck of the request it answers. The hart
    keeps the grant and resends when it learns of the refused request.
 #. The S0 pick enters S1 in the next cycle, so the window between lookup and
@@ -359,6 +406,16 @@ The models had to settle these rules, which the architecture leaves open.
    its line before it chains behind a victim hold.
 #. A miss that finds no free writeback buffer entry at S3 waits and is woken
    by every entry release, like a miss that finds no free way.
+#. An eviction tracker is released in the step that decides an EvictClean or
+   a stale WriteBack, or that writes a WriteBack's data, and its Comp is sent
+   in the same step. The next request on the line can therefore be served
+   while that Comp is still on its way to the hart.
+#. A refusal needs no free tracker. The request at the head of the buffer is
+   refused at its quota whatever the trackers hold, so the evictions behind it
+   move on. Release 1.0's model waited for a free tracker before it refused.
+#. A hart that owes a granted resend may send EvictClean and WriteBack for
+   lines on which it has no transaction outstanding, and they are served
+   before the resend when they reach the slice first.
 
 Counterexamples
 ===============
@@ -438,6 +495,16 @@ Each counterexample is the case of a top-level test in
      - A waiting tracker makes no way busy (``FIX_STASH_WAIT``). A Stash that
        finds its target's way holding the line of a waiting Stash evicts that
        line.
+
+The tracker classes gave no counterexample in the checks that finished (see
+Results), so no directed test was added for them. With ``GRANT_LIMIT`` set to
+2, so that grants may reserve both request trackers, the retry check still
+passes (424,336 states). With one partition a request at the head of the
+buffer is refused at the quota rather than left waiting, and the hang that the
+limit prevents needs a second partition whose count is below its quota.
+``test_trackers.test_grant_limit_quotas_past_48`` covers that case at the
+ports, and the counterexample of ``test_mc_grant_reserve_all`` above, whose
+WriteBack now takes an eviction tracker, cannot arise in the model any more.
 
 The protocol model also finds the faults of the first review when their fixes
 are taken out (a forward from a writeback buffer answered as a clean
