@@ -13,6 +13,12 @@ case 22. The split of the trackers into request and eviction trackers was
 reviewed with its design (cases 23 and 24) and then independently of it
 (cases 25 to 29). That independent review found cases 25 and 29 again, which
 were already fixed as cases 22 and 21. Case 26 is still open in part.
+The change that holds write waits in the trackers, issues a miss's AXI read
+at its start beside a dirty victim and gives the release cycles of trackers
+was reviewed independently of its design (cases 30 to 42). Same-line requests
+beside a third hart's eviction, a WriteBack crossing a forwarding snoop, a
+read beside cleans that wait for slow writes, a fill that comes before its
+victim's read-out and a reset in mid-flight held.
 
 The table gives each case, its severity, the fix now in the design or the fix
 still needed, and the test or run that covers it. Every test named here runs
@@ -355,3 +361,197 @@ in ``make test``, and ``make model`` runs outside CI.
      - ``test_stash_relocation_swap``, ``test_stash_relocation_chain`` and
        ``test_stash_relocation_miss`` (``dv/tests/test_stash.py``),
        ``make model``
+   * - 30
+     - Sixteen EvictCleans hold every eviction tracker, each behind a
+       ReadShared of its own line whose requester is slow with its CompAck,
+       and another EvictClean waits at the head of the REQ buffer. The bound
+       of 428 counted cycles on the release of an eviction tracker starts at
+       the release of the read ahead, which the ports do not show. A cycle
+       counts only when the tag pipeline takes the re-entry of a waiting
+       transaction that is offered to it. Read literally, a cycle in which no
+       re-entry is offered does not count, so the bound does not limit a wait
+       in a quiet slice, and a test cannot tell which cycles count. Where the
+       count starts for an eviction whose line is free at decode is left to
+       the general phrase.
+     - Moderate
+     - Open. The bound must start at a port event, such as the last message
+       of the transaction ahead or the decode of an eviction whose line is
+       free, and count every cycle in which the slice holds an RSP out
+       credit. The arbitration for the tag pipeline and for releases belongs
+       in the figure, not in the definition of a counted cycle.
+     - None yet
+   * - 31
+     - A WriteBack from the listed owner gets its second WriteData beat, and
+       its Comp leaves the slice in the next cycle, before the release. The
+       general rule then bounds the release by 32 cycles after that Comp. The
+       new text lets releases of other trackers delay the release by a cycle
+       or more, with no limit, and allows up to 428 counted cycles. A slice
+       that keeps the new text can break the 32-cycle rule, and a test of
+       the waiting head request written from the 32-cycle rule would fail it.
+     - Low
+     - Open. Either bound the delay from other releases so that the 32-cycle
+       rule holds, or say that the counted bound replaces the 32-cycle rule
+       for eviction trackers.
+     - None yet
+   * - 32
+     - Line X is evicted dirty (write W1, slow response), refilled from the
+       writeback buffer, dirtied and evicted again (write W2), and W2's AW
+       waits for W1's response. A CleanInvalid of X decoded next is woken by
+       W1's response, waits again for W2 and gets its Comp after W2's
+       response. The rule at the ports in Waits for writes requires the Comp
+       only after writes whose AW or first W beat came before the clean was
+       decoded. W2's AW comes after W1's response, so W2 is not covered when
+       its W beats follow its AW. A slice that completes the clean at
+       W1's response, before the newest data is in memory, passes a test
+       written from that rule.
+     - Moderate
+     - Open. The rule at the ports should say that the Comp of a clean
+       without err comes after the B response of every write of its line
+       whose AW or first W beat came before the Comp. The clean holds its
+       line, so no write of another transaction can start on it meanwhile.
+     - None yet. The reference model already flags a clean's Comp while a
+       write of its line that it expects or has seen lacks its response.
+   * - 33
+     - A CleanShared of X on O{A,B} writes the slice copy (W2) while an older
+       write W1 of X still waits for its response. W1 fails, and the clean,
+       woken by a failed write, completes at once with err, before its own
+       write has its response. Maintenance by address says that a clean waits
+       for the writes that it issues itself, and Completion says that
+       ``flush_done_o`` follows every write that the walk's operations made
+       or waited for. Both contradict the new exception, which also lets a
+       walk operation end while a younger write of its line is in flight.
+       The reference model flags the early Comp as an error.
+     - Moderate
+     - Open. A clean or walk operation woken by a failed write should keep
+       the error and wait again for every younger write of its line, its own
+       included, so that its Comp (with err) or the end of the walk follows
+       every write of the line. The exception in the rule at the ports then
+       goes away.
+     - None yet
+   * - 34
+     - A write of X fails. A CleanInvalid of X decoded 2 cycles before the B
+       response looks its line up after the response, finds no pending write
+       and completes without err, although the write was outstanding at
+       decode and memory holds older data than the slice wrote. Decoded a few
+       cycles earlier, the same clean waits and gets err. The lookup cycle is
+       not visible and no window is given, so the flag is not decided for a
+       failed response shortly after decode, and a requester can be told that
+       X is clean in memory when it is not.
+     - Moderate
+     - Open. A clean should get err whenever a failed write of its line has
+       its B response after the clean's decode, or the text must give the
+       window after decode in which either flag is allowed.
+     - None yet. The reference model allows either flag for a failed
+       response up to 40 cycles after decode, a window of its own.
+   * - 35
+     - A write of X fails, and a ReadShared of X decoded 2 cycles earlier
+       looks its line up after the B response, finds no pending write and
+       issues its AR. With a memory that answers in a few cycles, the fill can
+       come before the line enters the poisoned-line table, which may take 7
+       cycles, and the read gets the older data from memory without err.
+       Errors says that such a read gets err because a read from memory
+       waits for the response, which the new lookup rule no longer ensures.
+     - Moderate
+     - Open. A failed write should stay pending until its line is in the
+       poisoned-line table, so that every read of the line filled from
+       memory after the failure gets err.
+     - None yet
+   * - 36
+     - Line X has a write W1 waiting for its response and a younger write
+       W2. W2's AW waits for W1's response, but the memory port allows W
+       beats before their AW, so W2's beats can be accepted while W1 is
+       outstanding. A write counts from its AW or first W beat, so two AXI
+       transactions of X are then outstanding, which the rule of one
+       transaction per line forbids. The old text held the whole younger
+       write, and the new sentence holds only its AW.
+     - Low
+     - Open. A write of a line should send neither its AW nor its first W
+       beat until the B response of every older write of that line.
+     - None yet. The reference model counts a write against its line from
+       its AW only.
+   * - 37
+     - Thirty-two cleans wait for slow writes of their lines, one write each,
+       and sixteen more requests of those lines wait behind them, so every
+       request tracker is held. A ReadShared of line Y, which has no pending
+       write, reaches the head of the REQ buffer and is not decoded until one
+       of those writes gets its response. In another case, 32 dirty evictions
+       of other lines wait for slow responses, and a miss of Y with a dirty
+       victim waits for a pending-write record, which only one of those
+       responses gives back. Waits for writes says that a transaction waiting
+       for a slow write never holds up a transaction of another line, and
+       that a read with no pending write waits for nothing in the memory port
+       but the AR channel, whether its victim is clean or dirty. A test
+       written from those sentences would fail a slice that keeps the tracker
+       and record rules.
+     - Low
+     - Open. Limit both sentences to waits in the memory port, and name the
+       request trackers, pending-write records and writeback buffer entries
+       as the shared resources through which such a wait can still delay
+       another line.
+     - None yet
+   * - 38
+     - A dirty victim's beat holds a single-bit error. The victim read-out
+       corrects it, and Errors says that corrected data is written back to
+       the array. The miss's fill from the writeback buffer is held only
+       until the victim's beat has been read, so it can be written into the
+       way before the corrected word, which then overwrites the new line with
+       the victim's data. Later hits return that data with no error flag.
+     - High
+     - Open. The text must say that a victim read-out writes no correction
+       back into the array, or that a fill beat is also held until such a
+       write is done.
+     - None yet
+   * - 39
+     - A Stash of a line that is not in the slice chooses a way whose line V
+       is dirty. Once it has the way it sends DataPull, and the producer's
+       WriteData can arrive within a few cycles. The hold in Evictions by the
+       slice covers fill beats only, so nothing stops the WriteData from
+       being written into the way before V's read-out reads it, and V's
+       memory write would then carry the stashed line. A Stash that moves a
+       line found outside its target's mask has the same gap. The old text
+       had it too.
+     - High
+     - Open. The hold must cover every write into the way of a dirty victim,
+       the WriteData of a Stash included.
+     - None yet
+   * - 40
+     - A miss of X has chosen its way and its victim and waits for a pending
+       write of X before its AR. The way rule lists the waits that leave a
+       way free (behind an earlier transaction on the line, for a way, for a
+       writeback buffer entry) without saying whether the list is complete.
+       Now that write waits are held in trackers, a reader can count them
+       among those waits, and another miss in the set could then choose the
+       way of X as its victim while X's own miss is pending, so two trackers
+       would hold X.
+     - Low
+     - Open. Way masks and way choice should say that a transaction waiting
+       for a write of its line has stopped waiting for this rule, so the ways
+       of its line and of its victim stay busy.
+     - None yet
+   * - 41
+     - A read woken by the B response of the older write of its line looks
+       its line up again, as if it had just started. Read literally, it would
+       choose a victim and decide its state again, although it already holds
+       a way and a victim. The text also says that a line can have two
+       pending writes, but a line refilled from the writeback buffer, dirtied
+       and evicted while two of its writes wait for responses gets a third,
+       and a model that allows at most two would call that an error.
+     - Low
+     - Open. Say that a woken transaction looks up only the writeback buffer
+       and the pending-write table and keeps its way, victim and planned
+       state, and that it waits until no write of its line is pending,
+       however many there are.
+     - None yet
+   * - 42
+     - A write of X gets its B response in the cycle in which a read of X
+       looks its line up, or one cycle before or after. In each case the text
+       decides the outcome, the AR after the response, and the wait is never
+       lost. No bound is given from the response that wakes a transaction to
+       its AR or Comp, so a test finds a lost wakeup only through the hang
+       limit of 10,000 cycles, and a wakeup rescued later by another response
+       of the line passes.
+     - Low
+     - Open. Give a bound from the waking B response to the AR of a woken
+       read, with the AR channel ready, and to the Comp of a woken clean,
+       with an RSP out credit held.
+     - None yet
