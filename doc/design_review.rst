@@ -12,13 +12,14 @@ case 21, and a review of the walk's tracker rule against credit grants found
 case 22. The split of the trackers into request and eviction trackers was
 reviewed with its design (cases 23 and 24) and then independently of it
 (cases 25 to 29). That independent review found cases 25 and 29 again, which
-were already fixed as cases 22 and 21. Case 26 is still open in part.
+were already fixed as cases 22 and 21.
 The change that holds write waits in the trackers, issues a miss's AXI read
 at its start beside a dirty victim and gives the release cycles of trackers
 was reviewed independently of its design (cases 30 to 42). Same-line requests
 beside a third hart's eviction, a WriteBack crossing a forwarding snoop, a
 read beside cleans that wait for slow writes, a fill that comes before its
-victim's read-out and a reset in mid-flight held.
+victim's read-out and a reset in mid-flight held. Cases 38 and 42 are still
+open.
 
 The table gives each case, its severity, the fix now in the design or the fix
 still needed, and the test or run that covers it. Every test named here runs
@@ -305,16 +306,11 @@ in ``make test``, and ``make model`` runs outside CI.
        requests behind it wait. EvictClean and stale WriteBacks, which
        release at their decision, have the same gap.
      - Moderate
-     - Open in part. Trackers, retry and credit grants now gives the release
-       cycles and bounds the release of an eviction tracker by 428 counted
-       cycles, a cycle counting when the slice holds an RSP out credit and
-       the tag pipeline takes an offered re-entry. For a WriteBack from the
-       listed owner the count starts at the write of its second beat into the
-       data array, which the ports do not show, and the gap from that beat's
-       arrival on DAT in still needs a bound from the design.
+     - Trackers, retry and credit grants now gives the release cycles and
+       bounds the release of an eviction tracker by 428 cycles with an RSP out
+       credit after port events, as described for case 30.
      - None yet. The REQ credit of the waiting EvictClean in
-       ``test_slow_writebacks_hold_eviction_trackers`` can show the bound
-       once the gap is given.
+       ``test_slow_writebacks_hold_eviction_trackers`` can show the bound.
    * - 27
      - A hart holds line X in S, and its CleanUnique of X is refused. The
        tracker section let a hart that owes a refused request send
@@ -374,11 +370,11 @@ in ``make test``, and ``make model`` runs outside CI.
        count starts for an eviction whose line is free at decode is left to
        the general phrase.
      - Moderate
-     - Open. The bound must start at a port event, such as the last message
-       of the transaction ahead or the decode of an eviction whose line is
-       free, and count every cycle in which the slice holds an RSP out
-       credit. The arbitration for the tag pipeline and for releases belongs
-       in the figure, not in the definition of a counted cycle.
+     - The bound now starts at the last of three port events (the decode,
+       the second WriteData beat of a WriteBack from the listed owner, or the
+       last inbound message of the transaction ahead on the line) and counts
+       every cycle in which the slice holds an RSP out credit. The
+       arbitration is part of the figure of 428 cycles.
      - None yet
    * - 31
      - A WriteBack from the listed owner gets its second WriteData beat, and
@@ -389,9 +385,9 @@ in ``make test``, and ``make model`` runs outside CI.
        that keeps the new text can break the 32-cycle rule, and a test of
        the waiting head request written from the 32-cycle rule would fail it.
      - Low
-     - Open. Either bound the delay from other releases so that the 32-cycle
-       rule holds, or say that the counted bound replaces the 32-cycle rule
-       for eviction trackers.
+     - For an eviction tracker the counted bound of 428 cycles takes the
+       place of the 32-cycle rule, and the open-ended delay by other releases
+       is gone from the text.
      - None yet
    * - 32
      - Line X is evicted dirty (write W1, slow response), refilled from the
@@ -405,10 +401,8 @@ in ``make test``, and ``make model`` runs outside CI.
        W1's response, before the newest data is in memory, passes a test
        written from that rule.
      - Moderate
-     - Open. The rule at the ports should say that the Comp of a clean
-       without err comes after the B response of every write of its line
-       whose AW or first W beat came before the Comp. The clean holds its
-       line, so no write of another transaction can start on it meanwhile.
+     - The Comp of a clean comes after the B response of every write of its
+       line whose AW or first W beat came before the Comp.
      - None yet. The reference model already flags a clean's Comp while a
        write of its line that it expects or has seen lacks its response.
    * - 33
@@ -422,11 +416,9 @@ in ``make test``, and ``make model`` runs outside CI.
        walk operation end while a younger write of its line is in flight.
        The reference model flags the early Comp as an error.
      - Moderate
-     - Open. A clean or walk operation woken by a failed write should keep
-       the error and wait again for every younger write of its line, its own
-       included, so that its Comp (with err) or the end of the walk follows
-       every write of the line. The exception in the rule at the ports then
-       goes away.
+     - A clean or walk operation woken by a failed write keeps the error and
+       waits for every younger write of its line, its own included, before
+       its Comp with err. The exception is gone from the rule at the ports.
      - None yet
    * - 34
      - A write of X fails. A CleanInvalid of X decoded 2 cycles before the B
@@ -438,9 +430,9 @@ in ``make test``, and ``make model`` runs outside CI.
        failed response shortly after decode, and a requester can be told that
        X is clean in memory when it is not.
      - Moderate
-     - Open. A clean should get err whenever a failed write of its line has
-       its B response after the clean's decode, or the text must give the
-       window after decode in which either flag is allowed.
+     - A clean gets err whenever a failed B response of its line comes after
+       its decode and before its Comp, and may get err when it is decoded no
+       more than 7 cycles after such a response.
      - None yet. The reference model allows either flag for a failed
        response up to 40 cycles after decode, a window of its own.
    * - 35
@@ -452,9 +444,9 @@ in ``make test``, and ``make model`` runs outside CI.
        Errors says that such a read gets err because a read from memory
        waits for the response, which the new lookup rule no longer ensures.
      - Moderate
-     - Open. A failed write should stay pending until its line is in the
-       poisoned-line table, so that every read of the line filled from
-       memory after the failure gets err.
+     - A failed write stays pending until its line is in the poisoned-line
+       table, so a read filled from memory after the failed response finds
+       the line in the table or waits for it, and gets err.
      - None yet
    * - 36
      - Line X has a write W1 waiting for its response and a younger write
@@ -465,8 +457,8 @@ in ``make test``, and ``make model`` runs outside CI.
        transaction per line forbids. The old text held the whole younger
        write, and the new sentence holds only its AW.
      - Low
-     - Open. A write of a line should send neither its AW nor its first W
-       beat until the B response of every older write of that line.
+     - A write of a line sends neither its AW nor its first W beat until the
+       B response of every older write of that line.
      - None yet. The reference model counts a write against its line from
        its AW only.
    * - 37
@@ -484,10 +476,10 @@ in ``make test``, and ``make model`` runs outside CI.
        written from those sentences would fail a slice that keeps the tracker
        and record rules.
      - Low
-     - Open. Limit both sentences to waits in the memory port, and name the
-       request trackers, pending-write records and writeback buffer entries
-       as the shared resources through which such a wait can still delay
-       another line.
+     - Waits for writes now says that a wait holds nothing up in the memory
+       port, and names the request trackers, pending-write records and
+       writeback buffer entries through which waits can still delay another
+       line.
      - None yet
    * - 38
      - A dirty victim's beat holds a single-bit error. The victim read-out
@@ -511,8 +503,9 @@ in ``make test``, and ``make model`` runs outside CI.
        line found outside its target's mask has the same gap. The old text
        had it too.
      - High
-     - Open. The hold must cover every write into the way of a dirty victim,
-       the WriteData of a Stash included.
+     - The hold covers every write into the way of a dirty victim. A Stash
+       that evicts a dirty victim sends its DataPull only once the victim's
+       read-out can no longer be overtaken.
      - None yet
    * - 40
      - A miss of X has chosen its way and its victim and waits for a pending
@@ -524,9 +517,9 @@ in ``make test``, and ``make model`` runs outside CI.
        way of X as its victim while X's own miss is pending, so two trackers
        would hold X.
      - Low
-     - Open. Way masks and way choice should say that a transaction waiting
-       for a write of its line has stopped waiting for this rule, so the ways
-       of its line and of its victim stay busy.
+     - Way masks and way choice now says that no other wait leaves a way
+       free, and that a transaction waiting for a write of its line keeps the
+       ways of its line and of its victim busy.
      - None yet
    * - 41
      - A read woken by the B response of the older write of its line looks
@@ -537,10 +530,9 @@ in ``make test``, and ``make model`` runs outside CI.
        and evicted while two of its writes wait for responses gets a third,
        and a model that allows at most two would call that an error.
      - Low
-     - Open. Say that a woken transaction looks up only the writeback buffer
-       and the pending-write table and keeps its way, victim and planned
-       state, and that it waits until no write of its line is pending,
-       however many there are.
+     - A woken transaction looks up only the writeback buffer and the
+       pending-write table, keeps its way, victim and planned state, and
+       waits until no write of its line is pending, however many there are.
      - None yet
    * - 42
      - A write of X gets its B response in the cycle in which a read of X

@@ -1400,9 +1400,11 @@ slice reads a dirty victim out of the data array into the writeback buffer
 while the miss's AXI read is in flight, and the data array holds every fill
 beat for the way until the same beat of the victim has been read out. This
 holds for a fill from memory and for a fill from the writeback buffer, which
-can come within a few cycles. The memory write of the victim therefore always
-carries the victim's data from before the fill, never the data of the line
-that replaces it. While a fill beat is held, ``RREADY`` can stay low. The
+can come within a few cycles. It holds for every other write into the way as
+well, so a Stash that evicts a dirty victim sends its DataPull only once the
+victim's read-out can no longer be overtaken. The memory write of the victim
+therefore always carries the victim's data from before the new line, never
+the data of the line that replaces it. While a fill beat is held, ``RREADY`` can stay low. The
 back-invalidation runs at the same time as the memory read, and an E owner's
 dirty data goes to the writeback buffer and then to memory.
 
@@ -1431,7 +1433,10 @@ that are not busy. A way is busy while a transaction that has stopped waiting
 holds the line in it, as its own line or as its victim. A transaction that
 still waits (behind an earlier one on its line, for a way or for a writeback
 buffer entry) makes no way busy, so the line of a Stash that waits for a way
-can be chosen as a victim (see `Stash`_). Every way carries a 2-bit
+can be chosen as a victim (see `Stash`_). No other wait leaves a way free. A
+miss or clean that waits for a pending write of its line (see `Memory port`_)
+has already stopped waiting in this sense, so the way of its line and of its
+victim stay busy. Every way carries a 2-bit
 re-reference value (RRPV), and the choice is as follows:
 
 #. If a candidate way is invalid, the lowest-numbered invalid candidate is
@@ -1548,29 +1553,28 @@ A WriteBack from the listed owner releases its eviction tracker after both
 WriteData beats are written into the data array. With no other release in
 the same cycles, the release comes 5 cycles after the write of the second
 beat, W, and the tracker can be taken by a request decoded in W+7 or later.
-Releases of other trackers can delay it by a cycle or more. Its Comp is sent
-after the write of the second beat and may leave before or after the release.
-A WriteBack whose WriteData is slow therefore holds its eviction tracker, and
-the line, until the second beat arrives, while requests for other lines go
-on.
+Its Comp is sent after the write of the second beat and may leave before or
+after the release. A WriteBack whose WriteData is slow therefore holds its
+eviction tracker, and the line, until the second beat arrives, while requests
+for other lines go on.
 
-An eviction tracker is released no later than 428 counted cycles after
-nothing that it waits for is outstanding. For a WriteBack from the listed
-owner that is the write of its second WriteData beat into the data array, and
-for any other eviction it is the release of the transaction ahead of it on
-its line. A cycle counts when the slice holds an RSP out credit and the tag
-pipeline takes the re-entry of a waiting transaction that is offered to it.
-The figure is the worst case of the arbitration between trackers for the tag
-pipeline, for RSP out and for releases.
+For an eviction tracker the bound below takes the place of the 32-cycle rule
+above. The tracker is released no later than 428 counted cycles after the
+last of these events at the ports:
 
-At the ports you see the release through a request that waits at the head of
-the REQ buffer for an eviction tracker, which takes the released tracker 2
-cycles after the release and returns its REQ credit as described above. The
-write of a beat into the data array follows its arrival on DAT in, but this
-specification gives no cycle bound on that gap, and the tag pipeline's
-choice is not visible either. A test that counts from the arrival of the
-second beat, with an RSP out credit held in every cycle, can therefore check
-the bound only with a margin for that gap.
+* the decode of the EvictClean or WriteBack,
+* for a WriteBack from the listed owner, the arrival of its second WriteData
+  beat on DAT in,
+* for an eviction that waits behind another transaction on its line, the last
+  inbound message of that transaction (its CompAck, its second WriteData
+  beat, its last snoop answer or the write response that it waits for).
+
+Every cycle in which the slice holds an RSP out credit is counted. The figure
+covers the arbitration between trackers for the tag pipeline, for RSP out and
+for releases, and the write of the data into the data array. You see the
+release through a request that waits at the head of the REQ buffer for an
+eviction tracker. It takes the released tracker 2 cycles after the release,
+and its REQ credit follows as described above.
 
 With ``QUOTA_EN`` = 0 nothing is refused and no CreditGrant is ever sent.
 
@@ -2077,8 +2081,8 @@ by itself.
 The slice has at most one AXI transaction per line outstanding, read or
 write. A read counts from its AR handshake to its last R beat, and a write
 from its AW or first W handshake to its B response. A write is *pending* from
-its decision until its B response. A write of a line issues its AW only after
-the response of any older write of that line.
+its decision until its B response. A write of a line sends neither its AW nor
+its first W beat until the B response of every older write of that line.
 
 Every memory write holds a writeback buffer entry and a pending-write record.
 A slice has 16 entries and 32 records, and a write takes one of each when it
@@ -2103,28 +2107,38 @@ Waits for writes
 ----------------
 
 A read and a clean wait for the pending writes of their line in their own
-trackers. The memory port keeps no shared list of waiting transactions, so
-any number of them can wait at once, and a transaction that waits for a slow
-write never holds up a transaction of another line.
+trackers. The memory port keeps no shared list of waiting transactions, so a
+transaction that waits for a slow write never holds up, in the memory port, a
+transaction of another line. It still holds its request tracker, and the
+write that it waits for holds a pending-write record, so many such waits can
+delay another line through the shared trackers, records and writeback buffer
+entries (see `Trackers, retry and credit grants`_ and `Way masks and way
+choice`_).
 
 * A miss that cannot be filled from the writeback buffer and whose line has a
-  pending write issues its AR after the B response of that write.
+  pending write issues its AR only when no write of its line is pending.
 * A CleanShared, CleanInvalid or MakeInvalid, or an operation of a partition
-  flush walk, that finds a pending write of its line completes after the B
-  response of that write. If the write failed, the Comp carries err (see
-  `Errors`_).
+  flush walk, that finds a pending write of its line completes only when no
+  write of its line is pending. This includes the write that the clean itself
+  makes.
 
 The slice announces every B response, with its line and its result, to every
-waiting transaction. A transaction whose line matches looks its line up
-again, as if it had just started. A read may then be filled from the
-writeback buffer entry of a younger write of the line, wait again for a
+waiting transaction. A transaction whose line matches looks up the writeback
+buffer and the pending-write table again. It keeps its way, its victim and its
+planned state, and it does not decide again. A read may then be filled from
+the writeback buffer entry of a younger write of the line, wait again for a
 younger pending write, or issue its AR. A clean waits again for a younger
-pending write, or completes when none is left. A clean woken by a failed write
-completes at once, with err, without waiting for a younger write. A line can
-have two pending writes, because a write of a line may be decided while an
-older write of the line still waits for its response, so a transaction woken
-by the older one waits again for the younger, and its AR or Comp follows the
-younger write's B response.
+pending write, or completes when none is left. A line can have several
+pending writes, for example when it is refilled from the writeback buffer,
+written and evicted again while older writes wait for their responses, and a
+transaction waits until none is left, however many there are.
+
+A failed write stays pending until its line is in the poisoned-line table
+(see `Errors`_), which is no later than 7 cycles after its B response. A read
+that is filled from memory after a failed B response of its line therefore
+finds the line in the table or waits for it, and gets err in both cases. A
+clean that waits for a failed write keeps the error, still waits for every
+younger write of its line, its own included, and then gets Comp with err.
 
 The wait is never lost. A B response that arrives in the cycle in which a
 transaction looks up its line, or in any cycle between that lookup and the
@@ -2145,9 +2159,11 @@ The ports show the following, and no more:
   whose AW or first W beat came earlier, which follows from the rule of one
   AXI transaction per line.
 * The Comp of a clean comes after the B response of every write of its line
-  whose AW or first W beat came before the clean was decoded. A clean woken
-  by a failed write completes with err, and its Comp may then come before the
-  B response of a younger write of its line.
+  whose AW or first W beat came before the Comp. The clean holds its line, so
+  no other transaction starts a write of the line meanwhile.
+* A clean gets err when a write of its line fails and the failed B response
+  comes after the clean's decode and before its Comp. A clean decoded no more
+  than 7 cycles after a failed B response of its line may get err.
 * The ports do not show which response woke a transaction, whether a read
   waited before it was filled from the writeback buffer (no AR is issued
   either way), or the cycle of a lookup.
