@@ -18,8 +18,7 @@ at its start beside a dirty victim and gives the release cycles of trackers
 was reviewed independently of its design (cases 30 to 42). Same-line requests
 beside a third hart's eviction, a WriteBack crossing a forwarding snoop, a
 read beside cleans that wait for slow writes, a fill that comes before its
-victim's read-out and a reset in mid-flight held. Cases 38 and 42 are still
-open.
+victim's read-out and a reset in mid-flight held. Case 42 is still open.
 
 The table gives each case, its severity, the fix now in the design or the fix
 still needed, and the test or run that covers it. Every test named here runs
@@ -458,7 +457,8 @@ in ``make test``, and ``make model`` runs outside CI.
        write, and the new sentence holds only its AW.
      - Low
      - A write of a line sends neither its AW nor its first W beat until the
-       B response of every older write of that line.
+       B response of every older write of that line, which is what the RTL
+       does.
      - None yet. The reference model counts a write against its line from
        its AW only.
    * - 37
@@ -489,9 +489,10 @@ in ``make test``, and ``make model`` runs outside CI.
        way before the corrected word, which then overwrites the new line with
        the victim's data. Later hits return that data with no error flag.
      - High
-     - Open. The text must say that a victim read-out writes no correction
-       back into the array, or that a fill beat is also held until such a
-       write is done.
+     - A correction is written back only if that row of the array has not
+       been written since the read that found the error, so it never lands
+       over the line that replaces a dirty victim. The RTL already drops such
+       a write-back.
      - None yet
    * - 39
      - A Stash of a line that is not in the slice chooses a way whose line V

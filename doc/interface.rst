@@ -2221,8 +2221,11 @@ exist only with ``ECC_EN`` = 1.
        uncontained error. Logged with the line address
      - 9, ``AXI_WRITE``
    * - Single-bit error in a data word
-     - Corrected. The corrected data is used and written back to the array.
-       Logged with set, way and syndrome
+     - Corrected. The corrected data is used, and it is written back to the
+       array only if that row of the array has not been written since the
+       read that found the error, so a correction read from a dirty victim
+       never lands over the line that replaces it. Logged with set, way and
+       syndrome
      - 1, ``DATA_CE``
    * - Double-bit error in data on a read
      - CompData with err from the damaged beat on (as above). The directory
