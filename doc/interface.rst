@@ -1403,10 +1403,10 @@ holds for a fill from memory and for a fill from the writeback buffer, which
 can come within a few cycles. It holds for every other write into the way as
 well, so a Stash that evicts a dirty victim sends its DataPull only once the
 victim's read-out can no longer be overtaken. The memory write of the victim
-therefore always carries the victim's data from before the new line, never
-the data of the line that replaces it. While a fill beat is held, ``RREADY`` can stay low. The
-back-invalidation runs at the same time as the memory read, and an E owner's
-dirty data goes to the writeback buffer and then to memory.
+therefore always carries the victim's data from before the new line, never the
+data of the line that replaces it. While a fill beat is held, ``RREADY`` can
+stay low. The back-invalidation runs at the same time as the memory read, and
+an E owner's dirty data goes to the writeback buffer and then to memory.
 
 At the ports, the AR of the miss can come before the AW and W beats of its
 victim's write, and so can its R beats and the requester's CompData. The
@@ -1435,9 +1435,9 @@ still waits (behind an earlier one on its line, for a way or for a writeback
 buffer entry) makes no way busy, so the line of a Stash that waits for a way
 can be chosen as a victim (see `Stash`_). No other wait leaves a way free. A
 miss or clean that waits for a pending write of its line (see `Memory port`_)
-has already stopped waiting in this sense, so the way of its line and of its
-victim stay busy. Every way carries a 2-bit
-re-reference value (RRPV), and the choice is as follows:
+has already stopped waiting in this sense, so the ways of its line and of its
+victim stay busy. Every way carries a 2-bit re-reference value (RRPV), and the
+choice is as follows:
 
 #. If a candidate way is invalid, the lowest-numbered invalid candidate is
    taken.
