@@ -247,14 +247,30 @@ line in that way when the line is not busy and waits for the way when it is.
 A Stash takes a request tracker. The stash check sends requests to the first
 set only (``REQUEST_SETS``), with two lines per set, two request trackers and
 the eviction tracker, so EvictClean and WriteBack meet Stashes on one line,
-and it must reach two cover points: a waiting tracker whose
-line is another tracker's victim, and a Stash chained behind the victim hold of
-its line. Without ``STASHES`` both cover points are met in every state.
+and it must reach two cover points: a waiting tracker whose line is another
+tracker's victim, and a Stash chained behind the victim hold of its line.
+Without ``STASHES`` both cover points are met in every state.
 
-The constants ``FIX_READ_BYPASS``, ``FIX_RELEASE_RACE``, ``FIX_ENTRY_CHECK``
-and ``FIX_STASH_WAIT`` switch the four fixes below. Set one to ``false`` to get
-the counterexample back. ``FIX_STASH_WAIT`` shows its counterexample only with
-``STASHES`` set.
+With ``WRITE_WAITS`` set, trackers wait for pending writes of their lines. A
+line has at most two pending writes in the model. A write is decided for a
+line that no tracker holds, as an earlier eviction would decide it, and it
+retires with its B response. A cycle carries either a decided or retired
+write or the request offer and a tracker event. A read that fills a line, and
+a clean, start a memory job at S4. The clean takes a request tracker, changes
+no row and ends with its finish event once its job is done. The memory port
+looks up one job per cycle, in the pending-write counts as they stand at the
+start of the cycle. A job that finds no pending write is done (the read issues
+its AR, the clean may complete). Otherwise it waits, and its comparator is
+live from the next cycle. A retirement wakes every waiting job of its line,
+and a woken job looks up again. The ``writes`` check sends requests to the
+first set only, with two lines per set, and must reach a clean that waits
+while two writes of its line are pending.
+
+The constants ``FIX_READ_BYPASS``, ``FIX_RELEASE_RACE``, ``FIX_ENTRY_CHECK``,
+``FIX_STASH_WAIT``, ``FIX_RETIRE_WINDOW`` and ``FIX_LOOK_AGAIN`` switch the six
+fixes below. Set one to ``false`` to get the counterexample back.
+``FIX_STASH_WAIT`` shows its counterexample only with ``STASHES`` set, and the
+last two only with ``WRITE_WAITS`` set.
 
 Properties
 ----------
@@ -271,6 +287,8 @@ Properties
 * An active tracker's line is resident.
 * An eviction tracker never chooses a victim or waits for a way or an entry,
   and every busy tracker holds a request of its own class.
+* A memory job that waits has a pending write of its line to wake it, and a
+  job is done only while no write of its line is pending.
 * No deadlock.
 
 The property on waiting trackers is the check that every started request
@@ -293,6 +311,10 @@ Left out
 * Writeback buffer addresses. The forwarding cases of the buffer (a stale
   entry matching a line, an entry reused while it is a fill source) are left
   to directed tests.
+* In the ``writes`` check, the results of writes, the writes that cleans make
+  themselves, forwarding from the writeback buffer to a woken read, and more
+  than two pending writes of a line. The AR and the fill of a read are one
+  step, its job being done.
 * More than one tracker event per cycle, and evictions in the second set in
   the default check.
 * A third request tracker. Release 1.0 checked three trackers shared by reads
@@ -345,9 +367,21 @@ quiet machine.
      - running
      - no verdict yet
    * - protocol, stash
-     - past 2,050,000
-     - past 1,441 s
+     - past 3,660,000
+     - 2,856 s
+     - stopped without a verdict to free the machine for the other checks
+   * - pipeline, writes
+     - not finished
+     - running
      - no verdict yet
+   * - pipeline, writes, ``FIX_RETIRE_WINDOW`` off
+     - 735
+     - 2 s
+     - counterexample, as expected
+   * - pipeline, writes, ``FIX_LOOK_AGAIN`` off
+     - 566
+     - 1 s
+     - counterexample, as expected
    * - protocol, core, operations, retry and evictions
      - not run
      - none
@@ -406,6 +440,11 @@ The models had to settle these rules, which the architecture leaves open.
    its line before it chains behind a victim hold.
 #. A miss that finds no free writeback buffer entry at S3 waits and is woken
    by every entry release, like a miss that finds no free way.
+#. A memory job looks up the pending writes of its line once, and its wait
+   starts in the next cycle. A retirement of its line in the lookup cycle
+   sends it to look up again, and one in any later cycle wakes it. A woken
+   job looks up again, so a job woken by the older of two writes of its line
+   waits for the younger.
 #. An eviction tracker is released in the step that decides an EvictClean or
    a stale WriteBack, or that writes a WriteBack's data, and its Comp is sent
    in the same step. The next request on the line can therefore be served
@@ -421,8 +460,9 @@ Counterexamples
 ===============
 
 Each counterexample is the case of a top-level test in
-``dv/tests/test_model_cases.py``, except the last, whose tests are in
-``dv/tests/test_stash.py``.
+``dv/tests/test_model_cases.py``, except the Stash case, whose tests are in
+``dv/tests/test_stash.py``, and the two write-wait cases, which have no
+directed test yet.
 
 .. list-table:: Counterexamples and fixes
    :header-rows: 1
@@ -495,6 +535,22 @@ Each counterexample is the case of a top-level test in
      - A waiting tracker makes no way busy (``FIX_STASH_WAIT``). A Stash that
        finds its target's way holding the line of a waiting Stash evicts that
        line.
+   * - None yet
+     - A write of line B is decided while a clean of B is in the tag
+       pipeline, and the clean starts its memory job at S4. In the next
+       cycle the job looks up the pending writes of B while that write
+       retires, finds it pending and starts to wait after the only
+       retirement that could wake it (``FIX_RETIRE_WINDOW`` off, 735
+       states).
+     - A retirement of its line in the lookup cycle sends the job to look up
+       again, so it finds the write gone and completes.
+   * - None yet
+     - A read of line B misses while a write of B is pending, and a second
+       write of B is decided before the read's decision. The read's job waits,
+       and the retirement of the older write ends its wait while the younger
+       write is still pending, so its AR would overtake that write
+       (``FIX_LOOK_AGAIN`` off, 566 states).
+     - A woken job looks up again and waits for the younger write.
 
 The tracker classes gave no counterexample in the checks that finished (see
 Results), so no directed test was added for them. With ``GRANT_LIMIT`` set to

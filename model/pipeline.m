@@ -11,12 +11,15 @@ const
   STASHES: false;
   REQUEST_SETS: 2;
   EVICT_BOTH_SETS: false;
+  WRITE_WAITS: false;
 
   -- Set one to false to get its counterexample back
   FIX_READ_BYPASS: true;
   FIX_RELEASE_RACE: true;
   FIX_ENTRY_CHECK: true;
   FIX_STASH_WAIT: true;
+  FIX_RETIRE_WINDOW: true;
+  FIX_LOOK_AGAIN: true;
 
 type
   Trk: 0..TRACKER_COUNT+EVICT_TRACKER_COUNT-1;
@@ -31,7 +34,9 @@ type
   QueueLength: 0..QUEUE_DEPTH;
   EntryCount: -1..ENTRY_COUNT;
 
-  Req: enum { READ, EVICT, WRITE_BACK, STASH };
+  Req: enum { READ, EVICT, WRITE_BACK, STASH, CLEAN };
+  MemState: enum { M_NONE, M_JOB, M_LOOKED, M_WAIT, M_DONE };
+  WriteCount: 0..2;
   UpdateState: enum { U_NONE, U_ASKED, U_PIPE };
   OpKind: enum { NEW, REENTER, UPDATE };
   TrkState: enum { T_FREE, T_RESERVED, T_ACTIVE, T_WAIT_LINE, T_WAIT_SET,
@@ -55,6 +60,7 @@ type
     succ: Trk;
     vsucc: Trk;
     update: UpdateState;
+    mem: MemState;
   end;
 
   Stage: record
@@ -101,6 +107,12 @@ var
     line: Line;
     req: Req;
     target: Way;
+  end;
+  pending: array [Set] of array [Index] of WriteCount;
+  memop: record
+    valid: boolean;
+    retire: boolean;
+    line: Line;
   end;
 
 function SetOf(l: Line): Set;
@@ -365,6 +377,7 @@ begin
     undefine trk[t].target;
   endif;
   trk[t].update := U_NONE;
+  trk[t].mem := M_NONE;
 end;
 
 procedure Snapshot(var st: Stage);
@@ -461,6 +474,10 @@ begin
       Park(t, st, T_WAIT_LINE);
       assert isundefined(trk[st.holder].vsucc) "victim hold already has a successor";
       trk[st.holder].vsucc := t;
+    elsif st.req = CLEAN then
+      -- Start the memory job of a clean, which waits for the writes of its line
+      Park(t, st, T_ACTIVE);
+      trk[t].mem := M_JOB;
     elsif st.req = STASH & w = st.target then
       -- Write a stash in place
       Park(t, st, T_ACTIVE);
@@ -516,6 +533,9 @@ begin
       -- Fill an invalid way
       w := FreeWay(out, SetOf(l));
       Park(t, st, T_ACTIVE);
+      if WRITE_WAITS then
+        trk[t].mem := M_JOB;
+      endif;
       out.way[w].valid := true;
       out.way[w].index := l.index;
       writes := true;
@@ -545,6 +565,9 @@ begin
       used := true;
       claimed := claimed + 1;
       Park(t, st, T_ACTIVE);
+      if WRITE_WAITS then
+        trk[t].mem := M_JOB;
+      endif;
       trk[t].victim := v.index;
       out.way[w].index := l.index;
       writes := true;
@@ -637,6 +660,28 @@ begin
   return TRACKER_COUNT + EVICT_TRACKER_COUNT;
 end;
 
+function FirstJob(): 0..TRACKER_COUNT+EVICT_TRACKER_COUNT;
+begin
+  for t: Trk do
+    if trk[t].state = T_ACTIVE then
+      if trk[t].mem = M_JOB then
+        return t;
+      endif;
+    endif;
+  endfor;
+  return TRACKER_COUNT + EVICT_TRACKER_COUNT;
+end;
+
+function PendingWrites(l: Line): WriteCount;
+begin
+  return pending[l.set][l.index];
+end;
+
+function JobDone(t: Trk): boolean;
+begin
+  return trk[t].mem = M_NONE | trk[t].mem = M_DONE;
+end;
+
 function EmptyStage(): Stage;
 var st: Stage;
 begin
@@ -667,6 +712,12 @@ begin
   free_entries := ENTRY_COUNT;
   claimed := 0;
   undefine offer;
+  for s: Set do
+    for i: Index do
+      pending[s][i] := 0;
+    endfor;
+  endfor;
+  undefine memop;
 end;
 
 -- One clock cycle with the request offer and one tracker event
@@ -680,7 +731,7 @@ begin
     return et = 0 & claimed > 0;
   case E_FINISH:
     return trk[et].state = T_ACTIVE & trk[et].update = U_NONE
-      & isundefined(trk[et].victim);
+      & isundefined(trk[et].victim) & JobDone(et);
   case E_VICTIM_DONE:
     return trk[et].state = T_ACTIVE & !isundefined(trk[et].victim);
   case E_UPDATE:
@@ -696,7 +747,17 @@ var
   n2: Stage; n4: Stage; old4: Stage;
   pick: 0..TRACKER_COUNT+EVICT_TRACKER_COUNT; f: 0..TRACKER_COUNT+EVICT_TRACKER_COUNT;
   q: 0..QUEUE_DEPTH; out: Row; writes: boolean; l: Line; decide: boolean;
+  job: 0..TRACKER_COUNT+EVICT_TRACKER_COUNT;
 begin
+  -- Make the comparators of last cycle's waits live
+  for t: Trk do
+    if trk[t].state = T_ACTIVE then
+      if trk[t].mem = M_LOOKED then
+        trk[t].mem := M_WAIT;
+      endif;
+    endif;
+  endfor;
+
   -- Work out which stages advance
   stall4 := s4.valid & queue_len = QUEUE_DEPTH;
   move34 := s3.valid & (!s4.valid | !stall4);
@@ -808,6 +869,40 @@ begin
   else
   endswitch;
 
+  -- Look up the pending writes of one memory job
+  job := FirstJob();
+  if job < TRACKER_COUNT + EVICT_TRACKER_COUNT then
+    if PendingWrites(trk[job].line) > 0 then
+      trk[job].mem := M_LOOKED;
+    else
+      trk[job].mem := M_DONE;
+    endif;
+  endif;
+
+  -- Decide or retire a write and wake the jobs of its line
+  if memop.valid then
+    l := memop.line;
+    if memop.retire then
+      pending[l.set][l.index] := pending[l.set][l.index] - 1;
+      for t: Trk do
+        if trk[t].state = T_ACTIVE then
+          if trk[t].line = l & trk[t].mem = M_WAIT then
+            if FIX_LOOK_AGAIN then
+              trk[t].mem := M_JOB;
+            else
+              trk[t].mem := M_DONE;
+            endif;
+          elsif trk[t].line = l & trk[t].mem = M_LOOKED & FIX_RETIRE_WINDOW then
+            -- The job looked up in this cycle, before its comparator is live
+            trk[t].mem := M_JOB;
+          endif;
+        endif;
+      endfor;
+    else
+      pending[l.set][l.index] := pending[l.set][l.index] + 1;
+    endif;
+  endif;
+
   -- Decide at S4 and queue the row write
   if decide then
     Decide(old4, out, writes);
@@ -831,6 +926,7 @@ begin
     queue_len := queue_len - 1;
   endif;
   undefine offer;
+  undefine memop;
 end;
 
 ruleset ev: Event; et: Trk do
@@ -840,7 +936,27 @@ ruleset ev: Event; et: Trk do
   begin
     undefine offer;
     offer.valid := false;
+    undefine memop;
+    memop.valid := false;
     Cycle(ev, et);
+  endrule;
+endruleset;
+
+-- Writes are decided only for lines that no tracker holds, as by an earlier
+-- eviction, so a job never meets a write decided after its lookup
+ruleset ns: Set; ni: Index; retire: boolean do
+  rule "cycle with a write decided or retired"
+    WRITE_WAITS & ns < REQUEST_SETS
+    & (retire -> pending[ns][ni] > 0)
+    & (!retire -> (pending[ns][ni] < 2 & !LineHeld(MakeLine(ns, ni))))
+  ==>
+  begin
+    undefine offer;
+    offer.valid := false;
+    memop.valid := true;
+    memop.retire := retire;
+    memop.line := MakeLine(ns, ni);
+    Cycle(E_NONE, 0);
   endrule;
 endruleset;
 
@@ -851,8 +967,11 @@ ruleset ns: Set; ni: Index; nr: Req; nw: Way; ev: Event; et: Trk do
     FirstFree(nr) < TRACKER_COUNT + EVICT_TRACKER_COUNT & ns < REQUEST_SETS
     & (EvictionReq(nr) -> (ns = 0 | EVICT_BOTH_SETS)) & EventOk(ev, et)
     & (nr = STASH -> STASHES & ns = 0) & (nr != STASH -> nw = 0)
+    & (nr = CLEAN -> WRITE_WAITS)
   ==>
   begin
+    undefine memop;
+    memop.valid := false;
     offer.valid := true;
     offer.line := MakeLine(ns, ni);
     offer.req := nr;
@@ -892,7 +1011,7 @@ invariant "every waiting tracker will be woken"
 
 invariant "an active tracker's line is resident"
   forall t: Trk do
-    trk[t].state = T_ACTIVE
+    (trk[t].state = T_ACTIVE & trk[t].req != CLEAN)
       -> WayOf(latest[SetOf(trk[t].line)], trk[t].line) != WAY_COUNT
   endforall;
 
@@ -947,3 +1066,41 @@ invariant "every tracker holds a request of its class"
     (trk[t].state != T_FREE & trk[t].state != T_RESERVED)
       -> EvictionTracker(t) = EvictionReq(trk[t].req)
   endforall;
+
+-- Write waits
+
+function WaitLost(t: Trk): boolean;
+begin
+  if trk[t].state != T_ACTIVE then
+    return false;
+  endif;
+  return trk[t].mem = M_WAIT & PendingWrites(trk[t].line) = 0;
+end;
+
+function DoneEarly(t: Trk): boolean;
+begin
+  if trk[t].state != T_ACTIVE then
+    return false;
+  endif;
+  return trk[t].mem = M_DONE & PendingWrites(trk[t].line) > 0;
+end;
+
+function CleanBehindTwo(): boolean;
+begin
+  for t: Trk do
+    if trk[t].state = T_ACTIVE then
+      if trk[t].req = CLEAN & trk[t].mem = M_WAIT & PendingWrites(trk[t].line) = 2 then
+        return true;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+invariant "a waiting memory job has a write to wake it"
+  forall t: Trk do !WaitLost(t) endforall;
+
+invariant "a memory job ends only when no write of its line is pending"
+  forall t: Trk do !DoneEarly(t) endforall;
+
+cover "a clean waits for two writes of its line" !WRITE_WAITS | CleanBehindTwo();
