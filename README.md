@@ -152,13 +152,13 @@ Missed targets, each after three attempts, with its best figure:
 
 The hit target is met on the present RTL (91.5% and 91.0%) by a small margin. In `test_perf.test_hit_throughput` slice 0 measured between 89.3% and 92.3% on recent RTL states (89.3% with the AR cut described above, which does not touch hits).
 
-The table below repeats the three `test_perf` figures on two more seeds (`APL_PERF_SEED=1` and `2` with `dv/run_tests.py perf`, outside CI, on the present RTL), slice 0 then slice 1. The isolation and grid tests were not repeated on other seeds. Each `test_perf` test logs its figures as a row of this table (`README row:` in the log), and `--seed N` of `dv/run_tests.py` with N above 1 sets the offset when `APL_PERF_SEED` is not set.
+The table below gives the three `test_perf` figures on the seed of CI and on two more seeds (`APL_PERF_SEED=1` and `2`), each from one run of `dv/run_tests.py perf` outside CI on the present RTL with eviction trackers, slice 0 then slice 1. On seed offset 2 the hit target was missed in slice 1 (89.9%). The isolation and grid tests were not repeated on other seeds. Each `test_perf` test logs its figures as a row of this table (`README row:` in the log), and `--seed N` of `dv/run_tests.py` with N above 1 sets the offset when `APL_PERF_SEED` is not set.
 
 | Seed offset | Data path busy (hits) | AXI R busy, clean | AXI R busy, dirty |
 | --- | --- | --- | --- |
-| 0 (as in CI) | 91.5%, 91.0% | 89.2%, 89.3% | 76.8%, 76.8% |
-| 1 | 91.3%, 90.7% | 89.5%, 89.5% | 76.8%, 76.7% |
-| 2 | 91.8%, 91.1% | 89.1%, 89.6% | 76.9%, 76.8% |
+| 0 (as in CI) | 91.9%, 92.1% | 89.2%, 89.3% | 84.9%, 85.0% |
+| 1 | 91.7%, 90.8% | 87.2%, 87.2% | 84.5%, 84.5% |
+| 2 | 92.0%, 89.9% | 90.9%, 91.1% | 84.4%, 84.4% |
 
 The eviction trackers are built. `test_trackers.test_eviction_beside_busy_request_trackers`, `test_trackers.test_evictions_while_resend_owed` and `test_trackers.test_slow_writebacks_hold_eviction_trackers`, which failed on the RTL without them, pass on the present RTL in both builds, and so does `test_trackers.test_evictions_while_granted_resend_owed`. Other suites with WriteBacks were not run again on it for this change. One point of the tracker classes is still open:
 
