@@ -343,8 +343,10 @@ eight verifiers took 340 s, which the script charges to both models, so both
 were past their limit of 300 s before any check started, and the run failed
 in 5 minutes 40 s with no check run. The checks were then run one or two at a
 time from the verifiers that it had built, at load averages between 40 and
-48. The check times below come from those runs and are many times those of a
-quiet machine.
+50. The ``writes`` check and its two counterexamples came later, from copies
+of the model configured in the same way, built with the same rumur (2025.02.02)
+and compiler flags and run beside the default check. The check times below
+come from those runs and are many times those of a quiet machine.
 
 .. list-table:: Checks of the merged models
    :header-rows: 1
@@ -363,17 +365,17 @@ quiet machine.
      - 1,039 s
      - passed
    * - pipeline, default
-     - not finished
-     - running
-     - no verdict yet
+     - 1,339,903
+     - 2,908 s
+     - passed
    * - protocol, stash
      - past 3,660,000
      - 2,856 s
      - stopped without a verdict to free the machine for the other checks
    * - pipeline, writes
-     - not finished
-     - running
-     - no verdict yet
+     - 307,608
+     - 577 s
+     - passed, cover point reached (17,271 hits)
    * - pipeline, writes, ``FIX_RETIRE_WINDOW`` off
      - 735
      - 2 s
@@ -387,6 +389,14 @@ quiet machine.
      - none
      - The protocol model is unchanged since these checks passed (9,557,642,
        4,601,876, 400,388 and 2,743,449 states), so they were not run again
+
+The default, stash and evictions checks of the pipeline ran on the model
+before the write waits were added. With them, the stash check was run again
+and explored the same 146,866 states in 93 s, as expected, because the write
+waits change nothing while ``WRITE_WAITS`` is off. The default and evictions
+checks were not run again. The four pipeline checks were not timed together
+on a quiet machine, so whether they fit the limit of ``make model`` was not
+measured.
 
 The pipeline stash check now has two request trackers and the eviction
 tracker in place of three trackers, and it explores 146,866 states in place of
