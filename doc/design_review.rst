@@ -534,7 +534,8 @@ in ``make test``, and ``make model`` runs outside CI.
      - A woken transaction looks up only the writeback buffer and the
        pending-write table, keeps its way, victim and planned state, and
        waits until no write of its line is pending, however many there are.
-     - None yet
+     - ``make model`` (pipeline ``writes`` check, with at most two pending
+       writes of a line)
    * - 42
      - A write of X gets its B response in the cycle in which a read of X
        looks its line up, or one cycle before or after. In each case the text
