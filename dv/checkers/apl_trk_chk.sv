@@ -55,7 +55,6 @@ module apl_trk_chk #(
     trk_done_direct,
     trk_drel_valid_q,
     trk_drel_id_q,
-    trk_drel_part_q,
     trk_snp_req,
     trk_mjob_req,
     trk_hold,
@@ -147,7 +146,6 @@ module apl_trk_chk #(
   input logic trk_done_direct;
   input logic trk_drel_valid_q;
   input logic [TRK_W-1:0] trk_drel_id_q;
-  input logic [PART_W-1:0] trk_drel_part_q;
   input logic [NUM_TRK_ALL-1:0] trk_snp_req;
   input logic [NUM_TRK_ALL-1:0] trk_mjob_req;
   input logic [NUM_TRK_ALL-1:0] trk_hold;
@@ -371,8 +369,8 @@ module apl_trk_chk #(
       if (trk_rel_valid) begin
         allocated[trk_rel_id] <= 1'b0;
       end
-      if (trk_drel_valid_q) begin
-        allocated[trk_drel_id_q] <= 1'b0;
+      if (trk_done_direct) begin
+        allocated[start_trk] <= 1'b0;
       end
       if (take) begin
         allocated[trk_free_id_o] <= 1'b1;
@@ -493,7 +491,8 @@ module apl_trk_chk #(
 
   a_release_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(trk_rel_valid && trk_drel_valid_q && trk_rel_id == trk_drel_id_q))
+      !(trk_rel_valid && trk_drel_valid_q && trk_rel_id == trk_drel_id_q) &&
+      !(trk_rel_valid && trk_done_direct && trk_rel_id == start_trk))
   else $error("one tracker released twice in a cycle");
 
   // Requests completed at S4 and freed at once
@@ -502,13 +501,18 @@ module apl_trk_chk #(
   else $error("direct release of a tracker that did not complete at S4");
 
   a_direct_release :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      trk_drel_valid_q |-> allocated[trk_drel_id_q] && !trk_hold[trk_drel_id_q] && !trk_startable[trk_drel_id_q])
-  else $error("direct release of a tracker that holds a line or has not started");
+  assert property (@(posedge clk) disable iff (!rst_n) trk_done_direct |-> allocated[start_trk])
+  else $error("direct release of a tracker that is not held");
 
+  a_direct_left :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_drel_valid_q |-> !trk_hold[trk_drel_id_q] && !trk_startable[trk_drel_id_q])
+  else $error("a tracker freed at S4 still holds a line or can start");
+
+  // The count goes back to the partition that the start carries
   a_direct_part :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_drel_valid_q && trk_drel_id_q < TRK_W'(NUM_TRK) |-> trk_drel_part_q == allocated_part[trk_drel_id_q])
+      trk_done_direct && start_trk < TRK_W'(NUM_TRK) |-> tp_start_i[STF_PART_LSB+:PART_W] == allocated_part[start_trk])
   else $error("direct release names another partition than its tracker was taken for");
 
   // Tracker classes
