@@ -52,9 +52,7 @@ module apl_trk_alloc #(
   localparam [TRK_W-1:0] ONE_COUNT = {{(TRK_W - 1) {1'b0}}, 1'b1};
   localparam [OWED_W-1:0] ONE_OWED = {{(OWED_W - 1) {1'b0}}, 1'b1};
   localparam integer LAST_HART_ID = NUM_HARTS - 1;
-  localparam integer LAST_PART_ID = NUM_PARTS - 1;
   localparam [HART_W-1:0] LAST_HART = LAST_HART_ID[HART_W-1:0];
-  localparam [PART_W-1:0] LAST_PART = LAST_PART_ID[PART_W-1:0];
   localparam [TRK_W-1:0] FIRST_EVT = NUM_TRK[TRK_W-1:0];
 
   input wire clk;
@@ -136,7 +134,7 @@ module apl_trk_alloc #(
   reg [NUM_PARTS-1:0] al_cand_valid_q;
   reg [NUM_PARTS*HART_W-1:0] al_cand_hart_q;
   reg [NUM_PARTS*HART_W-1:0] al_last_hart_q;
-  reg [PART_W-1:0] al_last_part_q;
+  reg [NUM_PARTS-1:0] al_above_q;
   reg al_block_q;
 
   wire al_load;
@@ -156,7 +154,7 @@ module apl_trk_alloc #(
   wire [NUM_PARTS-1:0] al_cand_valid_d;
   wire [NUM_PARTS*HART_W-1:0] al_cand_hart_d;
   wire [NUM_PARTS-1:0] al_part_ok;
-  wire [NUM_PARTS-1:0] al_part_above;
+  wire [NUM_PARTS-1:0] al_above_d;
   wire [NUM_PARTS-1:0] al_first_masked;
   wire al_first_masked_valid;
   wire [PART_W-1:0] al_first_masked_index;
@@ -544,14 +542,14 @@ module apl_trk_alloc #(
     end
   end
 
-  // Mark the partitions after the last one granted
+  // Mark the partitions after the one granted, as a mask kept in a register
+  // The mask is all clear after reset, so partition 0 comes first.
   generate
     for (part = 0; part < NUM_PARTS; part = part + 1) begin : g_part_above
-      localparam [PART_W-1:0] PART_ID = part;
       if (part == 0) begin : g_first
-        assign al_part_above[part] = 1'b0;
+        assign al_above_d[part] = 1'b0;
       end else begin : g_rest
-        assign al_part_above[part] = (PART_ID > al_last_part_q);
+        assign al_above_d[part] = |al_cg_oh[part-1:0];
       end
     end
   endgenerate
@@ -559,7 +557,7 @@ module apl_trk_alloc #(
   // Pick a partition round-robin, and the next one in case this cycle's take rules it out
   // The take arrives late from decode and from the flush walk, so both picks are made from
   // registers and the take only selects between them.
-  assign al_first_masked = al_part_ok & al_part_above;
+  assign al_first_masked = al_part_ok & al_above_q;
 
   apl_low_one_hot #(
       .WIDTH(NUM_PARTS)
@@ -595,7 +593,7 @@ module apl_trk_alloc #(
       wire [PART_W-1:0] rest_any_index;
 
       assign rest_ok = al_part_ok & ~({{(NUM_PARTS - 1) {1'b0}}, 1'b1} << part);
-      assign rest_masked = rest_ok & al_part_above;
+      assign rest_masked = rest_ok & al_above_q;
 
       apl_low_one_hot #(
           .WIDTH(NUM_PARTS)
@@ -653,7 +651,7 @@ module apl_trk_alloc #(
   endgenerate
 
   // Select by this cycle's take
-  assign al_cg_second = al_take_new && (ig_take_part_i == al_first_part);
+  assign al_cg_second = al_take_new && al_first_oh[ig_take_part_i];
   assign al_cg_valid = al_cg_second ? al_second_valid : al_first_valid;
   assign al_cg_part = al_cg_second ? al_second_part : al_first_part;
   assign al_cg_hart = al_cg_second ? al_second_hart : al_first_hart;
@@ -668,10 +666,10 @@ module apl_trk_alloc #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       al_last_hart_q <= {NUM_PARTS{LAST_HART}};
-      al_last_part_q <= LAST_PART;
+      al_above_q <= {NUM_PARTS{1'b0}};
     end else if (al_cg_fire) begin
       al_last_hart_q[al_cg_part*HART_W+:HART_W] <= al_cg_hart;
-      al_last_part_q <= al_cg_part;
+      al_above_q <= al_above_d;
     end
   end
 
