@@ -53,6 +53,9 @@ module apl_trk_chk #(
     trk_rel_id,
     trk_rel_data,
     trk_done_direct,
+    dt_ddone_valid_i,
+    dt_ddone_i,
+    trk_wake_line,
     trk_drel_valid_q,
     trk_drel_id_q,
     trk_snp_req,
@@ -88,6 +91,12 @@ module apl_trk_chk #(
   localparam int SET_W = $clog2(SETS);
   localparam int OWED_W = TXN_W + 1;
   localparam int NUM_TRK_W = TRK_W + 1;
+
+  // Cycles, counted while RSP out has a credit, from the last event that an eviction tracker
+  // waits for to its release. The sum is the worst case of the re-entry port (66), S1 to S4
+  // (4), the Comp through the response port when the Comp queue is full (1 + 7 x 8 x 4 + 3)
+  // and the release port (64 x 2 + 2).
+  localparam int EVT_RELEASE_BOUND = 428;
 
   // Release word of apl_trk, with the set below the partition
   localparam int REL_SET_LSB = 0;
@@ -144,6 +153,9 @@ module apl_trk_chk #(
   input logic [TRK_W-1:0] trk_rel_id;
   input logic [REL_W-1:0] trk_rel_data;
   input logic trk_done_direct;
+  input logic dt_ddone_valid_i;
+  input logic [DDONE_W-1:0] dt_ddone_i;
+  input logic [NUM_TRK_ALL-1:0] trk_wake_line;
   input logic trk_drel_valid_q;
   input logic [TRK_W-1:0] trk_drel_id_q;
   input logic [NUM_TRK_ALL-1:0] trk_snp_req;
@@ -212,6 +224,10 @@ module apl_trk_chk #(
   int expected_count[NUM_PARTS];
   logic [SET_W-1:0] rel_set;
   logic [PART_W-1:0] rel_part;
+  logic release_counted;
+  logic [NUM_EVT-1:0] evt_clock_on;
+  logic [NUM_EVT-1:0] evt_line_wait;
+  int evt_clock[NUM_EVT];
 
   assign start_trk  = tp_start_i[STF_TRK_LSB+:TRK_W];
   assign start_mode = tp_start_i[STF_MODE_LSB+:STM_W];
@@ -417,6 +433,48 @@ module apl_trk_chk #(
     end
   end
 
+  // Time the release of every eviction tracker once nothing that it waits for is left. The clock
+  // starts when its pulled data is written or the line it waits for is released, stops while it
+  // waits for WriteData or a line again, and counts no cycle in which RSP out has no credit or
+  // the tag pipeline turns away a re-entry.
+  assign release_counted = ig_rspo_ready_i && (!trk_op_valid_o || tp_trk_op_ready_i);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_clock_on <= '0;
+      evt_line_wait <= '0;
+      for (int e = 0; e < NUM_EVT; e++) begin
+        evt_clock[e] <= 0;
+      end
+    end else begin
+      for (int e = 0; e < NUM_EVT; e++) begin
+        automatic logic [TRK_W-1:0] ident = TRK_W'(NUM_TRK + e);
+        automatic logic started = start_new && start_trk == ident;
+        automatic logic landed = dt_ddone_valid_i && dt_ddone_i[DDF_TRK_LSB+:TRK_W] == ident &&
+            dt_ddone_i[DDF_KIND_LSB+:DJK_W] == DJK_EXP_ARRAY;
+        automatic logic woken = evt_line_wait[e] && trk_wake_line[NUM_TRK+e];
+        automatic logic released = (trk_rel_valid && trk_rel_id == ident) ||
+            (trk_done_direct && start_trk == ident);
+
+        if (started) begin
+          evt_line_wait[e] <= (start_mode == STM_WAIT_LINE);
+        end else if (woken) begin
+          evt_line_wait[e] <= 1'b0;
+        end
+        if (released || (started && (start_mode == STM_WAIT_LINE ||
+            (start_mode == STM_ACTIVE && tp_start_i[STF_PULL_LSB])))) begin
+          evt_clock_on[e] <= 1'b0;
+          evt_clock[e] <= 0;
+        end else if (landed || woken) begin
+          evt_clock_on[e] <= 1'b1;
+          evt_clock[e] <= int'(release_counted);
+        end else if (evt_clock_on[e]) begin
+          evt_clock[e] <= evt_clock[e] + int'(release_counted);
+        end
+      end
+    end
+  end
+
   // Count the held and free trackers of each class. The offered tracker has left the free list.
   always_comb begin
     held_requests = 0;
@@ -550,6 +608,14 @@ module apl_trk_chk #(
   a_evict_counts :
   assert property (@(posedge clk) disable iff (!rst_n) free_evictions == NUM_EVT - held_evictions)
   else $error("free eviction trackers differ from their holders");
+
+  // Eviction trackers are released within the bound once nothing is outstanding
+  for (genvar e = 0; e < NUM_EVT; e++) begin : g_evt_release
+    a_evict_release_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) evt_clock[e] <= EVT_RELEASE_BOUND)
+    else $error("eviction tracker %0d not released %0d counted cycles after its last wait ended",
+                NUM_TRK + e, EVT_RELEASE_BOUND);
+  end
 
   // Release fields, on the fast and the slow path alike
   a_release_set :

@@ -474,3 +474,150 @@ async def test_evict_counts(dut):
     env.release_acks(quota_hart)
     await env.drain()
     report(env, "evt_takes", "direct")
+
+
+def field(word, lsb, width):
+    return (word >> lsb) & ((1 << width) - 1)
+
+
+class ReleaseWatch:
+    """Times the releases of trackers freed at S4 and of eviction trackers from their last wait"""
+
+    # Worst case of the re-entry port, S1 to S4, the Comp through the response port when the
+    # Comp queue is full, and the release port, in cycles in which RSP out has a credit
+    GROUPS = 8
+    GROUP_SIZE = 8
+    BOUND = (GROUPS * GROUP_SIZE + 2) + 4 + (1 + (GROUP_SIZE - 1) * GROUPS * 4 + 3) + (GROUPS * GROUP_SIZE * 2 + 2)
+
+    # Landing seen, Comp loaded and recorded, release state, then the two stages of the release port
+    WRITEBACK_CYCLES = 5
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.freed_last = None
+        self.direct = 0
+        self.clock = {}
+        self.line_wait = set()
+        self.delays = {"landed": [], "woken": []}
+        original = env._watch
+
+        def watch():
+            original()
+            self.sample()
+
+        env._watch = watch
+
+    def sample(self):
+        dut = self.dut
+        now = self.env.cycle
+
+        # A tracker freed at S4 is on its free list in the next cycle
+        if self.freed_last is not None:
+            ident = self.freed_last
+            if ident < P.NUM_TRK:
+                free = int(dut.u_alloc.al_free_q.value) >> ident & 1
+            else:
+                free = int(dut.u_alloc.al_evt_free_q.value) >> (ident - P.NUM_TRK) & 1
+            assert free, f"cycle {now}: tracker {ident}, completed at S4 in the previous cycle, is not free"
+            self.direct += 1
+        self.freed_last = None
+
+        start_valid = int(dut.tp_start_valid_i.value)
+        start = int(dut.tp_start_i.value)
+        start_trk = field(start, P.STF_TRK_LSB, P.TRK_W)
+        mode = field(start, P.STF_MODE_LSB, P.STM_W)
+        started = start_valid and mode != P.STM_UPDATED
+        done_direct = int(dut.trk_done_direct.value)
+        if done_direct:
+            self.freed_last = start_trk
+        rel_valid = int(dut.trk_rel_valid.value)
+        rel_id = int(dut.trk_rel_id.value)
+        ddone_valid = int(dut.dt_ddone_valid_i.value)
+        ddone = int(dut.dt_ddone_i.value)
+        wake = int(dut.trk_wake_line.value)
+        op_taken = not int(dut.trk_op_valid_o.value) or int(dut.tp_trk_op_ready_i.value)
+        counted = int(dut.ig_rspo_ready_i.value) and op_taken
+
+        # Follow every eviction tracker as the checker does
+        for ident in range(P.NUM_TRK, P.NUM_TRK_ALL):
+            here = started and start_trk == ident
+            landed = ddone_valid and field(ddone, P.DDF_TRK_LSB, P.TRK_W) == ident and \
+                field(ddone, P.DDF_KIND_LSB, P.DJK_W) == P.DJK_EXP_ARRAY
+            woken = ident in self.line_wait and wake >> ident & 1
+            released = (rel_valid and rel_id == ident) or (done_direct and start_trk == ident)
+            if here:
+                if mode == P.STM_WAIT_LINE:
+                    self.line_wait.add(ident)
+                else:
+                    self.line_wait.discard(ident)
+            elif woken:
+                self.line_wait.discard(ident)
+            if released or (here and (mode == P.STM_WAIT_LINE or
+                                      (mode == P.STM_ACTIVE and field(start, P.STF_PULL_LSB, 1)))):
+                if released and ident in self.clock:
+                    kind, since, count = self.clock[ident]
+                    self.delays[kind].append((now - since, count))
+                self.clock.pop(ident, None)
+            elif landed or woken:
+                self.clock[ident] = ("landed" if landed else "woken", now, int(counted))
+            elif ident in self.clock:
+                kind, since, count = self.clock[ident]
+                self.clock[ident] = (kind, since, count + int(counted))
+                assert count + int(counted) <= self.BOUND, \
+                    f"cycle {now}: eviction tracker {ident} not released {self.BOUND} counted cycles after its {kind}"
+
+    def report(self, log):
+        for kind, values in self.delays.items():
+            if values:
+                raw = sorted(v[0] for v in values)
+                log.info("%s to release: %d releases, %d to %d cycles (median %d), at most %d counted", kind,
+                         len(values), raw[0], raw[-1], raw[len(raw) // 2], max(v[1] for v in values))
+        log.info("%d trackers freed at S4 were free in the next cycle", self.direct)
+
+
+@cocotb.test()
+async def test_release_cycles(dut):
+    """Trackers completed at S4 are free in the next cycle, and eviction trackers are released
+    within the bound after their WriteData or the line ahead of them is gone"""
+    env = await start(dut, 14)
+    watch = ReleaseWatch(env)
+    env.sets_used = [1, 6]
+    env.tags = [1, 2, 3, 4]
+    env.op_weights = {RS: 20, RU: 16, CU: 4, WB: 24, EC: 24, CS: 4, CI: 4, MI: 2}
+    env.delays["ack"] = (5, 40)
+    env.max_cycles = 16000
+    await env.run(9000)
+    await env.drain()
+    report(env, "evt_takes", "direct", "WAIT_LINE")
+    watch.report(env.log)
+    assert watch.direct > 50, f"only {watch.direct} trackers were freed at S4"
+    assert len(watch.delays["landed"]) >= 10, "too few WriteBacks released after their WriteData"
+    assert len(watch.delays["woken"]) > 5, "too few eviction trackers released after a line ahead of them"
+
+
+@cocotb.test()
+async def test_writeback_release(dut):
+    """A lone WriteBack from the owner releases its eviction tracker a fixed number of cycles after
+    its data is written"""
+    env = await start(dut, 15, generate=False)
+    watch = ReleaseWatch(env)
+    env.max_cycles = 20000
+    env.p_fill_err = 0.0
+    env.p_fence = 0.0
+    env.p_look = 0.0
+    env.ready = {name: 1.0 for name in env.ready}
+    env.sets_used = list(range(env.sets))
+    for index in range(12):
+        hart = HARTS[index % len(HARTS)]
+        line = env.amap.line_of(0, index % env.sets, 500 + index)
+        env.log.info("round %d: hart %d reads line %#x unique, then writes it back", index, hart, line)
+        env.request(hart, RU, line)
+        await env.drain()
+        env.request(hart, WB, line)
+        await env.drain()
+    watch.report(env.log)
+    raw = [v[0] for v in watch.delays["landed"]]
+    assert len(raw) == 12, f"{len(raw)} WriteBacks released after their WriteData, expected 12"
+    assert all(v == ReleaseWatch.WRITEBACK_CYCLES for v in raw), \
+        f"WriteBack releases {raw} cycles after the data write, expected {ReleaseWatch.WRITEBACK_CYCLES}"
