@@ -179,9 +179,12 @@ module apl_trk_alloc #(
   wire al_cg_valid;
   wire [PART_W-1:0] al_cg_part;
   wire [HART_W-1:0] al_cg_hart;
-  wire [NUM_HARTS-1:0] al_cg_match;
   wire [NUM_PARTS-1:0] al_cg_oh;
   wire al_slot_ok;
+  wire al_grant_room;
+  wire al_take_room;
+  wire [NUM_HARTS-1:0] al_first_grant;
+  wire [NUM_HARTS-1:0] al_second_grant;
   wire al_cg_space;
   wire al_cg_fire;
 
@@ -438,13 +441,14 @@ module apl_trk_alloc #(
       wire granted;
       wire [OWED_W-1:0] wait_up_bits;
       wire [OWED_W-1:0] wait_down_bits;
-      wire [OWED_W-1:0] wait_flip;
+      wire [OWED_W-1:0] wait_granted;
+      wire [OWED_W-1:0] wait_kept;
 
       assign owed = al_owed_q[hart*OWED_W+:OWED_W];
       assign wait_count = al_wait_q[hart*OWED_W+:OWED_W];
       assign refused = ig_refuse_i && (ig_refuse_hart_i == HART_ID);
       assign resent = al_take_granted && (ig_take_hart_i == HART_ID) && (owed != {OWED_W{1'b0}});
-      assign granted = al_cg_fire && al_cg_match[hart];
+      assign granted = (al_cg_second ? al_second_grant[hart] : al_first_grant[hart]) && al_take_room;
 
       // Step the wait count by flipping bits, so the late grant meets no carry chain
       for (bit_index = 0; bit_index < OWED_W; bit_index = bit_index + 1) begin : g_step
@@ -458,8 +462,9 @@ module apl_trk_alloc #(
         end
       end
 
-      assign wait_flip = (wait_up_bits & {OWED_W{refused && !granted}}) |
-          (wait_down_bits & {OWED_W{granted && !refused}});
+      // Work out the count with and without a grant, and let the grant select last
+      assign wait_granted = refused ? wait_count : (wait_count ^ wait_down_bits);
+      assign wait_kept = refused ? (wait_count ^ wait_up_bits) : wait_count;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -472,7 +477,7 @@ module apl_trk_alloc #(
           end else if (resent && !refused) begin
             al_owed_q[hart*OWED_W+:OWED_W] <= owed - ONE_OWED;
           end
-          al_wait_q[hart*OWED_W+:OWED_W] <= wait_count ^ wait_flip;
+          al_wait_q[hart*OWED_W+:OWED_W] <= granted ? wait_granted : wait_kept;
           if (refused) begin
             al_hart_part_q[hart*PART_W+:PART_W] <= ig_refuse_part_i;
           end
@@ -658,13 +663,17 @@ module apl_trk_alloc #(
   assign al_cg_valid = al_cg_second ? al_second_valid : al_first_valid;
   assign al_cg_part = al_cg_second ? al_second_part : al_first_part;
   assign al_cg_hart = al_cg_second ? al_second_hart : al_first_hart;
-  assign al_cg_match = al_cg_second ? al_second_match : al_first_match;
   assign al_cg_oh = al_cg_second ? al_second_oh : al_first_oh;
 
   // Grant while a tracker is left over and under the cap
-  assign al_slot_ok = (al_rsv_q < RSV_LIMIT) &&
-      ((al_unrsv_q >= TWO_TRK) || ((al_unrsv_q == ONE_TRK) && !al_take_new));
-  assign al_cg_fire = al_cg_valid && al_slot_ok && al_cg_space && !al_block_q;
+  assign al_grant_room = (al_rsv_q < RSV_LIMIT) && al_cg_space && !al_block_q;
+  assign al_take_room = (al_unrsv_q >= TWO_TRK) || ((al_unrsv_q == ONE_TRK) && !al_take_new);
+  assign al_slot_ok = al_grant_room && al_take_room;
+  assign al_cg_fire = al_cg_valid && al_slot_ok;
+
+  // Decide each hart's grant for both picks from registers, so the take only selects
+  assign al_first_grant = al_first_match & {NUM_HARTS{al_first_valid && al_grant_room}};
+  assign al_second_grant = al_second_match & {NUM_HARTS{al_second_valid && al_grant_room}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
