@@ -219,11 +219,8 @@ module apl_trk_alloc #(
   );
 
   // Split the releases by class
-  // The S4 release names its tracker from the start word, which need not be known while no start
-  // is valid, so its decode is selected by the valid rather than shifted from it.
   assign al_rel_all_oh = {{(NUM_TRK_ALL - 1) {1'b0}}, trk_rel_valid_i} << trk_rel_id_i;
-  assign al_drel_all_oh = trk_drel_valid_i ? ({{(NUM_TRK_ALL - 1) {1'b0}}, 1'b1} << trk_drel_id_i) :
-      {NUM_TRK_ALL{1'b0}};
+  assign al_drel_all_oh = {{(NUM_TRK_ALL - 1) {1'b0}}, trk_drel_valid_i} << trk_drel_id_i;
   assign al_rel_req = trk_rel_valid_i && (trk_rel_id_i < FIRST_EVT);
   assign al_drel_req = trk_drel_valid_i && (trk_drel_id_i < FIRST_EVT);
 
@@ -406,12 +403,12 @@ module apl_trk_alloc #(
       // The grant compares this cycle's count with last cycle's quota, both worked out a cycle
       // ahead. The count is taken before any grant, because a grant blocks the following cycle.
       if (QUOTA_EN != 0) begin : g_quota
+        assign trk_part_full_o[part] = (count >= quota);
         wire below_rel;
         wire below_rel_done;
         wire below_taken_rel;
         wire below_taken_done;
 
-        assign trk_part_full_o[part] = (count >= quota);
         assign below_rel = (count_rel < quota);
         assign below_rel_done = (count_rel_done < quota);
         assign below_taken_rel = (count_taken_rel < quota);
