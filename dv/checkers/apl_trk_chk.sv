@@ -58,6 +58,7 @@ module apl_trk_chk #(
     trk_wake_line,
     trk_drel_valid_q,
     trk_drel_id_q,
+    trk_drel_part_q,
     trk_snp_req,
     trk_mjob_req,
     trk_hold,
@@ -158,6 +159,7 @@ module apl_trk_chk #(
   input logic [NUM_TRK_ALL-1:0] trk_wake_line;
   input logic trk_drel_valid_q;
   input logic [TRK_W-1:0] trk_drel_id_q;
+  input logic [PART_W-1:0] trk_drel_part_q;
   input logic [NUM_TRK_ALL-1:0] trk_snp_req;
   input logic [NUM_TRK_ALL-1:0] trk_mjob_req;
   input logic [NUM_TRK_ALL-1:0] trk_hold;
@@ -385,8 +387,8 @@ module apl_trk_chk #(
       if (trk_rel_valid) begin
         allocated[trk_rel_id] <= 1'b0;
       end
-      if (trk_done_direct) begin
-        allocated[start_trk] <= 1'b0;
+      if (trk_drel_valid_q) begin
+        allocated[trk_drel_id_q] <= 1'b0;
       end
       if (take) begin
         allocated[trk_free_id_o] <= 1'b1;
@@ -549,8 +551,7 @@ module apl_trk_chk #(
 
   a_release_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(trk_rel_valid && trk_drel_valid_q && trk_rel_id == trk_drel_id_q) &&
-      !(trk_rel_valid && trk_done_direct && trk_rel_id == start_trk))
+      !(trk_rel_valid && trk_drel_valid_q && trk_rel_id == trk_drel_id_q))
   else $error("one tracker released twice in a cycle");
 
   // Requests completed at S4 and freed at once
@@ -559,18 +560,13 @@ module apl_trk_chk #(
   else $error("direct release of a tracker that did not complete at S4");
 
   a_direct_release :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_done_direct |-> allocated[start_trk])
-  else $error("direct release of a tracker that is not held");
-
-  a_direct_left :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_drel_valid_q |-> !trk_hold[trk_drel_id_q] && !trk_startable[trk_drel_id_q])
-  else $error("a tracker freed at S4 still holds a line or can start");
+      trk_drel_valid_q |-> allocated[trk_drel_id_q] && !trk_hold[trk_drel_id_q] && !trk_startable[trk_drel_id_q])
+  else $error("direct release of a tracker that holds a line or has not started");
 
-  // The count goes back to the partition that the start carries
   a_direct_part :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_done_direct && start_trk < TRK_W'(NUM_TRK) |-> tp_start_i[STF_PART_LSB+:PART_W] == allocated_part[start_trk])
+      trk_drel_valid_q && trk_drel_id_q < TRK_W'(NUM_TRK) |-> trk_drel_part_q == allocated_part[trk_drel_id_q])
   else $error("direct release names another partition than its tracker was taken for");
 
   // Tracker classes

@@ -282,8 +282,7 @@ module apl_trk #(
   wire trk_done_start;
   wire trk_done_direct;
   wire trk_done_walk;
-  wire [TRK_W-1:0] trk_done_id;
-  wire [PART_W-1:0] trk_done_part;
+  reg [PART_W-1:0] trk_done_part;
   wire [RSPO_FLIT_W-1:0] trk_done_flit;
   wire trk_done_space;
   wire trk_done_valid;
@@ -295,6 +294,7 @@ module apl_trk #(
   reg trk_drel_valid_q;
   reg trk_drel_line_q;
   reg [TRK_W-1:0] trk_drel_id_q;
+  reg [PART_W-1:0] trk_drel_part_q;
   wire [NUM_TRK_ALL-1:0] trk_drel_oh;
 
   // RSP out merge of tracker responses, S4 Comps and credit grants
@@ -401,9 +401,9 @@ module apl_trk #(
       .trk_rel_valid_i  (trk_rel_valid),
       .trk_rel_id_i     (trk_rel_id),
       .trk_rel_part_i   (trk_rel_data[REL_PART_LSB+:PART_W]),
-      .trk_drel_valid_i (trk_done_direct),
-      .trk_drel_id_i    (trk_done_id),
-      .trk_drel_part_i  (trk_done_part),
+      .trk_drel_valid_i (trk_drel_valid_q),
+      .trk_drel_id_i    (trk_drel_id_q),
+      .trk_drel_part_i  (trk_drel_part_q),
       .trk_part_o       (trk_part),
       .trk_taken_o      (trk_taken),
       .trk_cg_valid_o   (trk_cg_valid),
@@ -515,23 +515,29 @@ module apl_trk #(
   assign trk_done_direct = trk_done_start && trk_done_space;
   assign trk_done_walk = |(trk_walk_q & trk_start_oh[NUM_TRK-1:0]);
 
-  // Return the count and free-list bit in the decision cycle. The start carries the partition
-  // that its tracker was taken for, so no selection over the trackers is needed.
-  assign trk_done_id = tp_start_i[STF_TRK_LSB+:TRK_W];
-  assign trk_done_part = tp_start_i[STF_PART_LSB+:PART_W];
+  integer part_entry;
+  always @* begin
+    trk_done_part = {PART_W{1'b0}};
+    for (part_entry = 0; part_entry < NUM_TRK; part_entry = part_entry + 1) begin
+      trk_done_part = trk_done_part |
+          ({PART_W{trk_start_oh[part_entry]}} & trk_part[part_entry*PART_W+:PART_W]);
+    end
+  end
 
-  // Leave the entry state and the CAM in the next cycle
-  // A replayed tracker wakes the requests queued behind it then.
+  // Give the counts back in the next cycle, as a second release beside the release port. A
+  // replayed tracker also leaves the CAM then, and wakes the requests queued behind it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_drel_valid_q <= 1'b0;
       trk_drel_line_q <= 1'b0;
       trk_drel_id_q <= {TRK_W{1'b0}};
+      trk_drel_part_q <= {PART_W{1'b0}};
     end else begin
       trk_drel_valid_q <= trk_done_direct;
       trk_drel_line_q <= trk_done_direct && !trk_start_first;
       if (trk_done_direct) begin
-        trk_drel_id_q <= trk_done_id;
+        trk_drel_id_q <= tp_start_i[STF_TRK_LSB+:TRK_W];
+        trk_drel_part_q <= trk_done_part;
       end
     end
   end

@@ -49,7 +49,6 @@ module apl_trk_alloc #(
   localparam [NUM_TRK_W-1:0] RSV_LIMIT = MAX_GRANT_RSV[NUM_TRK_W-1:0];
   localparam [NUM_TRK_W-1:0] ONE_TRK = {{(NUM_TRK_W - 1) {1'b0}}, 1'b1};
   localparam [NUM_TRK_W-1:0] TWO_TRK = {{(NUM_TRK_W - 2) {1'b0}}, 2'd2};
-  localparam [TRK_W-1:0] ONE_COUNT = {{(TRK_W - 1) {1'b0}}, 1'b1};
   localparam [OWED_W-1:0] ONE_OWED = {{(OWED_W - 1) {1'b0}}, 1'b1};
   localparam integer LAST_HART_ID = NUM_HARTS - 1;
   localparam [HART_W-1:0] LAST_HART = LAST_HART_ID[HART_W-1:0];
@@ -349,10 +348,6 @@ module apl_trk_alloc #(
       wire count_take_up;
       wire count_take_moved;
       wire [TRK_W-1:0] count_minus;
-      wire [TRK_W-1:0] count_rel;
-      wire [TRK_W-1:0] count_rel_done;
-      wire [TRK_W-1:0] count_taken_rel;
-      wire [TRK_W-1:0] count_taken_done;
       wire [TRK_W-1:0] count_base;
       wire [TRK_W-1:0] count_up_bits;
       wire [TRK_W-1:0] count_kept;
@@ -370,16 +365,10 @@ module apl_trk_alloc #(
           {{(TRK_W - 1) {1'b0}}, count_moved};
       assign al_count_dec[part*TRK_W+:TRK_W] = count_minus;
 
-      // Work out the count with and without a take and an S4 release, so the late take and
-      // the late S4 decision only select
-      assign count_rel = count - {{(TRK_W - 1) {1'b0}}, count_down};
-      assign count_rel_done = count_rel - ONE_COUNT;
-      assign count_taken_rel = count_rel + {{(TRK_W - 1) {1'b0}}, count_take_up} -
+      // Work out the count with and without a take, so the late take only selects
+      assign count_kept = count - {{(TRK_W - 1) {1'b0}}, count_down} - {{(TRK_W - 1) {1'b0}}, count_done};
+      assign count_taken = count_kept + {{(TRK_W - 1) {1'b0}}, count_take_up} -
           {{(TRK_W - 1) {1'b0}}, count_take_moved};
-      assign count_taken_done = count_rel_done + {{(TRK_W - 1) {1'b0}}, count_take_up} -
-          {{(TRK_W - 1) {1'b0}}, count_take_moved};
-      assign count_kept = count_done ? count_rel_done : count_rel;
-      assign count_taken = count_done ? count_taken_done : count_taken_rel;
       assign count_base = ig_take_i ? count_taken : count_kept;
 
       // Add the grant last, as the bits that a step up would flip
@@ -404,17 +393,7 @@ module apl_trk_alloc #(
       // ahead. The count is taken before any grant, because a grant blocks the following cycle.
       if (QUOTA_EN != 0) begin : g_quota
         assign trk_part_full_o[part] = (count >= quota);
-        wire below_rel;
-        wire below_rel_done;
-        wire below_taken_rel;
-        wire below_taken_done;
-
-        assign below_rel = (count_rel < quota);
-        assign below_rel_done = (count_rel_done < quota);
-        assign below_taken_rel = (count_taken_rel < quota);
-        assign below_taken_done = (count_taken_done < quota);
-        assign al_below_d[part] = ig_take_i ? (count_done ? below_taken_done : below_taken_rel) :
-            (count_done ? below_rel_done : below_rel);
+        assign al_below_d[part] = ig_take_i ? (count_taken < quota) : (count_kept < quota);
         assign al_part_ok[part] = al_cand_valid_q[part] && al_below_q[part];
       end else begin : g_no_quota
         // Without quotas, the quota inputs go unread

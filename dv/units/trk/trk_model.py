@@ -533,12 +533,11 @@ class TrackerModel:
 
     # Reservation side
 
-    # A tracker freed at S4 is back on the free list while it still leaves its line
     def free_count(self):
-        return sum(1 for t in self.trk[:P.NUM_TRK] if t.state in ("free", "freeing"))
+        return sum(1 for t in self.trk[:P.NUM_TRK] if t.state == "free")
 
     def evt_free_count(self):
-        return sum(1 for t in self.trk[P.NUM_TRK:] if t.state in ("free", "freeing"))
+        return sum(1 for t in self.trk[P.NUM_TRK:] if t.state == "free")
 
     @staticmethod
     def is_evt(ident):
@@ -737,9 +736,6 @@ class TrackerModel:
             tracker.op = {k: rec[k] for k in ("op", "hart", "txn", "line", "granted", "target", "part", "apart",
                                              "mask")}
             tracker.start = rec
-            if not self.is_evt(ident):
-                self.count[tracker.part] -= 1
-                check(self.count[tracker.part] >= 0, f"partition {tracker.part} count below zero")
             tracker.state = "freeing"
             tracker.line = rec["line"]
             tracker.way = None
@@ -869,10 +865,13 @@ class TrackerModel:
         self._trim(cycle)
 
     def direct_release(self, ident, cycle):
-        """A tracker freed at S4 leaves its line the cycle after its start"""
+        """The counts of a tracker freed at S4 come back the cycle after its start"""
         tracker = self.trk[ident]
         check(tracker.state == "freeing" and tracker.done_at == cycle - 1,
               f"direct release of tracker {ident} in state {tracker.state}")
+        if not self.is_evt(ident):
+            self.count[tracker.part] -= 1
+            check(self.count[tracker.part] >= 0, f"partition {tracker.part} count below zero")
         if tracker.in_chain:
             # The waiters behind it wake, and it held no way, so no set waiter does
             line = tracker.line
