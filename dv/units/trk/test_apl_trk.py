@@ -495,7 +495,7 @@ class ReleaseWatch:
     def __init__(self, env):
         self.env = env
         self.dut = env.dut
-        self.freed_last = None
+        self.freed_pipe = [None, None]
         self.direct = 0
         self.clock = {}
         self.line_wait = set()
@@ -512,16 +512,16 @@ class ReleaseWatch:
         dut = self.dut
         now = self.env.cycle
 
-        # A tracker freed at S4 is on its free list in the next cycle
-        if self.freed_last is not None:
-            ident = self.freed_last
+        # A tracker freed at S4 is on its free list two cycles later
+        ident = self.freed_pipe.pop(0)
+        self.freed_pipe.append(None)
+        if ident is not None:
             if ident < P.NUM_TRK:
                 free = int(dut.u_alloc.al_free_q.value) >> ident & 1
             else:
                 free = int(dut.u_alloc.al_evt_free_q.value) >> (ident - P.NUM_TRK) & 1
-            assert free, f"cycle {now}: tracker {ident}, completed at S4 in the previous cycle, is not free"
+            assert free, f"cycle {now}: tracker {ident}, completed at S4 two cycles before, is not free"
             self.direct += 1
-        self.freed_last = None
 
         start_valid = int(dut.tp_start_valid_i.value)
         start = int(dut.tp_start_i.value)
@@ -530,7 +530,7 @@ class ReleaseWatch:
         started = start_valid and mode != P.STM_UPDATED
         done_direct = int(dut.trk_done_direct.value)
         if done_direct:
-            self.freed_last = start_trk
+            self.freed_pipe[1] = start_trk
         rel_valid = int(dut.trk_rel_valid.value)
         rel_id = int(dut.trk_rel_id.value)
         ddone_valid = int(dut.dt_ddone_valid_i.value)
@@ -578,7 +578,7 @@ class ReleaseWatch:
 
 @cocotb.test()
 async def test_release_cycles(dut):
-    """Trackers completed at S4 are free in the next cycle, and eviction trackers are released
+    """Trackers completed at S4 are free two cycles later, and eviction trackers are released
     within the bound after their WriteData or the line ahead of them is gone"""
     env = await start(dut, 14)
     watch = ReleaseWatch(env)

@@ -149,7 +149,7 @@ Missed targets, each after three attempts, with its best figure:
   * Branches of the shared pieces in `rtl/common`: 85.7% in the reduced build. The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, never holds more than two flits in a reduced-build suite, so its RAM path in `apl_fifo` is not taken there. In the present run of `make coverage` the default build (95.2%) and each slice (95.0%) met the target, and their lines stay in `dv/known_failures.txt` until more runs show that the path is taken every time. The FIFO unit suite takes the path, which brings the merged figure to 100%.
   * Branches of `apl_regs` in the reduced build: 81.0%. Error injection, fence clearing, the read-out of fenced ways and poisoned lines and the ECC error records are built without ECC but cannot be reached, which accounts for 15 of the 16 missed branches, and no reduced suite clears a poisoned-line entry in the way that the last one needs.
 * Timing with ideal clocks and wires by fan-out, after two attempts at these paths: the full design misses 480 MHz by 202.9 ps (`make synth`), with more than 500 endpoints negative in that view, and the slice run at the test size by 155.3 ps (`make synth-units`, `apl_slice`), where `apl_tagpipe` alone misses by 64.5 ps and `apl_mem` alone by 4.3 ps. In the full design the worst paths run from the partition counts of the tracker allocation to its grant wait, count and reservation registers (-202.9 ps to -106.9 ps), from the S4 operation register of the tag pipeline (a writeback buffer claim) to the buffer's free-entry pick (`mem_free_id_q` in `apl_mem_wbb`, -161.0 ps), from the write-data forwarding job queue of the memory port to the buffer's free and freed flags (-152.2 ps), and from the S4 operation register to the tracker CAM's tail and the eviction unit's state (-137.9 ps and -135.6 ps). The layout estimate and the corner timing meet the clock in every run, and the routed slice meets it at both corners (`make pnr`). The buffer's and the pending-write table's next offers are selected by the late claim, the poisoned-line insert is staged by a cycle and the quota is registered at the slice boundary, which took the quota port and the poisoned-line insert off the list. These figures are the best reached and stand as the final miss of this release. After the later memory port changes (failed writes in the poisoned-line table, one error flag per forward), `make synth-unit UNIT=apl_mem` meets the clock in that view by 53.8 ps, with the claim to `mem_free_id_q` at +56.3 ps (+74.4 ps on the earlier RTL in the same run type) and the forwarding job queue to the free flags at +100.3 ps (-4.3 ps before). The buffer control itself did not change, so the shift of the claim path is a difference in how synthesis built it. On the present RTL, `make synth-units` gives the slice -308.4 ps in that view, on the same family of paths as the worst of the full design (from the partition counts `al_count_q` of the tracker allocation to its grant wait registers `al_wait_q`), against -155.3 ps on release 1.0, while `apl_trk` alone meets it by 42.0 ps and `apl_tagpipe` alone misses by 43.0 ps. Synthesis builds this path differently in the slice and in the unit. With eviction trackers the same path missed by 17.9 ps in `apl_trk` alone at the full size (`make synth-unit UNIT=apl_trk SYN_UNIT_PARAMS=`). The mask of partitions after the one granted last is now kept in a register, so the grant pick no longer decodes the last partition, and each hart's grant is decided for both partition picks before the take selects one. `apl_trk` then meets the clock in that view by 84.0 ps at the full size and by 105.2 ps at the test size, on the CAM's tail pick in both runs. Its worst allocation paths are +120.5 ps (the take to the quota room `al_below_q`, full size) and +146.0 ps (the walk's take to the grant wait registers, test size). `apl_ingress` meets it by 133.3 ps, and the same at both sizes, because it has no size parameter. In `apl_slice` at the test size the slice misses by 168.4 ps (the buffer's freed flag in `apl_mem`) and the tag pipeline's victim pick by 142.3 ps. The allocation's own registers meet the clock there (+61.9 ps at worst, from decode to `al_below_q`), but the free count `al_unrsv_q` reaches the decode register `ig_apart_d1` of `apl_ingress` with -26.9 ps, a path that registering the tracker offer flags a cycle ahead would take off. The full design was not synthesized again.
-* A WriteBack from the listed owner releases its eviction tracker through its Comp and the release port, 5 cycles after the data unit reports its second beat written when no other tracker contends (5 to 6 cycles in `test_apl_trk.test_release_cycles`), rather than when the beat is written. The tracker is on the free list in the cycle after that. Releasing it from the landing report would need its Comp to move into the Comp queue at that point, which was not built. A request completed at S4 while the Comp queue has room gives its count and free-list bit back at the end of the decision cycle.
+* A WriteBack from the listed owner releases its eviction tracker through its Comp and the release port, 5 cycles after the data unit reports its second beat written when no other tracker contends (5 to 6 cycles in `test_apl_trk.test_release_cycles`), rather than when the beat is written. The tracker is on the free list in the cycle after that. Releasing it from the landing report would need its Comp to move into the Comp queue at that point, which was not built. A request completed at S4 while the Comp queue has room leaves its state in the decision cycle D, and its count and free-list bit come back at the end of D+1 through a second release register, so it is on the free list from D+2. Returning them at the end of D was built and taken out again, because two top-level cases (`test_flush.test_walks_stashes_quotas` case `walk_clean` and `test_random` case `mixed_g`) failed with it and passed without it, and the cause was not traced.
 * The tracker checker bounds the release of an eviction tracker (`a_evict_release_bound`) at 428 cycles after its second WriteData beat is written or after the release of the transaction ahead of it on its line, counting only the cycles in which RSP out has a credit and the tag pipeline takes an offered re-entry. The figure is the worst case of the re-entry, response and release ports, far above the 10 counted cycles measured at most in the unit tests. Holds of the tag pipeline between S1 and S4 are counted in it and have no bound of their own.
 
 The hit target is met on the present RTL (91.5% and 91.0%) by a small margin. In `test_perf.test_hit_throughput` slice 0 measured between 89.3% and 92.3% on recent RTL states (89.3% with the AR cut described above, which does not touch hits).
