@@ -51,9 +51,7 @@ module apl_trk_alloc #(
   localparam [NUM_TRK_W-1:0] TWO_TRK = {{(NUM_TRK_W - 2) {1'b0}}, 2'd2};
   localparam [OWED_W-1:0] ONE_OWED = {{(OWED_W - 1) {1'b0}}, 1'b1};
   localparam integer LAST_HART_ID = NUM_HARTS - 1;
-  localparam integer LAST_PART_ID = NUM_PARTS - 1;
   localparam [HART_W-1:0] LAST_HART = LAST_HART_ID[HART_W-1:0];
-  localparam [PART_W-1:0] LAST_PART = LAST_PART_ID[PART_W-1:0];
   localparam [TRK_W-1:0] FIRST_EVT = NUM_TRK[TRK_W-1:0];
 
   input wire clk;
@@ -135,7 +133,7 @@ module apl_trk_alloc #(
   reg [NUM_PARTS-1:0] al_cand_valid_q;
   reg [NUM_PARTS*HART_W-1:0] al_cand_hart_q;
   reg [NUM_PARTS*HART_W-1:0] al_last_hart_q;
-  reg [PART_W-1:0] al_last_part_q;
+  reg [NUM_PARTS-1:0] al_above_q;
   reg al_block_q;
 
   wire al_load;
@@ -155,7 +153,7 @@ module apl_trk_alloc #(
   wire [NUM_PARTS-1:0] al_cand_valid_d;
   wire [NUM_PARTS*HART_W-1:0] al_cand_hart_d;
   wire [NUM_PARTS-1:0] al_part_ok;
-  wire [NUM_PARTS-1:0] al_part_above;
+  wire [NUM_PARTS-1:0] al_above_d;
   wire [NUM_PARTS-1:0] al_first_masked;
   wire al_first_masked_valid;
   wire [PART_W-1:0] al_first_masked_index;
@@ -180,9 +178,12 @@ module apl_trk_alloc #(
   wire al_cg_valid;
   wire [PART_W-1:0] al_cg_part;
   wire [HART_W-1:0] al_cg_hart;
-  wire [NUM_HARTS-1:0] al_cg_match;
   wire [NUM_PARTS-1:0] al_cg_oh;
   wire al_slot_ok;
+  wire al_grant_room;
+  wire al_take_room;
+  wire [NUM_HARTS-1:0] al_first_grant;
+  wire [NUM_HARTS-1:0] al_second_grant;
   wire al_cg_space;
   wire al_cg_fire;
 
@@ -416,13 +417,14 @@ module apl_trk_alloc #(
       wire granted;
       wire [OWED_W-1:0] wait_up_bits;
       wire [OWED_W-1:0] wait_down_bits;
-      wire [OWED_W-1:0] wait_flip;
+      wire [OWED_W-1:0] wait_granted;
+      wire [OWED_W-1:0] wait_kept;
 
       assign owed = al_owed_q[hart*OWED_W+:OWED_W];
       assign wait_count = al_wait_q[hart*OWED_W+:OWED_W];
       assign refused = ig_refuse_i && (ig_refuse_hart_i == HART_ID);
       assign resent = al_take_granted && (ig_take_hart_i == HART_ID) && (owed != {OWED_W{1'b0}});
-      assign granted = al_cg_fire && al_cg_match[hart];
+      assign granted = (al_cg_second ? al_second_grant[hart] : al_first_grant[hart]) && al_take_room;
 
       // Step the wait count by flipping bits, so the late grant meets no carry chain
       for (bit_index = 0; bit_index < OWED_W; bit_index = bit_index + 1) begin : g_step
@@ -436,8 +438,9 @@ module apl_trk_alloc #(
         end
       end
 
-      assign wait_flip = (wait_up_bits & {OWED_W{refused && !granted}}) |
-          (wait_down_bits & {OWED_W{granted && !refused}});
+      // Work out the count with and without a grant, and let the grant select last
+      assign wait_granted = refused ? wait_count : (wait_count ^ wait_down_bits);
+      assign wait_kept = refused ? (wait_count ^ wait_up_bits) : wait_count;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -450,7 +453,7 @@ module apl_trk_alloc #(
           end else if (resent && !refused) begin
             al_owed_q[hart*OWED_W+:OWED_W] <= owed - ONE_OWED;
           end
-          al_wait_q[hart*OWED_W+:OWED_W] <= wait_count ^ wait_flip;
+          al_wait_q[hart*OWED_W+:OWED_W] <= granted ? wait_granted : wait_kept;
           if (refused) begin
             al_hart_part_q[hart*PART_W+:PART_W] <= ig_refuse_part_i;
           end
@@ -523,14 +526,14 @@ module apl_trk_alloc #(
     end
   end
 
-  // Mark the partitions after the last one granted
+  // Mark the partitions after the one granted, as a mask kept in a register
+  // The mask is all clear after reset, so partition 0 comes first.
   generate
     for (part = 0; part < NUM_PARTS; part = part + 1) begin : g_part_above
-      localparam [PART_W-1:0] PART_ID = part;
       if (part == 0) begin : g_first
-        assign al_part_above[part] = 1'b0;
+        assign al_above_d[part] = 1'b0;
       end else begin : g_rest
-        assign al_part_above[part] = (PART_ID > al_last_part_q);
+        assign al_above_d[part] = |al_cg_oh[part-1:0];
       end
     end
   endgenerate
@@ -538,7 +541,7 @@ module apl_trk_alloc #(
   // Pick a partition round-robin, and the next one in case this cycle's take rules it out
   // The take arrives late from decode and from the flush walk, so both picks are made from
   // registers and the take only selects between them.
-  assign al_first_masked = al_part_ok & al_part_above;
+  assign al_first_masked = al_part_ok & al_above_q;
 
   apl_low_one_hot #(
       .WIDTH(NUM_PARTS)
@@ -574,7 +577,7 @@ module apl_trk_alloc #(
       wire [PART_W-1:0] rest_any_index;
 
       assign rest_ok = al_part_ok & ~({{(NUM_PARTS - 1) {1'b0}}, 1'b1} << part);
-      assign rest_masked = rest_ok & al_part_above;
+      assign rest_masked = rest_ok & al_above_q;
 
       apl_low_one_hot #(
           .WIDTH(NUM_PARTS)
@@ -632,25 +635,29 @@ module apl_trk_alloc #(
   endgenerate
 
   // Select by this cycle's take
-  assign al_cg_second = al_take_new && (ig_take_part_i == al_first_part);
+  assign al_cg_second = al_take_new && al_first_oh[ig_take_part_i];
   assign al_cg_valid = al_cg_second ? al_second_valid : al_first_valid;
   assign al_cg_part = al_cg_second ? al_second_part : al_first_part;
   assign al_cg_hart = al_cg_second ? al_second_hart : al_first_hart;
-  assign al_cg_match = al_cg_second ? al_second_match : al_first_match;
   assign al_cg_oh = al_cg_second ? al_second_oh : al_first_oh;
 
   // Grant while a tracker is left over and under the cap
-  assign al_slot_ok = (al_rsv_q < RSV_LIMIT) &&
-      ((al_unrsv_q >= TWO_TRK) || ((al_unrsv_q == ONE_TRK) && !al_take_new));
-  assign al_cg_fire = al_cg_valid && al_slot_ok && al_cg_space && !al_block_q;
+  assign al_grant_room = (al_rsv_q < RSV_LIMIT) && al_cg_space && !al_block_q;
+  assign al_take_room = (al_unrsv_q >= TWO_TRK) || ((al_unrsv_q == ONE_TRK) && !al_take_new);
+  assign al_slot_ok = al_grant_room && al_take_room;
+  assign al_cg_fire = al_cg_valid && al_slot_ok;
+
+  // Decide each hart's grant for both picks from registers, so the take only selects
+  assign al_first_grant = al_first_match & {NUM_HARTS{al_first_valid && al_grant_room}};
+  assign al_second_grant = al_second_match & {NUM_HARTS{al_second_valid && al_grant_room}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       al_last_hart_q <= {NUM_PARTS{LAST_HART}};
-      al_last_part_q <= LAST_PART;
+      al_above_q <= {NUM_PARTS{1'b0}};
     end else if (al_cg_fire) begin
       al_last_hart_q[al_cg_part*HART_W+:HART_W] <= al_cg_hart;
-      al_last_part_q <= al_cg_part;
+      al_above_q <= al_above_d;
     end
   end
 
