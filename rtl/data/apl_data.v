@@ -7,6 +7,8 @@ module apl_data #(
 ) (
     clk,
     rst_n,
+    tp_start_valid_i,
+    tp_start_i,
     trk_djob_valid_i,
     dt_trk_djob_ready_o,
     trk_djob_i,
@@ -45,6 +47,7 @@ module apl_data #(
   `include "apl_state.vh"
   `include "apl_msg.vh"
   `include "apl_job.vh"
+  `include "apl_one_hot.vh"
 
   localparam integer SLICE_W = $clog2(NUM_SLICES);
   localparam integer SET_W = $clog2(SETS);
@@ -115,6 +118,10 @@ module apl_data #(
 
   input wire clk;
   input wire rst_n;
+
+  // Tracker starts, of which only the victim fields are used
+  input wire tp_start_valid_i;
+  input wire [START_W-1:0] tp_start_i;
 
   input wire trk_djob_valid_i;
   output wire dt_trk_djob_ready_o;
@@ -201,7 +208,7 @@ module apl_data #(
   wire dt_ev_rd_valid;
   wire [READ_SLOTS-1:0] dt_slot_ready;
   wire [READ_SLOTS*BANK_W-1:0] dt_slot_bank;
-  wire dt_slot_old;
+  wire dt_slot_first;
   wire dt_rd_hart;
   wire dt_rd_last;
   wire [BANK_W-1:0] dt_rd_bank;
@@ -210,15 +217,17 @@ module apl_data #(
   wire dt_rd_victim;
   reg [READ_SLOTS-1:0] dt_slot_err_q;
 
-  // Victim read-outs not yet issued, and the fill head looked up again
-  reg [NUM_TRK-1:0] dt_vic_pend_q;
-  wire [(1<<TRK_W)-1:0] dt_vic_pend_pad;
-  wire dt_vic_take;
-  wire dt_vic_issued;
+  // Victim beats not yet read out, indexed {tracker, beat}, and the fill head looked up again
+  wire [HST_W-1:0] dt_start_vic_state;
+  wire dt_start_dirty;
+  wire [NUM_TRK-1:0] dt_start_oh;
+  wire [NUM_TRK-1:0] dt_vic_read_oh;
+  reg [NUM_TRK*BEATS_PER_LINE-1:0] dt_vic_unread_q;
+  wire [(1<<TRK_W)*BEATS_PER_LINE-1:0] dt_vic_unread_pad;
   reg dt_head_valid_q;
   reg [TRK_W-1:0] dt_head_trk_q;
   reg [FDEST_W-1:0] dt_head_dest_q;
-  reg dt_head_pend_q;
+  reg [BEATS_PER_LINE-1:0] dt_head_unread_q;
 
   // Reservations
   wire [OUT_COUNT_W-1:0] dt_out_count;
@@ -373,6 +382,8 @@ module apl_data #(
   wire [1:0] dt_in_done_count;
   reg dt_busy_q;
 
+  genvar entry;
+
   // Queue reads, send expectations and drops to the tables
   assign dt_trk_kind = trk_djob_i[DJF_KIND_LSB+:DJK_W];
   assign dt_ev_kind = ev_djob_i[DJF_KIND_LSB+:DJK_W];
@@ -517,7 +528,7 @@ module apl_data #(
       .dt_rd_slot_i      (dt_rd_slot),
       .dt_slot_ready_o   (dt_slot_ready),
       .dt_slot_bank_o    (dt_slot_bank),
-      .dt_slot_old_o     (dt_slot_old),
+      .dt_slot_first_o   (dt_slot_first),
       .dt_rd_hart_o      (dt_rd_hart),
       .dt_rd_last_o      (dt_rd_last),
       .dt_rd_bank_o      (dt_rd_bank),
@@ -544,7 +555,8 @@ module apl_data #(
   assign dt_fill_in_err = mem_fill_i[FLF_ERR_LSB];
   assign dt_fill_accept = mem_fill_valid_i && dt_fill_ready_o;
   assign dt_fill_entry[FIF_FILL_LSB+:FILL_W] = mem_fill_i;
-  assign dt_fill_entry[FIF_HOLD_LSB] = !dt_fdest_look_valid || dt_vic_pend_pad[dt_fill_in_trk];
+  assign dt_fill_entry[FIF_HOLD_LSB] = !dt_fdest_look_valid ||
+      dt_vic_unread_pad[{dt_fill_in_trk, dt_fill_in_last}];
   assign dt_fill_entry[FIF_FDEST_LSB+:FDEST_W] = dt_fdest_look;
   assign dt_fill_entry[FIF_SEEN_LSB] = dt_fill_in_last && dt_fill_seen_pad[dt_fill_in_trk];
 
@@ -580,34 +592,45 @@ module apl_data #(
   assign dt_f_beat_err = dt_f_entry[FIF_FILL_LSB+FLF_ERR_LSB];
   assign dt_f_data = dt_f_entry[FIF_FILL_LSB+FLF_DATA_LSB+:DATA_W];
 
-  // Mark victim read-outs from their arrival to the issue of their second beat
-  assign dt_vic_pend_pad = {{((1 << TRK_W) - NUM_TRK) {1'b0}}, dt_vic_pend_q};
-  assign dt_vic_take = dt_ev_rd_valid && dt_ev_rdq_ready;
-  assign dt_vic_issued = dt_rd_issue && dt_rd_last && dt_rd_victim;
+  // Mark both victim beats unread from the start of a miss with an M or O victim, so that a fill
+  // that overtakes the read-out job is held too. Clear each beat as its read issues, because
+  // the bank is read in that cycle and a later write cannot reach it.
+  assign dt_start_vic_state = tp_start_i[STF_VIC_STATE_LSB+:HST_W];
+  assign dt_start_dirty = tp_start_valid_i && (tp_start_i[STF_MODE_LSB+:STM_W] == STM_ACTIVE) &&
+      tp_start_i[STF_VIC_VALID_LSB] &&
+      ((dt_start_vic_state == HST_M) || (dt_start_vic_state == HST_O));
+  assign dt_start_oh = trk_one_hot(dt_start_dirty, tp_start_i[STF_TRK_LSB+:TRK_W]);
+  assign dt_vic_read_oh = trk_one_hot(dt_rd_issue && dt_rd_victim, dt_rd_job[DJF_TRK_LSB+:TRK_W]);
+  assign dt_vic_unread_pad = {
+    {(((1 << TRK_W) - NUM_TRK) * BEATS_PER_LINE) {1'b0}}, dt_vic_unread_q
+  };
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dt_vic_pend_q <= {NUM_TRK{1'b0}};
-    end else begin
-      if (dt_vic_issued) begin
-        dt_vic_pend_q[dt_rd_job[DJF_TRK_LSB+:TRK_W]] <= 1'b0;
-      end
-      if (dt_vic_take) begin
-        dt_vic_pend_q[ev_djob_i[DJF_TRK_LSB+:TRK_W]] <= 1'b1;
+  generate
+    for (entry = 0; entry < NUM_TRK; entry = entry + 1) begin : g_vic
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dt_vic_unread_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE] <= {BEATS_PER_LINE{1'b0}};
+        end else if (dt_start_oh[entry]) begin
+          dt_vic_unread_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE] <= {BEATS_PER_LINE{1'b1}};
+        end else if (dt_vic_read_oh[entry]) begin
+          dt_vic_unread_q[entry*BEATS_PER_LINE+dt_rd_last] <= 1'b0;
+        end
       end
     end
-  end
+  endgenerate
 
   // A fill beat is held when its expectation is not registered yet, which happens when the
-  // memory read overtook it, or while the victim in its way waits to be read out. The head is
-  // looked up again every cycle and registered, and the beat moves once both have cleared.
+  // memory read overtook it, or while the victim beat in its way waits to be read out. The
+  // head is looked up again every cycle and registered, and the beat moves once both have
+  // cleared. Unread flags only fall while a fill is queued, so the second beat may use the
+  // flags registered for the first.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dt_head_valid_q <= 1'b0;
-      dt_head_pend_q  <= 1'b0;
+      dt_head_valid_q  <= 1'b0;
+      dt_head_unread_q <= {BEATS_PER_LINE{1'b1}};
     end else begin
-      dt_head_valid_q <= dt_f_valid && dt_fhead_look_valid;
-      dt_head_pend_q  <= dt_vic_pend_pad[dt_f_trk];
+      dt_head_valid_q  <= dt_f_valid && dt_fhead_look_valid;
+      dt_head_unread_q <= dt_vic_unread_pad[dt_f_trk*BEATS_PER_LINE+:BEATS_PER_LINE];
     end
   end
 
@@ -617,7 +640,8 @@ module apl_data #(
   end
 
   assign dt_f_hold = dt_f_entry[FIF_HOLD_LSB];
-  assign dt_f_release = dt_head_valid_q && !dt_head_pend_q && (dt_head_trk_q == dt_f_trk);
+  assign dt_f_release = dt_head_valid_q && !dt_head_unread_q[dt_f_last] &&
+      (dt_head_trk_q == dt_f_trk);
   assign dt_f_held = dt_f_hold && !dt_f_release;
   assign dt_f_dest = dt_f_hold ? dt_head_dest_q : dt_f_entry[FIF_FDEST_LSB+:FDEST_W];
   assign dt_f_set = dt_f_dest[FDF_SET_LSB+:SET_W];
@@ -725,7 +749,7 @@ module apl_data #(
       .rst_n            (rst_n),
       .dt_rd_ready_i    (dt_slot_ready),
       .dt_rd_bank_i     (dt_slot_bank),
-      .dt_rd_old_i      (dt_slot_old),
+      .dt_rd_first_i    (dt_slot_first),
       .dt_in_want_i     (dt_i_want),
       .dt_in_bank_i     (dt_i_bank),
       .dt_fill_want_i   (dt_f_want),

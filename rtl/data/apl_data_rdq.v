@@ -19,7 +19,7 @@ module apl_data_rdq #(
     dt_rd_slot_i,
     dt_slot_ready_o,
     dt_slot_bank_o,
-    dt_slot_old_o,
+    dt_slot_first_o,
     dt_rd_hart_o,
     dt_rd_last_o,
     dt_rd_bank_o,
@@ -40,6 +40,11 @@ module apl_data_rdq #(
   localparam integer RDQ_DEPTH = 4;
   localparam integer RDQ_COUNT_W = $clog2(RDQ_DEPTH + 1);
 
+  // A tracker read that lost this many refills in a row to victim read-outs takes the next one
+  localparam integer TRK_WAIT_LIMIT = 4;
+  localparam integer TRK_WAIT_W = 3;
+  localparam [TRK_WAIT_W-1:0] TRK_WAIT_MAX = TRK_WAIT_LIMIT[TRK_WAIT_W-1:0];
+
   input wire clk;
   input wire rst_n;
   input wire dt_trk_rd_valid_i;
@@ -55,7 +60,7 @@ module apl_data_rdq #(
   input wire dt_rd_slot_i;
   output wire [READ_SLOTS-1:0] dt_slot_ready_o;
   output wire [READ_SLOTS*BANK_W-1:0] dt_slot_bank_o;
-  output wire dt_slot_old_o;
+  output wire dt_slot_first_o;
   output wire dt_rd_hart_o;
   output wire dt_rd_last_o;
   output wire [BANK_W-1:0] dt_rd_bank_o;
@@ -78,6 +83,8 @@ module apl_data_rdq #(
   wire [1:0] dt_rdq_grant;
   wire dt_rdq_grant_index;
   wire dt_rdq_grant_valid;
+  reg [TRK_WAIT_W-1:0] dt_trk_wait_q;
+  wire dt_trk_due;
   wire [DJOB_W-1:0] dt_rdq_job;
   wire dt_slot_refill;
   wire dt_slot_target;
@@ -87,6 +94,7 @@ module apl_data_rdq #(
   reg [DJOB_W-1:0] dt_slot_job_q[0:READ_SLOTS-1];
   reg dt_slot_old_q;
   reg dt_slot_old_d;
+  wire dt_slot_split;
   wire [READ_SLOTS-1:0] dt_slot_hart;
   wire [READ_SLOTS*BANK_W-1:0] dt_slot_bank;
   wire [READ_SLOTS*ROW_ADDR_W-1:0] dt_slot_row;
@@ -138,18 +146,24 @@ module apl_data_rdq #(
       .count_o    (dt_ev_rdq_count)
   );
 
-  // Refill a free slot from the queues in turn
-  apl_rr_arb #(
-      .NUM_REQ(2)
-  ) u_rdq_arb (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .req_i        ({dt_ev_head_valid, dt_trk_head_valid}),
-      .accept_i     (dt_slot_refill),
-      .grant_o      (dt_rdq_grant),
-      .grant_index_o(dt_rdq_grant_index),
-      .grant_valid_o(dt_rdq_grant_valid)
-  );
+  // Refill a free slot, victim read-outs first so that they end long before their fill can
+  // come back, and bound the wait of a tracker read behind them
+  assign dt_trk_due = (dt_trk_wait_q == TRK_WAIT_MAX);
+  assign dt_rdq_grant_valid = dt_ev_head_valid || dt_trk_head_valid;
+  assign dt_rdq_grant_index = dt_ev_head_valid && !(dt_trk_head_valid && dt_trk_due);
+  assign dt_rdq_grant = {dt_rdq_grant_index, dt_trk_head_valid && !dt_rdq_grant_index};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_trk_wait_q <= {TRK_WAIT_W{1'b0}};
+    end else if (dt_slot_refill) begin
+      if (dt_rdq_grant_index && dt_trk_head_valid) begin
+        dt_trk_wait_q <= dt_trk_wait_q + 1'b1;
+      end else begin
+        dt_trk_wait_q <= {TRK_WAIT_W{1'b0}};
+      end
+    end
+  end
 
   assign dt_rdq_job = dt_rdq_grant_index ? dt_ev_head_job : dt_trk_head_job;
   assign dt_slot_refill = dt_rdq_grant_valid && !(&dt_slot_valid_q);
@@ -217,8 +231,11 @@ module apl_data_rdq #(
     end
   end
 
+  // Issue a victim read-out ahead of a tracker read, else the older job first
+  assign dt_slot_split = (&dt_slot_valid_q) && (dt_slot_victim_q[0] != dt_slot_victim_q[1]);
+
   assign dt_slot_bank_o = dt_slot_bank;
-  assign dt_slot_old_o = dt_slot_old_q;
+  assign dt_slot_first_o = dt_slot_split ? dt_slot_victim_q[1] : dt_slot_old_q;
 
   // Hand the issued beat to the pipeline
   assign dt_rd_hart_o = dt_slot_hart[dt_rd_slot_i];

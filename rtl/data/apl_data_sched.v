@@ -5,7 +5,7 @@ module apl_data_sched (
     rst_n,
     dt_rd_ready_i,
     dt_rd_bank_i,
-    dt_rd_old_i,
+    dt_rd_first_i,
     dt_in_want_i,
     dt_in_bank_i,
     dt_fill_want_i,
@@ -35,7 +35,7 @@ module apl_data_sched (
   input wire rst_n;
   input wire [READ_SLOTS-1:0] dt_rd_ready_i;
   input wire [SLOT_BANK_W-1:0] dt_rd_bank_i;
-  input wire dt_rd_old_i;
+  input wire dt_rd_first_i;
   input wire dt_in_want_i;
   input wire [BANK_W-1:0] dt_in_bank_i;
   input wire dt_fill_want_i;
@@ -71,7 +71,7 @@ module apl_data_sched (
   wire                   dt_rd_starved;
   wire                   dt_fill_starved;
 
-  wire [  NUM_BANKS-1:0] dt_rd_bank_oh    [0:READ_SLOTS-1];
+  wire [  NUM_BANKS-1:0] dt_rd_bank_oh     [0:READ_SLOTS-1];
   wire [  NUM_BANKS-1:0] dt_in_bank_oh;
   wire [  NUM_BANKS-1:0] dt_fill_bank_oh;
   wire [  NUM_BANKS-1:0] dt_scrub_bank_oh;
@@ -79,23 +79,23 @@ module apl_data_sched (
   wire [  NUM_BANKS-1:0] dt_taken_fill;
   wire                   dt_fill_first;
 
-  wire                   dt_old_slot;
-  wire                   dt_young_slot;
+  wire                   dt_first_slot;
+  wire                   dt_second_slot;
 
   // Inbound write first
   wire                   dt_in_ok_a;
   wire [  NUM_BANKS-1:0] dt_taken_a;
-  wire                   dt_rd_old_ok_a;
-  wire                   dt_rd_young_ok_a;
+  wire                   dt_rd_first_ok_a;
+  wire                   dt_rd_second_ok_a;
 
   // Read first
-  wire                   dt_rd_old_ok_b;
-  wire                   dt_rd_young_ok_b;
+  wire                   dt_rd_first_ok_b;
+  wire                   dt_rd_second_ok_b;
   wire [  NUM_BANKS-1:0] dt_rd_claim_b;
   wire                   dt_in_ok_b;
 
-  wire                   dt_rd_old_ok;
-  wire                   dt_rd_young_ok;
+  wire                   dt_rd_first_ok;
+  wire                   dt_rd_second_ok;
   wire                   dt_rd_issue;
   wire                   dt_rd_slot;
   wire [  NUM_BANKS-1:0] dt_rd_claim;
@@ -121,8 +121,8 @@ module apl_data_sched (
 
   assign dt_rd_starved = (dt_rd_wait_q == READ_WAIT_MAX);
   assign dt_fill_starved = (dt_fill_wait_q == FILL_WAIT_MAX);
-  assign dt_old_slot = dt_rd_old_i;
-  assign dt_young_slot = !dt_rd_old_i;
+  assign dt_first_slot = dt_rd_first_i;
+  assign dt_second_slot = !dt_rd_first_i;
 
   // Give a starved fill its bank first
   assign dt_fill_first = dt_fill_starved && dt_fill_want_i;
@@ -131,24 +131,24 @@ module apl_data_sched (
   // Order inbound write, then read
   assign dt_in_ok_a = dt_in_want_i && !(|(dt_taken_fill & dt_in_bank_oh));
   assign dt_taken_a = dt_taken_fill | (dt_in_ok_a ? dt_in_bank_oh : {NUM_BANKS{1'b0}});
-  assign dt_rd_old_ok_a = dt_rd_ready_i[dt_old_slot] && !(|(dt_taken_a & dt_rd_bank_oh[dt_old_slot]));
-  assign dt_rd_young_ok_a = dt_rd_ready_i[dt_young_slot] &&
-      !(|(dt_taken_a & dt_rd_bank_oh[dt_young_slot]));
+  assign dt_rd_first_ok_a = dt_rd_ready_i[dt_first_slot] && !(|(dt_taken_a & dt_rd_bank_oh[dt_first_slot]));
+  assign dt_rd_second_ok_a = dt_rd_ready_i[dt_second_slot] &&
+      !(|(dt_taken_a & dt_rd_bank_oh[dt_second_slot]));
 
   // Order read, then inbound write
-  assign dt_rd_old_ok_b = dt_rd_ready_i[dt_old_slot] &&
-      !(|(dt_taken_fill & dt_rd_bank_oh[dt_old_slot]));
-  assign dt_rd_young_ok_b = dt_rd_ready_i[dt_young_slot] &&
-      !(|(dt_taken_fill & dt_rd_bank_oh[dt_young_slot]));
-  assign dt_rd_claim_b = dt_rd_old_ok_b ? dt_rd_bank_oh[dt_old_slot] :
-      (dt_rd_young_ok_b ? dt_rd_bank_oh[dt_young_slot] : {NUM_BANKS{1'b0}});
+  assign dt_rd_first_ok_b = dt_rd_ready_i[dt_first_slot] &&
+      !(|(dt_taken_fill & dt_rd_bank_oh[dt_first_slot]));
+  assign dt_rd_second_ok_b = dt_rd_ready_i[dt_second_slot] &&
+      !(|(dt_taken_fill & dt_rd_bank_oh[dt_second_slot]));
+  assign dt_rd_claim_b = dt_rd_first_ok_b ? dt_rd_bank_oh[dt_first_slot] :
+      (dt_rd_second_ok_b ? dt_rd_bank_oh[dt_second_slot] : {NUM_BANKS{1'b0}});
   assign dt_in_ok_b = dt_in_want_i && !(|((dt_taken_fill | dt_rd_claim_b) & dt_in_bank_oh));
 
-  // Pick the order, the older read slot first
-  assign dt_rd_old_ok = dt_rd_starved ? dt_rd_old_ok_b : dt_rd_old_ok_a;
-  assign dt_rd_young_ok = dt_rd_starved ? dt_rd_young_ok_b : dt_rd_young_ok_a;
-  assign dt_rd_issue = dt_rd_old_ok || dt_rd_young_ok;
-  assign dt_rd_slot = dt_rd_old_ok ? dt_old_slot : dt_young_slot;
+  // Pick the order, the first read slot ahead
+  assign dt_rd_first_ok = dt_rd_starved ? dt_rd_first_ok_b : dt_rd_first_ok_a;
+  assign dt_rd_second_ok = dt_rd_starved ? dt_rd_second_ok_b : dt_rd_second_ok_a;
+  assign dt_rd_issue = dt_rd_first_ok || dt_rd_second_ok;
+  assign dt_rd_slot = dt_rd_first_ok ? dt_first_slot : dt_second_slot;
   assign dt_rd_claim = dt_rd_issue ? dt_rd_bank_oh[dt_rd_slot] : {NUM_BANKS{1'b0}};
   assign dt_in_grant = dt_rd_starved ? dt_in_ok_b : dt_in_ok_a;
 

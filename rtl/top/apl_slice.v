@@ -639,6 +639,8 @@ module apl_slice #(
   ) u_data (
       .clk                (clk),
       .rst_n              (rst_n),
+      .tp_start_valid_i   (tp_start_valid),
+      .tp_start_i         (tp_start),
       .trk_djob_valid_i   (trk_djob_valid),
       .dt_trk_djob_ready_o(dt_trk_djob_ready),
       .trk_djob_i         (trk_djob),
