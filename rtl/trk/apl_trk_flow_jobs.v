@@ -217,15 +217,14 @@ module apl_trk_flow_jobs #(
     trk_rspo_o[RSPOF_ERR_LSB] = fl_err_i;
   end
 
-  // Choose the memory job. The fill read waits until a dirty victim's read-out is queued, and
-  // the flush wait until a clean write is in the buffer. The read is sent alongside its
-  // expectation, because the data array holds fill beats that arrive first.
+  // Choose the memory job. The flush wait waits until a clean write is in the buffer. The read
+  // goes from the start, also beside a dirty victim, because the data array holds fill beats
+  // that arrive ahead of their expectation or of the victim's read-out.
   assign fl_flush_ok = !fl_wb_i || (fl_deposit_i ? (fl_seen_i[SEEN_SNP] &&
       (fl_seen_i[SEEN_SNP_DATA] ? fl_seen_i[SEEN_RD_WBB] : fl_load_i[LOAD_CANCEL])) :
       fl_seen_i[SEEN_RD_WBB]);
   assign fl_want_cancel = fl_need_i[NEED_CANCEL] && !fl_load_i[LOAD_CANCEL];
-  assign fl_want_read = fl_need_i[NEED_READ] && !fl_load_i[LOAD_READ] &&
-      (!fl_vic_dirty_i || fl_seen_i[SEEN_SAFE]);
+  assign fl_want_read = fl_need_i[NEED_READ] && !fl_load_i[LOAD_READ];
   assign fl_want_flush = fl_need_i[NEED_FLUSH] && !fl_load_i[LOAD_FLUSH] && fl_flush_ok;
 
   always @* begin
