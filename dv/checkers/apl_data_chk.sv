@@ -1,10 +1,14 @@
 // Data array checker
 
 module apl_data_chk #(
-    parameter int ECC_EN = 1
+    parameter int NUM_SLICES = 8,
+    parameter int SETS       = 2048,
+    parameter int ECC_EN     = 1
 ) (
     clk,
     rst_n,
+    tp_start_valid_i,
+    tp_start_i,
     trk_djob_valid_i,
     dt_trk_djob_ready_o,
     trk_djob_i,
@@ -44,8 +48,17 @@ module apl_data_chk #(
     dt_f_go,
     dt_f_write,
     dt_f_trk,
-    dt_fhead_look_valid,
-    dt_vic_pend_q
+    dt_f_set,
+    dt_f_way,
+    dt_f_last,
+    dt_i_write,
+    dt_i_set,
+    dt_i_way,
+    dt_i_last,
+    dt_rd_issue,
+    dt_rd_job,
+    dt_rd_last,
+    dt_fhead_look_valid
 );
 
   `include "apl_cfg.vh"
@@ -54,6 +67,8 @@ module apl_data_chk #(
   `include "apl_job.vh"
 
   localparam int INJ_POS_W = $clog2(DATA_W + DATA_ECC_W);
+  localparam int SLICE_W = $clog2(NUM_SLICES);
+  localparam int SET_W = $clog2(SETS);
   localparam int DEST_W = 2;
   localparam logic [DEST_W-1:0] DEST_NONE = 2'd0;
 
@@ -62,6 +77,8 @@ module apl_data_chk #(
 
   input logic clk;
   input logic rst_n;
+  input logic tp_start_valid_i;
+  input logic [START_W-1:0] tp_start_i;
   input logic trk_djob_valid_i;
   input logic dt_trk_djob_ready_o;
   input logic [DJOB_W-1:0] trk_djob_i;
@@ -101,8 +118,17 @@ module apl_data_chk #(
   input logic dt_f_go;
   input logic dt_f_write;
   input logic [TRK_W-1:0] dt_f_trk;
+  input logic [SET_W-1:0] dt_f_set;
+  input logic [WAY_W-1:0] dt_f_way;
+  input logic dt_f_last;
+  input logic dt_i_write;
+  input logic [SET_W-1:0] dt_i_set;
+  input logic [WAY_W-1:0] dt_i_way;
+  input logic dt_i_last;
+  input logic dt_rd_issue;
+  input logic [DJOB_W-1:0] dt_rd_job;
+  input logic dt_rd_last;
   input logic dt_fhead_look_valid;
-  input logic [NUM_TRK-1:0] dt_vic_pend_q;
 
   // Writers hold valid and payload until taken
   a_trk_djob_hold :
@@ -200,10 +226,109 @@ module apl_data_chk #(
   a_fill_expected :
   assert property (@(posedge clk) disable iff (!rst_n) dt_f_go |-> dt_fhead_look_valid);
 
-  // A fill never writes its way before the victim there has been read out
-  a_fill_after_victim :
+  // Record every M or O victim from its tracker start, with the beats not yet read out of its
+  // way and the beats that a later write already reached
+  logic start_dirty;
+  logic [TRK_W-1:0] start_trk;
+  logic [HST_W-1:0] start_state;
+  logic [LINE_W-1:0] start_line;
+  logic readout;
+  logic [TRK_W-1:0] readout_trk;
+  logic vic_active[NUM_TRK];
+  logic [SET_W-1:0] vic_set[NUM_TRK];
+  logic [WAY_W-1:0] vic_way[NUM_TRK];
+  logic [BEATS_PER_LINE-1:0] vic_unread[NUM_TRK];
+  logic [BEATS_PER_LINE-1:0] vic_overwritten[NUM_TRK];
+  logic fill_early;
+  logic in_early;
+  logic readout_late;
+
+  assign start_trk = tp_start_i[STF_TRK_LSB+:TRK_W];
+  assign start_state = tp_start_i[STF_VIC_STATE_LSB+:HST_W];
+  assign start_line = tp_start_i[STF_VIC_LINE_LSB+:LINE_W];
+  assign start_dirty = tp_start_valid_i && tp_start_i[STF_MODE_LSB+:STM_W] == STM_ACTIVE &&
+      tp_start_i[STF_VIC_VALID_LSB] && (start_state == HST_M || start_state == HST_O);
+  assign readout = dt_rd_issue && dt_rd_job[DJF_KIND_LSB+:DJK_W] == DJK_RD_WBB;
+  assign readout_trk = dt_rd_job[DJF_TRK_LSB+:TRK_W];
+
+  function automatic logic readout_of(int trk);
+    return readout && readout_trk == TRK_W'(trk) &&
+        dt_rd_job[DJF_LINE_LSB+SLICE_W+:SET_W] == vic_set[trk] &&
+        dt_rd_job[DJF_WAY_LSB+:WAY_W] == vic_way[trk];
+  endfunction
+
+  always_comb begin
+    fill_early = 1'b0;
+    in_early = 1'b0;
+    readout_late = 1'b0;
+    for (int trk = 0; trk < NUM_TRK; trk++) begin
+      if (vic_active[trk]) begin
+        if (dt_f_write && dt_f_set == vic_set[trk] && dt_f_way == vic_way[trk] &&
+            vic_unread[trk][dt_f_last]) begin
+          fill_early = 1'b1;
+        end
+        if (dt_i_write && dt_i_set == vic_set[trk] && dt_i_way == vic_way[trk] &&
+            vic_unread[trk][dt_i_last]) begin
+          in_early = 1'b1;
+        end
+        if (readout_of(trk) && vic_overwritten[trk][dt_rd_last]) begin
+          readout_late = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int trk = 0; trk < NUM_TRK; trk++) begin
+        vic_active[trk] <= 1'b0;
+        vic_unread[trk] <= '0;
+        vic_overwritten[trk] <= '0;
+      end
+    end else begin
+      for (int trk = 0; trk < NUM_TRK; trk++) begin
+        if (vic_active[trk]) begin
+          if (dt_f_write && dt_f_set == vic_set[trk] && dt_f_way == vic_way[trk]) begin
+            vic_overwritten[trk][dt_f_last] <= 1'b1;
+          end
+          if (dt_i_write && dt_i_set == vic_set[trk] && dt_i_way == vic_way[trk]) begin
+            vic_overwritten[trk][dt_i_last] <= 1'b1;
+          end
+          if (readout_of(trk)) begin
+            vic_unread[trk][dt_rd_last] <= 1'b0;
+            vic_active[trk] <= !dt_rd_last;
+          end
+        end
+        if (start_dirty && start_trk == TRK_W'(trk)) begin
+          vic_active[trk] <= 1'b1;
+          vic_set[trk] <= start_line[SLICE_W+:SET_W];
+          vic_way[trk] <= tp_start_i[STF_WAY_LSB+:WAY_W];
+          vic_unread[trk] <= '1;
+          vic_overwritten[trk] <= '0;
+        end
+      end
+    end
+  end
+
+  // Dirty victims start only in request trackers, and one at a time per tracker
+  a_victim_in_request_tracker :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dt_f_write |-> int'(dt_f_trk) < NUM_TRK && !dt_vic_pend_q[dt_f_trk]);
+      start_dirty |-> int'(start_trk) < NUM_TRK && !vic_active[start_trk]);
+
+  // A fill beat is never written into a way before the victim's read-out has read that beat
+  a_fill_after_readout :
+  assert property (@(posedge clk) disable iff (!rst_n) !fill_early)
+  else $error("fill beat written into a victim's way before its read-out read the beat");
+
+  // Inbound data into a victim's way follows the read-out too
+  a_in_after_readout :
+  assert property (@(posedge clk) disable iff (!rst_n) !in_early)
+  else $error("inbound beat written into a victim's way before its read-out read the beat");
+
+  // A read-out never reads a beat that a later write has reached
+  a_readout_before_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) !readout_late)
+  else $error("victim read-out read a beat of a later write");
 
   // Inbound data is taken within a bound
   a_dat_in_progress :
