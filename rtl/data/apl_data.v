@@ -222,6 +222,7 @@ module apl_data #(
   wire dt_start_dirty;
   wire [NUM_TRK-1:0] dt_start_oh;
   wire [NUM_TRK-1:0] dt_vic_read_oh;
+  wire [BEATS_PER_LINE-1:0] dt_vic_read_beat;
   reg [NUM_TRK*BEATS_PER_LINE-1:0] dt_vic_unread_q;
   wire [(1<<TRK_W)*BEATS_PER_LINE-1:0] dt_vic_unread_pad;
   reg dt_head_valid_q;
@@ -601,6 +602,7 @@ module apl_data #(
       ((dt_start_vic_state == HST_M) || (dt_start_vic_state == HST_O));
   assign dt_start_oh = trk_one_hot(dt_start_dirty, tp_start_i[STF_TRK_LSB+:TRK_W]);
   assign dt_vic_read_oh = trk_one_hot(dt_rd_issue && dt_rd_victim, dt_rd_job[DJF_TRK_LSB+:TRK_W]);
+  assign dt_vic_read_beat = {{(BEATS_PER_LINE - 1) {1'b0}}, 1'b1} << dt_rd_last;
   assign dt_vic_unread_pad = {
     {(((1 << TRK_W) - NUM_TRK) * BEATS_PER_LINE) {1'b0}}, dt_vic_unread_q
   };
@@ -613,7 +615,8 @@ module apl_data #(
         end else if (dt_start_oh[entry]) begin
           dt_vic_unread_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE] <= {BEATS_PER_LINE{1'b1}};
         end else if (dt_vic_read_oh[entry]) begin
-          dt_vic_unread_q[entry*BEATS_PER_LINE+dt_rd_last] <= 1'b0;
+          dt_vic_unread_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE] <=
+              dt_vic_unread_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE] & ~dt_vic_read_beat;
         end
       end
     end
