@@ -94,7 +94,9 @@ module apl_data_rdq #(
   reg [DJOB_W-1:0] dt_slot_job_q[0:READ_SLOTS-1];
   reg dt_slot_old_q;
   reg dt_slot_old_d;
-  wire dt_slot_split;
+  reg dt_slot_first_q;
+  reg [READ_SLOTS-1:0] dt_slot_victim_d;
+  wire dt_slot_split_d;
   wire [READ_SLOTS-1:0] dt_slot_hart;
   wire [READ_SLOTS*BANK_W-1:0] dt_slot_bank;
   wire [READ_SLOTS*ROW_ADDR_W-1:0] dt_slot_row;
@@ -223,19 +225,29 @@ module apl_data_rdq #(
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dt_slot_old_q <= 1'b0;
-    end else begin
-      dt_slot_old_q <= dt_slot_old_d;
+  // Issue a victim read-out ahead of a tracker read, else the older job first. The choice is
+  // registered because the scheduler's bank claims sit behind it.
+  always @* begin
+    dt_slot_victim_d = dt_slot_victim_q;
+    if (dt_slot_refill) begin
+      dt_slot_victim_d[dt_slot_target] = dt_rdq_grant_index;
     end
   end
 
-  // Issue a victim read-out ahead of a tracker read, else the older job first
-  assign dt_slot_split = (&dt_slot_valid_q) && (dt_slot_victim_q[0] != dt_slot_victim_q[1]);
+  assign dt_slot_split_d = (&dt_slot_next_valid) && (dt_slot_victim_d[0] != dt_slot_victim_d[1]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_slot_old_q   <= 1'b0;
+      dt_slot_first_q <= 1'b0;
+    end else begin
+      dt_slot_old_q   <= dt_slot_old_d;
+      dt_slot_first_q <= dt_slot_split_d ? dt_slot_victim_d[1] : dt_slot_old_d;
+    end
+  end
 
   assign dt_slot_bank_o = dt_slot_bank;
-  assign dt_slot_first_o = dt_slot_split ? dt_slot_victim_q[1] : dt_slot_old_q;
+  assign dt_slot_first_o = dt_slot_first_q;
 
   // Hand the issued beat to the pipeline
   assign dt_rd_hart_o = dt_slot_hart[dt_rd_slot_i];
