@@ -70,6 +70,15 @@ SUITES = [
         file_lists=["rtl/common.f", "rtl/mem.f"],
         unit="dv/units/mem",
     ),
+    Suite(
+        name="data",
+        toplevel="apl_data",
+        module="test_apl_data",
+        file_lists=["rtl/common.f", "rtl/data.f"],
+        parameters={"NUM_SLICES": 2, "SETS": 16, "ECC_EN": 1},
+        unit="dv/units/data",
+        timeout=600,
+    ),
 ] + [
     Suite(
         name=name,

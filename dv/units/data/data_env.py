@@ -1,0 +1,165 @@
+# Data array testbench
+
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from tb import params
+
+P = params.Params(params.load(files=params.INCLUDE_FILES + ("apl_job.vh",)))
+
+CLOCK_NS = 2
+DATA_MASK = (1 << P.DATA_W) - 1
+
+
+def field(value, lsb, width):
+    return (value >> lsb) & ((1 << width) - 1)
+
+
+class DataEnv:
+    """Drives the job, fill and start ports of apl_data and records what leaves it"""
+
+    def __init__(self, dut, log):
+        self.dut = dut
+        self.log = log
+        self.num_slices = int(dut.NUM_SLICES.value)
+        self.sets = int(dut.SETS.value)
+        self.slice_w = (self.num_slices - 1).bit_length()
+        self.cycle = 0
+        self.trk_jobs = deque()
+        self.ev_jobs = deque()
+        self.fills = deque()
+        self.start_next = None
+        self.dato_ready = 1
+        self.wbb_writes = []
+        self.dato_flits = []
+        self.ddones = []
+        self.fills_taken = []
+        self.ev_taken = []
+        self.read_issues = []
+        self.fill_ready_low = 0
+        self._took = {"trk": False, "ev": False, "fill": False}
+
+    def line(self, set_index, tag=1):
+        return (tag << (self.slice_w + (self.sets - 1).bit_length())) | (set_index << self.slice_w)
+
+    @staticmethod
+    def djob(kind, trk, line, way, wbb=0, hart=0, txn=0, to_hart=0, to_array=0):
+        return ((kind << P.DJF_KIND_LSB) | (trk << P.DJF_TRK_LSB) | (line << P.DJF_LINE_LSB)
+                | (way << P.DJF_WAY_LSB) | (hart << P.DJF_HART_LSB) | (txn << P.DJF_TXN_LSB)
+                | (wbb << P.DJF_WBB_LSB) | (to_hart << P.DJF_TO_HART_LSB)
+                | (to_array << P.DJF_TO_ARRAY_LSB))
+
+    @staticmethod
+    def fill(trk, beat, data):
+        return (trk << P.FLF_TRK_LSB) | (beat << P.FLF_BEAT_LSB) | ((data & DATA_MASK) << P.FLF_DATA_LSB)
+
+    def start(self, trk, vic_line, way, vic_state):
+        """A tracker start that evicts vic_line from way"""
+        self.start_next = ((trk << P.STF_TRK_LSB) | (P.STM_ACTIVE << P.STF_MODE_LSB)
+                           | (1 << P.STF_VIC_VALID_LSB) | (vic_line << P.STF_VIC_LINE_LSB)
+                           | (vic_state << P.STF_VIC_STATE_LSB) | (way << P.STF_WAY_LSB))
+
+    async def begin(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        dut.rst_n.value = 0
+        for name in ("tp_start_valid_i", "tp_start_i", "trk_djob_valid_i", "trk_djob_i", "ev_djob_valid_i",
+                     "ev_djob_i", "ig_dat_valid_i", "ig_dat_i", "mem_fill_valid_i", "mem_fill_i",
+                     "rg_inject_valid_i", "rg_inject_pos0_i", "rg_inject_pos1_i", "rg_inject_two_i"):
+            getattr(dut, name).value = 0
+        dut.ig_dato_ready_i.value = 1
+        for _ in range(5):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self._loop())
+        self.log.info("reset released, %d sets, %d slices", self.sets, self.num_slices)
+
+    async def _loop(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+
+            # Retire what the edge took
+            if self._took["trk"]:
+                self.trk_jobs.popleft()
+            if self._took["ev"]:
+                self.ev_taken.append((self.cycle, self.ev_jobs.popleft()))
+            if self._took["fill"]:
+                taken = self.fills.popleft()
+                self.fills_taken.append((self.cycle, field(taken, P.FLF_TRK_LSB, P.TRK_W),
+                                         field(taken, P.FLF_BEAT_LSB, 1)))
+
+            # Drive the next cycle
+            dut.trk_djob_valid_i.value = int(bool(self.trk_jobs))
+            dut.trk_djob_i.value = self.trk_jobs[0] if self.trk_jobs else 0
+            dut.ev_djob_valid_i.value = int(bool(self.ev_jobs))
+            dut.ev_djob_i.value = self.ev_jobs[0] if self.ev_jobs else 0
+            dut.mem_fill_valid_i.value = int(bool(self.fills))
+            dut.mem_fill_i.value = self.fills[0] if self.fills else 0
+            dut.tp_start_valid_i.value = int(self.start_next is not None)
+            dut.tp_start_i.value = self.start_next or 0
+            self.start_next = None
+            dut.ig_dato_ready_i.value = self.dato_ready
+
+            await ReadOnly()
+            self._took["trk"] = bool(self.trk_jobs) and bool(dut.dt_trk_djob_ready_o.value)
+            self._took["ev"] = bool(self.ev_jobs) and bool(dut.dt_ev_djob_ready_o.value)
+            self._took["fill"] = bool(self.fills) and bool(dut.dt_fill_ready_o.value)
+            if self.fills and not int(dut.dt_fill_ready_o.value):
+                self.fill_ready_low += 1
+            if int(dut.dt_rd_issue.value):
+                job = int(dut.dt_rd_job.value)
+                self.read_issues.append((self.cycle, field(job, P.DJF_KIND_LSB, P.DJK_W),
+                                         field(job, P.DJF_TRK_LSB, P.TRK_W), int(dut.dt_rd_last.value)))
+            if int(dut.dt_wbb_valid_o.value):
+                value = int(dut.dt_wbb_o.value)
+                self.wbb_writes.append((self.cycle, field(value, P.WBF_WBB_LSB, P.WBB_W),
+                                        field(value, P.WBF_BEAT_LSB, 1),
+                                        field(value, P.WBF_DATA_LSB, P.DATA_W)))
+            if int(dut.dt_dato_valid_o.value) and self.dato_ready:
+                flit = int(dut.dt_dato_flit_o.value)
+                self.dato_flits.append((self.cycle, field(flit, P.DATOF_TRK_LSB, P.TRK_W),
+                                        field(flit, P.DATOF_BEAT_LSB, 1),
+                                        field(flit, P.DATOF_DATA_LSB, P.DATA_W),
+                                        field(flit, P.DATOF_ERR_LSB, 1)))
+            if int(dut.dt_ddone_valid_o.value):
+                done = int(dut.dt_ddone_o.value)
+                self.ddones.append((self.cycle, field(done, P.DDF_KIND_LSB, P.DJK_W),
+                                    field(done, P.DDF_TRK_LSB, P.TRK_W)))
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    async def until(self, condition, max_cycles, what):
+        for _ in range(max_cycles):
+            if condition():
+                return
+            await RisingEdge(self.dut.clk)
+        raise AssertionError(f"cycle {self.cycle}: {what} did not happen within {max_cycles} cycles")
+
+    def done(self, kind, trk):
+        return any(k == kind and t == trk for _, k, t in self.ddones)
+
+    async def write_line(self, trk, set_index, way, beats):
+        """Fill a line into the array alone, with no victim and no requester"""
+        self.trk_jobs.append(self.djob(P.DJK_EXP_FILL, trk, self.line(set_index), way, to_array=1))
+        for beat, data in enumerate(beats):
+            self.fills.append(self.fill(trk, beat, data))
+        await self.until(lambda: self.done(P.DJK_EXP_FILL, trk), 200, f"fill of tracker {trk}")
+        self.log.info("cycle %d: set %d way %d written by tracker %d", self.cycle, set_index, way, trk)
+
+    async def read_line(self, trk, set_index, way, hart=1, txn=3):
+        """Read a line to a hart and return its two beats"""
+        first = len(self.dato_flits)
+        self.trk_jobs.append(self.djob(P.DJK_RD_HART, trk, self.line(set_index), way, hart=hart, txn=txn,
+                                       to_hart=1))
+        await self.until(lambda: self.done(P.DJK_RD_HART, trk), 200, f"read of tracker {trk}")
+        await self.cycles(4)
+        beats = {beat: data for _, t, beat, data, _ in self.dato_flits[first:] if t == trk}
+        assert sorted(beats) == [0, 1], f"tracker {trk} read returned beats {sorted(beats)}"
+        return [beats[0], beats[1]]
