@@ -200,7 +200,6 @@ module apl_trk #(
   wire trk_read_start;
   wire trk_read_direct;
   wire [NUM_TRK_ALL-1:0] trk_read_direct_oh;
-  wire [HST_W-1:0] trk_start_vic_state;
   wire [MJOB_W-1:0] trk_read_job;
   wire trk_mjob_issued;
   wire [MJOB_W-1:0] trk_mjob_issue_job;
@@ -737,13 +736,11 @@ module apl_trk #(
       .trk_index_o(trk_mjob_index)
   );
 
-  // Send the read of a start with no dirty victim in the start's cycle, while the issue port
-  // is idle and the memory port's read side is ready. The read side's ready is a register, so
-  // the job is shown only when it is taken.
-  assign trk_start_vic_state = tp_start_i[STF_VIC_STATE_LSB+:HST_W];
+  // Send the read of a start in the start's cycle, also beside a dirty victim, while the issue
+  // port is idle and the memory port's read side is ready. The read side's ready is a register,
+  // so the job is shown only when it is taken.
   assign trk_read_start = tp_start_valid_i && (tp_start_i[STF_MODE_LSB+:STM_W] == STM_ACTIVE) &&
-      (tp_start_i[STF_SRC_LSB+:SRC_W] == SRC_MEM) && !(tp_start_i[STF_VIC_VALID_LSB] &&
-      ((trk_start_vic_state == HST_M) || (trk_start_vic_state == HST_O)));
+      (tp_start_i[STF_SRC_LSB+:SRC_W] == SRC_MEM);
   assign trk_read_direct = trk_read_start && !trk_mjob_issued && mem_rd_ready_i;
   assign trk_mjob_load[NUM_TRK+:NUM_EVT] = {NUM_EVT{1'b0}};
 
