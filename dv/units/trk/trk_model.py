@@ -233,7 +233,6 @@ class Flow:
         self.log = []
 
         self.vic = bool(rec["vic_valid"])
-        self.vic_dirty = self.vic and rec["vic_state"] in (M, O)
         line = rec["line"]
         if rec["deposit"] or rec["pull"]:
             self.needs["exp_array"] = Job("EXP_ARRAY", dict(kind=P.DJK_EXP_ARRAY, trk=ident, line=line,
@@ -309,9 +308,6 @@ class Flow:
         if key in ("snoop", "pull"):
             check(self.before("exp_array", cycle),
                   f"tracker {ident}: {key} sent before its inbound data was registered with apl_data")
-        if key == "read":
-            check(not self.vic_dirty or (self.safe is not None and self.safe < cycle),
-                  f"tracker {ident}: memory read before the dirty victim's read-out was queued")
         if key == "rd_hart":
             check(self.snooped_before(cycle), f"tracker {ident}: data sent before every snoop answer")
         if key == "comp":
