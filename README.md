@@ -141,7 +141,7 @@ The list below holds every failing test, missed target, feature not yet built an
 
 Missed targets, each after three attempts, with its best figure:
 
-* `test_perf.test_stream_dirty`: AXI R busy 76.8% and 76.8% (`make test`), against at least 80%. The best figure, 77.7% and 77.6%, came with both cuts described below, which were taken out again. Trackers are still the limit in slice 0 (the head of the REQ buffer waits for a tracker in 19% of cycles). A read with a dirty victim waits until the victim's read-out is queued before its memory job, so S4 to AR takes about 8.7 cycles, and its tracker lives about 99 cycles. WriteBacks hold about 5.6 trackers from decode to their data write, grant reservations about 2, and EvictCleans about 2.1 until their Comp. Holding a WriteBack's tracker only from its DataPull, returning the trackers of requests answered at S4 in the cycle S4 decides, and moving the CompAck wait into a line table were not built.
+* `test_perf.test_stream_dirty`: AXI R busy 76.8% and 76.8% (`make test`), against at least 80%. The best figure, 77.7% and 77.6%, came with both cuts described below, which were taken out again. Trackers are still the limit in slice 0 (the head of the REQ buffer waits for a tracker in 19% of cycles). A read with a dirty victim now sends its memory job from its start, like one with a clean victim, and the data array holds a fill beat that arrives before the victim's read-out has read that beat. WriteBacks hold about 5.6 trackers from decode to their data write, grant reservations about 2, and EvictCleans about 2.1 until their Comp. Holding a WriteBack's tracker only from its DataPull, returning the trackers of requests answered at S4 in the cycle S4 decides, and moving the CompAck wait into a line table were not built.
 * `test_perf.test_stream`: AXI R busy 89.2% and 89.3% (`make test`), against at least 90%. The best figure, 92.2% and 92.0%, came with the AR cut described below, which was taken out again. A read miss holds its tracker for about 93 cycles against the budget of 88. S4 to AR takes 4 cycles against 3, because the read still passes the memory port's job stages and a read waiter, and beat 0 leaves DAT out 4 cycles after its R beat rather than 2. A CompAck release that meets another waiting release goes through the release arbiter, so the tracker is reservable 2.5 cycles after the CompAck on average rather than 2. EvictCleans hold about 4.9 trackers until their Comp.
 * Two cuts were built and taken out again because random runs changed under them. A read that waits for no write sent straight to the AR register (S4 to AR in 3 cycles, `test_stream` 92.2% and 92.0%) left `test_random.test_random_placement` on the reduced build matching only 4 victims to the request that evicted them, under its guard of 10 (11 to 19 without it). A pass around the memory port's fill queue (R beat to DAT out in 3 cycles) came with a failed memory-write check in `test_random` case `mixed_b` (the reference model expected a CleanShared's write of line 0x1f4c0b, decoded first, to carry the data of a ReadUnique and a Stash whose messages on the line reached the ports before the CleanShared's Comp), which passed again with any one of the three read-path changes taken out. The first was not traced to its cause. The second matches a reference model fault fixed since (a clean queued behind a Stash was matched with a memory write made before the Stash), but the cut was not run again to confirm it.
 * With the reset quota of 48, a partition whose trackers are all held has its reads refused with RetryAck rather than queued, so some REQ slots in the stream tests carry refused reads and resends, and grant reservations hold trackers for a round trip.
@@ -168,6 +168,8 @@ Eviction trackers are specified but not yet built. The specification gives each 
 
 Weaknesses found and not yet mended:
 
+* A victim read-out waits for a free slot of the data array's read path. When both slots hold hit reads that wait for DAT out credits, the read-out waits for DAT out, and a fill beat held for it keeps RREADY low for every read of the slice until then. The data unit bench shows the wait (`test_apl_data.test_readout_ahead_of_hit_reads`, no read-out beat while DAT out is stalled). It cannot deadlock, because DAT out does not wait for fills.
+* Inbound data for a miss's own way beside a dirty victim (the DataPull of a Stash that misses) is ordered behind the victim's read-out only by the tracker, which sends DataPull once the read-out job is queued in the data array, and by the read-out's place ahead of hit reads. The data array does not hold such a beat, so a read-out held behind stalled hit reads could in principle be overtaken. The checker reports it (`a_in_after_readout`).
 * The one-holder proof (`make formal`, `trk_holder`) is a full proof at 8 trackers, but assumes that a victim is never a held line or another tracker's victim. That relation is checked on the trackers and the tag pipeline together only to 16 cycles from reset (`trk_victim`), at 8 trackers and 8 sets of 4 ways, and without walk operations or ECC. An unbounded proof of it by PDR was stopped after 9 minutes without a result, and k-induction would need helper properties that tie the directory, its write queue and the rows and busy ways in flight to the CAM entries, which are not written yet. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`). The tracker proof reads internal state of `apl_trk` through helper properties, which must follow changes to the trackers (see [Test plan](doc/test_plan.rst), Formal).
 * A hart that holds a line when a double-bit directory error empties the line's way keeps its copy, and the slice no longer lists it. The specification states this (Errors).
 * Fencing of several damaged ways of one row is checked by the tag pipeline unit bench (`test_double_errors_one_row` and `test_injected_ways`), by the checkers (`a_damaged_fenced`, `a_fenced_in_way_order`, `a_report_fenced`, `a_log_recount`) and at the top level by `test_integrity.test_dir_double_error_row`, which injects into two and three ways of a row through `INJ_WAYS` and reads the fence table, the log and `ERR_COUNT` after each row. The write and read branches of `INJ_WAYS` in `apl_regs` are not reached in `make coverage`, which was not run again.
