@@ -16,6 +16,7 @@ module apl_mem_chk (
     mem_pwt_free,
     mem_pwt_free2,
     mem_unpin,
+    mem_wdone,
     tp_wbb_claim_i,
     dt_wbb_valid_i,
     dt_wbb_i,
@@ -46,6 +47,10 @@ module apl_mem_chk (
     wbb_pin,
     wbb_pin_set,
     wbb_line,
+    wbb_offer_ids,
+    wdp_f_beat,
+    wdp_f_wbb,
+    wdp_f_wbb_copy,
     pwt_valid,
     pwt_issued,
     pwt_issue,
@@ -53,6 +58,7 @@ module apl_mem_chk (
     pwt_b2_valid,
     pwt_b2_match,
     mem_pin_valid,
+    mem_pin_wbb,
     mem_pin_ready,
     waiter_alloc,
     waiter_free,
@@ -85,6 +91,11 @@ module apl_mem_chk (
   `include "apl_msg.vh"
   `include "apl_job.vh"
 
+  // Offers of the writeback buffer, one for each outcome of the claim, the write end and the
+  // unpin
+  localparam integer OFFER_SEL_W = 3;
+  localparam integer OFFER_VARIANTS = 1 << OFFER_SEL_W;
+
   input wire clk;
   input wire rst_n;
   input wire trk_mjob_valid_i;
@@ -100,6 +111,7 @@ module apl_mem_chk (
   input wire mem_pwt_free;
   input wire mem_pwt_free2;
   input wire mem_unpin;
+  input wire mem_wdone;
   input wire tp_wbb_claim_i;
   input wire dt_wbb_valid_i;
   // Only the entry field of buffer writes is checked here
@@ -131,6 +143,10 @@ module apl_mem_chk (
   input wire [NUM_WBB-1:0] wbb_pin;
   input wire [NUM_WBB-1:0] wbb_pin_set;
   input wire [NUM_WBB*LINE_W-1:0] wbb_line;
+  input wire [OFFER_VARIANTS*WBB_W-1:0] wbb_offer_ids;
+  input wire wdp_f_beat;
+  input wire [WBB_W-1:0] wdp_f_wbb;
+  input wire [WBB_W-1:0] wdp_f_wbb_copy;
   input wire [NUM_PWT-1:0] pwt_valid;
   input wire [NUM_PWT-1:0] pwt_issued;
   input wire [NUM_PWT-1:0] pwt_issue;
@@ -138,6 +154,7 @@ module apl_mem_chk (
   input wire pwt_b2_valid;
   input wire [NUM_PWT-1:0] pwt_b2_match;
   input wire mem_pin_valid;
+  input wire [WBB_W-1:0] mem_pin_wbb;
   input wire mem_pin_ready;
   input wire waiter_alloc;
   input wire waiter_free;
@@ -384,9 +401,32 @@ module apl_mem_chk (
   else $error("second writeback buffer offer disagrees with %0d free entries",
       $countones(~wbb_claimed & ~wbb_pin));
 
-  // A claim and an unpin in one cycle select the last of the four offers worked out
+  // A claim and an unpin in one cycle select one of the offers worked out
   c_claim_with_unpin :
   cover property (@(posedge clk) disable iff (!rst_n) tp_wbb_claim_i && mem_unpin ##1 mem_wbb_free_o);
+
+  // The offered entry is the one worked out for last cycle's claim, write end and unpin,
+  // although the buffer registers the offers of both claim outcomes and picks one only after
+  // the register
+  wire [OFFER_SEL_W-1:0] offer_select = {tp_wbb_claim_i && mem_en_q, mem_wdone, mem_unpin};
+  wire [WBB_W-1:0] offer_next = wbb_offer_ids[offer_select*WBB_W+:WBB_W];
+  a_offer_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> mem_wbb_free_id_o == $past(offer_next))
+  else $error("writeback buffer offers entry %0d, not %0d", mem_wbb_free_id_o, $past(offer_next));
+  c_offer_after_claim :
+  cover property (@(posedge clk) disable iff (!rst_n) tp_wbb_claim_i ##1 mem_wbb_free_o);
+
+  // The unpin names the entry of the forwarding job at the head, from the copy made at beat 0
+  a_unpin_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) wdp_f_beat |-> wdp_f_wbb_copy == wdp_f_wbb)
+  else $error("forwarding job copy names entry %0d, the head names %0d", wdp_f_wbb_copy, wdp_f_wbb);
+
+  // A read pins only an entry that forwards, which the buffer's offer relies on
+  a_pin_forwarding :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_pin_valid |-> mem_fwd[mem_pin_wbb])
+  else $error("read pins writeback buffer entry %0d, which does not forward", mem_pin_wbb);
+
+  // An entry is pinned once at a time
   a_pin_once :
   assert property (@(posedge clk) disable iff (!rst_n) (wbb_pin_set & wbb_pin) == '0)
   else $error("writeback buffer entry pinned twice");

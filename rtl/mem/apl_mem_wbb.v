@@ -63,10 +63,12 @@ module apl_mem_wbb (
   localparam integer WBB_COUNT_W = WBB_W + 1;
   localparam [WBB_COUNT_W-1:0] WBB_TWO = 2;
   localparam [WBB_COUNT_W-1:0] WBB_THREE = 3;
+  localparam [WBB_COUNT_W-1:0] WBB_FOUR = 4;
   localparam integer WRITTEN_W = NUM_WBB * BEATS_PER_LINE;
   localparam integer UNPOISON_SRCS = 2;
-  localparam integer OFFER_SEL_W = 2;
+  localparam integer OFFER_SEL_W = 3;
   localparam integer OFFER_VARIANTS = 1 << OFFER_SEL_W;
+  localparam integer CLAIM_OUTCOMES = 2;
 
   input wire clk;
   input wire rst_n;
@@ -154,11 +156,11 @@ module apl_mem_wbb (
   reg [NUM_WBB-1:0] mem_cancel_wbb_q;
   reg [PWT_W-1:0] mem_cancel_pwt;
 
-  // Offer
+  // Offer, kept for both outcomes of the claim
   reg [WBB_W-1:0] mem_last_claim_q;
-  reg [WBB_W-1:0] mem_free_id_q;
-  reg mem_free_q;
-  reg mem_free2_q;
+  reg [CLAIM_OUTCOMES*WBB_W-1:0] mem_free_ids_q;
+  reg [CLAIM_OUTCOMES-1:0] mem_frees_q;
+  reg [CLAIM_OUTCOMES-1:0] mem_frees2_q;
   reg mem_freed_q;
 
   // Write address register
@@ -186,15 +188,15 @@ module apl_mem_wbb (
 
   wire [NUM_WBB-1:0] mem_above;
   wire [NUM_WBB-1:0] mem_unpin_any;
+  wire [NUM_WBB-1:0] mem_wdone_any;
   wire [NUM_WBB-1:0] mem_offer_oh;
-  wire [NUM_WBB-1:0] mem_claimed_base;
-  wire [NUM_WBB-1:0] mem_claim_take;
   wire [NUM_WBB-1:0] mem_fwd_base;
   wire [OFFER_VARIANTS*WBB_W-1:0] mem_offer_ids;
   wire [OFFER_VARIANTS-1:0] mem_offer_free;
   wire [OFFER_VARIANTS-1:0] mem_offer_free2;
-  wire [OFFER_SEL_W-1:0] mem_offer_sel;
-  wire [WBB_W-1:0] mem_offer_id;
+  wire [WBB_W-1:0] mem_free_id;
+  wire mem_free;
+  wire mem_free2;
   wire mem_aw_any;
   wire [WBB_W-1:0] mem_aw_pick;
   wire mem_aw_load;
@@ -206,6 +208,7 @@ module apl_mem_wbb (
 
   genvar entry;
   genvar variant;
+  genvar outcome;
   integer cancel_entry;
 
   function automatic [WBB_COUNT_W-1:0] count_ones;
@@ -229,7 +232,7 @@ module apl_mem_wbb (
 
   // Decode this cycle's events
   assign mem_claim = mem_en_i && tp_wbb_claim_i;
-  assign mem_claim_oh = one_hot(mem_claim, mem_free_id_q);
+  assign mem_claim_oh = one_hot(mem_claim, mem_free_id);
 
   // A cancel that finds the write address already issued leaves the write to finish
   assign mem_cancel_oh = (mem_cancel_q ? mem_cancel_wbb_q : {NUM_WBB{1'b0}}) & ~mem_aw_done_q;
@@ -347,7 +350,7 @@ module apl_mem_wbb (
     end else begin
       mem_c2_valid_q <= mem_claim;
       if (mem_claim) begin
-        mem_c2_wbb_q <= mem_free_id_q;
+        mem_c2_wbb_q <= mem_free_id;
         mem_c2_wbb_eq_q <= mem_claim_eq;
         mem_c2_pwt_eq_q <= mem_pwt_claim_eq_i;
       end
@@ -381,22 +384,28 @@ module apl_mem_wbb (
 
   // Offer entries without forwarding data first, then go round from the last claim so
   // that forwarding data is given up oldest first
-  // The claim and the unpin arrive late, so the offer is worked out for each of their four
-  // outcomes from the other events of the cycle, and the two of them only select. A claim
-  // can only take the entry on offer, which a register names, so no variant reads the claim.
+  // The claim, the unpin and the end of a write arrive late, so the offer is worked out for
+  // each of their eight outcomes from the other events of the cycle, and the three of them
+  // only select. A claim can only take the entry on offer, which a register names, and the
+  // entries that an unpin or a write end can free are named by registers too, so no variant
+  // reads the three events. The pin of a read deciding this cycle arrives after the claim,
+  // so each variant keeps a second choice and a count with one entry less.
   assign mem_above = ({NUM_WBB{1'b1}} << mem_last_claim_q) << 1;
   assign mem_unpin_any = one_hot(1'b1, mem_unpin_wbb_i);
-  assign mem_offer_oh = one_hot(1'b1, mem_free_id_q);
-  assign mem_claimed_base = mem_claimed_q & ~mem_wdone_oh & ~mem_cancel_oh;
-  assign mem_claim_take = mem_offer_oh & ~mem_wdone_oh & ~mem_cancel_oh;
+  assign mem_wdone_any = one_hot(1'b1, mem_wdone_wbb_i);
+  assign mem_offer_oh = one_hot(1'b1, mem_free_id);
   assign mem_fwd_base = ((mem_fwd_q & ~mem_c2_clear) | mem_c2_set) & ~mem_cancel_oh;
 
   generate
     for (variant = 0; variant < OFFER_VARIANTS; variant = variant + 1) begin : g_offer
       wire [NUM_WBB-1:0] pinned;
+      wire [NUM_WBB-1:0] ended;
+      wire [NUM_WBB-1:0] claimed;
       wire [NUM_WBB-1:0] claimable;
+      wire [NUM_WBB-1:0] removable;
       wire [NUM_WBB-1:0] forwarding;
       wire [NUM_WBB-1:0] prefer;
+      wire [NUM_WBB-1:0] claimable_above;
       wire prefer_above_any;
       wire [WBB_W-1:0] prefer_above_id;
       wire prefer_any;
@@ -406,24 +415,45 @@ module apl_mem_wbb (
       // The offer itself is qualified by the count of claimable entries
       wire claimable_any;
       wire [WBB_W-1:0] claimable_id;
+      wire [NUM_WBB-1:0] claimable_above_rest;
+      wire [NUM_WBB-1:0] claimable_rest;
+      wire claimable_above_rest_any;
+      wire [WBB_W-1:0] claimable_above_rest_id;
+      wire claimable_rest_any;
+      wire [WBB_W-1:0] claimable_rest_id;
+      wire [WBB_W-1:0] first_id;
+      wire [WBB_W-1:0] second_id;
+      wire pin_taken;
+      wire pin_first;
       wire [WBB_COUNT_W-1:0] claimable_count;
 
       // Apply the unpin
       if (variant % 2 == 0) begin : g_pinned
-        assign pinned = mem_pin_q | mem_pin_oh;
+        assign pinned = mem_pin_q;
+        assign removable = claimable;
       end else begin : g_unpinned
-        assign pinned = (mem_pin_q | mem_pin_oh) & ~mem_unpin_any;
+        assign pinned = mem_pin_q & ~mem_unpin_any;
+        assign removable = claimable & ~mem_unpin_any;
       end
 
+      // Apply the end of a write
+      if ((variant / 2) % 2 == 0) begin : g_writing
+        assign ended = mem_cancel_oh;
+      end else begin : g_written
+        assign ended = mem_wdone_any | mem_cancel_oh;
+      end
+      assign claimed = mem_claimed_q & ~ended;
+
       // Apply the claim
-      if (variant / 2 == 0) begin : g_unclaimed
-        assign claimable = ~mem_claimed_base & ~pinned;
+      if (variant / 4 == 0) begin : g_unclaimed
+        assign claimable = ~claimed & ~pinned;
         assign forwarding = mem_fwd_base;
       end else begin : g_claimed
-        assign claimable = ~mem_claimed_base & ~pinned & ~mem_claim_take;
+        assign claimable = ~claimed & ~pinned & ~(mem_offer_oh & ~ended);
         assign forwarding = mem_fwd_base & ~mem_offer_oh;
       end
       assign prefer = claimable & ~forwarding;
+      assign claimable_above = claimable & mem_above;
 
       apl_prio_enc #(
           .WIDTH(NUM_WBB)
@@ -444,7 +474,7 @@ module apl_mem_wbb (
       apl_prio_enc #(
           .WIDTH(NUM_WBB)
       ) u_claimable_above_enc (
-          .in_i   (claimable & mem_above),
+          .in_i   (claimable_above),
           .valid_o(claimable_above_any),
           .index_o(claimable_above_id)
       );
@@ -457,46 +487,99 @@ module apl_mem_wbb (
           .index_o(claimable_id)
       );
 
-      assign mem_offer_ids[variant*WBB_W+:WBB_W] = prefer_above_any ? prefer_above_id :
-          prefer_any ? prefer_id : claimable_above_any ? claimable_above_id : claimable_id;
+      // Find the next claimable entry, in case this cycle's pin takes the first
+      assign claimable_above_rest = claimable_above & (claimable_above - 1'b1);
+      assign claimable_rest = claimable & (claimable - 1'b1);
+
+      apl_prio_enc #(
+          .WIDTH(NUM_WBB)
+      ) u_claimable_above_rest_enc (
+          .in_i   (claimable_above_rest),
+          .valid_o(claimable_above_rest_any),
+          .index_o(claimable_above_rest_id)
+      );
+
+      apl_prio_enc #(
+          .WIDTH(NUM_WBB)
+      ) u_claimable_rest_enc (
+          .in_i   (claimable_rest),
+          .valid_o(claimable_rest_any),
+          .index_o(claimable_rest_id)
+      );
+
+      assign first_id = prefer_above_any ? prefer_above_id : prefer_any ? prefer_id :
+          claimable_above_any ? claimable_above_id : claimable_id;
+      assign second_id = claimable_above_rest_any ? claimable_above_rest_id :
+          (claimable_above_any && claimable_rest_any) ? claimable_id : claimable_rest_id;
+
+      // Apply the pin last
+      // A read pins only a forwarding entry, which is never preferred, so a pin moves the
+      // offer only when it falls among the claimable tiers. The pin is a late input, so it
+      // only compares and selects here.
+      assign pin_taken = mem_pin_i && removable[mem_pin_wbb_i];
+      assign pin_first = pin_taken && (mem_pin_wbb_i == first_id);
+      assign mem_offer_ids[variant*WBB_W+:WBB_W] = pin_first ? second_id : first_id;
 
       // Count the claimable entries
       assign claimable_count = count_ones(claimable);
-      assign mem_offer_free[variant] = (claimable_count >= WBB_TWO);
-      assign mem_offer_free2[variant] = (claimable_count >= WBB_THREE);
+      assign mem_offer_free[variant] = pin_taken ? (claimable_count >= WBB_THREE) :
+          (claimable_count >= WBB_TWO);
+      assign mem_offer_free2[variant] = pin_taken ? (claimable_count >= WBB_FOUR) :
+          (claimable_count >= WBB_THREE);
     end
   endgenerate
-
-  assign mem_offer_sel = {mem_claim, mem_unpin_i};
-  assign mem_offer_id = mem_offer_ids[mem_offer_sel*WBB_W+:WBB_W];
 
   // Remember the last claim
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mem_last_claim_q <= {WBB_W{1'b1}};
     end else if (mem_claim) begin
-      mem_last_claim_q <= mem_free_id_q;
+      mem_last_claim_q <= mem_free_id;
     end
   end
 
   // One claimable entry is held back for a read that pins it in the cycle the offer is used
+  // The unpin and the write end select now, but the claim comes too late for these
+  // registers, so the offers with and without it are both kept and the registered claim
+  // picks one next cycle.
+  generate
+    for (outcome = 0; outcome < CLAIM_OUTCOMES; outcome = outcome + 1) begin : g_outcome
+      localparam [0:0] CLAIMED = outcome;
+      wire [OFFER_SEL_W-1:0] select;
+
+      assign select = {CLAIMED, mem_wdone_i, mem_unpin_i};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mem_free_ids_q[outcome*WBB_W+:WBB_W] <= {WBB_W{1'b0}};
+          mem_frees_q[outcome] <= 1'b0;
+          mem_frees2_q[outcome] <= 1'b0;
+        end else begin
+          mem_free_ids_q[outcome*WBB_W+:WBB_W] <= mem_offer_ids[select*WBB_W+:WBB_W];
+          mem_frees_q[outcome] <= mem_en_i && mem_offer_free[select];
+          mem_frees2_q[outcome] <= mem_en_i && mem_offer_free2[select];
+        end
+      end
+    end
+  endgenerate
+
+  // Flag entries freed this cycle
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mem_free_id_q <= {WBB_W{1'b0}};
-      mem_free_q <= 1'b0;
-      mem_free2_q <= 1'b0;
       mem_freed_q <= 1'b0;
     end else begin
-      mem_free_id_q <= mem_offer_id;
-      mem_free_q <= mem_en_i && mem_offer_free[mem_offer_sel];
-      mem_free2_q <= mem_en_i && mem_offer_free2[mem_offer_sel];
       mem_freed_q <= mem_en_i && ((|(mem_claimable_d & ~mem_claimable_q)) || (|mem_pwt_retire_i));
     end
   end
 
-  assign mem_wbb_free_o = mem_free_q && mem_pwt_free_i;
-  assign mem_wbb_free2_o = mem_free2_q && mem_pwt_free2_i;
-  assign mem_wbb_free_id_o = mem_free_id_q;
+  // Pick the offer for last cycle's claim
+  assign mem_free_id = mem_free_ids_q[mem_c2_valid_q*WBB_W+:WBB_W];
+  assign mem_free = mem_frees_q[mem_c2_valid_q];
+  assign mem_free2 = mem_frees2_q[mem_c2_valid_q];
+
+  assign mem_wbb_free_o = mem_free && mem_pwt_free_i;
+  assign mem_wbb_free2_o = mem_free2 && mem_pwt_free2_i;
+  assign mem_wbb_free_id_o = mem_free_id;
   assign mem_wbb_freed_o = mem_freed_q;
 
   // Pick the next write address

@@ -104,6 +104,7 @@ module apl_mem_wdp (
   reg mem_rd1_beat_q;
   reg mem_rd1_err_q;
   reg mem_f_err_q;
+  reg [WBB_W-1:0] mem_f_wbb_q;
 
   wire mem_worder_valid;
   wire [WBB_W-1:0] mem_worder_wbb;
@@ -261,6 +262,7 @@ module apl_mem_wdp (
       mem_rd1_beat_q  <= 1'b0;
       mem_rd1_err_q   <= 1'b0;
       mem_f_err_q     <= 1'b0;
+      mem_f_wbb_q     <= {WBB_W{1'b0}};
     end else begin
       mem_rd1_valid_q <= mem_ram_re;
       if (mem_ram_re) begin
@@ -272,6 +274,7 @@ module apl_mem_wdp (
       end
       if (mem_f_rd && !mem_f_beat_q) begin
         mem_f_err_q <= mem_f_err;
+        mem_f_wbb_q <= mem_f_wbb;
       end
     end
   end
@@ -302,8 +305,10 @@ module apl_mem_wdp (
   assign mem_wdone_wbb_o = mem_wq_out[WQF_WBB_LSB+:WBB_W];
 
   // The pin holds until beat 1 has been read out
+  // The entry is taken from the copy made at beat 0, because the job queue head is too late
+  // for the buffer's next offer. The head does not move between the two reads.
   assign mem_unpin_o = mem_f_rd && mem_f_beat_q;
-  assign mem_unpin_wbb_o = mem_f_wbb;
+  assign mem_unpin_wbb_o = mem_f_wbb_q;
 
   // Forwarded beats to the fill stream
   assign mem_fq_in[FLF_TRK_LSB+:TRK_W] = mem_rd1_trk_q;
