@@ -126,12 +126,14 @@ Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLIC
 | `apl_home` | 19,052 | 4,305 | +2.0 | +131.3 | +55.3 | +14.5 |
 | `apl_trk` | 97,728 | 18,010 | +3.0 | +42.0 | +51.3 | +12.3 |
 | `apl_data` | 34,516 | 6,269 | +42.0 | +28.0 | +52.2 | +8.2 |
-| `apl_mem` | 55,278 | 11,546 | +9.0 | +53.8 | +34.2 | +12.5 |
+| `apl_mem` | 56,861 | 11,556 | +20.0 | +102.0 | +34.2 | +12.5 |
 | `apl_evict` | 23,188 | 4,761 | +58.0 | +162.1 | +54.2 | +14.0 |
 | `apl_stash` | 12,846 | 3,168 | +291.0 | +328.3 | +57.7 | +16.0 |
 | `apl_maint` | 2,791 | 671 | +176.0 | +379.2 | +53.0 | +13.2 |
 | `apl_regs` | 9,828 | 1,756 | +24.0 | +39.5 | +58.5 | +16.6 |
-| `apl_slice` | 343,953 | 66,640 | +2.0 | -308.4 | +33.6 | -19.9 |
+| `apl_slice` | 365,580 | 70,504 | +10.0 | -79.5 | +33.6 | -19.9 |
+
+The `apl_mem` and `apl_slice` rows were measured again with `make synth-unit` after the writeback buffer's offer was restructured. The same slice run on the RTL just before that change gave -214.8 ps with ideal clocks, so most of the slice's change comes from how synthesis built other units.
 
 `make pnr` took about 42 minutes on this 8-core machine, which `.ci/run` shared for part of that time. Its gate-level test runs beside synthesis and layout. `make synth` took about 9 minutes, and `make synth-units` under 3. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
 
@@ -149,6 +151,7 @@ Missed targets, each after three attempts, with its best figure:
   * Branches of the shared pieces in `rtl/common`: 85.7% in the reduced build. The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, never holds more than two flits in a reduced-build suite, so its RAM path in `apl_fifo` is not taken there. In the present run of `make coverage` the default build (95.2%) and each slice (95.0%) met the target, and their lines stay in `dv/known_failures.txt` until more runs show that the path is taken every time. The FIFO unit suite takes the path, which brings the merged figure to 100%.
   * Branches of `apl_regs` in the reduced build: 81.0%. Error injection, fence clearing, the read-out of fenced ways and poisoned lines and the ECC error records are built without ECC but cannot be reached, which accounts for 15 of the 16 missed branches, and no reduced suite clears a poisoned-line entry in the way that the last one needs.
 * Timing with ideal clocks and wires by fan-out, after two attempts at these paths: the full design misses 480 MHz by 202.9 ps (`make synth`), with more than 500 endpoints negative in that view, and the slice run at the test size by 155.3 ps (`make synth-units`, `apl_slice`), where `apl_tagpipe` alone misses by 64.5 ps and `apl_mem` alone by 4.3 ps. In the full design the worst paths run from the partition counts of the tracker allocation to its grant wait, count and reservation registers (-202.9 ps to -106.9 ps), from the S4 operation register of the tag pipeline (a writeback buffer claim) to the buffer's free-entry pick (`mem_free_id_q` in `apl_mem_wbb`, -161.0 ps), from the write-data forwarding job queue of the memory port to the buffer's free and freed flags (-152.2 ps), and from the S4 operation register to the tracker CAM's tail and the eviction unit's state (-137.9 ps and -135.6 ps). The layout estimate and the corner timing meet the clock in every run, and the routed slice meets it at both corners (`make pnr`). The buffer's and the pending-write table's next offers are selected by the late claim, the poisoned-line insert is staged by a cycle and the quota is registered at the slice boundary, which took the quota port and the poisoned-line insert off the list. These figures are the best reached and stand as the final miss of this release. After the later memory port changes (failed writes in the poisoned-line table, one error flag per forward), `make synth-unit UNIT=apl_mem` meets the clock in that view by 53.8 ps, with the claim to `mem_free_id_q` at +56.3 ps (+74.4 ps on the earlier RTL in the same run type) and the forwarding job queue to the free flags at +100.3 ps (-4.3 ps before). The buffer control itself did not change, so the shift of the claim path is a difference in how synthesis built it. On the present RTL, `make synth-units` gives the slice -308.4 ps in that view, on the same family of paths as the worst of the full design (from the partition counts `al_count_q` of the tracker allocation to its grant wait registers `al_wait_q`), against -155.3 ps on release 1.0, while `apl_trk` alone meets it by 42.0 ps and `apl_tagpipe` alone misses by 43.0 ps. Synthesis builds this path differently in the slice and in the unit, and precomputing each partition's quota room a cycle ahead, which would take the counts off it, is not built yet. The full design was not synthesized again.
+* The writeback buffer now keeps its next offer for both outcomes of the claim, and the pin, the unpin and the end of a write select among offers worked out ahead. With ideal clocks and wires by fan-out, `make synth-unit UNIT=apl_mem` gives the claim to the offer registers +102.0 ps (+56.3 ps before) and the forwarding job queue to the free and freed flags +180.6 ps (+163.3 ps before). In the `apl_slice` run the job queue path meets the clock by 174.2 ps (+179.1 ps before), but the claim misses by 45.8 ps (+19.7 ps before), because it reaches the offer through the read side's forwarding decision and pin (`apl_mem_rd`), which the buffer cannot work out ahead. Applying the pin before the claim select, or after the write-end select, moved the miss to the write-data paths of the same registers (-76.9 ps and -119.5 ps in the slice), so this version is kept as the best reached. The offer relies on a read pinning only an entry that forwards, which the checker asserts (`a_pin_forwarding`). The full design was not synthesized on this RTL.
 
 The hit target is met on the present RTL (91.5% and 91.0%) by a small margin. In `test_perf.test_hit_throughput` slice 0 measured between 89.3% and 92.3% on recent RTL states (89.3% with the AR cut described above, which does not touch hits).
 
