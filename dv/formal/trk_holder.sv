@@ -22,6 +22,7 @@ module trk_holder (
   `include "apl_state.vh"
   `include "apl_msg.vh"
   `include "apl_job.vh"
+  `include "apl_flow.vh"
 
   localparam integer NUM_SLICES = 2;
   localparam integer SETS = 4;
@@ -341,10 +342,16 @@ module trk_holder (
       ({{(NUM_TRK_ALL - 1) {1'b0}}, 1'b1} << dut.trk_drel_id_q) : {NUM_TRK_ALL{1'b0}};
   wire [NUM_TRK_ALL-1:0] direct_line = dut.trk_drel_line_q ? direct : {NUM_TRK_ALL{1'b0}};
 
+  // Steps that each tracker's flow needs and the jobs it has had taken
+  wire [NUM_TRK_ALL*NEED_W-1:0] need;
+  wire [NUM_TRK_ALL*LOAD_W-1:0] loaded;
+
   genvar index;
   generate
     for (index = 0; index < NUM_TRK_ALL; index = index + 1) begin : g_state
       assign state[index*STATE_W+:STATE_W] = dut.g_entry[index].u_entry.en_state_q;
+      assign need[index*NEED_W+:NEED_W] = dut.g_entry[index].u_entry.u_flow.fl_need_q;
+      assign loaded[index*LOAD_W+:LOAD_W] = dut.g_entry[index].u_entry.u_flow.fl_load_q;
       assign holding[index] = state[index*STATE_W+:STATE_W] >= ST_ACTIVE &&
           state[index*STATE_W+:STATE_W] != ST_FREEING;
       assign blocked[index] = state[index*STATE_W+:STATE_W] == ST_WAIT_LINE &&
@@ -421,6 +428,8 @@ module trk_holder (
   reg inv_stage;
   reg inv_look;
   reg inv_range;
+  reg inv_pool;
+  reg inv_evict;
 
   integer one;
   integer two;
@@ -433,6 +442,8 @@ module trk_holder (
   reg look_vic;
   reg look_gone;
   reg [TRK_W-1:0] look_tail;
+  reg pooled;
+  reg offered;
 
   always @* begin
     inv_state = 1'b1;
@@ -445,6 +456,41 @@ module trk_holder (
     inv_stage = 1'b1;
     inv_look = 1'b1;
     inv_range = 1'b1;
+    inv_pool = 1'b1;
+    inv_evict = 1'b1;
+
+    // A free tracker is in its class's free pool or on offer, not both
+    for (one = 0; one < NUM_TRK; one = one + 1) begin
+      pooled = dut.u_alloc.al_free_q[one];
+      offered = dut.u_alloc.al_cur_valid_q && dut.u_alloc.al_cur_id_q == one;
+      if ((state[one*STATE_W+:STATE_W] == ST_FREE) != (pooled || offered) || (pooled && offered)) begin
+        inv_pool = 1'b0;
+      end
+    end
+    if (dut.u_alloc.al_cur_valid_q && dut.u_alloc.al_cur_id_q >= NUM_TRK) inv_pool = 1'b0;
+    for (one = 0; one < NUM_EVT; one = one + 1) begin
+      pooled = dut.u_alloc.al_evt_free_q[one];
+      offered = dut.u_alloc.al_evt_cur_valid_q && dut.u_alloc.al_evt_cur_q == one;
+      if ((state[(NUM_TRK+one)*STATE_W+:STATE_W] == ST_FREE) != (pooled || offered) ||
+          (pooled && offered)) begin
+        inv_pool = 1'b0;
+      end
+    end
+    if (dut.u_alloc.al_evt_cur_valid_q && dut.u_alloc.al_evt_cur_q >= NUM_EVT) inv_pool = 1'b0;
+
+    // Eviction trackers wait for no CompAck or victim, and the snoop and memory ports leave them
+    // out
+    for (one = NUM_TRK; one < NUM_TRK_ALL; one = one + 1) begin
+      if (need[one*NEED_W+NEED_ACK] || need[one*NEED_W+NEED_VIC]) inv_evict = 1'b0;
+      if (loaded[one*LOAD_W+LOAD_SNP] || loaded[one*LOAD_W+LOAD_CANCEL] ||
+          loaded[one*LOAD_W+LOAD_FLUSH]) begin
+        inv_evict = 1'b0;
+      end
+    end
+    if (rel_fast_valid && rel_fast_trk >= NUM_TRK) inv_evict = 1'b0;
+
+    // Direct release flags
+    if (dut.trk_drel_line_q && !dut.trk_drel_valid_q) inv_state = 1'b0;
 
     // Tracker indices held in registers name trackers that exist, and a victim hold a request
     // tracker
@@ -679,6 +725,8 @@ module trk_holder (
       p_inv_stage : assert (inv_stage);
       p_inv_look : assert (inv_look);
       p_inv_range : assert (inv_range);
+      p_inv_pool : assert (inv_pool);
+      p_inv_evict : assert (inv_evict);
     end
   end
 
