@@ -722,11 +722,11 @@ time (``FORMAL_JOBS`` sets how many), and a full proof runs its base case and
 induction step side by side, each taking a job slot as described in CI run
 below. It prints each proof's kind, depth, result, wall time and processor
 time, and fails when a proof fails, ends undecided, or runs past its limit of
-processor time (900 seconds for ``trk_holder`` and ``trk_victim`` and 300 for
-the others). Each proof writes its log and, on a failure, its trace under
-``build/formal/NAME/``. To run one proof,
-or to run against a copy of the RTL, call ``dv/formal/run`` with the proof's
-name and ``--rtl DIR``. ``-j N`` sets how many proofs run at once.
+processor time (500 seconds for ``trk_holder``, 600 for ``trk_victim`` and
+300 for the others). Each proof writes its log and, on a failure, its trace
+under ``build/formal/NAME/``. To run one proof, or to run against a copy of
+the RTL, call ``dv/formal/run`` with the proof's name and ``--rtl DIR``.
+``-j N`` sets how many proofs run at once.
 
 The harnesses share what they have in common. ``fv_lib.sv`` holds the reset
 in the first cycle (``fv_reset``) and the valid/ready rule of the sources
@@ -754,19 +754,17 @@ Proofs
      - No two trackers that hold a line (active, done or releasing) have
        the same request line, and no holding tracker's request line is
        another tracker's victim line
-     - 8 request and 2 eviction trackers, all usable, 4 harts, 2 slices, 4
+     - 5 request and 2 eviction trackers, all usable, 4 harts, 2 slices, 4
        sets, 16 line addresses
-     - Full proof (k-induction, depth 2, with helper assertions) on release
-       1.0. Not finished within its limit with eviction trackers (see below)
+     - Full proof (k-induction, depth 2, with helper assertions)
    * - ``trk_victim`` (``apl_trk`` and ``apl_tagpipe``)
      - An active start's victim is another line of the request's set, is
        not the request line of a holding tracker and is not another
        tracker's victim. No two trackers hold one line, as in
        ``trk_holder``
-     - 8 request and 2 eviction trackers, all usable, 4 harts, 2 slices, 8
-       sets of 4 ways, 4 tags, ECC off
-     - Bounded, 16 cycles from reset (SAT-based BMC) on release 1.0. Cycle 13
-       reached at its limit with eviction trackers
+     - 6 request trackers and 1 eviction tracker, all usable, 4 harts, 2
+       slices, 8 sets of 4 ways, 4 tags, ECC off
+     - Bounded, 15 cycles from reset (SAT-based BMC)
    * - ``home_snoop`` (``apl_home``)
      - Every snoop goes out once, to a target of its job. A job completes
        exactly once, and only after every target has answered. An answer
@@ -788,45 +786,61 @@ Proofs
 
 .. list-table:: Run times of ``make formal`` on 8 cores shared with other jobs
    :header-rows: 1
-   :widths: 40 60
+   :widths: 40 30 30
 
    * - Proof
      - Wall time
+     - Processor time
    * - ``trk_holder``
-     - 227 s
+     - 340 s
+     - 115 s
    * - ``trk_holder_cover``
-     - 54 s
+     - 216 s
+     - 73 s
    * - ``trk_victim``
-     - 181 s (44 s of elaboration, 137 s in the solver)
+     - 404 s
+     - 136 s
    * - ``trk_victim_cover``
-     - 59 s
+     - 121 s
+     - 44 s
    * - ``home_snoop``
-     - 30 s
+     - 59 s
+     - 23 s
    * - ``tagpipe_mask``
-     - 17 s
+     - 37 s
+     - 14 s
    * - ``tagpipe_mask_ecc``
-     - 34 s
-   * - ``make formal FORMAL_JOBS=2``, two at a time
-     - 317 s
+     - 71 s
+     - 28 s
+   * - ``make formal``, three at a time
+     - 448 s
+     -
 
-The times were taken with two proofs at a time, beside a layout run that
-kept the load average at about 16 to 20. Two earlier runs of the same
-harnesses under the same load took 218 and 254 seconds for ``trk_holder``,
-156 and 202 for ``trk_victim``, and 328 seconds in all. With three at a time
-(the default) ``make formal`` lasts about as long as ``trk_holder``, because
-the other proofs run beside it. Before ``trk_victim`` went to 16 cycles,
-``make formal`` took 145 seconds at a load of about 4, with ``trk_holder``
-at 145 seconds and ``trk_victim`` at 37. At a load of about 35 each proof
-took two to three times as long, and ``trk_holder`` took 951 seconds in one
-run.
+The times were taken with three proofs at a time at a load average of 45 to
+55, which stretches the wall times about threefold. With three at a time (the
+default) ``make formal`` lasts about as long as ``trk_victim``, because the
+other proofs run beside it. On release 1.0, before the eviction trackers,
+``make formal`` took 317 seconds two at a time beside a layout run at a load
+of about 16 to 20, with ``trk_holder`` at 227 seconds and ``trk_victim`` at
+181, and 145 seconds at a load of about 4 before ``trk_victim`` went to 16
+cycles. At a load of about 35 each proof took two to three times as long,
+and ``trk_holder`` took 951 seconds in one run.
 
 The sizes are set in a copy of the configuration that ``dv/formal/run``
-writes into the build folder, so the RTL is proven as it is. The tracker
-harnesses keep eight request trackers because the tracker issue arbiters take
-groups of eight, and two eviction trackers, so that two evictions can queue on
-one line. The eviction trackers form a second group of the issue ports, and
-the tracker field grows to 4 bits, so the harness also proves that every
-tracker index held in a register names a tracker that exists.
+writes into the build folder, so the RTL is proven as it is. ``trk_holder``
+takes two eviction trackers, so that two evictions can queue on one line,
+and five request trackers. That is enough for two requests on one line, a
+third request whose victim is that line, and two more. With eight request
+trackers, as on release 1.0, the induction step ran past its limit (see
+Unbounded tracker proof below). The seven trackers fit in one group of the
+issue arbiters, so the arbitration between groups is not part of the proof
+and is left to simulation, where the ``trk`` unit suite runs 48 request and
+16 eviction trackers. The tracker field is 3 bits wide and index 7 names no
+tracker, so the harness still proves that every tracker index held in a
+register names a tracker that exists. ``trk_victim`` takes six request
+trackers and one eviction tracker. An eviction tracker never has a victim,
+so in this relation it only holds a line or waits for one, and one such
+tracker is enough. Two evictions on one line are left to ``trk_holder``.
 ``trk_holder`` and ``trk_victim`` let every tracker be used. An eviction
 tracker in ``trk_holder`` never allocates, never has a victim and waits for
 no CompAck, as the tag pipeline plans it, and ``trk_victim`` sends EvictClean
@@ -900,7 +914,13 @@ They are proven together with the property, never assumed:
 * What a lookup found still holds when its operation starts, and a tail
   that was released since the lookup has not started again.
 * A tracker freed at S4 is the one whose release the direct release register
-  holds, and it is in the CAM then only if it was a replay.
+  holds, and it is in the CAM then only if it was a replay. The register's
+  CAM flag is set only with its valid bit.
+* A free tracker is in its class's free pool or on offer, not both, and a
+  tracker that is not free is in neither.
+* An eviction tracker's flow needs no CompAck and no victim and has had no
+  snoop, cancel or flush job taken, and the fast release register never
+  holds an eviction tracker.
 
 A tracker whose last step is its CompAck is released in the cycle after
 the CompAck, from a fast release register beside the release issue port.
@@ -925,16 +945,28 @@ load average of about 33. A bounded run of the same harness from reset, with
 look for a real failure. It found none in cycles 0 to 12 and was stopped after
 30 minutes.
 
+Run alone at a load average of 20 to 45, the harness at eight request
+trackers was still in the induction step after 833 seconds of processor time
+in bitwuzla and was stopped. The same harness at six request trackers passed
+in 167 seconds of processor time, and at five in 109 seconds. The free pool
+and eviction helper properties above were then added. They did not shorten
+the proof measurably (110 seconds at five request trackers, 260 seconds at
+six under a load of about 45), and at eight request trackers the proof with
+them was still in the induction step when it reached the former limit of 900
+seconds of processor time. The proof therefore runs at five request trackers,
+where it took 115 seconds of processor time in ``make formal``.
+
 Circular waits are ruled out with an order of arrival that the harness keeps
 for the trackers in the CAM. The helper properties speak of the harness's
 own pipeline model and arrival order, so they have no twin in the checkers.
 ``p_one_holder`` has its twin, ``a_one_holder``.
 
-The proof took 145 seconds of wall time in ``make formal`` (151 seconds of
-processor time) at a load of about 4, and 246 seconds when run alone at a
-load of about 20. Its earlier helper properties took 951 seconds in one run
-under a load of about 30. Other runs on this harness, or on an earlier set
-of its helper properties, did not finish and were stopped. Yices was
+On release 1.0, at eight trackers, the proof took 145 seconds of wall time
+in ``make formal`` (151 seconds of processor time) at a load of about 4, and
+246 seconds when run alone at a load of about 20. Its earlier helper
+properties took 951 seconds in one run under a load of about 30. Other runs
+on this harness, or on an earlier set of its helper properties, did not
+finish and were stopped. Yices was
 stopped at depth 2 after 25 minutes, at depth 3 after 10 minutes and at
 depth 8 after 7 minutes, boolector at depth 3 after 7 minutes, and PDR after
 15 minutes. Before the full proof, the bounded check with at most four
@@ -949,25 +981,67 @@ set, is another line, is not the line of a holding tracker and is not
 another tracker's victim. ``trk_victim`` connects the tracker unit to the
 tag pipeline as the slice does, with the CAM, the directory, the starts and
 the re-entries all real, and asserts that relation at every start together
-with the one-holder property. It is bounded to 16 cycles from reset (steps 0
-to 15), three more than the planted busy-way faults below need to show, with
-every tracker usable, 8 trackers and 8 sets of 4 ways. The directory starts
+with the one-holder property. It is bounded to 15 cycles from reset (steps 0
+to 14), two more than the planted busy-way fault below needs to show at
+these sizes, with every tracker usable, six request trackers, one eviction
+tracker and 8 sets of 4 ways. The directory starts
 with any contents in which a set holds each valid tag at most once, so a
 victim can already be chosen at the first start. The assumptions that remain
 are those of the joint harness below: no walk operations and no tracker
 reserved by the walk, ECC off with no error injection and no fence clear,
 quotas off, and new requests formed as the ingress forms them.
 
-The depth is what a run of about three minutes allows. Each further cycle
-costs the solver about three to four times the one before. With abc
-``bmc3`` at a load of about 15 to 20, step 13 was done after 9 seconds of
-solver time, step 14 after 37 and step 15 after 125, and step 16 was not
-done after 240 more seconds. The run also spends about 33 seconds in
-elaboration. smtbmc with yices was slower, at 61 seconds for steps 0 to 13.
-Two ways and two harts instead of four each (``NUM_WAYS`` 2, ``NUM_HARTS``
-2) saved little, step 15 after 120 seconds, so the proof keeps the larger
-sizes. Eight trackers are the fewest the tracker issue arbiters allow, and
-eight sets the fewest the directory's four set-banks allow.
+The depth is what the limit allows. Each further cycle costs the solver
+about three to five times the one before. On release 1.0, with eight
+trackers and abc ``bmc3`` at a load of about 15 to 20, step 13 was done
+after 9 seconds of solver time, step 14 after 37 and step 15 after 125, and
+step 16 was not done after 240 more seconds. smtbmc with yices was slower,
+at 61 seconds for steps 0 to 13. Two ways and two harts instead of four each
+(``NUM_WAYS`` 2, ``NUM_HARTS`` 2) saved little, step 15 after 120 seconds,
+so the proof keeps the larger sizes. Eight sets are the fewest that the
+directory's four set-banks allow.
+
+With eviction trackers every step costs several times more. The runs below were made
+one proof at a time at a load average of 20 to 45, and the times of the
+steps are the solver's wall times.
+
+.. list-table:: Bounded runs of ``trk_victim`` with eviction trackers
+   :header-rows: 1
+   :widths: 30 25 45
+
+   * - Trackers (request and eviction)
+     - Engine
+     - Result
+   * - 8 and 2
+     - abc ``bmc3``
+     - Step 13 after 114 s, step 14 not done after 6 more minutes
+   * - 6 and 2
+     - abc ``bmc3``
+     - Step 12 after 9 s, step 13 after 58 s, step 14 after 401 s
+   * - 6 and 2
+     - abc ``bmc3 -c`` (CaDiCaL)
+     - Step 11 after 58 s, against 1.5 s for the default solver
+   * - 6 and 2
+     - abc ``bmc3 -g`` (Glucose)
+     - Step 12 after 31 s
+   * - 6 and 2
+     - abc ``dc2`` and ``&scorr``, then ``bmc3``
+     - About a fifth fewer gates and a tenth fewer latches, step 12 after
+       24 s
+   * - 6 and 2
+     - btormc
+     - Step 13 after about 110 s of processor time
+   * - 6 and 2
+     - smtbmc with bitwuzla
+     - Step 9 after 40 s of processor time
+   * - 6 and 1
+     - abc ``bmc3``
+     - Step 14 after 294 s (about 120 s of processor time), step 15 not
+       done after 390 s of processor time in all
+
+The proof therefore runs to 15 cycles with six request trackers and one
+eviction tracker on abc ``bmc3``, and took 136 seconds of processor
+time in ``make formal``.
 
 An unbounded proof was tried with abc ``pdr`` and did not finish. At 8
 trackers and 8 sets of 4 ways it was stopped after 540 seconds (about 520
@@ -992,7 +1066,7 @@ with another tracker at the lookup never takes a new line and is never an
 active start's victim, is a full proof in ``tagpipe_mask``. The tracker
 half, that the CAM marks the way of every holding tracker and of every
 victim in the set and that the directory holds those lines in those ways,
-is checked only within the 16 cycles of ``trk_victim`` and in simulation.
+is checked only within the 15 cycles of ``trk_victim`` and in simulation.
 
 Internal signals
 ~~~~~~~~~~~~~~~~
@@ -1010,17 +1084,22 @@ property of ``trk_holder``, which then fails and has to follow the RTL.
      - Signals
    * - ``trk_holder``
      - ``trk_hold``, ``trk_startable``, ``trk_rel_valid``, ``trk_rel_id``,
-       ``u_alloc.al_free_q``, the state register ``en_state_q`` of every
-       ``g_entry[N].u_entry`` with its encoding, the candidate and output
-       registers of ``u_op_issue`` and ``u_rel_issue``, the fast release
-       register (``trk_fast_valid_q``, ``trk_fast_id_q``, ``trk_fast_pick``),
-       and in ``u_cam``
+       ``trk_done_direct``, the free pools and offers of ``u_alloc``
+       (``al_free_q``, ``al_cur_valid_q``, ``al_cur_id_q``,
+       ``al_evt_free_q``, ``al_evt_cur_valid_q``, ``al_evt_cur_q``), the
+       state register ``en_state_q`` of every ``g_entry[N].u_entry`` with its
+       encoding and the step vectors ``fl_need_q`` and ``fl_load_q`` of its
+       ``u_flow``, the candidate and output registers of ``u_op_issue`` and
+       ``u_rel_issue``, the fast release register (``trk_fast_valid_q``,
+       ``trk_fast_id_q``, ``trk_fast_pick``), the direct release register
+       (``trk_drel_valid_q``, ``trk_drel_line_q``, ``trk_drel_id_q``), and in
+       ``u_cam``
        the entries (``cm_req_valid_q``, ``cm_req_line_q``,
        ``cm_vic_valid_q``, ``cm_vic_line_q``, ``cm_tail_q``), the lookup
        records (``cm_holder_q``, ``cm_holder_vic_q``, ``cm_gone_line_q``)
        and the S2 answer (``trk_cam_hit_s2_o``, ``trk_cam_tail_s2_o``,
        ``cm_valid_s2_q``, ``cm_trk_s2_q``, ``cm_tail_vic_s2_q``,
-       ``cm_rel_d_q``, ``cm_rel_id_d_q``)
+       ``cm_rel_d_q``, ``cm_rel_id_d_q``, ``cm_drel_d_q``, ``cm_drel_id_d_q``)
    * - ``trk_victim``
      - ``trk_hold`` and the ``u_cam`` entries ``cm_req_valid_q``,
        ``cm_req_line_q``, ``cm_vic_valid_q`` and ``cm_vic_line_q`` of
@@ -1073,7 +1152,7 @@ every cycle.
        either not resident or in a busy way, and a victim's way already holds
        the new line. ``trk_victim`` asserts the same relation, from the
        same ``trk_lines`` module, on the real tag pipeline to its depth of
-       16 cycles
+       15 cycles
 
 .. list-table:: Joint harness of the trackers and the tag pipeline
    :header-rows: 1
@@ -1236,6 +1315,15 @@ and are not part of the repository.
      - ``p_victim_free`` at step 12, after 48 seconds, where an active
        start in set 6 evicts the line that holding tracker 0 has in its
        busy way
+   * - ``trk_victim``, 6 request trackers and 1 eviction tracker, bounded
+       to 16 cycles
+     - The same fault
+     - ``p_victim_free`` at step 12, after 48 seconds of processor time
+   * - ``trk_holder``, 5 request and 2 eviction trackers
+     - The wake fault above (``line_now`` without the compares with
+       ``holder``)
+     - Induction fails on ``p_inv_order``, and the run ends in an error as
+       above
 
 The tag pipeline fault was also run in simulation, where ``a_row_in_mask``
 and ``a_fill_in_mask`` failed in the tag pipeline unit test, together with
@@ -1968,12 +2056,12 @@ least about four times the time measured.
      - Measured
      - Wall-clock limit before
    * - ``trk_holder``
-     - 900 s
-     - 221 s
+     - 500 s
+     - 115 s
      - 1,500 s
    * - ``trk_victim``
-     - 900 s
-     - 233 s
+     - 600 s
+     - 136 s
      - 540 s
    * - ``trk_holder_cover``, ``trk_victim_cover``, ``home_snoop``,
        ``tagpipe_mask``, ``tagpipe_mask_ecc``
@@ -2009,6 +2097,10 @@ least about four times the time measured.
      - five times the test's time on the unchanged RTL, plus 60 s
      - 5 to 73 s on the unchanged RTL
      - the same in wall time
+
+The limits of ``trk_holder`` and ``trk_victim`` were set again, from the
+``make formal`` run given under Formal, when the proofs took their present
+sizes with eviction trackers.
 
 Within a top-level test, the testbench's cycle watchdog fails the test when it
 runs past its cycle limit (200,000 cycles, 400,000 in the scenario tests) or

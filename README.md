@@ -101,8 +101,8 @@ Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every s
 | Line coverage of the RTL, at least 90% | 99.7% merged (2,573 of 2,582), 99.5% in the default build, 96.6% in the reduced build, every unit at 90% or more in each build and slice | `make coverage` |
 | Branch coverage of the RTL, at least 90% | 99.6% merged (920 of 924), 99.1% in the default build, 94.2% in the reduced build. The shared pieces in the reduced build (85.7%) and `apl_regs` in the reduced build (81.0%) miss 90% (see the known issues). The shared pieces met it in slice 0 and in slice 1 (95.0% each) and in the default build (95.2%) in this run | `make coverage` |
 | Cover points of the test plan | 73 of 73 hit | `make coverage` |
-| No two trackers hold one line | full proof, 8 trackers, 4 sets, assuming the victim relation of the next row, which it takes from the same check (`trk_lines`) that `trk_victim` asserts | `make formal` (`trk_holder`) |
-| A victim is never a held line or another tracker's victim, on the trackers and the tag pipeline together | bounded proof, 16 cycles, 8 trackers, 8 sets of 4 ways, without walk operations or ECC | `make formal` (`trk_victim`) |
+| No two trackers hold one line | full proof, 5 request and 2 eviction trackers, 4 sets, 115 s of processor time, assuming the victim relation of the next row, which it takes from the same check (`trk_lines`) that `trk_victim` asserts | `make formal` (`trk_holder`) |
+| A victim is never a held line or another tracker's victim, on the trackers and the tag pipeline together | bounded proof, 15 cycles, 6 request trackers and 1 eviction tracker, 8 sets of 4 ways, without walk operations or ECC, 136 s of processor time | `make formal` (`trk_victim`) |
 | Every snoop gets exactly one response | full proof, 2 trackers, 2 harts | `make formal` (`home_snoop`) |
 | No fill or stash writes a way outside the mask or a way busy with another tracker | full proof, 8 sets of 16 ways, with and without ECC | `make formal` (`tagpipe_mask`, `tagpipe_mask_ecc`) |
 | Mutation rows caught | 28 of 30 killed, 2 waived (see the known issues) | `make mutants` |
@@ -168,7 +168,7 @@ Eviction trackers are specified but not yet built. The specification gives each 
 
 Weaknesses found and not yet mended:
 
-* The one-holder proof (`make formal`, `trk_holder`) is a full proof at 8 trackers, but assumes that a victim is never a held line or another tracker's victim. That relation is checked on the trackers and the tag pipeline together only to 16 cycles from reset (`trk_victim`), at 8 trackers and 8 sets of 4 ways, and without walk operations or ECC. An unbounded proof of it by PDR was stopped after 9 minutes without a result, and k-induction would need helper properties that tie the directory, its write queue and the rows and busy ways in flight to the CAM entries, which are not written yet. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`). The tracker proof reads internal state of `apl_trk` through helper properties, which must follow changes to the trackers (see [Test plan](doc/test_plan.rst), Formal).
+* The one-holder proof (`make formal`, `trk_holder`) is a full proof at 5 request and 2 eviction trackers, but assumes that a victim is never a held line or another tracker's victim. At 8 request trackers its induction step ran past the limit. Its 7 trackers share one group of the issue arbiters, so the arbitration between groups is checked only in simulation. The victim relation is checked on the trackers and the tag pipeline together only to 15 cycles from reset (`trk_victim`), at 6 request trackers, 1 eviction tracker and 8 sets of 4 ways, and without walk operations or ECC. With eviction trackers a 16th cycle did not fit within the limit. An unbounded proof of it by PDR was stopped after 9 minutes without a result, and k-induction would need helper properties that tie the directory, its write queue and the rows and busy ways in flight to the CAM entries, which are not written yet. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`). The tracker proof reads internal state of `apl_trk` through helper properties, which must follow changes to the trackers (see [Test plan](doc/test_plan.rst), Formal).
 * A hart that holds a line when a double-bit directory error empties the line's way keeps its copy, and the slice no longer lists it. The specification states this (Errors).
 * Fencing of several damaged ways of one row is checked by the tag pipeline unit bench (`test_double_errors_one_row` and `test_injected_ways`), by the checkers (`a_damaged_fenced`, `a_fenced_in_way_order`, `a_report_fenced`, `a_log_recount`) and at the top level by `test_integrity.test_dir_double_error_row`, which injects into two and three ways of a row through `INJ_WAYS` and reads the fence table, the log and `ERR_COUNT` after each row. The write and read branches of `INJ_WAYS` in `apl_regs` are not reached in `make coverage`, which was not run again.
 * A double-bit data error on a read leaves the requester listed without a copy, because the directory entry was written as for a successful read. The specification states this, so inclusion holds (a listed hart without a copy is allowed), but the sharer vector is wider than needed until the hart is next snooped.
