@@ -856,7 +856,7 @@ set-banks allow.
 cover mode and fail unless every cover point is reached within their depth,
 so neither proof passes only because its assumptions shut out the case that
 it is meant to see. A trace with four trackers in use is also a trace of
-the tracker harness with all eight usable.
+the tracker harness with all seven usable.
 
 .. list-table:: Cover points of the bounded proofs
    :header-rows: 1
