@@ -954,7 +954,9 @@ the proof measurably (110 seconds at five request trackers, 260 seconds at
 six under a load of about 45), and at eight request trackers the proof with
 them was still in the induction step when it reached the former limit of 900
 seconds of processor time. The proof therefore runs at five request trackers,
-where it took 115 seconds of processor time in ``make formal``.
+where it took 115 seconds of processor time in ``make formal``. At that size
+smtbmc with yices was still in the induction step after 242 seconds of
+processor time and was stopped, so the proof keeps bitwuzla.
 
 Circular waits are ruled out with an order of arrival that the harness keeps
 for the trackers in the CAM. The helper properties speak of the harness's
