@@ -7,11 +7,22 @@ Concrete cases were worked through it, and a fault was reported only when a
 failing case showed it. A second reading of the plan later found six more
 cases, and all six held. Two later changes to the credit rules and to tracker
 release were reviewed the same way, independently of their design (cases 19
-and 20), and a review of the Stash and way choice rules of the specification
-found case 21. A review of the walk's tracker rule against credit grants
-found case 22. The table gives each case, its severity, the fix now in the design and
-the test or run that covers it. Every test named here runs in ``make test``,
-and ``make model`` runs outside CI.
+and 20). A review of the Stash and way choice rules of the specification found
+case 21, and a review of the walk's tracker rule against credit grants found
+case 22. The split of the trackers into request and eviction trackers was
+reviewed with its design (cases 23 and 24) and then independently of it
+(cases 25 to 29). That independent review found cases 25 and 29 again, which
+were already fixed as cases 22 and 21.
+The change that holds write waits in the trackers, issues a miss's AXI read
+at its start beside a dirty victim and gives the release cycles of trackers
+was reviewed independently of its design (cases 30 to 42). Same-line requests
+beside a third hart's eviction, a WriteBack crossing a forwarding snoop, a
+read beside cleans that wait for slow writes, a fill that comes before its
+victim's read-out and a reset in mid-flight held. Case 42 is still open.
+
+The table gives each case, its severity, the fix now in the design or the fix
+still needed, and the test or run that covers it. Every test named here runs
+in ``make test``, and ``make model`` runs outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -157,7 +168,7 @@ and ``make model`` runs outside CI.
      - At most 47 trackers are reserved for grants whose resends have not
        been decoded, over all partitions.
      - ``test_grant_reservation_limit`` (``dv/units/trk/test_apl_trk.py``),
-       ``make model``
+       ``test_grant_limit_quotas_past_48`` (``dv/tests/test_trackers.py``)
    * - 16
      - A tracker released between a request's S1 lookup and its S4 start,
        with no pipeline pass, left the request waiting behind it for a wakeup
@@ -242,3 +253,298 @@ and ``make model`` runs outside CI.
        than a granted resend, or a walk take while another tracker is free,
        allows the next one.
      - ``test_walk_beside_grants`` (``dv/tests/test_flush.py``)
+   * - 23
+     - With quotas adding up to more than 48 and every partition owing
+       refused requests, each released request tracker could be reserved for
+       a grant until all 48 were. A request that owed nothing then reached the
+       head of the REQ buffer and found no tracker, and the granted resends
+       behind it never arrived.
+     - High
+     - At most 47 request trackers are reserved for grants whose resends have
+       not been decoded. Eviction trackers are never reserved, and EvictClean
+       and WriteBack take only eviction trackers.
+     - ``test_grant_limit_quotas_past_48`` (``dv/tests/test_trackers.py``),
+       ``test_grant_reservation_limit`` (``dv/units/trk/test_apl_trk.py``)
+   * - 24
+     - Clean evictions and write-backs held request trackers, so the 48
+       trackers could not carry the streaming targets at the read lives
+       measured on release 1.0 (93 and 99 cycles).
+     - High (target)
+     - EvictClean and WriteBack take one of 16 eviction trackers. The 48
+       request trackers then carry the clean and dirty targets (about 42 and
+       40 held), and the dirty stream needs about 7 eviction trackers.
+     - ``test_stream`` and ``test_stream_dirty`` (``dv/tests/test_perf.py``),
+       ``test_slow_writebacks_hold_eviction_trackers`` and
+       ``test_eviction_beside_busy_request_trackers``
+       (``dv/tests/test_trackers.py``)
+   * - 25
+     - Quotas add up past 48, every partition owes refused requests, and a
+       partition flush walk is running. Grants reserve 47 request trackers,
+       whose resends wait behind a ReadShared at the head of the REQ buffer
+       that owes nothing, and the 48th tracker is held by a walk operation.
+       When that operation releases it, the walk's next operation has waited
+       more than 15 cycles for a tracker, so the walk may take it again, and
+       so on each time. The head request may then wait until the walk ends,
+       which for a walk of a few hundred dirty lines is far past the
+       10,000-cycle hang limit, and the resends behind it wait as long.
+     - High
+     - Already fixed as case 22, which is the same case. The walk takes the
+       last free request tracker that is not reserved for a grant only if its
+       previous take was not such a take, so the head request is decoded when
+       that tracker next comes free.
+     - ``test_walk_beside_grants`` (``dv/tests/test_flush.py``)
+   * - 26
+     - Sixteen WriteBacks from listed owners hold every eviction tracker, and
+       an EvictClean waits at the head of the REQ buffer. The second WriteData
+       beat of one WriteBack arrives. The only bound on a release is 32
+       cycles after the last message of the transaction, and for this
+       WriteBack that message is its own Comp, which leaves after the
+       release. A slice that keeps the tracker until an RSP out credit lets
+       the Comp go, or for several thousand cycles, still meets the
+       specification, so no test can check how long the EvictClean and the
+       requests behind it wait. EvictClean and stale WriteBacks, which
+       release at their decision, have the same gap.
+     - Moderate
+     - Trackers, retry and credit grants now gives the release cycles and
+       bounds the release of an eviction tracker by 428 cycles with an RSP out
+       credit after port events, as described for case 30.
+     - None yet. The REQ credit of the waiting EvictClean in
+       ``test_slow_writebacks_hold_eviction_trackers`` can show the bound.
+   * - 27
+     - A hart holds line X in S, and its CleanUnique of X is refused. The
+       tracker section let a hart that owes a refused request send
+       EvictClean and WriteBack with no condition on the line, and the
+       conflicts table said that the resend is served after the eviction,
+       which means something only when both are for X. The obligations of a
+       private cache forbid an eviction of X here, because the refused
+       request stays outstanding on X. A hart model written from the first
+       two would send the EvictClean of X, which a checker written from the
+       third calls a protocol error.
+     - Low
+     - Trackers, retry and credit grants now allows only evictions of lines
+       on which the hart has no transaction outstanding, never the line of a
+       refused request, and the conflicts row in Ordering and conflicts says
+       that the order of the eviction and the resend is free.
+     - None. The tests were not read in this review, so whether the hart
+       agent keeps the rule was not checked.
+   * - 28
+     - Every request tracker is held, one of them by a ReadShared from R
+       forwarded to B on E{B}. B's WriteBack of that line reaches the head,
+       takes an eviction tracker at once, and gets its Comp (stale, with no
+       DataPull) only after R's CompAck and B's answer release R's tracker.
+       The conflicts table said that such an eviction is answered without
+       waiting for a request tracker, so a test written from it would expect
+       the Comp early.
+     - Low
+     - The row in Ordering and conflicts now says that the eviction needs no
+       free request tracker but still waits behind any transaction that
+       holds its line.
+     - None
+   * - 29
+     - In one set, line Y1 is in way 1 and Y2 in way 2. Hart T1 has the way
+       mask 0x0004 and hart T2 the mask 0x0002. A Stash of Y1 for T1 and a
+       Stash of Y2 for T2 are decoded in consecutive cycles. Each holds its
+       line from decode, so both ways are busy, and each must move its line
+       into the way that the other holds. Each waits with no candidate for a
+       release in the set that only the other can make, sends no DataPull,
+       and both hang. The tracker classes play no part.
+     - High
+     - Already fixed as case 21, which is the same case. Only a transaction
+       that has stopped waiting makes its line's way busy, so each Stash may
+       evict the line of the other, which then decides again as a Stash of a
+       line that is not in the slice.
+     - ``test_stash_relocation_swap``, ``test_stash_relocation_chain`` and
+       ``test_stash_relocation_miss`` (``dv/tests/test_stash.py``),
+       ``make model``
+   * - 30
+     - Sixteen EvictCleans hold every eviction tracker, each behind a
+       ReadShared of its own line whose requester is slow with its CompAck,
+       and another EvictClean waits at the head of the REQ buffer. The bound
+       of 428 counted cycles on the release of an eviction tracker starts at
+       the release of the read ahead, which the ports do not show. A cycle
+       counts only when the tag pipeline takes the re-entry of a waiting
+       transaction that is offered to it. Read literally, a cycle in which no
+       re-entry is offered does not count, so the bound does not limit a wait
+       in a quiet slice, and a test cannot tell which cycles count. Where the
+       count starts for an eviction whose line is free at decode is left to
+       the general phrase.
+     - Moderate
+     - The bound now starts at the last of three port events (the decode,
+       the second WriteData beat of a WriteBack from the listed owner, or the
+       last inbound message of the transaction ahead on the line) and counts
+       every cycle in which the slice holds an RSP out credit. The
+       arbitration is part of the figure of 428 cycles.
+     - None yet
+   * - 31
+     - A WriteBack from the listed owner gets its second WriteData beat, and
+       its Comp leaves the slice in the next cycle, before the release. The
+       general rule then bounds the release by 32 cycles after that Comp. The
+       new text lets releases of other trackers delay the release by a cycle
+       or more, with no limit, and allows up to 428 counted cycles. A slice
+       that keeps the new text can break the 32-cycle rule, and a test of
+       the waiting head request written from the 32-cycle rule would fail it.
+     - Low
+     - For an eviction tracker the counted bound of 428 cycles takes the
+       place of the 32-cycle rule, and the open-ended delay by other releases
+       is gone from the text.
+     - None yet
+   * - 32
+     - Line X is evicted dirty (write W1, slow response), refilled from the
+       writeback buffer, dirtied and evicted again (write W2), and W2's AW
+       waits for W1's response. A CleanInvalid of X decoded next is woken by
+       W1's response, waits again for W2 and gets its Comp after W2's
+       response. The rule at the ports in Waits for writes requires the Comp
+       only after writes whose AW or first W beat came before the clean was
+       decoded. W2's AW comes after W1's response, so W2 is not covered when
+       its W beats follow its AW. A slice that completes the clean at
+       W1's response, before the newest data is in memory, passes a test
+       written from that rule.
+     - Moderate
+     - The Comp of a clean comes after the B response of every write of its
+       line whose AW or first W beat came before the Comp.
+     - None yet. The reference model already flags a clean's Comp while a
+       write of its line that it expects or has seen lacks its response.
+   * - 33
+     - A CleanShared of X on O{A,B} writes the slice copy (W2) while an older
+       write W1 of X still waits for its response. W1 fails, and the clean,
+       woken by a failed write, completes at once with err, before its own
+       write has its response. Maintenance by address says that a clean waits
+       for the writes that it issues itself, and Completion says that
+       ``flush_done_o`` follows every write that the walk's operations made
+       or waited for. Both contradict the new exception, which also lets a
+       walk operation end while a younger write of its line is in flight.
+       The reference model flags the early Comp as an error.
+     - Moderate
+     - A clean or walk operation woken by a failed write keeps the error and
+       waits for every younger write of its line, its own included, before
+       its Comp with err. The exception is gone from the rule at the ports.
+     - None yet
+   * - 34
+     - A write of X fails. A CleanInvalid of X decoded 2 cycles before the B
+       response looks its line up after the response, finds no pending write
+       and completes without err, although the write was outstanding at
+       decode and memory holds older data than the slice wrote. Decoded a few
+       cycles earlier, the same clean waits and gets err. The lookup cycle is
+       not visible and no window is given, so the flag is not decided for a
+       failed response shortly after decode, and a requester can be told that
+       X is clean in memory when it is not.
+     - Moderate
+     - A clean gets err whenever a failed B response of its line comes after
+       its decode and before its Comp, and may get err when it is decoded no
+       more than 7 cycles after such a response.
+     - None yet. The reference model allows either flag for a failed
+       response up to 40 cycles after decode, a window of its own.
+   * - 35
+     - A write of X fails, and a ReadShared of X decoded 2 cycles earlier
+       looks its line up after the B response, finds no pending write and
+       issues its AR. With a memory that answers in a few cycles, the fill can
+       come before the line enters the poisoned-line table, which may take 7
+       cycles, and the read gets the older data from memory without err.
+       Errors says that such a read gets err because a read from memory
+       waits for the response, which the new lookup rule no longer ensures.
+     - Moderate
+     - A failed write stays pending until its line is in the poisoned-line
+       table, so a read filled from memory after the failed response finds
+       the line in the table or waits for it, and gets err.
+     - None yet
+   * - 36
+     - Line X has a write W1 waiting for its response and a younger write
+       W2. W2's AW waits for W1's response, but the memory port allows W
+       beats before their AW, so W2's beats can be accepted while W1 is
+       outstanding. A write counts from its AW or first W beat, so two AXI
+       transactions of X are then outstanding, which the rule of one
+       transaction per line forbids. The old text held the whole younger
+       write, and the new sentence holds only its AW.
+     - Low
+     - A write of a line sends neither its AW nor its first W beat until the
+       B response of every older write of that line, which is what the RTL
+       does.
+     - None yet. The reference model counts a write against its line from
+       its AW only.
+   * - 37
+     - Thirty-two cleans wait for slow writes of their lines, one write each,
+       and sixteen more requests of those lines wait behind them, so every
+       request tracker is held. A ReadShared of line Y, which has no pending
+       write, reaches the head of the REQ buffer and is not decoded until one
+       of those writes gets its response. In another case, 32 dirty evictions
+       of other lines wait for slow responses, and a miss of Y with a dirty
+       victim waits for a pending-write record, which only one of those
+       responses gives back. Waits for writes says that a transaction waiting
+       for a slow write never holds up a transaction of another line, and
+       that a read with no pending write waits for nothing in the memory port
+       but the AR channel, whether its victim is clean or dirty. A test
+       written from those sentences would fail a slice that keeps the tracker
+       and record rules.
+     - Low
+     - Waits for writes now says that a wait holds nothing up in the memory
+       port, and names the request trackers, pending-write records and
+       writeback buffer entries through which waits can still delay another
+       line.
+     - None yet
+   * - 38
+     - A dirty victim's beat holds a single-bit error. The victim read-out
+       corrects it, and Errors says that corrected data is written back to
+       the array. The miss's fill from the writeback buffer is held only
+       until the victim's beat has been read, so it can be written into the
+       way before the corrected word, which then overwrites the new line with
+       the victim's data. Later hits return that data with no error flag.
+     - High
+     - A correction is written back only if that row of the array has not
+       been written since the read that found the error, so it never lands
+       over the line that replaces a dirty victim. The RTL already drops such
+       a write-back.
+     - None yet
+   * - 39
+     - A Stash of a line that is not in the slice chooses a way whose line V
+       is dirty. Once it has the way it sends DataPull, and the producer's
+       WriteData can arrive within a few cycles. The hold in Evictions by the
+       slice covers fill beats only, so nothing stops the WriteData from
+       being written into the way before V's read-out reads it, and V's
+       memory write would then carry the stashed line. A Stash that moves a
+       line found outside its target's mask has the same gap. The old text
+       had it too.
+     - High
+     - The hold covers every write into the way of a dirty victim. A Stash
+       that evicts a dirty victim sends its DataPull only once the victim's
+       read-out can no longer be overtaken.
+     - None yet
+   * - 40
+     - A miss of X has chosen its way and its victim and waits for a pending
+       write of X before its AR. The way rule lists the waits that leave a
+       way free (behind an earlier transaction on the line, for a way, for a
+       writeback buffer entry) without saying whether the list is complete.
+       Now that write waits are held in trackers, a reader can count them
+       among those waits, and another miss in the set could then choose the
+       way of X as its victim while X's own miss is pending, so two trackers
+       would hold X.
+     - Low
+     - Way masks and way choice now says that no other wait leaves a way
+       free, and that a transaction waiting for a write of its line keeps the
+       ways of its line and of its victim busy.
+     - None yet
+   * - 41
+     - A read woken by the B response of the older write of its line looks
+       its line up again, as if it had just started. Read literally, it would
+       choose a victim and decide its state again, although it already holds
+       a way and a victim. The text also says that a line can have two
+       pending writes, but a line refilled from the writeback buffer, dirtied
+       and evicted while two of its writes wait for responses gets a third,
+       and a model that allows at most two would call that an error.
+     - Low
+     - A woken transaction looks up only the writeback buffer and the
+       pending-write table, keeps its way, victim and planned state, and
+       waits until no write of its line is pending, however many there are.
+     - None yet
+   * - 42
+     - A write of X gets its B response in the cycle in which a read of X
+       looks its line up, or one cycle before or after. In each case the text
+       decides the outcome, the AR after the response, and the wait is never
+       lost. No bound is given from the response that wakes a transaction to
+       its AR or Comp, so a test finds a lost wakeup only through the hang
+       limit of 10,000 cycles, and a wakeup rescued later by another response
+       of the line passes.
+     - Low
+     - Open. Give a bound from the waking B response to the AR of a woken
+       read, with the AR channel ready, and to the Comp of a woken clean,
+       with an RSP out credit held.
+     - None yet

@@ -242,6 +242,14 @@ are in ``dv/tests/cases/trackers.txt``.
        cycles while the read is still owed, and the read is granted once the
        quota frees. The reduced build refuses nothing, so there only the
        evictions are checked.
+   * - ``test_evictions_while_granted_resend_owed``
+     - As above, but the holder's tracker is freed first, so the slice
+       reserves it and sends the hart a CreditGrant, which the mesh parks.
+       The WriteBack and EvictClean must be answered within 400 cycles while
+       the granted resend is owed, and the read must then end as a granted
+       resend. The grant is parked rather than the resend, because the mesh
+       keeps a hart's requests to a slice in order. The reduced build only
+       checks the evictions.
    * - ``test_slow_writebacks_hold_eviction_trackers``
      - Sixteen WriteBacks whose harts delay their WriteData by 2,500 cycles
        hold every eviction tracker of slice 0. Reads of 24 other lines must
@@ -510,6 +518,55 @@ The test counts the rounds in which the line was read from the buffer while
 the entry of its first write was still unused by a later write, and fails
 when there is none. Its seed is in ``dv/tests/cases/evict_twice.txt``.
 
+Write waits and dirty victims
+-----------------------------
+
+These tests in ``test_evictions.py`` check when a read may go to memory while
+writes of lines are outstanding, and what a dirty victim carries when the
+fill of its miss is ready first. Their seeds are in
+``dv/tests/cases/write_waits.txt``, and each test checks the data with its own
+assertions beside the reference model.
+
+.. list-table:: Write wait and victim tests
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - What it checks
+   * - ``test_victim_behind_busy_read_path``
+     - Five harts read 256 resident lines of slice 0 over and over, so the
+       data array's read path stays busy, while a miss evicts a dirty victim
+       from a one-way mask. In ten rounds the miss is for a line that another
+       miss has just evicted dirty, sent 0 to 40 cycles after that miss or
+       after it ends, so the fill can come from the writeback buffer. In
+       eight more rounds the line comes from memory with a read latency of 1
+       to 16 cycles. The fill must carry the line's newest data and the
+       victim's memory write the data that its owner wrote. The test fails
+       when DAT out was busy in less than 70% of the cycles or when no round
+       was filled from the buffer.
+   * - ``test_read_beside_slow_write_waits``
+     - Nine dirty lines of slice 0 are evicted with write responses that take
+       8,000 cycles, then written again and cleaned, so nine CleanInvalids
+       wait for their second writes. A miss into an empty way, a miss with a
+       dirty victim and a hit, sent together, must each complete within
+       ``READ_BESIDE_WAITS_BOUND`` (300 cycles). The test logs how many
+       cleans still waited when each read ended.
+   * - ``test_write_response_beside_read_lookup``
+     - A line is evicted dirty with its write response held, and sixteen
+       dirty victims of other sets are written through the buffer entries
+       until none holds the line. A read of the line is sent, and the
+       response is let go 0 to 25 cycles later, one more cycle in each of 26
+       rounds, with every mesh and hart delay fixed. The read must make
+       exactly one AXI read, after the B response, and get the written data.
+       The test fails unless the B responses came 0 to 19 cycles after the
+       read's decode (``LOOKUP_WINDOW``), each distance at least once.
+   * - ``test_clean_behind_two_writes``
+     - A line is evicted dirty, read back, written and evicted again while
+       the first write waits 600 cycles for its response, and a CleanInvalid
+       of the line follows. Its Comp must leave the slice after the response
+       of the second write. The test fails when no round had the first write
+       still outstanding at the clean's arrival.
+
 Ping-pong grid
 --------------
 
@@ -600,9 +657,13 @@ of one request in slice 0.
 The two stream tests also report, per slice and over the measured window,
 where the trackers go. A tracker counts from its take at decode (or by the
 walk) to the first cycle after its release, in which it can be offered again.
-The means are given for reads, EvictClean, WriteBack and other requests, and
-for grant reservations not yet used by their resend. For the read misses
-decoded in the window, the test reports the mean cycles of each phase below.
+A release is seen at the tracker release port and, for a transaction that
+ends when S4 decides it, at the trackers' own release register. The means
+are given for each class, for request trackers by reads, EvictClean,
+WriteBack and other requests and by grant reservations not yet used by their
+resend, and for eviction trackers by EvictClean, WriteBack and other
+requests. For the read misses decoded in the window, the test reports the
+mean cycles of each phase below.
 
 .. list-table:: Phases of a read miss
    :header-rows: 1
@@ -623,9 +684,16 @@ decoded in the window, the test reports the mean cycles of each phase below.
    * - CompAck decoded to reservable
      - The first cycle after the tracker's release
 
-The tests also report the REQ flits and tracker takes per cycle, the share of
-cycles in which the request at the head of the REQ buffer waits for a
-tracker, and the share in which S0 refuses a new request.
+The tests also report the REQ flits and the takes of each class per cycle,
+and the share of cycles in which S0 refuses a new request. A cycle counts as
+a tracker wait when the request at the head of the REQ buffer is neither
+decoded nor refused and no tracker of its class is free, given separately for
+request and eviction trackers. A head held while a tracker of its class is
+free is counted apart. Every test prints its figures as a row of the table of
+seeds in the README (``README row:`` in the log), with ``not run`` for the
+tests that the run left out. You set the seed offset with ``APL_PERF_SEED``,
+or with ``--seed N`` of the runner for N above 1 when that variable is not
+set.
 
 The figures below were measured with ``make test`` (``test_perf``), slice 0
 then slice 1, on the RTL before and after the change that sends a read's
@@ -703,6 +771,49 @@ CompAck release that meets another waiting release takes the slower path. In
 the dirty stream, a read with a dirty victim still waits until the victim's
 read-out is queued before its AR, and WriteBacks hold their trackers from
 decode to their data write.
+
+With eviction trackers, and with the report counting both tracker classes and
+both release paths, the stream tests gave the figures below on seed offset 0
+(with ``dv/run_tests.py perf``), slice 0 then slice 1.
+EvictClean and WriteBack no longer hold request trackers. In slice 0 the REQ
+flits exceed the takes of both classes by about 0.1 a cycle, which are the
+reads refused at the partition's quota, so the head of the REQ buffer seldom
+waits for a tracker.
+
+.. list-table:: Stream figures with eviction trackers
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure
+     - ``test_stream``
+     - ``test_stream_dirty``
+   * - AXI R busy
+     - 89.2%, 89.3%
+     - 84.9%, 85.0%
+   * - Request trackers held by reads
+     - 42.8, 41.1
+     - 43.5, 42.7
+   * - Grant reservations
+     - 3.6, 0.0
+     - 3.7, 0.0
+   * - Eviction trackers held by EvictClean
+     - 3.2, 3.1
+     - 1.5, 1.5
+   * - Eviction trackers held by WriteBack
+     - 0.0, 0.0
+     - 7.6, 6.0
+   * - Head waiting for a request tracker
+     - 0.1%, 0.0%
+     - 0.1%, 0.0%
+   * - Head waiting for an eviction tracker
+     - 0.0%, 0.0%
+     - 0.4%, 0.0%
+   * - S4 to AR
+     - 4.0, 4.0
+     - 9.2, 8.8
+   * - Read miss from decode to reservable
+     - 96.5, 92.5
+     - 103.0, 101.0
 
 Formal
 ======

@@ -1,7 +1,8 @@
 -- Appleby-LLC tag pipeline and trackers
 
 const
-  TRACKER_COUNT: 3;
+  TRACKER_COUNT: 2;
+  EVICT_TRACKER_COUNT: 1;
   WAY_COUNT: 2;
   LINES_PER_SET: 3;
   QUEUE_DEPTH: 1;
@@ -9,15 +10,19 @@ const
   UPDATES: false;
   STASHES: false;
   REQUEST_SETS: 2;
+  EVICT_BOTH_SETS: false;
+  WRITE_WAITS: false;
 
   -- Set one to false to get its counterexample back
   FIX_READ_BYPASS: true;
   FIX_RELEASE_RACE: true;
   FIX_ENTRY_CHECK: true;
   FIX_STASH_WAIT: true;
+  FIX_RETIRE_WINDOW: true;
+  FIX_LOOK_AGAIN: true;
 
 type
-  Trk: 0..TRACKER_COUNT-1;
+  Trk: 0..TRACKER_COUNT+EVICT_TRACKER_COUNT-1;
   Way: 0..WAY_COUNT-1;
   Set: 0..1;
   Index: scalarset(LINES_PER_SET);
@@ -29,7 +34,9 @@ type
   QueueLength: 0..QUEUE_DEPTH;
   EntryCount: -1..ENTRY_COUNT;
 
-  Req: enum { READ, EVICT, STASH };
+  Req: enum { READ, EVICT, WRITE_BACK, STASH, CLEAN };
+  MemState: enum { M_NONE, M_JOB, M_LOOKED, M_WAIT, M_DONE };
+  WriteCount: 0..2;
   UpdateState: enum { U_NONE, U_ASKED, U_PIPE };
   OpKind: enum { NEW, REENTER, UPDATE };
   TrkState: enum { T_FREE, T_RESERVED, T_ACTIVE, T_WAIT_LINE, T_WAIT_SET,
@@ -53,6 +60,7 @@ type
     succ: Trk;
     vsucc: Trk;
     update: UpdateState;
+    mem: MemState;
   end;
 
   Stage: record
@@ -100,6 +108,12 @@ var
     req: Req;
     target: Way;
   end;
+  pending: array [Set] of array [Index] of WriteCount;
+  memop: record
+    valid: boolean;
+    retire: boolean;
+    line: Line;
+  end;
 
 function SetOf(l: Line): Set;
 begin
@@ -117,6 +131,18 @@ end;
 function VictimLine(t: Trk): Line;
 begin
   return MakeLine(trk[t].line.set, trk[t].victim);
+end;
+
+-- Tracker classes, request trackers first
+
+function EvictionTracker(t: Trk): boolean;
+begin
+  return t >= TRACKER_COUNT;
+end;
+
+function EvictionReq(r: Req): boolean;
+begin
+  return r = EVICT | r = WRITE_BACK;
 end;
 
 -- Chain queries
@@ -351,6 +377,7 @@ begin
     undefine trk[t].target;
   endif;
   trk[t].update := U_NONE;
+  trk[t].mem := M_NONE;
 end;
 
 procedure Snapshot(var st: Stage);
@@ -447,6 +474,10 @@ begin
       Park(t, st, T_WAIT_LINE);
       assert isundefined(trk[st.holder].vsucc) "victim hold already has a successor";
       trk[st.holder].vsucc := t;
+    elsif st.req = CLEAN then
+      -- Start the memory job of a clean, which waits for the writes of its line
+      Park(t, st, T_ACTIVE);
+      trk[t].mem := M_JOB;
     elsif st.req = STASH & w = st.target then
       -- Write a stash in place
       Park(t, st, T_ACTIVE);
@@ -483,8 +514,12 @@ begin
       Park(t, st, T_ACTIVE);
       trk[t].victim := v.index;
       writes := true;
-    elsif st.req = EVICT then
-      -- Complete a clean eviction in the pipeline
+    elsif st.req = WRITE_BACK & w != WAY_COUNT then
+      -- Pull the data of a dirty eviction and hold the line until it is written
+      Park(t, st, T_ACTIVE);
+      writes := true;
+    elsif EvictionReq(st.req) then
+      -- Complete a clean or stale eviction in the pipeline
       writes := w != WAY_COUNT;
       if st.kind = REENTER then
         ReleaseLine(t, l, false);
@@ -498,6 +533,9 @@ begin
       -- Fill an invalid way
       w := FreeWay(out, SetOf(l));
       Park(t, st, T_ACTIVE);
+      if WRITE_WAITS then
+        trk[t].mem := M_JOB;
+      endif;
       out.way[w].valid := true;
       out.way[w].index := l.index;
       writes := true;
@@ -527,6 +565,9 @@ begin
       used := true;
       claimed := claimed + 1;
       Park(t, st, T_ACTIVE);
+      if WRITE_WAITS then
+        trk[t].mem := M_JOB;
+      endif;
       trk[t].victim := v.index;
       out.way[w].index := l.index;
       writes := true;
@@ -540,7 +581,7 @@ begin
 end;
 
 function ChainedRight(w: Trk): boolean;
-var n: 0..TRACKER_COUNT;
+var n: 0..TRACKER_COUNT+EVICT_TRACKER_COUNT;
 begin
   n := 0;
   for t: Trk do
@@ -594,7 +635,7 @@ begin
   return SetOf(a.line) = SetOf(b.line);
 end;
 
-function FirstWaiting(): 0..TRACKER_COUNT;
+function FirstWaiting(): 0..TRACKER_COUNT+EVICT_TRACKER_COUNT;
 begin
   for t: Trk do
     if trk[t].state = T_PENDING then
@@ -606,17 +647,39 @@ begin
       endif;
     endif;
   endfor;
-  return TRACKER_COUNT;
+  return TRACKER_COUNT + EVICT_TRACKER_COUNT;
 end;
 
-function FirstFree(): 0..TRACKER_COUNT;
+function FirstFree(r: Req): 0..TRACKER_COUNT+EVICT_TRACKER_COUNT;
 begin
   for t: Trk do
-    if trk[t].state = T_FREE then
+    if trk[t].state = T_FREE & EvictionTracker(t) = EvictionReq(r) then
       return t;
     endif;
   endfor;
-  return TRACKER_COUNT;
+  return TRACKER_COUNT + EVICT_TRACKER_COUNT;
+end;
+
+function FirstJob(): 0..TRACKER_COUNT+EVICT_TRACKER_COUNT;
+begin
+  for t: Trk do
+    if trk[t].state = T_ACTIVE then
+      if trk[t].mem = M_JOB then
+        return t;
+      endif;
+    endif;
+  endfor;
+  return TRACKER_COUNT + EVICT_TRACKER_COUNT;
+end;
+
+function PendingWrites(l: Line): WriteCount;
+begin
+  return pending[l.set][l.index];
+end;
+
+function JobDone(t: Trk): boolean;
+begin
+  return trk[t].mem = M_NONE | trk[t].mem = M_DONE;
 end;
 
 function EmptyStage(): Stage;
@@ -649,6 +712,12 @@ begin
   free_entries := ENTRY_COUNT;
   claimed := 0;
   undefine offer;
+  for s: Set do
+    for i: Index do
+      pending[s][i] := 0;
+    endfor;
+  endfor;
+  undefine memop;
 end;
 
 -- One clock cycle with the request offer and one tracker event
@@ -662,7 +731,7 @@ begin
     return et = 0 & claimed > 0;
   case E_FINISH:
     return trk[et].state = T_ACTIVE & trk[et].update = U_NONE
-      & isundefined(trk[et].victim);
+      & isundefined(trk[et].victim) & JobDone(et);
   case E_VICTIM_DONE:
     return trk[et].state = T_ACTIVE & !isundefined(trk[et].victim);
   case E_UPDATE:
@@ -675,9 +744,20 @@ procedure Cycle(ev: Event; et: Trk);
 var
   stall4: boolean; move34: boolean; move23: boolean; move12: boolean;
   hold1: boolean; drain: boolean;
-  n2: Stage; n4: Stage; old4: Stage; pick: 0..TRACKER_COUNT; f: 0..TRACKER_COUNT;
+  n2: Stage; n4: Stage; old4: Stage;
+  pick: 0..TRACKER_COUNT+EVICT_TRACKER_COUNT; f: 0..TRACKER_COUNT+EVICT_TRACKER_COUNT;
   q: 0..QUEUE_DEPTH; out: Row; writes: boolean; l: Line; decide: boolean;
+  job: 0..TRACKER_COUNT+EVICT_TRACKER_COUNT;
 begin
+  -- Make the comparators of last cycle's waits live
+  for t: Trk do
+    if trk[t].state = T_ACTIVE then
+      if trk[t].mem = M_LOOKED then
+        trk[t].mem := M_WAIT;
+      endif;
+    endif;
+  endfor;
+
   -- Work out which stages advance
   stall4 := s4.valid & queue_len = QUEUE_DEPTH;
   move34 := s3.valid & (!s4.valid | !stall4);
@@ -739,7 +819,7 @@ begin
   if move12 | !s1.valid then
     s1 := EmptyStage();
     pick := FirstWaiting();
-    if pick < TRACKER_COUNT then
+    if pick < TRACKER_COUNT + EVICT_TRACKER_COUNT then
       s1.valid := true;
       s1.trk := pick;
       s1.line := trk[pick].line;
@@ -755,7 +835,7 @@ begin
         trk[pick].update := U_PIPE;
       endif;
     elsif offer.valid then
-      f := FirstFree();
+      f := FirstFree(offer.req);
       s1.valid := true;
       s1.kind := NEW;
       s1.trk := f;
@@ -789,6 +869,40 @@ begin
   else
   endswitch;
 
+  -- Look up the pending writes of one memory job
+  job := FirstJob();
+  if job < TRACKER_COUNT + EVICT_TRACKER_COUNT then
+    if PendingWrites(trk[job].line) > 0 then
+      trk[job].mem := M_LOOKED;
+    else
+      trk[job].mem := M_DONE;
+    endif;
+  endif;
+
+  -- Decide or retire a write and wake the jobs of its line
+  if memop.valid then
+    l := memop.line;
+    if memop.retire then
+      pending[l.set][l.index] := pending[l.set][l.index] - 1;
+      for t: Trk do
+        if trk[t].state = T_ACTIVE then
+          if trk[t].line = l & trk[t].mem = M_WAIT then
+            if FIX_LOOK_AGAIN then
+              trk[t].mem := M_JOB;
+            else
+              trk[t].mem := M_DONE;
+            endif;
+          elsif trk[t].line = l & trk[t].mem = M_LOOKED & FIX_RETIRE_WINDOW then
+            -- The job looked up in this cycle, before its comparator is live
+            trk[t].mem := M_JOB;
+          endif;
+        endif;
+      endfor;
+    else
+      pending[l.set][l.index] := pending[l.set][l.index] + 1;
+    endif;
+  endif;
+
   -- Decide at S4 and queue the row write
   if decide then
     Decide(old4, out, writes);
@@ -812,6 +926,7 @@ begin
     queue_len := queue_len - 1;
   endif;
   undefine offer;
+  undefine memop;
 end;
 
 ruleset ev: Event; et: Trk do
@@ -821,16 +936,42 @@ ruleset ev: Event; et: Trk do
   begin
     undefine offer;
     offer.valid := false;
+    undefine memop;
+    memop.valid := false;
     Cycle(ev, et);
   endrule;
 endruleset;
 
-ruleset ns: Set; ni: Index; nr: Req; nw: Way; ev: Event; et: Trk do
-  rule "cycle with request"
-    FirstFree() < TRACKER_COUNT & ns < REQUEST_SETS & (nr = EVICT -> ns = 0) & EventOk(ev, et)
-      & (nr = STASH -> STASHES & ns = 0) & (nr != STASH -> nw = 0)
+-- Writes are decided only for lines that no tracker holds, as by an earlier
+-- eviction, so a job never meets a write decided after its lookup
+ruleset ns: Set; ni: Index; retire: boolean do
+  rule "cycle with a write decided or retired"
+    WRITE_WAITS & ns < REQUEST_SETS
+    & (retire -> pending[ns][ni] > 0)
+    & (!retire -> (pending[ns][ni] < 2 & !LineHeld(MakeLine(ns, ni))))
   ==>
   begin
+    undefine offer;
+    offer.valid := false;
+    memop.valid := true;
+    memop.retire := retire;
+    memop.line := MakeLine(ns, ni);
+    Cycle(E_NONE, 0);
+  endrule;
+endruleset;
+
+-- A request is offered only while a tracker of its class is free, as the
+-- request buffer stops draining otherwise
+ruleset ns: Set; ni: Index; nr: Req; nw: Way; ev: Event; et: Trk do
+  rule "cycle with request"
+    FirstFree(nr) < TRACKER_COUNT + EVICT_TRACKER_COUNT & ns < REQUEST_SETS
+    & (EvictionReq(nr) -> (ns = 0 | EVICT_BOTH_SETS)) & EventOk(ev, et)
+    & (nr = STASH -> STASHES & ns = 0) & (nr != STASH -> nw = 0)
+    & (nr = CLEAN -> WRITE_WAITS)
+  ==>
+  begin
+    undefine memop;
+    memop.valid := false;
     offer.valid := true;
     offer.line := MakeLine(ns, ni);
     offer.req := nr;
@@ -844,7 +985,7 @@ endruleset;
 -- Properties
 
 function OneHolder(s: Set; x: Index): boolean;
-var l: Line; n: 0..TRACKER_COUNT;
+var l: Line; n: 0..TRACKER_COUNT+EVICT_TRACKER_COUNT;
 begin
   l.set := s;
   l.index := x;
@@ -870,7 +1011,7 @@ invariant "every waiting tracker will be woken"
 
 invariant "an active tracker's line is resident"
   forall t: Trk do
-    trk[t].state = T_ACTIVE
+    (trk[t].state = T_ACTIVE & trk[t].req != CLEAN)
       -> WayOf(latest[SetOf(trk[t].line)], trk[t].line) != WAY_COUNT
   endforall;
 
@@ -913,3 +1054,53 @@ cover "the line of a waiting tracker is a victim" !STASHES | EvictedWhileWaiting
 
 cover "a stash waits behind the victim hold of its line" !STASHES | StashBehindVictim();
 
+invariant "an eviction tracker never chooses a victim or waits for a way or entry"
+  forall t: Trk do
+    EvictionTracker(t)
+      -> (trk[t].state != T_WAIT_SET & trk[t].state != T_WAIT_ENTRY
+          & isundefined(trk[t].victim))
+  endforall;
+
+invariant "every tracker holds a request of its class"
+  forall t: Trk do
+    (trk[t].state != T_FREE & trk[t].state != T_RESERVED)
+      -> EvictionTracker(t) = EvictionReq(trk[t].req)
+  endforall;
+
+-- Write waits
+
+function WaitLost(t: Trk): boolean;
+begin
+  if trk[t].state != T_ACTIVE then
+    return false;
+  endif;
+  return trk[t].mem = M_WAIT & PendingWrites(trk[t].line) = 0;
+end;
+
+function DoneEarly(t: Trk): boolean;
+begin
+  if trk[t].state != T_ACTIVE then
+    return false;
+  endif;
+  return trk[t].mem = M_DONE & PendingWrites(trk[t].line) > 0;
+end;
+
+function CleanBehindTwo(): boolean;
+begin
+  for t: Trk do
+    if trk[t].state = T_ACTIVE then
+      if trk[t].req = CLEAN & trk[t].mem = M_WAIT & PendingWrites(trk[t].line) = 2 then
+        return true;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+invariant "a waiting memory job has a write to wake it"
+  forall t: Trk do !WaitLost(t) endforall;
+
+invariant "a memory job ends only when no write of its line is pending"
+  forall t: Trk do !DoneEarly(t) endforall;
+
+cover "a clean waits for two writes of its line" !WRITE_WAITS | CleanBehindTwo();
