@@ -27,7 +27,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem.v" -match "*'mem_cancel_pick
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem_rd.v" -match "*'mem_rq_count'*" // Status outputs covered elsewhere or checked by the bound checker, and the job field this side does not use
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem_rd.v" -match "*'mem_fill_q_count'*" // Status outputs covered elsewhere or checked by the bound checker, and the job field this side does not use
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem_rd.v" -match "*'mem_fill_grant_index'*" // Status outputs covered elsewhere or checked by the bound checker, and the job field this side does not use
-lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem_rd.v" -match "*'mem_w_free_any'*" // Status outputs covered elsewhere or checked by the bound checker, and the job field this side does not use
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem_rd.v" -match "*'mem_arq_room'*" // Status outputs covered elsewhere or checked by the bound checker, and the job field this side does not use
+lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem_rd.v" -match "*'mem_arq_count'*" // Status outputs covered elsewhere or checked by the bound checker, and the job field this side does not use
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem_rd.v" -match "*'mem_job_wbb_unused'*" // Status outputs covered elsewhere or checked by the bound checker, and the job field this side does not use
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem_wbb.v" -match "*'claimable_any'*" // The offer itself is qualified by the count of claimable entries
 lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem_wdp.v" -match "*'mem_worder_in_ready'*" // Status outputs of the queues that credits already cover
@@ -51,6 +52,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/apl_slice.v" -match "*'dt_inject_rea
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk.v" -match "*'ig_rsp_i'*" // Only the opcode and tracker of a response are used
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk.v" -match "*'trk_hold'*" // Tracker state for the checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk.v" -match "*'trk_startable'*" // Tracker state for the checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk.v" -match "*'trk_mem_wait'*" // Tracker state for the checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk.v" -match "*'trk_updating'*" // Tracker state for the checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk.v" -match "*'trk_rel_sent'*" // Issue outputs that only some ports use
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk.v" -match "*'trk_op_sent'*" // Issue outputs that only some ports use

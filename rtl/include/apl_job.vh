@@ -176,11 +176,13 @@ localparam integer MJF_LINE_LSB = MJF_TRK_LSB + TRK_W;
 localparam integer MJF_WBB_LSB = MJF_LINE_LSB + LINE_W;
 localparam integer MJOB_W = MJF_WBB_LSB + WBB_W;
 
-// Memory completion fields
+// Memory completion fields (kind repeats the job kind). A completion with wait set tells the
+// tracker to hold the job until a write of its line retires, then send it again.
 localparam integer MDF_KIND_LSB = 0;
 localparam integer MDF_TRK_LSB = MDF_KIND_LSB + MJK_W;
 localparam integer MDF_ERR_LSB = MDF_TRK_LSB + TRK_W;
-localparam integer MDONE_W = MDF_ERR_LSB + 1;
+localparam integer MDF_WAIT_LSB = MDF_ERR_LSB + 1;
+localparam integer MDONE_W = MDF_WAIT_LSB + 1;
 
 // Fill beat fields (memory port to data array)
 localparam integer FLF_TRK_LSB = 0;

@@ -33,6 +33,9 @@ module apl_mem #(
     mem_err_addr_o,
     mem_wfail_valid_o,
     mem_wfail_line_o,
+    mem_ret_valid_o,
+    mem_ret_line_o,
+    mem_ret_err_o,
     mem_pz_evt_valid_o,
     mem_pz_evt_full_o,
     mem_pz_evt_line_o,
@@ -130,6 +133,11 @@ module apl_mem #(
   // Failed write retirements, for the trackers
   output wire mem_wfail_valid_o;
   output wire [LINE_W-1:0] mem_wfail_line_o;
+
+  // Write retirements, for trackers that wait for a write of their line
+  output wire mem_ret_valid_o;
+  output wire [LINE_W-1:0] mem_ret_line_o;
+  output wire mem_ret_err_o;
 
   // Poisoned lines
   output wire mem_pz_evt_valid_o;
@@ -283,7 +291,7 @@ module apl_mem #(
   assign mem_ev_unused = {ev_mjob_i[MJF_TRK_LSB+:TRK_W], ev_mjob_i[MJF_LINE_LSB+:LINE_W]};
 
   // Take one cancel per cycle from either port, round robin, and apply it in the next
-  // cycle. A tracker cancel bypasses the read side, so it never waits for a waiter.
+  // cycle. A tracker cancel bypasses the read side, so it never waits for a read address place.
   assign mem_cancel_offer[CANCEL_EV] = ev_mjob_valid_i && mem_en_q && mem_ev_cancel_job;
   assign mem_cancel_offer[CANCEL_TRK] = trk_mjob_valid_i && mem_en_q && mem_trk_cancel_job;
 
@@ -331,6 +339,9 @@ module apl_mem #(
       .mem_pwt_retire_o (mem_pwt_retire),
       .mem_pwt_replied_o(mem_pwt_replied),
       .mem_pwt_fail_o   (mem_pwt_fail),
+      .mem_ret_valid_o  (mem_ret_valid_o),
+      .mem_ret_line_o   (mem_ret_line_o),
+      .mem_ret_err_o    (mem_ret_err_o),
       .mem_look_line_i  (tp_wbb_look_line_s1_i),
       .mem_look_eq_o    (mem_pwt_look_eq),
       .mem_job_line_i   (mem_job_line),

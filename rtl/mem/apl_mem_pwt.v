@@ -19,6 +19,9 @@ module apl_mem_pwt (
     mem_pwt_retire_o,
     mem_pwt_replied_o,
     mem_pwt_fail_o,
+    mem_ret_valid_o,
+    mem_ret_line_o,
+    mem_ret_err_o,
     mem_look_line_i,
     mem_look_eq_o,
     mem_job_line_i,
@@ -69,6 +72,11 @@ module apl_mem_pwt (
   output wire [NUM_PWT-1:0] mem_pwt_replied_o;
   output wire [NUM_PWT-1:0] mem_pwt_fail_o;
 
+  // Retirement of one entry, a cycle after it leaves the table
+  output wire mem_ret_valid_o;
+  output wire [LINE_W-1:0] mem_ret_line_o;
+  output wire mem_ret_err_o;
+
   // Line compares
   input wire [LINE_W-1:0] mem_look_line_i;
   output wire [NUM_PWT-1:0] mem_look_eq_o;
@@ -113,6 +121,15 @@ module apl_mem_pwt (
   reg [NUM_PWT-1:0] mem_b2_match_q;
   reg mem_b2_err_q;
 
+  // Cancel held for its retirement cycle
+  reg mem_cancel_valid_q;
+  reg [NUM_PWT-1:0] mem_cancel_held_q;
+
+  // Retirement announcement
+  reg mem_ret_valid_q;
+  reg [LINE_W-1:0] mem_ret_line_q;
+  reg mem_ret_err_q;
+
   wire [NUM_PWT-1:0] mem_alloc;
   wire [NUM_PWT-1:0] mem_issue;
   wire [NUM_PWT-1:0] mem_cancel;
@@ -132,8 +149,8 @@ module apl_mem_pwt (
   wire mem_b_accept;
   wire mem_b1_move;
   wire mem_b2_move;
-  wire [LINE_W-1:0] mem_b2_line;
-  reg [LINE_W-1:0] mem_b2_line_or;
+  wire [NUM_PWT-1:0] mem_ret_pick;
+  reg [LINE_W-1:0] mem_ret_line_or;
   wire [SEQ_W-1:0] mem_b_seq_sel;
 
   wire mem_claim_look_eq;
@@ -161,7 +178,7 @@ module apl_mem_pwt (
       {NUM_PWT{1'b0}};
   assign mem_cancel = mem_cancel_i ? ({{(NUM_PWT - 1) {1'b0}}, 1'b1} << mem_cancel_pwt_i) :
       {NUM_PWT{1'b0}};
-  assign mem_retire = (mem_b2_move ? mem_b2_match_q : {NUM_PWT{1'b0}}) | mem_cancel;
+  assign mem_retire = (mem_b2_move ? mem_b2_match_q : {NUM_PWT{1'b0}}) | mem_cancel_held_q;
   assign mem_valid_d = (mem_valid_q | mem_alloc) & ~mem_retire;
 
   // Compare the claimed line once for every entry it may take
@@ -274,8 +291,21 @@ module apl_mem_pwt (
     end
   end
 
+  // Retire a cancel one cycle after it arrives, holding the response pipeline for that cycle
+  // Waiting trackers learn of a retirement only from the announcement, which carries one line
+  // a cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_cancel_valid_q <= 1'b0;
+      mem_cancel_held_q  <= {NUM_PWT{1'b0}};
+    end else begin
+      mem_cancel_valid_q <= mem_cancel_i;
+      mem_cancel_held_q  <= mem_cancel;
+    end
+  end
+
   // Match a response to the oldest write of its ID
-  assign mem_b2_move   = mem_b2_valid_q && !(mem_b2_err_q && !mem_berr_ready_i);
+  assign mem_b2_move   = mem_b2_valid_q && !mem_cancel_valid_q && !(mem_b2_err_q && !mem_berr_ready_i);
   assign mem_b1_move   = mem_b1_valid_q && (!mem_b2_valid_q || mem_b2_move);
   assign m_axi_bready  = mem_en_i && (!mem_b1_valid_q || mem_b1_move);
   assign mem_b_accept  = m_axi_bvalid && m_axi_bready;
@@ -311,18 +341,40 @@ module apl_mem_pwt (
     end
   end
 
-  // Select the line of the failed write
+  // Select the line of the retiring entry
+  assign mem_ret_pick = mem_cancel_valid_q ? mem_cancel_held_q : mem_b2_match_q;
+
   always @(*) begin
-    mem_b2_line_or = {LINE_W{1'b0}};
+    mem_ret_line_or = {LINE_W{1'b0}};
     for (bit_index = 0; bit_index < NUM_PWT; bit_index = bit_index + 1) begin
-      mem_b2_line_or = mem_b2_line_or |
-          ({LINE_W{mem_b2_match_q[bit_index]}} & mem_line_q[bit_index*LINE_W+:LINE_W]);
+      mem_ret_line_or = mem_ret_line_or |
+          ({LINE_W{mem_ret_pick[bit_index]}} & mem_line_q[bit_index*LINE_W+:LINE_W]);
     end
   end
-  assign mem_b2_line = mem_b2_line_or;
 
-  assign mem_berr_valid_o = mem_b2_valid_q && mem_b2_err_q;
-  assign mem_berr_line_o = mem_b2_line;
+  assign mem_berr_valid_o = mem_b2_valid_q && mem_b2_err_q && !mem_cancel_valid_q;
+  assign mem_berr_line_o = mem_ret_line_or;
+
+  // Announce each retirement with its line and result
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_ret_valid_q <= 1'b0;
+      mem_ret_err_q   <= 1'b0;
+    end else begin
+      mem_ret_valid_q <= mem_cancel_valid_q || mem_b2_move;
+      mem_ret_err_q   <= !mem_cancel_valid_q && mem_b2_move && mem_b2_err_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mem_cancel_valid_q || mem_b2_move) begin
+      mem_ret_line_q <= mem_ret_line_or;
+    end
+  end
+
+  assign mem_ret_valid_o = mem_ret_valid_q;
+  assign mem_ret_line_o = mem_ret_line_q;
+  assign mem_ret_err_o = mem_ret_err_q;
 
   assign mem_pwt_free_id_o = mem_free_id_q;
   assign mem_pwt_free_o = mem_free_q;

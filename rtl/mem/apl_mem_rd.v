@@ -50,15 +50,21 @@ module apl_mem_rd (
   `include "apl_msg.vh"
   `include "apl_job.vh"
 
-  // Reads waiting for write responses, and every flush wait
-  localparam integer NUM_WAITERS = 8;
-  localparam integer WAITER_W = $clog2(NUM_WAITERS);
-  localparam integer CREDIT_W = $clog2(NUM_WAITERS + 1);
+  // Read addresses taken ahead of the AR channel. A job is taken only with a place kept for
+  // it, so the job stages never stall.
+  localparam integer AR_Q_DEPTH = 4;
+  localparam integer AR_Q_COUNT_W = $clog2(AR_Q_DEPTH + 1);
+  localparam integer CREDIT_W = $clog2(AR_Q_DEPTH + 1);
+  localparam [CREDIT_W-1:0] CREDIT_ONE = 1;
+  localparam [CREDIT_W-1:0] CREDIT_ALL = AR_Q_DEPTH[CREDIT_W-1:0];
+
+  // Read address queue fields
+  localparam integer ARF_TRK_LSB = 0;
+  localparam integer ARF_LINE_LSB = ARF_TRK_LSB + TRK_W;
+  localparam integer AR_W = ARF_LINE_LSB + LINE_W;
 
   // Tables indexed by read ID cover every ID value
   localparam integer RID_SPACE = 1 << AXI_RID_W;
-  localparam [CREDIT_W-1:0] CREDIT_ONE = 1;
-  localparam [CREDIT_W-1:0] CREDIT_ALL = NUM_WAITERS[CREDIT_W-1:0];
 
   // Read data queue fields
   localparam integer RQF_ID_LSB = 0;
@@ -141,23 +147,15 @@ module apl_mem_rd (
   reg [NUM_PWT-1:0] mem_j2_pwt_eq_q;
   reg [NUM_PWT-1:0] mem_j2_replied_q;
 
-  // Waiters
-  reg [NUM_WAITERS-1:0] mem_w_valid_q;
-  reg [NUM_WAITERS-1:0] mem_w_read_q;
-  reg [NUM_WAITERS*TRK_W-1:0] mem_w_trk_q;
-  reg [NUM_WAITERS*LINE_W-1:0] mem_w_line_q;
-  reg [NUM_WAITERS*NUM_PWT-1:0] mem_w_dep_q;
-  reg [NUM_WAITERS*NUM_PWT-1:0] mem_w_err_dep_q;
-  reg [NUM_WAITERS-1:0] mem_w_err_q;
-
-  // Read address register and completions
-  reg mem_ar_valid_q;
-  reg mem_rline_we_q;
-  reg [TRK_W-1:0] mem_ar_id_q;
-  reg [LINE_W-1:0] mem_ar_line_q;
+  // Completions and the read line table write
   reg mem_mdone_valid_q;
+  reg [MJK_W-1:0] mem_mdone_kind_q;
   reg [TRK_W-1:0] mem_mdone_trk_q;
   reg mem_mdone_err_q;
+  reg mem_mdone_wait_q;
+  reg mem_rline_we_q;
+  reg [TRK_W-1:0] mem_rline_trk_q;
+  reg [LINE_W-1:0] mem_rline_line_q;
 
   // Read error tracking
   reg [RID_SPACE-1:0] mem_err_seen_q;
@@ -170,24 +168,17 @@ module apl_mem_rd (
   wire [WBB_W-1:0] mem_fwd_wbb;
   wire mem_to_fwd;
   wire [NUM_PWT-1:0] mem_j2_dep;
+  wire mem_j2_pending;
   wire [NUM_PWT-1:0] mem_j2_err_dep;
   wire mem_j2_err;
-  wire [NUM_WAITERS-1:0] mem_w_free;
-  wire [WAITER_W-1:0] mem_w_free_id_unused;
-  wire [NUM_WAITERS-1:0] mem_w_free_oh;
-  wire mem_w_alloc;
-  wire [NUM_WAITERS-1:0] mem_w_alloc_oh;
-  wire [NUM_WAITERS-1:0] mem_w_ready;
-  wire [NUM_WAITERS-1:0] mem_w_req;
-  wire [NUM_WAITERS-1:0] mem_w_grant;
-  wire [WAITER_W-1:0] mem_w_pick;
-  wire mem_w_any;
-  wire [NUM_WAITERS-1:0] mem_w_release;
-  wire mem_w_pick_read;
-  wire [TRK_W-1:0] mem_w_pick_trk;
-  wire [LINE_W-1:0] mem_w_pick_line;
-  wire mem_ar_free;
-  wire mem_ar_load;
+  wire mem_to_ar;
+  wire mem_to_done;
+  wire mem_credit_back;
+  wire mem_arq_room;
+  wire mem_arq_valid;
+  wire [AR_W-1:0] mem_arq_in;
+  wire [AR_W-1:0] mem_arq_out;
+  wire mem_ar_take;
   wire mem_rq_valid;
   wire [RQ_W-1:0] mem_rq_out;
   wire [AXI_RID_W-1:0] mem_rq_id;
@@ -211,19 +202,17 @@ module apl_mem_rd (
   // field this side does not use
   wire [R_Q_COUNT_W-1:0] mem_rq_count;
   wire [FILL_Q_COUNT_W-1:0] mem_fill_q_count;
+  wire [AR_Q_COUNT_W-1:0] mem_arq_count;
   wire mem_fill_grant_index;
-  wire mem_w_free_any;
   wire [WBB_W-1:0] mem_job_wbb_unused;
 
-  genvar waiter;
-
-  // Take a job only with a waiter kept for it, so that the stages never stall and a
-  // read decides on forwarding two cycles after it is taken
+  // Take a job only with a read address place kept for it
   assign mem_accept = trk_mjob_valid_i && mem_ready_q;
   assign mem_trk_mjob_ready_o = mem_ready_q;
   assign mem_job_wbb_unused = trk_mjob_i[MJF_WBB_LSB+:WBB_W];
+  assign mem_credit_back = mem_j2_valid_q && !mem_to_ar;
   assign mem_credit_d = mem_credit_q - (mem_accept ? CREDIT_ONE : {CREDIT_W{1'b0}}) +
-      (mem_to_fwd ? CREDIT_ONE : {CREDIT_W{1'b0}}) + (mem_w_any ? CREDIT_ONE : {CREDIT_W{1'b0}});
+      (mem_credit_back ? CREDIT_ONE : {CREDIT_W{1'b0}}) + (mem_ar_take ? CREDIT_ONE : {CREDIT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -270,9 +259,13 @@ module apl_mem_rd (
 
   assign mem_job_line_o = mem_j1_line_q;
 
-  // Find forwarding hits and write dependencies
+  // Find forwarding hits and pending writes of the line
+  // A write that retires in this cycle is left out. A job taken in cycle A decides here in
+  // A+2 and answers a wait in A+3, and the tracker compares retirements from A+4, which
+  // announce the retirements of A+3 onward, so no retirement falls between the two.
   assign mem_fwd_hit_vec = mem_j2_wbb_eq_q & mem_fwd_i;
   assign mem_j2_dep = mem_j2_pwt_eq_q & mem_pwt_valid_i & ~mem_pwt_retire_i;
+  assign mem_j2_pending = |mem_j2_dep;
 
   // Fail a flush wait on its line's writes answered from the cycle it was taken on. Writes
   // answered earlier can still sit in the response pipeline, so they are masked out.
@@ -290,139 +283,81 @@ module apl_mem_rd (
 
   // Forwarding jobs never outnumber the entries they pin, so their queue always has room
   assign mem_to_fwd = mem_j2_valid_q && mem_j2_read_q && mem_fwd_hit;
-  assign mem_w_alloc = mem_j2_valid_q && !mem_to_fwd;
+  assign mem_to_ar = mem_j2_valid_q && mem_j2_read_q && !mem_fwd_hit && !mem_j2_pending;
+  assign mem_to_done = mem_j2_valid_q && !mem_to_fwd && !mem_to_ar;
 
   assign mem_pin_valid_o = mem_to_fwd;
   assign mem_pin_wbb_o = mem_fwd_wbb;
   assign mem_pin_trk_o = mem_j2_trk_q;
   assign mem_fwd_line_o = mem_j2_line_q;
 
-  // Allocate the lowest free waiter
-  assign mem_w_free = ~mem_w_valid_q;
-
-  apl_low_one_hot #(
-      .WIDTH(NUM_WAITERS)
-  ) u_w_free_pick (
-      .in_i     (mem_w_free),
-      .valid_o  (mem_w_free_any),
-      .one_hot_o(mem_w_free_oh),
-      .index_o  (mem_w_free_id_unused)
-  );
-
-  assign mem_w_alloc_oh = mem_w_free_oh & {NUM_WAITERS{mem_w_alloc}};
-
-  // Release a waiter whose writes have all answered
-  assign mem_ar_free = !mem_ar_valid_q || m_axi_arready;
-
-  generate
-    for (waiter = 0; waiter < NUM_WAITERS; waiter = waiter + 1) begin : g_waiter
-      wire [NUM_PWT-1:0] waiter_dep;
-      wire [NUM_PWT-1:0] waiter_err_dep;
-
-      assign waiter_dep = mem_w_dep_q[waiter*NUM_PWT+:NUM_PWT];
-      assign waiter_err_dep = mem_w_err_dep_q[waiter*NUM_PWT+:NUM_PWT];
-      assign mem_w_ready[waiter] = mem_w_valid_q[waiter] && (waiter_dep == {NUM_PWT{1'b0}});
-      assign mem_w_req[waiter] = mem_w_ready[waiter] && (!mem_w_read_q[waiter] || mem_ar_free);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          mem_w_valid_q[waiter] <= 1'b0;
-          mem_w_read_q[waiter] <= 1'b0;
-          mem_w_dep_q[waiter*NUM_PWT+:NUM_PWT] <= {NUM_PWT{1'b0}};
-          mem_w_err_dep_q[waiter*NUM_PWT+:NUM_PWT] <= {NUM_PWT{1'b0}};
-          mem_w_err_q[waiter] <= 1'b0;
-        end else begin
-          mem_w_valid_q[waiter] <= (mem_w_valid_q[waiter] || mem_w_alloc_oh[waiter]) &&
-              !mem_w_release[waiter];
-          if (mem_w_alloc_oh[waiter]) begin
-            mem_w_read_q[waiter] <= mem_j2_read_q;
-            mem_w_dep_q[waiter*NUM_PWT+:NUM_PWT] <= mem_j2_dep;
-            mem_w_err_dep_q[waiter*NUM_PWT+:NUM_PWT] <= mem_j2_err_dep & ~mem_pwt_retire_i;
-            mem_w_err_q[waiter] <= mem_j2_err;
-          end else begin
-            mem_w_dep_q[waiter*NUM_PWT+:NUM_PWT] <= waiter_dep & ~mem_pwt_retire_i;
-            mem_w_err_dep_q[waiter*NUM_PWT+:NUM_PWT] <= waiter_err_dep & ~mem_pwt_retire_i;
-            mem_w_err_q[waiter] <= mem_w_err_q[waiter] || (|(waiter_err_dep & mem_pwt_fail_i));
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (mem_w_alloc_oh[waiter]) begin
-          mem_w_trk_q[waiter*TRK_W+:TRK_W] <= mem_j2_trk_q;
-          mem_w_line_q[waiter*LINE_W+:LINE_W] <= mem_j2_line_q;
-        end
-      end
-    end
-  endgenerate
-
-  apl_rr_arb #(
-      .NUM_REQ(NUM_WAITERS)
-  ) u_w_arb (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .req_i        (mem_w_req),
-      .accept_i     (mem_w_any),
-      .grant_o      (mem_w_grant),
-      .grant_index_o(mem_w_pick),
-      .grant_valid_o(mem_w_any)
-  );
-
-  assign mem_w_release = mem_w_grant;
-  assign mem_w_pick_read = mem_w_read_q[mem_w_pick];
-  assign mem_w_pick_trk = mem_w_trk_q[mem_w_pick*TRK_W+:TRK_W];
-  assign mem_w_pick_line = mem_w_line_q[mem_w_pick*LINE_W+:LINE_W];
-  assign mem_ar_load = mem_w_any && mem_w_pick_read;
-
-  // Issue the read address, or complete the flush wait
+  // Answer a flush wait, or tell the tracker to wait for a retirement of its line
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mem_ar_valid_q <= 1'b0;
-      mem_ar_id_q <= {TRK_W{1'b0}};
       mem_mdone_valid_q <= 1'b0;
+      mem_mdone_kind_q <= MJK_FLUSH_WAIT;
       mem_mdone_trk_q <= {TRK_W{1'b0}};
       mem_mdone_err_q <= 1'b0;
+      mem_mdone_wait_q <= 1'b0;
     end else begin
-      if (mem_ar_load) begin
-        mem_ar_valid_q <= 1'b1;
-        mem_ar_id_q <= mem_w_pick_trk;
-      end else if (m_axi_arready) begin
-        mem_ar_valid_q <= 1'b0;
-      end
-      mem_mdone_valid_q <= mem_w_any && !mem_w_pick_read;
-      if (mem_w_any && !mem_w_pick_read) begin
-        mem_mdone_trk_q <= mem_w_pick_trk;
-        mem_mdone_err_q <= mem_w_err_q[mem_w_pick];
+      mem_mdone_valid_q <= mem_to_done;
+      if (mem_to_done) begin
+        mem_mdone_kind_q <= mem_j2_read_q ? MJK_READ : MJK_FLUSH_WAIT;
+        mem_mdone_trk_q <= mem_j2_trk_q;
+        mem_mdone_err_q <= mem_j2_err;
+        mem_mdone_wait_q <= mem_j2_pending;
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (mem_ar_load) begin
-      mem_ar_line_q <= mem_w_pick_line;
-    end
-  end
+  assign mem_mdone_valid_o = mem_mdone_valid_q;
+  assign mem_mdone_o[MDF_KIND_LSB+:MJK_W] = mem_mdone_kind_q;
+  assign mem_mdone_o[MDF_TRK_LSB+:TRK_W] = mem_mdone_trk_q;
+  assign mem_mdone_o[MDF_ERR_LSB] = mem_mdone_err_q;
+  assign mem_mdone_o[MDF_WAIT_LSB] = mem_mdone_wait_q;
 
-  assign m_axi_arvalid = mem_ar_valid_q;
-  assign m_axi_arid = mem_ar_id_q;
-  assign m_axi_araddr = {mem_ar_line_q, {LINE_OFFSET_W{1'b0}}};
+  // Queue the read address
+  assign mem_arq_in[ARF_TRK_LSB+:TRK_W] = mem_j2_trk_q;
+  assign mem_arq_in[ARF_LINE_LSB+:LINE_W] = mem_j2_line_q;
+
+  apl_fifo #(
+      .WIDTH(AR_W),
+      .DEPTH(AR_Q_DEPTH)
+  ) u_arq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (mem_to_ar),
+      .in_ready_o (mem_arq_room),
+      .in_data_i  (mem_arq_in),
+      .out_valid_o(mem_arq_valid),
+      .out_ready_i(m_axi_arready),
+      .out_data_o (mem_arq_out),
+      .count_o    (mem_arq_count)
+  );
+
+  assign mem_ar_take = mem_arq_valid && m_axi_arready;
+
+  assign m_axi_arvalid = mem_arq_valid;
+  assign m_axi_arid = mem_arq_out[ARF_TRK_LSB+:TRK_W];
+  assign m_axi_araddr = {mem_arq_out[ARF_LINE_LSB+:LINE_W], {LINE_OFFSET_W{1'b0}}};
   assign m_axi_arlen = AXI_LINE_LEN;
   assign m_axi_arsize = AXI_BEAT_SIZE;
   assign m_axi_arburst = AXI_BURST_INCR;
 
-  assign mem_mdone_valid_o = mem_mdone_valid_q;
-  assign mem_mdone_o[MDF_KIND_LSB+:MJK_W] = MJK_FLUSH_WAIT;
-  assign mem_mdone_o[MDF_TRK_LSB+:TRK_W] = mem_mdone_trk_q;
-  assign mem_mdone_o[MDF_ERR_LSB] = mem_mdone_err_q;
-
-  // Write the line of each tracker's read a cycle after its AR load
-  // The AR load waits on AXI ready, so the table write is taken off that path. The read's
-  // response passes the R queue first, so its report still finds the line.
+  // Write the line of each tracker's read a cycle after it is queued
+  // The read's response passes the R queue first, so its report still finds the line.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mem_rline_we_q <= 1'b0;
     end else begin
-      mem_rline_we_q <= mem_ar_load;
+      mem_rline_we_q <= mem_to_ar;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mem_to_ar) begin
+      mem_rline_trk_q  <= mem_j2_trk_q;
+      mem_rline_line_q <= mem_j2_line_q;
     end
   end
 
@@ -436,8 +371,8 @@ module apl_mem_rd (
       .raddr_i(mem_rq_id),
       .rdata_o(mem_rline_rdata),
       .we_i   (mem_rline_we_q),
-      .waddr_i(mem_ar_id_q),
-      .wdata_i(mem_ar_line_q)
+      .waddr_i(mem_rline_trk_q),
+      .wdata_i(mem_rline_line_q)
   );
 
   // Take read beats

@@ -270,6 +270,9 @@ module apl_slice #(
   wire mem_wbb_freed;
   wire mem_wfail_valid;
   wire [LINE_W-1:0] mem_wfail_line;
+  wire mem_ret_valid;
+  wire [LINE_W-1:0] mem_ret_line;
+  wire mem_ret_err;
 
   // Tracker starts
   wire tp_start_valid;
@@ -628,7 +631,10 @@ module apl_slice #(
       .ev_edone_i          (ev_edone),
       .mem_wbb_freed_i     (mem_wbb_freed),
       .mem_wfail_valid_i   (mem_wfail_valid),
-      .mem_wfail_line_i    (mem_wfail_line)
+      .mem_wfail_line_i    (mem_wfail_line),
+      .mem_ret_valid_i     (mem_ret_valid),
+      .mem_ret_line_i      (mem_ret_line),
+      .mem_ret_err_i       (mem_ret_err)
   );
 
   // Data array
@@ -707,6 +713,9 @@ module apl_slice #(
       .mem_err_addr_o        (mem_err_addr),
       .mem_wfail_valid_o     (mem_wfail_valid),
       .mem_wfail_line_o      (mem_wfail_line),
+      .mem_ret_valid_o       (mem_ret_valid),
+      .mem_ret_line_o        (mem_ret_line),
+      .mem_ret_err_o         (mem_ret_err),
       .mem_pz_evt_valid_o    (mem_pz_evt_valid),
       .mem_pz_evt_full_o     (mem_pz_evt_full),
       .mem_pz_evt_line_o     (mem_pz_evt_line),

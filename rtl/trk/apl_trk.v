@@ -64,7 +64,10 @@ module apl_trk #(
     ev_edone_i,
     mem_wbb_freed_i,
     mem_wfail_valid_i,
-    mem_wfail_line_i
+    mem_wfail_line_i,
+    mem_ret_valid_i,
+    mem_ret_line_i,
+    mem_ret_err_i
 );
 
   `include "apl_cfg.vh"
@@ -175,6 +178,11 @@ module apl_trk #(
   input wire mem_wfail_valid_i;
   input wire [LINE_W-1:0] mem_wfail_line_i;
 
+  // Write retirements, registered in the memory port
+  input wire mem_ret_valid_i;
+  input wire [LINE_W-1:0] mem_ret_line_i;
+  input wire mem_ret_err_i;
+
   // Offers, shared by apl_ingress and the walk
   wire al_free;
   wire al_free_any;
@@ -228,6 +236,9 @@ module apl_trk #(
   wire trk_wfail_start;
   wire [NUM_TRK_ALL-1:0] trk_wfail;
 
+  // Write retirements matched to trackers
+  wire [NUM_TRK_ALL-1:0] trk_ret;
+
   // Registered eviction events
   reg trk_edone_valid_q;
   reg [EDONE_W-1:0] trk_edone_q;
@@ -276,6 +287,7 @@ module apl_trk #(
   wire [NUM_TRK_ALL-1:0] trk_hold;
   wire [NUM_TRK_ALL-1:0] trk_startable;
   wire [NUM_TRK_ALL-1:0] trk_updating;
+  wire [NUM_TRK_ALL-1:0] trk_mem_wait;
 
   // Requests completed at S4 whose trackers go free at once, and their Comps
   wire trk_start_first;
@@ -494,6 +506,15 @@ module apl_trk #(
 
   assign trk_wfail[NUM_TRK+:NUM_EVT] = {NUM_EVT{1'b0}};
 
+  // Match write retirements with the line of every request tracker
+  generate
+    for (entry = 0; entry < NUM_TRK; entry = entry + 1) begin : g_ret
+      assign trk_ret[entry] = mem_ret_valid_i && (trk_line[entry*LINE_W+:LINE_W] == mem_ret_line_i);
+    end
+  endgenerate
+
+  assign trk_ret[NUM_TRK+:NUM_EVT] = {NUM_EVT{1'b0}};
+
   // Decode events per tracker
   assign trk_start_oh = trk_all_one_hot(tp_start_valid_i, tp_start_i[STF_TRK_LSB+:TRK_W]);
   assign trk_ack_oh = {{NUM_EVT{1'b0}}, trk_one_hot(
@@ -597,6 +618,8 @@ module apl_trk #(
           .trk_read_direct_i(trk_read_direct_oh[entry]),
           .trk_wfail_i     (trk_wfail[entry]),
           .trk_wfail_start_i(trk_wfail_start),
+          .trk_ret_i       (trk_ret[entry]),
+          .mem_ret_err_i   (mem_ret_err_i),
           .trk_op_req_o    (trk_op_req[entry]),
           .trk_op_o        (trk_op_data[entry*OP_W+:OP_W]),
           .trk_op_load_i   (trk_op_load[entry]),
@@ -618,7 +641,8 @@ module apl_trk #(
           .trk_ack_last_o  (trk_ack_last[entry]),
           .trk_hold_o      (trk_hold[entry]),
           .trk_startable_o (trk_startable[entry]),
-          .trk_updating_o  (trk_updating[entry])
+          .trk_updating_o  (trk_updating[entry]),
+          .trk_mem_wait_o  (trk_mem_wait[entry])
       );
     end
   endgenerate

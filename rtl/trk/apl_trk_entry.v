@@ -27,6 +27,8 @@ module apl_trk_entry #(
     trk_read_direct_i,
     trk_wfail_i,
     trk_wfail_start_i,
+    trk_ret_i,
+    mem_ret_err_i,
     trk_op_req_o,
     trk_op_o,
     trk_op_load_i,
@@ -48,7 +50,8 @@ module apl_trk_entry #(
     trk_ack_last_o,
     trk_hold_o,
     trk_startable_o,
-    trk_updating_o
+    trk_updating_o,
+    trk_mem_wait_o
 );
 
   `include "apl_cfg.vh"
@@ -104,6 +107,10 @@ module apl_trk_entry #(
   input wire trk_wfail_i;
   input wire trk_wfail_start_i;
 
+  // Retirement of a write of the tracker's line, and its result
+  input wire trk_ret_i;
+  input wire mem_ret_err_i;
+
   // Requests onto the issue ports
   output wire trk_op_req_o;
   output reg [OP_W-1:0] trk_op_o;
@@ -129,6 +136,7 @@ module apl_trk_entry #(
   output wire trk_hold_o;
   output wire trk_startable_o;
   output wire trk_updating_o;
+  output wire trk_mem_wait_o;
 
   reg [EST_W-1:0] en_state_q;
   reg [EST_W-1:0] en_state_d;
@@ -299,6 +307,8 @@ module apl_trk_entry #(
       .dt_ddone_i       (dt_ddone_i),
       .trk_mdone_i      (trk_mdone_i),
       .mem_mdone_i      (mem_mdone_i),
+      .trk_ret_i        (trk_ret_i),
+      .mem_ret_err_i    (mem_ret_err_i),
       .trk_edone_i      (trk_edone_i),
       .trk_edone_kind_i (trk_edone_kind_i),
       .trk_dirupd_req_o (en_dirupd_req),
@@ -321,7 +331,8 @@ module apl_trk_entry #(
       .trk_mjob_load_i  (trk_mjob_load_i),
       .trk_finished_o   (en_finished),
       .trk_ack_last_o   (trk_ack_last_o),
-      .trk_updating_o   (trk_updating_o)
+      .trk_updating_o   (trk_updating_o),
+      .trk_mem_wait_o   (trk_mem_wait_o)
   );
 
   // Comp of a request completed at S4, sent with the grant and error of its start

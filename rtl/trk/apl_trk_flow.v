@@ -21,6 +21,8 @@ module apl_trk_flow #(
     dt_ddone_i,
     trk_mdone_i,
     mem_mdone_i,
+    trk_ret_i,
+    mem_ret_err_i,
     trk_edone_i,
     trk_edone_kind_i,
     trk_dirupd_req_o,
@@ -43,7 +45,8 @@ module apl_trk_flow #(
     trk_mjob_load_i,
     trk_finished_o,
     trk_ack_last_o,
-    trk_updating_o
+    trk_updating_o,
+    trk_mem_wait_o
 );
 
   `include "apl_cfg.vh"
@@ -74,6 +77,8 @@ module apl_trk_flow #(
   input wire [DDONE_W-1:0] dt_ddone_i;
   input wire trk_mdone_i;
   input wire [MDONE_W-1:0] mem_mdone_i;
+  input wire trk_ret_i;
+  input wire mem_ret_err_i;
   input wire trk_edone_i;
   input wire [EDK_W-1:0] trk_edone_kind_i;
 
@@ -101,6 +106,7 @@ module apl_trk_flow #(
   output wire trk_finished_o;
   output wire trk_ack_last_o;
   output wire trk_updating_o;
+  output wire trk_mem_wait_o;
 
   // Plan of the active flow
   reg [WAY_W-1:0] fl_way_q;
@@ -115,6 +121,15 @@ module apl_trk_flow #(
   reg fl_wb_q;
   reg fl_vic_dirty_q;
   reg [HART_W-1:0] fl_target_q;
+
+  // Memory job held until a write of the line retires
+  reg fl_wait_read_q;
+  reg fl_wait_flush_q;
+  wire fl_mem_wait;
+  wire fl_wait_read;
+  wire fl_wait_flush;
+  wire fl_woken;
+  wire [LOAD_W-1:0] fl_load_again;
 
   // Steps needed, jobs loaded, and transfers and completions seen
   reg [NEED_W-1:0] fl_need_q;
@@ -182,6 +197,31 @@ module apl_trk_flow #(
       ((fl_out_state != fl_nstate_q) || (fl_out_sharers != fl_nsharers_q));
 
 
+  // Hold a memory job that must wait for a write of the line, and send it again after the next
+  // retirement of the line. The job stays marked as loaded while it waits.
+  // The wait flag is live from the cycle after the memory port's answer, which announces every
+  // retirement that its lookup left out from that cycle on.
+  assign fl_mem_wait = trk_mdone_i && mem_mdone_i[MDF_WAIT_LSB];
+  assign fl_wait_read = fl_mem_wait && (mem_mdone_i[MDF_KIND_LSB+:MJK_W] == MJK_READ);
+  assign fl_wait_flush = fl_mem_wait && (mem_mdone_i[MDF_KIND_LSB+:MJK_W] == MJK_FLUSH_WAIT);
+  assign fl_woken = trk_ret_i && (fl_wait_read_q || fl_wait_flush_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fl_wait_read_q  <= 1'b0;
+      fl_wait_flush_q <= 1'b0;
+    end else if (trk_plan_i) begin
+      fl_wait_read_q  <= 1'b0;
+      fl_wait_flush_q <= 1'b0;
+    end else if (trk_active_i) begin
+      fl_wait_read_q  <= (fl_wait_read_q && !trk_ret_i) || fl_wait_read;
+      fl_wait_flush_q <= (fl_wait_flush_q && !trk_ret_i) || fl_wait_flush;
+    end
+  end
+
+  assign fl_load_again = ({{(LOAD_W - 1) {1'b0}}, fl_woken && fl_wait_read_q} << LOAD_READ) |
+      ({{(LOAD_W - 1) {1'b0}}, fl_woken && fl_wait_flush_q} << LOAD_FLUSH);
+
   // Record the plan at a start, and the outcome as it arrives
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -224,6 +264,7 @@ module apl_trk_flow #(
         fl_nsharers_q <= {NUM_HARTS{1'b0}};
       end
       if ((trk_mdone_i && fl_load_q[LOAD_FLUSH] && mem_mdone_i[MDF_ERR_LSB]) ||
+          (fl_woken && fl_wait_flush_q && mem_ret_err_i) ||
           (trk_wfail_i && !fl_load_q[LOAD_COMP])) begin
         fl_err_q <= 1'b1;
       end
@@ -295,7 +336,7 @@ module apl_trk_flow #(
         fl_load_q[LOAD_RD_HART];
     fl_seen_now[SEEN_RD_WBB] = trk_ddone_i && (fl_ddone_kind == DJK_RD_WBB) &&
         fl_load_q[LOAD_RD_WBB];
-    fl_seen_now[SEEN_FLUSH] = trk_mdone_i && fl_load_q[LOAD_FLUSH];
+    fl_seen_now[SEEN_FLUSH] = trk_mdone_i && fl_load_q[LOAD_FLUSH] && !mem_mdone_i[MDF_WAIT_LSB];
     fl_seen_now[SEEN_DIRUPD] = trk_updated_i;
     fl_seen_now[SEEN_ACK] = trk_ack_i;
     fl_seen_now[SEEN_SAFE] = trk_edone_i && (trk_edone_kind_i == EDK_SAFE);
@@ -318,7 +359,7 @@ module apl_trk_flow #(
       fl_seen_q <= {SEEN_W{1'b0}};
     end else if (trk_active_i) begin
       fl_need_q <= fl_need_q | fl_need_more;
-      fl_load_q <= fl_load_q | fl_load_now;
+      fl_load_q <= (fl_load_q | fl_load_now) & ~fl_load_again;
       fl_seen_q <= fl_seen_q | fl_seen_now;
     end
   end
@@ -395,5 +436,6 @@ module apl_trk_flow #(
   assign trk_finished_o = fl_finished;
   assign trk_ack_last_o = trk_active_i && fl_rest_done && fl_need_q[NEED_ACK] && !fl_seen_q[SEEN_ACK];
   assign trk_updating_o = trk_active_i && fl_load_q[LOAD_DIRUPD] && !fl_seen_q[SEEN_DIRUPD];
+  assign trk_mem_wait_o = fl_wait_read_q || fl_wait_flush_q;
 
 endmodule
