@@ -54,8 +54,16 @@ module apl_mem_chk (
     pwt_b2_match,
     mem_pin_valid,
     mem_pin_ready,
-    waiter_alloc,
-    waiter_free,
+    arq_push,
+    arq_room,
+    arq_count,
+    mem_pwt_retire,
+    mem_pwt_fail,
+    mem_mdone_valid_o,
+    mem_mdone_o,
+    mem_ret_valid_o,
+    mem_ret_line_o,
+    mem_ret_err_o,
     mem_en_q,
     mem_cancel_req,
     mem_cancel_req_wbb,
@@ -139,8 +147,16 @@ module apl_mem_chk (
   input wire [NUM_PWT-1:0] pwt_b2_match;
   input wire mem_pin_valid;
   input wire mem_pin_ready;
-  input wire waiter_alloc;
-  input wire waiter_free;
+  input wire arq_push;
+  input wire arq_room;
+  input wire [2:0] arq_count;
+  input wire [NUM_PWT-1:0] mem_pwt_retire;
+  input wire [NUM_PWT-1:0] mem_pwt_fail;
+  input wire mem_mdone_valid_o;
+  input wire [MDONE_W-1:0] mem_mdone_o;
+  input wire mem_ret_valid_o;
+  input wire [LINE_W-1:0] mem_ret_line_o;
+  input wire mem_ret_err_o;
   input wire mem_en_q;
   input wire mem_cancel_req;
   input wire [WBB_W-1:0] mem_cancel_req_wbb;
@@ -315,10 +331,10 @@ module apl_mem_chk (
       mem_en_q && ev_cancel && !mem_ev_mjob_ready_o |=> mem_ev_mjob_ready_o)
   else $error("eviction cancel refused in two cycles running");
 
-  // Only reads and flush waits take a waiter, two cycles after they are taken
-  a_other_no_waiter :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_other_take |-> ##2 !waiter_alloc)
-  else $error("tracker job other than a read or flush wait took a waiter");
+  // Only reads queue a read address, two cycles after they are taken
+  a_other_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_other_take |-> ##2 !arq_push)
+  else $error("tracker job other than a read queued a read address");
 
   // Buffer data goes only to claimed entries
   a_write_claimed :
@@ -391,13 +407,133 @@ module apl_mem_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (wbb_pin_set & wbb_pin) == '0)
   else $error("writeback buffer entry pinned twice");
 
-  // Decisions never wait: forwarding jobs and waiters always have room
+  // Decisions never wait: forwarding jobs and read addresses always have room
   a_fwd_job_room :
   assert property (@(posedge clk) disable iff (!rst_n) mem_pin_valid |-> mem_pin_ready)
   else $error("forwarding job queue full");
-  a_waiter_room :
-  assert property (@(posedge clk) disable iff (!rst_n) waiter_alloc |-> waiter_free)
-  else $error("no waiter free for a taken job");
+  a_ar_room :
+  assert property (@(posedge clk) disable iff (!rst_n) arq_push |-> arq_room)
+  else $error("no read address place for a read");
+
+  // A read queued behind nothing is on AR in the next cycle
+  a_ar_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arq_push && arq_count == '0 |=> m_axi_arvalid)
+  else $error("read address queued behind nothing and not issued in the next cycle");
+
+  // Memory jobs taken, and the answer each one gets three cycles later: a read address, a
+  // forward, a completion, or a wait for a retirement of its line
+  wire job_take = trk_mjob_valid_i && mem_trk_mjob_ready_o &&
+      (trk_kind == MJK_READ || trk_kind == MJK_FLUSH_WAIT);
+  wire [TRK_W-1:0] job_trk = trk_mjob_i[MJF_TRK_LSB+:TRK_W];
+  wire [LINE_W-1:0] job_line = trk_mjob_i[MJF_LINE_LSB+:LINE_W];
+  wire [TRK_W-1:0] done_trk = mem_mdone_o[MDF_TRK_LSB+:TRK_W];
+  wire done_wait = mem_mdone_valid_o && mem_mdone_o[MDF_WAIT_LSB];
+  logic [2:0] job_stage_valid;
+  logic [2:0] job_stage_read;
+  logic [TRK_W-1:0] job_stage_trk[3];
+  logic [LINE_W-1:0] job_open_line[TRK_SPACE];
+  logic [TRK_SPACE-1:0] waiting;
+  logic [LINE_W-1:0] waiting_line[TRK_SPACE];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_stage_valid <= '0;
+      job_stage_read <= '0;
+      waiting <= '0;
+    end else begin
+      job_stage_valid <= {job_stage_valid[1:0], job_take};
+      job_stage_read <= {job_stage_read[1:0], trk_kind == MJK_READ};
+      job_stage_trk[0] <= job_trk;
+      job_stage_trk[1] <= job_stage_trk[0];
+      job_stage_trk[2] <= job_stage_trk[1];
+      for (int t = 0; t < TRK_SPACE; t++) begin
+        if (mem_ret_valid_o && waiting_line[t] == mem_ret_line_o) waiting[t] <= 1'b0;
+      end
+      if (done_wait) begin
+        waiting[done_trk] <= 1'b1;
+        waiting_line[done_trk] <= job_open_line[done_trk];
+      end
+      if (job_take) begin
+        job_open_line[job_trk] <= job_line;
+        waiting[job_trk] <= 1'b0;
+      end
+    end
+  end
+
+  a_job_one_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_take |-> !(job_stage_valid[0] && job_stage_trk[0] == job_trk) &&
+      !(job_stage_valid[1] && job_stage_trk[1] == job_trk) &&
+      !(job_stage_valid[2] && job_stage_trk[2] == job_trk))
+  else $error("tracker %0d sent a memory job before its last one was answered", job_trk);
+
+  a_job_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_stage_valid[2] |-> (mem_mdone_valid_o && done_trk == job_stage_trk[2]) ||
+      (job_stage_read[2] && $past(
+      arq_push || mem_pin_valid
+  )))
+  else $error("memory job of tracker %0d got no answer", job_stage_trk[2]);
+
+  a_answer_for_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_mdone_valid_o |-> job_stage_valid[2] && done_trk == job_stage_trk[2] &&
+      mem_mdone_o[MDF_KIND_LSB+:MJK_W] == (job_stage_read[2] ? MJK_READ : MJK_FLUSH_WAIT))
+  else $error("memory completion for tracker %0d matches no job answered now", done_trk);
+
+  a_read_not_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_mdone_valid_o && mem_mdone_o[MDF_KIND_LSB+:MJK_W] == MJK_READ |->
+      mem_mdone_o[MDF_WAIT_LSB])
+  else $error("read completed on the memory completion port");
+
+  // Write retirements: one a cycle, each announced in the next cycle with its line and result
+  function automatic logic [LINE_W-1:0] pwt_pick(logic [NUM_PWT-1:0] pick,
+                                                 logic [NUM_PWT*LINE_W-1:0] lines);
+    pwt_pick = '0;
+    for (int entry = 0; entry < NUM_PWT; entry++) begin
+      if (pick[entry]) pwt_pick = lines[entry*LINE_W+:LINE_W];
+    end
+  endfunction
+
+  a_one_retire :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mem_pwt_retire))
+  else $error("two pending writes retired in one cycle");
+
+  a_retire_announced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_pwt_retire != '0 |=> mem_ret_valid_o && mem_ret_line_o == $past(
+      pwt_pick(mem_pwt_retire, pwt_line)
+  ) && mem_ret_err_o == $past(
+      mem_pwt_fail != '0
+  ))
+  else $error("retirement not announced with its line and result");
+
+  a_no_false_announce :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_pwt_retire == '0 |=> !mem_ret_valid_o)
+  else $error("retirement announced that did not happen");
+
+  // A tracker told to wait has a pending write of its line until a retirement of the line is
+  // announced, which wakes it
+  function automatic logic pwt_holds(logic [NUM_PWT-1:0] valid,
+                                     logic [NUM_PWT*LINE_W-1:0] lines, logic [LINE_W-1:0] line);
+    pwt_holds = 1'b0;
+    for (int entry = 0; entry < NUM_PWT; entry++) begin
+      if (valid[entry] && lines[entry*LINE_W+:LINE_W] == line) pwt_holds = 1'b1;
+    end
+  endfunction
+
+  generate
+    for (genvar t = 0; t < TRK_SPACE; t++) begin : g_wait
+      a_wait_pending :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          waiting[t] && !(mem_ret_valid_o && mem_ret_line_o == waiting_line[t]) |->
+          pwt_holds(pwt_valid, pwt_line, waiting_line[t]))
+      else $error("tracker %0d waits for line %h, which has no pending write", t, waiting_line[t]);
+    end
+  endgenerate
 
   // Every write response matches exactly one pending write
   a_b_matches :

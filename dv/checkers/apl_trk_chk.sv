@@ -47,6 +47,11 @@ module apl_trk_chk #(
     trk_mjob_o,
     mem_wfail_valid_i,
     mem_wfail_line_i,
+    mem_mdone_valid_i,
+    mem_mdone_i,
+    mem_ret_valid_i,
+    mem_ret_line_i,
+    trk_mem_wait,
     trk_rspo_load,
     trk_rspo_data,
     trk_rel_valid,
@@ -139,6 +144,11 @@ module apl_trk_chk #(
   input logic [MJOB_W-1:0] trk_mjob_o;
   input logic mem_wfail_valid_i;
   input logic [LINE_W-1:0] mem_wfail_line_i;
+  input logic mem_mdone_valid_i;
+  input logic [MDONE_W-1:0] mem_mdone_i;
+  input logic mem_ret_valid_i;
+  input logic [LINE_W-1:0] mem_ret_line_i;
+  input logic [NUM_TRK_ALL-1:0] trk_mem_wait;
   input logic [NUM_TRK_ALL-1:0] trk_rspo_load;
   input logic [NUM_TRK_ALL*RSPO_FLIT_W-1:0] trk_rspo_data;
   input logic trk_rel_valid;
@@ -566,6 +576,36 @@ module apl_trk_chk #(
         (trk_rspo_data[t*RSPO_FLIT_W+RSPOF_OP_LSB+:RSPO_OP_W] == RSPO_COMP) |->
         trk_rspo_data[t*RSPO_FLIT_W+RSPOF_ERR_LSB])
     else $error("Comp without the error flag for a clean whose line had a write fail");
+  end
+
+  // Memory waits: a tracker told to wait holds its job from the next cycle, and a retirement of
+  // its line while it waits sends the job again in the next cycle
+  wire mdone_wait = mem_mdone_valid_i && mem_mdone_i[MDF_WAIT_LSB];
+  wire [TRK_W-1:0] mdone_trk = mem_mdone_i[MDF_TRK_LSB+:TRK_W];
+
+  a_wait_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mdone_wait |-> mdone_trk < TRK_W'(NUM_TRK) ##1 trk_mem_wait[$past(
+      mdone_trk
+  )])
+  else $error("tracker %0d told to wait is not waiting in the next cycle", $past(mdone_trk));
+
+  for (genvar t = 0; t < NUM_TRK_ALL; t++) begin : g_mem_wait
+    a_wait_holds :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_mem_wait[t] |-> holds_line[t] && !trk_mjob_req[t])
+    else $error("tracker %0d waits for a write without its line, or sends a job", t);
+
+    a_wait_woken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_mem_wait[t] && mem_ret_valid_i && held_line[t] == mem_ret_line_i |=>
+        !trk_mem_wait[t] && trk_mjob_req[t])
+    else $error("tracker %0d missed a retirement of its line", t);
+
+    a_wait_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_mem_wait[t] && !(mem_ret_valid_i && held_line[t] == mem_ret_line_i) |=> trk_mem_wait[t])
+    else $error("tracker %0d stopped waiting without a retirement of its line", t);
   end
 
   // Reservation
