@@ -288,6 +288,9 @@ class MemEnv:
         "err_addr": "mem_err_addr_o",
         "wfail_valid": "mem_wfail_valid_o",
         "wfail_line": "mem_wfail_line_o",
+        "ret_valid": "mem_ret_valid_o",
+        "ret_line": "mem_ret_line_o",
+        "ret_err": "mem_ret_err_o",
         "pz_evt_valid": "mem_pz_evt_valid_o",
         "pz_evt_full": "mem_pz_evt_full_o",
         "pz_evt_line": "mem_pz_evt_line_o",
@@ -309,13 +312,15 @@ class MemEnv:
     # Outputs that must be known after reset, and the payloads that must be
     # known while each valid is high
     CONTROLS = ("trk_ready", "ev_ready", "awvalid", "wvalid", "arvalid", "fill_valid", "bready", "rready",
-                "mdone_valid", "err_valid", "wfail_valid", "free", "free2", "freed", "pz_evt_valid", "pz_valid")
+                "mdone_valid", "err_valid", "wfail_valid", "ret_valid", "free", "free2", "freed", "pz_evt_valid",
+                "pz_valid")
     PAYLOADS = {
         "pz_evt_valid": ("pz_evt_full", "pz_evt_line"),
         "mdone_valid": ("mdone",),
         "fill_valid": ("fill",),
         "err_valid": ("err_write", "err_addr"),
         "wfail_valid": ("wfail_line",),
+        "ret_valid": ("ret_line", "ret_err"),
         "free": ("free_id",),
         "awvalid": ("awid", "awaddr"),
         "wvalid": ("wdata", "wlast"),
@@ -389,6 +394,10 @@ class MemEnv:
         self.look_pending = None
         self.waiters = {}
         self.pz_q = []
+        # Jobs told to wait for a write of their line, as a tracker holds them, with the cycle of
+        # the answer
+        self.held = {}
+        self.sent = {}
 
     # Start and reset
 
@@ -506,7 +515,7 @@ class MemEnv:
     def _check_quiet(self, cycle, s):
         # Nothing may be accepted or sent while reset is asserted
         for key in ("trk_ready", "ev_ready", "bready", "rready", "awvalid", "wvalid", "arvalid", "fill_valid",
-                    "mdone_valid", "err_valid", "wfail_valid", "free", "free2", "freed"):
+                    "mdone_valid", "err_valid", "wfail_valid", "ret_valid", "free", "free2", "freed"):
             if s[key] != 0:
                 value = "unknown (X or Z)" if s[key] is None else s[key]
                 self.model.fail(cycle, f"{self.OUTPUTS[key]} is {value} during reset")
@@ -546,6 +555,7 @@ class MemEnv:
         if drive["trk_mjob_valid_i"] and s["trk_ready"]:
             job = self.job_current
             self.job_current = None
+            self.sent[job["trk"]] = job
             if job["kind"] == P.MJK_READ:
                 job["model"] = model.read_job(cycle, job["trk"], job["line"])
             elif job["kind"] == P.MJK_FLUSH_WAIT:
@@ -603,7 +613,22 @@ class MemEnv:
                     self.traffic.on_read_done(job)
                 self._wake(("job", trk), job)
 
-        if s["mdone_valid"]:
+        # Send a held job again after a retirement of its line announced after its answer
+        if s["ret_valid"]:
+            model.retired(cycle, s["ret_line"], s["ret_err"])
+            for trk, (job, answered) in list(self.held.items()):
+                if job["line"] == s["ret_line"] and answered < cycle:
+                    del self.held[trk]
+                    model.woken(cycle, trk, s["ret_err"])
+                    self.job_q.insert(0, dict(job))
+
+        if s["mdone_valid"] and field(s["mdone"], P.MDF_WAIT_LSB, 1):
+            done = s["mdone"]
+            trk = field(done, P.MDF_TRK_LSB, P.TRK_W)
+            is_read = field(done, P.MDF_KIND_LSB, P.MJK_W) == P.MJK_READ
+            if model.mem_wait(cycle, trk, is_read, field(done, P.MDF_ERR_LSB, 1)) is not None:
+                self.held[trk] = (self.sent[trk], cycle)
+        elif s["mdone_valid"]:
             done = s["mdone"]
             trk = field(done, P.MDF_TRK_LSB, P.TRK_W)
             job = model.mdone(
@@ -790,7 +815,7 @@ class MemEnv:
         await self._wait_for(("cancel", write.entry))
 
     def free_tracker(self):
-        busy = self.model.busy_trackers() | {job["trk"] for job in self.job_q}
+        busy = self.model.busy_trackers() | {job["trk"] for job in self.job_q} | set(self.held)
         if self.job_current is not None:
             busy.add(self.job_current["trk"])
         free = [trk for trk in range(P.NUM_TRK) if trk not in busy]

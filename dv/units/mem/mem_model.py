@@ -22,6 +22,10 @@ FORWARD_DECIDE_WINDOW = 2
 # flush wait waits for. The port compares the line in the cycle after it takes
 # the job, and a claim in that cycle is compared too.
 FLUSH_DECIDE_WINDOW = 1
+# A flush completion or a wait answer comes this many cycles after the job is taken
+WAIT_ANSWER_CYCLES = 3
+# Cycles a write response can spend in the port before its entry retires, at most
+RESPONSE_PIPE_SLACK = 16
 
 # Cycles allowed between an event and the pulse or report it causes
 FREED_LATENCY = 6
@@ -109,12 +113,18 @@ class FlushJob:
         self.trk = trk
         self.line = line
         self.accept_cycle = cycle
+        self.sent_cycle = cycle
         self.waits = waits
         self.err = None
+        # Across the sends of a flush told to wait: the error flags of its answers and of the
+        # retirements that woke it, and how many sends came before this one
+        self.err_seen = 0
+        self.woken_err = 0
+        self.sends = 0
 
     @property
     def expected_err(self):
-        return any(is_error(write.b_resp) for write in self.waits)
+        return any(is_error(write.b_resp) for write in self.waits) or bool(self.woken_err)
 
 
 class MemModel:
@@ -150,6 +160,10 @@ class MemModel:
         self.history = defaultdict(list)
         self.reads = {}
         self.flushes = {}
+        # Jobs told to wait for a write of their line, and the flush state kept across their sends
+        self.held = {}
+        self.flush_chains = {}
+        self.retirements = []
         self.expected_errors = []
         self.expected_failures = []
         self.freed_expected = []
@@ -202,7 +216,7 @@ class MemModel:
         return list(source.data), source
 
     def busy_trackers(self):
-        return set(self.reads) | set(self.flushes)
+        return set(self.reads) | set(self.flushes) | set(self.held)
 
     def _changed(self, cycle, line):
         self.lookup_changes[line].append(cycle)
@@ -222,7 +236,7 @@ class MemModel:
         self.history[line].append(write)
         self._changed(cycle, line)
         for job in self.flushes.values():
-            if job.line == line and cycle - job.accept_cycle <= FLUSH_DECIDE_WINDOW:
+            if job.line == line and cycle - job.sent_cycle <= FLUSH_DECIDE_WINDOW:
                 job.waits.append(write)
         if self.pending_count() > NUM_PWT:
             self.fail(cycle, f"claim accepted with {NUM_PWT} writes already pending")
@@ -307,7 +321,14 @@ class MemModel:
     def flush_job(self, cycle, trk, line):
         if trk in self.busy_trackers():
             self.fail(cycle, f"tracker {trk} given a second job")
-        job = FlushJob(trk, line, cycle, self.pending_writes(line))
+        job = self.flush_chains.pop(trk, None)
+        if job is None:
+            job = FlushJob(trk, line, cycle, self.pending_writes(line))
+        else:
+            # A flush sent again keeps what its earlier sends waited for and the errors they saw
+            job.waits += [write for write in self.pending_writes(line) if write not in job.waits]
+            job.sent_cycle = cycle
+            job.sends += 1
         self.flushes[trk] = job
         self.stats["flushes"] += 1
         return job
@@ -520,6 +541,44 @@ class MemModel:
                     item["until"] = cycle + ERROR_LATENCY
         return job
 
+    def retired(self, cycle, line, err):
+        self.retirements.append((cycle, line, int(err)))
+        self.stats["retirements"] += 1
+
+    def mem_wait(self, cycle, trk, is_read, err):
+        """A job told to wait for a write of its line, which must still be pending"""
+        jobs = self.reads if is_read else self.flushes
+        job = jobs.pop(trk, None)
+        if job is None:
+            self.fail(cycle, f"wait answer for tracker {trk}, which has no {'read' if is_read else 'flush'} job")
+            return None
+        sent = job.sent_cycle if isinstance(job, FlushJob) else job.accept_cycle
+        if cycle != sent + WAIT_ANSWER_CYCLES:
+            self.fail(cycle, f"wait answer for tracker {trk} {cycle - sent} cycles after its job")
+        if is_read:
+            if err:
+                self.fail(cycle, f"read of tracker {trk} told to wait with err")
+            if job.forward is not None and not self._forward_taken(job):
+                self.fail(cycle, f"read of line {job.line:#x} told to wait, though entry {job.forward.entry} forwards it")
+        else:
+            job.err_seen |= int(err)
+            self.flush_chains[trk] = job
+        # Writes answered shortly before the job can still sit in the response pipeline
+        recent = [write for write in self.history.get(job.line, [])
+                  if not write.retired or write.retire_cycle >= sent - RESPONSE_PIPE_SLACK]
+        if not recent:
+            self.fail(cycle, f"tracker {trk} told to wait for line {job.line:#x}, which has no pending write")
+        self.held[trk] = job
+        self.stats["waits_read" if is_read else "waits_flush"] += 1
+        return job
+
+    def woken(self, cycle, trk, err):
+        job = self.held.pop(trk)
+        self.stats["wakes"] += 1
+        if isinstance(job, FlushJob):
+            job.woken_err |= int(err)
+            job.err_seen |= int(err)
+
     def mdone(self, cycle, trk, kind, err, flush_kind):
         job = self.flushes.pop(trk, None)
         if job is None:
@@ -527,8 +586,10 @@ class MemModel:
             return None
         if kind != flush_kind:
             self.fail(cycle, f"flush completion of tracker {trk} with kind {kind}")
-        job.err = int(err)
-        last = job.accept_cycle
+        if cycle != job.sent_cycle + WAIT_ANSWER_CYCLES:
+            self.fail(cycle, f"flush completion for tracker {trk} {cycle - job.sent_cycle} cycles after its job")
+        job.err = int(err) | job.err_seen
+        last = job.sent_cycle
         for write in job.waits:
             if not write.retired or write.retire_cycle >= cycle:
                 self.fail(cycle, f"flush of line {job.line:#x} completed before the response of {write}")
@@ -633,5 +694,5 @@ class MemModel:
                 self.freed_expected.remove(item)
 
     def idle(self):
-        return (not self.reads and not self.flushes and not self.poison_pending and not self.poison_events
+        return (not self.reads and not self.flushes and not self.held and not self.poison_pending and not self.poison_events
                 and not self.poison_failed)

@@ -83,8 +83,9 @@ async def test_read_waits_for_b(dut):
         read = cocotb.start_soon(env.read(line))
         await env.cycles(80)
         assert write.b_cycle is None
-        job = env.model.reads[next(iter(env.model.reads))]
-        assert job.ar_cycle is None, "the read was issued before the write response"
+        held = list(env.model.held.values())
+        assert len(held) == 1 and not env.model.reads, "the read was not told to wait for the write"
+        assert held[0].ar_cycle is None, "the read was issued before the write response"
 
         env.shim.hold_lines.clear()
         job = await read
@@ -764,7 +765,7 @@ async def test_aw_on_first_beat(dut):
 
 @cocotb.test()
 async def test_tracker_cancel(dut):
-    """A cancel on the tracker port frees a claim as one on the eviction port does, and takes no waiter"""
+    """A cancel on the tracker port frees a claim as one on the eviction port does, and wakes flush waits"""
     env = await start_env(dut, 71, Knobs(b_latency=(20, 40)))
     env.model.flush_bound = 12
 
@@ -823,28 +824,20 @@ async def test_tracker_cancel(dut):
                          "cycles later", cancel["accept"], job.accept_cycle,
                          "waiting for" if write in job.waits else "after", env.cycle - job.accept_cycle)
 
-        # With every waiter held by flush waits on a claimed line, the tracker port still
-        # takes the cancel that lets them finish
+        # With many flush waits told to wait for a claimed line, the tracker port still takes
+        # the cancel whose retirement wakes them
         line = env.new_lines(1)[0]
         write = await env.claim(line)
-        flushes = []
-        for _ in range(3 * NUM_WBB):
-            job = env.push_job(P.MJK_FLUSH_WAIT, line)
-            await env.until(lambda job=job: "accept" in job, 50, "a flush wait to be taken")
-            flushes.append(job)
-            await env.cycles(3)
-            await ReadOnly()
-            if not int(dut.mem_trk_mjob_ready_o.value):
-                break
-        else:
-            raise AssertionError("the tracker port never refused a flush wait")
-        env.log.info("%d flush waits hold every waiter", len(flushes))
-        await env.cycles(1)
+        waits_before = env.model.stats["waits_flush"]
+        flushes = [cocotb.start_soon(env.flush(line)) for _ in range(2 * NUM_WBB)]
+        await env.until(lambda: env.model.stats["waits_flush"] - waits_before >= len(flushes), 400,
+                        "every flush wait to be told to wait")
+        env.log.info("%d flush waits held for line %#x", len(flushes), line)
         env.push_trk_cancel(write)
-        await env.until(lambda: write.cancelled, 20, "the tracker cancel with every waiter in use")
-        for job in flushes:
-            await env.until(lambda job=job: job["model"].err is not None, 100, "the held flush waits")
-        env.log.info("cancel taken with every waiter in use, all %d flush waits done", len(flushes))
+        await env.until(lambda: write.cancelled, 20, "the tracker cancel behind the held flush waits")
+        for task in flushes:
+            await within(task, STEP_CYCLES, "a flush wait woken by the cancel")
+        env.log.info("cancel taken, all %d flush waits woken and done", len(flushes))
 
         # Cancels presented on both ports in one cycle for two entries; an extra cancel on
         # the eviction port before every second contest gives each port a turn to win
@@ -1179,3 +1172,91 @@ async def test_forward_flag_clear_each_beat(dut):
         assert hits["table"] and hits["mark"], "no removal landed between the two buffer reads"
 
     await env.run(body(), 40000)
+
+
+@cocotb.test()
+async def test_retire_in_wait_window(dut):
+    """A retirement of the line from the job's lookup through the first cycle of the tracker's wait still wakes it"""
+    env = await start_env(dut, 73, Knobs(b_latency=(4, 4)))
+    env.model.flush_bound = 12
+    offsets = {}
+
+    async def body():
+        for delay in range(-4, 12):
+            (line,) = env.new_lines(1)
+            env.shim.hold_lines.add(line)
+            write = await env.write_line(line)
+            await env.until(lambda write=write: write.aw_cycle is not None, 200, "the write address")
+            await env.cycles(8)
+            steps = {}
+            start = env.cycle + 4
+            env.at(start, lambda steps=steps, line=line: steps.update(job=env.push_job(P.MJK_FLUSH_WAIT, line)))
+            env.at(start + delay, lambda line=line: env.shim.hold_lines.discard(line))
+            await env.until(lambda steps=steps: "job" in steps, 50, "the flush wait to be sent")
+            job = steps["job"]
+            await env._wait_for(("job", job["trk"]))
+            announced = [cycle for cycle, ret_line, _ in env.model.retirements if ret_line == line]
+            assert write.b_cycle is not None and announced, f"no retirement of line {line:#x} seen"
+            offset = announced[-1] - 1 - job["accept"]
+            offsets[offset] = offsets.get(offset, 0) + 1
+            env.log.info("hold released %d cycles after the flush was queued: write retired %d cycles after "
+                         "the job was taken", delay, offset)
+        await env.settle()
+        env.log.info("retirement cycles after the job: %s", dict(sorted(offsets.items())))
+        # The lookup is one cycle after the job is taken, and the wait is live from the fourth
+        for offset in range(1, 5):
+            assert offsets.get(offset, 0) > 0, f"no case retired {offset} cycles after the job was taken"
+
+    await env.run(body(), 20000)
+
+
+@cocotb.test()
+async def test_two_writes_one_line(dut):
+    """A flush wait woken by the older of two pending writes of its line waits again for the younger"""
+    env = await start_env(dut, 79, Knobs(b_latency=(30, 40)))
+
+    async def body():
+        for round_index in range(4):
+            (line,) = env.new_lines(1)
+            env.shim.hold_lines.add(line)
+            first = await env.write_line(line)
+            second = await env.write_line(line)
+            wakes_before = env.model.stats["wakes"]
+            task = cocotb.start_soon(env.flush(line))
+            await env.cycles(60 + 7 * round_index)
+            assert not task.done(), "the flush wait ended while both writes were held"
+            env.shim.hold_lines.discard(line)
+            job = await task
+            wakes = env.model.stats["wakes"] - wakes_before
+            assert first.retired and second.retired
+            assert wakes >= 2 and job.sends >= 2, f"the flush wait was woken {wakes} times for two writes of its line"
+            env.log.info("round %d: flush wait woken %d times, done %d cycles after the second response",
+                         round_index, wakes, env.cycle - second.b_cycle)
+        await env.settle()
+
+    await env.run(body(), 20000)
+
+
+@cocotb.test()
+async def test_read_beside_held_flushes(dut):
+    """A read of a line with nothing pending reaches AR three cycles after it is taken, beside held flush waits"""
+    env = await start_env(dut, 83, Knobs(b_latency=(2000, 2000)))
+
+    async def body():
+        lines = env.new_lines(2 * NUM_WBB)
+        for line in lines[:NUM_WBB]:
+            await env.write_line(line)
+        flushes = [cocotb.start_soon(env.flush(line)) for line in lines[:NUM_WBB]]
+        await env.until(lambda: env.model.stats["waits_flush"] >= NUM_WBB, 400, "the flush waits to be held")
+        for line in lines[NUM_WBB:NUM_WBB + 8]:
+            job = await env.read(line)
+            assert job.path == "ar"
+            assert job.ar_cycle - job.accept_cycle == 3, \
+                f"read reached AR {job.ar_cycle - job.accept_cycle} cycles after it was taken"
+        env.log.info("8 reads reached AR three cycles after they were taken, beside %d held flush waits",
+                     len(flushes))
+        for task in flushes:
+            await task
+        await env.settle(6000)
+
+    await env.run(body(), 12000)

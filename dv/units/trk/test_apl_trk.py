@@ -474,3 +474,22 @@ async def test_evict_counts(dut):
     env.release_acks(quota_hart)
     await env.drain()
     report(env, "evt_takes", "direct")
+
+
+@cocotb.test()
+async def test_mem_waits(dut):
+    """Reads and cleans told to wait for a write of their line, woken from the first cycle after the answer"""
+    env = await start(dut, 14)
+    env.op_weights = {RS: 30, RU: 10, CU: 2, WB: 4, EC: 4, CS: 10, CI: 8, MI: 4}
+    env.p_mem_wait = 0.6
+    env.wake_offsets = (1, 4)
+    env.p_ret_noise = 0.05
+    env.max_cycles = 16000
+    await env.run(9000)
+    await env.drain()
+    report(env, "mem_waits", "mem_wakes", "wake_after_1", "wake_after_2", "wake_after_3", "wake_after_4",
+           "ret_noise", "error_comps")
+    stats = env.stats
+    assert stats.get("mem_wakes", 0) > 200, "too few memory jobs woken by a retirement"
+    for offset in range(1, 5):
+        assert stats.get(f"wake_after_{offset}", 0) > 10, f"too few wakes {offset} cycles after the answer"

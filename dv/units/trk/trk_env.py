@@ -27,6 +27,7 @@ INPUT_ZERO = (
     "hm_trk_snp_ready_i", "hm_sdone_valid_i", "hm_sdone_i", "dt_trk_djob_ready_i", "dt_ddone_valid_i",
     "dt_ddone_i", "mem_trk_mjob_ready_i", "mem_rd_ready_i", "mem_mdone_valid_i", "mem_mdone_i", "ev_edone_valid_i",
     "ev_edone_i", "mem_wbb_freed_i", "mt_rsv_req_i", "mt_rsv_part_i", "mem_wfail_valid_i", "mem_wfail_line_i",
+    "mem_ret_valid_i", "mem_ret_line_i", "mem_ret_err_i",
 )
 
 
@@ -110,6 +111,12 @@ class TrkEnv:
         self.p_fence = 0.02
         self.p_fill_err = 0.1
         self.p_flush_err = 0.1
+        # Memory jobs told to wait for a write of their line, the cycles from that answer to the
+        # retirement that wakes them, and retirements of held lines that wake nothing planned
+        self.p_mem_wait = 0.2
+        self.wake_offsets = (1, 12)
+        self.p_ret_err = 0.2
+        self.p_ret_noise = 0.02
         self.p_dirty_data = 0.5
         self.fwd_choice = (0.5, 0.25, 0.25)
         self.p_wbb_slow = 0.0
@@ -147,7 +154,7 @@ class TrkEnv:
         self.wbb_next = 0
 
         # Responders
-        self.ports = {name: Port() for name in ("sdone", "ddone", "mdone", "edone", "rsp", "freed")}
+        self.ports = {name: Port() for name in ("sdone", "ddone", "mdone", "edone", "rsp", "freed", "ret")}
         self.exp_array = {}
         self.exp_fill = {}
         self.early_fill = {}
@@ -527,6 +534,18 @@ class TrkEnv:
                           "edone": EDONE_FIELDS, "rsp": REVT_FIELDS}[port]
                 self.drive[valid] = 1
                 self.drive[data] = pack(fields, event)
+        # One write retirement a cycle, planned or of a line some active tracker holds
+        ret = self.ports["ret"].pop(now)
+        if ret is None and self.rng.random() < self.p_ret_noise:
+            lines = [t.flow.rec["line"] for t in self.model.trk if t.state == "active" and t.flow is not None]
+            if lines:
+                ret = dict(line=self.rng.choice(lines), err=int(self.rng.random() < self.p_ret_err))
+                self.stats.add("ret_noise")
+        if ret is not None:
+            self.events_now["ret"] = ret
+            self.drive["mem_ret_valid_i"] = 1
+            self.drive["mem_ret_line_i"] = ret["line"]
+            self.drive["mem_ret_err_i"] = ret["err"]
         freed = self.ports["freed"].pop(now)
         if freed is not None or self.rng.random() < self.p_freed:
             self.drive["mem_wbb_freed_i"] = 1
@@ -631,7 +650,14 @@ class TrkEnv:
             model.flow_of(e["trk"], "data completion").data_done(e["kind"], e["err"], now)
         if "mdone" in events:
             e = events["mdone"]
-            model.flow_of(e["trk"], "memory completion").mem_done(e["kind"], e["err"], now)
+            model.flow_of(e["trk"], "memory completion").mem_done(e["kind"], e["err"], now, e.get("wait", 0))
+        if "ret" in events:
+            e = events["ret"]
+            for tracker in model.trk:
+                if tracker.state == "active" and tracker.flow is not None and tracker.flow.rec["line"] == e["line"]:
+                    if tracker.flow.retired(e["err"], now):
+                        self.stats.add("mem_wakes")
+                        self.stats.add(f"wake_after_{min(tracker.flow.wakes[-1], 5)}")
         if "rsp" in events:
             e = events["rsp"]
             model.flow_of(e["trk"], "CompAck").ack(now)
@@ -810,6 +836,15 @@ class TrkEnv:
     def _mem(self, job):
         ident = job["trk"]
         kind = job["kind"]
+        if kind in (P.MJK_READ, P.MJK_FLUSH_WAIT) and self.rng.random() < self.p_mem_wait:
+            # Answer that a write of the line is pending, and retire a write of it later
+            answer = self._delay("mem")
+            err = int(kind == P.MJK_FLUSH_WAIT and self.rng.random() < self.p_flush_err)
+            self.ports["mdone"].push(answer, dict(kind=kind, trk=ident, err=err, wait=1))
+            wake = answer + self.rng.randint(*self.wake_offsets)
+            self.ports["ret"].push(wake, dict(line=job["line"], err=int(self.rng.random() < self.p_ret_err)))
+            self.stats.add("mem_waits")
+            return
         if kind == P.MJK_READ:
             # The data array holds fill beats until their expectation is registered
             due = self._delay("mem")

@@ -73,7 +73,8 @@ SDONE_FIELDS = fields_of("SDF", [
 MJOB_FIELDS = fields_of("MJF", [
     ("kind", "KIND", P.MJK_W), ("trk", "TRK", P.TRK_W), ("line", "LINE", P.LINE_W), ("wbb", "WBB", P.WBB_W),
 ])
-MDONE_FIELDS = fields_of("MDF", [("kind", "KIND", P.MJK_W), ("trk", "TRK", P.TRK_W), ("err", "ERR", 1)])
+MDONE_FIELDS = fields_of("MDF", [("kind", "KIND", P.MJK_W), ("trk", "TRK", P.TRK_W), ("err", "ERR", 1),
+                                 ("wait", "WAIT", 1)])
 EDONE_FIELDS = fields_of("EDF", [("kind", "KIND", P.EDK_W), ("trk", "TRK", P.TRK_W)])
 REVT_FIELDS = fields_of("REF", [
     ("op", "OP", P.RSPI_OP_W), ("hart", "HART", P.HART_W), ("trk", "TRK", P.TRK_W), ("state", "STATE", 1),
@@ -228,6 +229,9 @@ class Flow:
         self.fill_err = None
         self.landed = None
         self.flush_err = 0
+        # Memory job held for a retirement of the line: its name and the cycle of the answer
+        self.mem_wait = None
+        self.wakes = []
         self.dirupd_fields = None
         self.dirupd_known = False
         self.log = []
@@ -309,6 +313,9 @@ class Flow:
         if key in ("snoop", "pull"):
             check(self.before("exp_array", cycle),
                   f"tracker {ident}: {key} sent before its inbound data was registered with apl_data")
+        if key in ("read", "flush"):
+            check(self.mem_wait is None,
+                  f"tracker {ident}: {key} sent again before a retirement of its line")
         if key == "read":
             check(not self.vic_dirty or (self.safe is not None and self.safe < cycle),
                   f"tracker {ident}: memory read before the dirty victim's read-out was queued")
@@ -398,12 +405,36 @@ class Flow:
             check(self.sent("rd_wbb"), f"tracker {ident}: writeback read completion without a read")
             self.needs["rd_wbb"].done = cycle
 
-    def mem_done(self, kind, err, cycle):
-        check(kind == P.MJK_FLUSH_WAIT and self.sent("flush"), f"tracker {self.ident}: unexpected memory completion")
+    def mem_done(self, kind, err, cycle, wait=0):
+        key = "read" if kind == P.MJK_READ else "flush"
+        check((wait or kind == P.MJK_FLUSH_WAIT) and self.sent(key) and self.needs[key].done is None,
+              f"tracker {self.ident}: unexpected memory completion")
+        if key == "flush":
+            self._flush_error(err)
+        if wait:
+            # The job goes again after the next retirement of the line
+            self.mem_wait = (key, cycle)
+            self.needs[key].sent = None
+            self.log.append(f"{cycle}: wait for a write of the line")
+            return
         self.needs["flush"].done = cycle
-        self.flush_err = err
+
+    def _flush_error(self, err):
+        self.flush_err |= err
         if "comp" in self.needs:
-            self.needs["comp"].fields["err"] = self.rec["err"] | err
+            self.needs["comp"].fields["err"] = self.rec["err"] | self.flush_err
+
+    def retired(self, err, cycle):
+        """A write of the tracker's line retired; a job told to wait before this cycle goes again"""
+        if self.mem_wait is None or self.mem_wait[1] >= cycle:
+            return False
+        key, answered = self.mem_wait
+        self.mem_wait = None
+        self.wakes.append(cycle - answered)
+        self.log.append(f"{cycle}: woken by a retirement")
+        if key == "flush":
+            self._flush_error(err)
+        return True
 
     def evict_done(self, kind, cycle):
         check(self.vic, f"tracker {self.ident}: eviction event without a victim")
