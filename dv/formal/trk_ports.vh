@@ -21,7 +21,10 @@
     ev_edone_i, \
     mem_wbb_freed_i, \
     mem_wfail_valid_i, \
-    mem_wfail_line_i
+    mem_wfail_line_i, \
+    mem_ret_valid_i, \
+    mem_ret_line_i, \
+    mem_ret_err_i
 
 // Declare them
 `define TRK_FREE_INPUTS \
@@ -44,7 +47,10 @@
   input wire [EDONE_W-1:0] ev_edone_i; \
   input wire mem_wbb_freed_i; \
   input wire mem_wfail_valid_i; \
-  input wire [LINE_W-1:0] mem_wfail_line_i;
+  input wire [LINE_W-1:0] mem_wfail_line_i; \
+  input wire mem_ret_valid_i; \
+  input wire [LINE_W-1:0] mem_ret_line_i; \
+  input wire mem_ret_err_i;
 
 // Connect them, with quotas, granted takes and refusals off
 `define TRK_FREE_CONNECT \
@@ -87,4 +93,7 @@
       .ev_edone_i          (ev_edone_i), \
       .mem_wbb_freed_i     (mem_wbb_freed_i), \
       .mem_wfail_valid_i   (mem_wfail_valid_i), \
-      .mem_wfail_line_i    (mem_wfail_line_i)
+      .mem_wfail_line_i    (mem_wfail_line_i), \
+      .mem_ret_valid_i     (mem_ret_valid_i), \
+      .mem_ret_line_i      (mem_ret_line_i), \
+      .mem_ret_err_i       (mem_ret_err_i)
