@@ -179,6 +179,7 @@ Weaknesses found and not yet mended:
 * After a flush walk, the model takes a clean line without holders as invalid only if the line was placed before the walk started and its stored partition is the walk's. Other such lines stay S{} in the model until a later read settles them, or stay unsettled as above.
 * A read or a clean that finds a pending write of its line waits in its own tracker and sends its memory job again after the memory port announces a retirement of the line. The woken job passes the tracker issue port and the three job cycles again, so such a read reaches AR 7 cycles after the write retires, where the shared waiters of the memory port took 2. Only a read whose line has a write still pending and no forwarding entry waits this way.
 * A cancelled write leaves the pending-write table one cycle after the cancel is taken, and the write response pipeline stalls for that cycle, so that the port announces at most one retirement a cycle.
+* `test_random` case `mixed_j` (seed 3055) failed on the RTL that holds memory waits in the trackers: the reference model saw an eviction and a SnpInvalid of line 0x275c18, which it took to be in I. The failure was not investigated, and the case was not run on the RTL before the change. The other 11 cases that finished passed, and the run was stopped before its last cases. `random_reduced` was not run.
 * The one-holder proof (`make formal`, `trk_holder`) did not finish on the RTL that holds memory waits in the trackers. Its induction step stopped at the limit of 900 s of processor time without a result, after the base case passed. Each tracker now compares its line with the announced retirement and keeps two wait flags, and the proof harness drives the announcement as a free input, which may need a helper property or a tied-off announcement. The proof `trk_victim` was not run.
 * The memory port unit bench sweeps a retirement across the cycles around a waiting job's lookup (`test_retire_in_wait_window`) with flush waits only. Reads take the same lookup and answer, but no read was swept, and the unit bench shows a job woken by the older of two writes waiting again only with flush waits, because a read of such a line forwards from the younger write's buffer entry.
 * A memory write answered with SLVERR or DECERR while the poisoned-line table is full is logged, but its line does not enter the table, so a later read of the line from memory gets the older data without err. The specification names this case an uncontained error.
