@@ -1536,8 +1536,8 @@ of either class, at that decision. Its Comp enters the queue of Comps for RSP
 out in the decision cycle D, and the queue holds 4. The release then takes
 effect as follows:
 
-* Requests decoded in D+1 or later count the partition without the tracker.
-* The tracker can be taken by a request decoded in D+2 or later.
+* Requests decoded in D+2 or later count the partition without the tracker.
+* The tracker can be taken by a request decoded in D+3 or later.
 * The line is free from D+1, so a request of the line that the slice decides
   from then on does not wait behind the transaction.
 * The Comp leaves the slice in D+1 at the earliest.
@@ -1546,7 +1546,7 @@ When the Comp queue is full, the transaction keeps its tracker until its Comp
 enters the queue, and the cycle in which it does takes the place of D. The
 decision cycle is not visible at the ports. A request that waits at the head
 of the REQ buffer only for an eviction tracker, while an EvictClean completes
-in this way, is decoded in D+2 and therefore no later than the cycle after
+in this way, is decoded in D+3 and therefore no later than 2 cycles after
 that EvictClean's Comp leaves the slice.
 
 A WriteBack from the listed owner releases its eviction tracker after both
