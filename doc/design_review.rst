@@ -18,7 +18,7 @@ at its start beside a dirty victim and gives the release cycles of trackers
 was reviewed independently of its design (cases 30 to 42). Same-line requests
 beside a third hart's eviction, a WriteBack crossing a forwarding snoop, a
 read beside cleans that wait for slow writes, a fill that comes before its
-victim's read-out and a reset in mid-flight held. Case 42 is still open.
+victim's read-out and a reset in mid-flight held.
 
 The table gives each case, its severity, the fix now in the design or the fix
 still needed, and the test or run that covers it. Every test named here runs
@@ -545,7 +545,12 @@ in ``make test``, and ``make model`` runs outside CI.
        limit of 10,000 cycles, and a wakeup rescued later by another response
        of the line passes.
      - Low
-     - Open. Give a bound from the waking B response to the AR of a woken
-       read, with the AR channel ready, and to the Comp of a woken clean,
-       with an RSP out credit held.
-     - None yet
+     - Memory port (Waits for writes) now gives 7 cycles from the waking B
+       response to the AR of a woken read, with no other tracker asking for
+       the issue port and the AR channel ready. For a woken clean the
+       specification gives no figure of its own, and a clean's lost wakeup
+       still shows only through the hang limit.
+     - ``test_apl_mem.test_retire_in_wait_window`` and
+       ``test_apl_trk.test_mem_waits`` (unit benches), and
+       ``test_evictions.test_write_response_beside_read_lookup``, which
+       checks only the order of the B response and the AR

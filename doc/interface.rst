@@ -2151,7 +2151,16 @@ Comp after the response.
 A read whose line has no pending write and is not in the writeback buffer
 waits for nothing in the memory port but the AR channel, whether its victim
 is clean or dirty and whatever other transactions wait for writes of other
-lines.
+lines. Its AR leaves the slice 3 cycles after the tag pipeline starts its
+tracker, so no later than 16 cycles after its decode while the AR channel is
+ready and no other request of the slice is being decoded or is in the tag
+pipeline.
+
+A transaction woken by a B response sends its memory job again through the
+tracker issue port. With no other tracker asking for that port and the AR
+channel ready, a woken read issues its AR 7 cycles after the B response. A
+woken clean with nothing left to wait for then completes as a clean that
+found no pending write.
 
 The ports show the following, and no more:
 
