@@ -34,9 +34,9 @@ verdict, or when a model runs past its time limit.
      - ``build/model``
      - Folder for the configured models, the verifiers and their logs
    * - ``MODEL_TIME_LIMIT``
-     - 300
-     - Seconds allowed for each model, counting the parallel build of all
-       verifiers and the model's own checks
+     - 3600
+     - Seconds allowed for the checks of each model, not counting the
+       parallel build of the verifiers
 
 A failing check leaves its counterexample trace in ``<name>.log`` in the build
 folder. The trace lists every rule fired from the start state and the state
