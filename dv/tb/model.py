@@ -150,6 +150,7 @@ class Eviction(Op):
         self.cause = cause
         self.status = ACTIVE
         self.optional = set()
+        self.closed = False
         self.created = model.now()
         self.ways = line_rec.ways
         self.way_checked = False
@@ -159,6 +160,10 @@ class Eviction(Op):
         if not needed <= set(self.snoops):
             return False
         return all(snoop.resp is not None for snoop in self.snoops.values())
+
+    def optional_open(self):
+        # A hart with a queued EvictClean or WriteBack may still be snooped until a later operation acts
+        return not self.closed and bool(self.optional - set(self.snoops))
 
     def describe(self):
         return f"eviction of line {self.line:#x} in slice {self.slice} ({self.cause})"
@@ -603,6 +608,10 @@ class HomeModel:
             if op.status in (ACTIVE, HELD):
                 if op.inputs_done():
                     op.status = HELD
+                    # A later operation acted, so the back-invalidation sent every snoop it had
+                    if isinstance(op, Eviction) and not op.closed:
+                        op.closed = True
+                        self._evict_settle(op)
                     continue
                 if getattr(op, "from_write", False) and not op.snoops:
                     self._walk_write_to_eviction(rec, op)
@@ -769,6 +778,15 @@ class HomeModel:
             if op.status == ACTIVE and op.trk == msg.trk and msg.hart not in op.snoops:
                 self._add_snoop(op, snoop)
                 return
+        # Take a late snoop of an optional hart
+        if msg.op == flits.SNP_INVALID:
+            for op in rec.ops:
+                if isinstance(op, Eviction) and op.status == HELD and op.optional_open() and \
+                        msg.hart in op.optional and msg.hart not in op.snoops and op.trk in (None, msg.trk):
+                    self.cover("eviction", "optional hart snooped after the others answered")
+                    self._bind(op, msg.trk)
+                    self._add_snoop(op, snoop)
+                    return
         # An eviction first seen by its memory write gets its tracker from its snoops
         for op in rec.ops:
             if isinstance(op, Eviction) and op.status == ACTIVE and op.trk is None and \
@@ -1942,12 +1960,15 @@ class HomeModel:
                 self._match_unmatched(rec)
             self.cover("eviction", "dirty data returned")
         if evict.snoops_answered():
+            if evict.status == ACTIVE:
+                evict.note("back-invalidation done")
             evict.status = HELD
-            evict.note("back-invalidation done")
             self._evict_settle(evict)
 
     def _evict_settle(self, evict):
         rec = evict.rec
+        if evict.optional_open():
+            return
         if all(entry[2] is not None and entry[2].done for entry in rec.writes if entry[1] is evict):
             evict.status = DONE
             self._remove_done(rec)
