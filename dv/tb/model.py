@@ -681,8 +681,10 @@ class HomeModel:
             self._eviction(rec, cause)
 
     def _settle_writes(self, rec, txn):
-        # A write no operation has claimed, before a request that would not write, was a silent victim
-        if not rec.unmatched_writes or rec.state not in (M, O):
+        # A write no operation has claimed, before a request that would not write, was a silent victim.
+        # The writes of evictions moved behind the request are theirs again once they are redone.
+        restored = sum(getattr(op, "restored_writes", 0) for op in rec.ops if isinstance(op, Eviction))
+        if len(rec.unmatched_writes) <= restored or rec.state not in (M, O):
             return
         if txn.op in (flits.CLEAN_SHARED, flits.CLEAN_INVALID):
             return
@@ -711,15 +713,18 @@ class HomeModel:
 
     def _undo_eviction(self, rec, evict):
         rec.state, rec.sharers = evict.start_state[0], set(evict.start_state[1])
+        evict.restored_writes = 0
         for entry in list(rec.writes):
             if entry[1] is evict:
                 rec.writes.remove(entry)
                 if entry[2] is not None:
                     rec.unmatched_writes.insert(0, entry[2])
+                    evict.restored_writes += 1
         evict.note("moved behind a request served before it")
 
     def _redo_eviction(self, rec, evict):
         rec.last_stash = None
+        evict.restored_writes = 0
         state, sharers = rec.state, set(rec.sharers)
         evict.start_state = (state, sharers)
         evict.note(f"evicting {fmt_state(state, sharers)}")
