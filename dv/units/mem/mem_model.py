@@ -92,6 +92,7 @@ class ReadJob:
         self.ar_resp = None
         self.poisoned = False
         self.beats = 0
+        self.errs = []
         # A forward takes its error flag once: the table part when it decides, two cycles
         # after it is accepted, and the entry's mark at its first buffer read, which falls
         # between the decision and beat 0 leaving the port
@@ -525,6 +526,7 @@ class MemModel:
         else:
             responses = job.ar_resp or [AXI_RESP_OKAY] * BEATS
             expect_err = is_error(responses[beat]) or job.poisoned
+        job.errs.append(bool(err))
         if bool(err) != bool(expect_err):
             self.fail(cycle, f"fill beat {beat} of tracker {trk} err {err}, expected {int(expect_err)}")
         if not expect_err and data != job.expect[beat]:

@@ -1260,3 +1260,60 @@ async def test_read_beside_held_flushes(dut):
         await env.settle(6000)
 
     await env.run(body(), 12000)
+
+
+@cocotb.test()
+async def test_read_around_failed_write(dut):
+    """A read from memory whose AR follows a failed write response of its line gets err, at every offset"""
+    env = await start_env(dut, 89, Knobs(b_latency=(4, 4)))
+    forced = env.shim.write_resp
+    held = env.shim.hold_lines
+    seen = {}
+    offsets = set()
+    wrong = []
+
+    async def body():
+        for delay in range(-4, 9):
+            (line,) = env.new_lines(1)
+            forced[line] = [AXI_RESP_SLVERR]
+            held.add(line)
+            write = await env.write_line(line)
+            await wait_write_data_taken(env, write)
+
+            # Reuse the buffer entry so that the read goes to memory
+            await reuse_entry(env, write)
+            await env.cycles(8)
+
+            # Queue the read, and release the response a few cycles around it
+            steps = {}
+            start = env.cycle + 4
+            env.at(start, lambda steps=steps, line=line: steps.update(job=env.push_job(P.MJK_READ, line)))
+            env.at(start + delay, lambda line=line: held.discard(line))
+            await env.until(lambda steps=steps: "job" in steps, 50, "the read job to be sent")
+            job = await env._wait_for(("job", steps["job"]["trk"]))
+            await wait_failed_write(env, write)
+            assert job.path == "ar", f"read of line {line:#x} took path {job.path}, not memory"
+            assert write.b_cycle is not None and job.ar_cycle is not None
+
+            # Expect err exactly when the AR follows the failed response
+            distance = job.ar_cycle - write.b_cycle
+            expected = distance > 0
+            flags = job.errs
+            offset = write.b_cycle - steps["job"]["accept"]
+            offsets.add(offset)
+            env.log.info("release %+d: failed response %+d cycles after the read was taken, AR %+d cycles after "
+                         "it, fill err %s", delay, offset, distance, flags)
+            seen[offset] = flags
+            if len(flags) != 2 or any(flag != expected for flag in flags):
+                wrong.append(f"response {offset:+d}, AR {distance:+d}: fill err {flags}, expected {int(expected)}")
+
+            # Empty the table for the next offset
+            await env.kill_poison(line)
+        await env.settle()
+        env.log.info("failed response offset from the read's acceptance and fill err flags: %s",
+                     dict(sorted(seen.items())))
+        assert not wrong, "reads with the wrong fill err flag: " + "; ".join(wrong)
+        for offset in range(-2, 5):
+            assert offset in offsets, f"no case answered the write {offset:+d} cycles after the read was taken"
+
+    await env.run(body(), 40000)
