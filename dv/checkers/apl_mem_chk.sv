@@ -85,6 +85,7 @@ module apl_mem_chk (
     pz_full,
     mem_wfail_valid_q,
     mem_berr_line_q,
+    mem_rd_poison_q,
     mem_fwd,
     mem_fbeat_valid,
     mem_fbeat_ready,
@@ -189,6 +190,7 @@ module apl_mem_chk (
   input wire pz_full;
   input wire mem_wfail_valid_q;
   input wire [LINE_W-1:0] mem_berr_line_q;
+  input wire [(1<<AXI_RID_W)-1:0] mem_rd_poison_q;
   input wire [NUM_WBB-1:0] mem_fwd;
   input wire mem_fbeat_valid;
   input wire mem_fbeat_ready;
@@ -717,6 +719,52 @@ module apl_mem_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       fail_count <= FAIL_SLOTS && !(mem_wfail_valid_q && fail_count == 0))
   else $error("failed-write reports do not match the failed responses");
+
+  // Failed lines that entered the table and were not removed since, kept apart from the table
+  // so that an AR in the cycle of the entry is checked as well
+  logic [NUM_POISON-1:0] failed_valid;
+  logic [NUM_POISON*LINE_W-1:0] failed_line;
+  wire [LINE_W-1:0] ar_line = m_axi_araddr[ADDR_W-1:LINE_OFFSET_W];
+  wire ar_take = m_axi_arvalid && m_axi_arready;
+  wire fail_enters = mem_wfail_valid_q && !(&mem_pz_valid_o) &&
+      !pz_holds(mem_pz_valid_o, mem_pz_line_o, mem_berr_line_q);
+  wire [LINE_W-1:0] cleared_line = mem_pz_line_o[rg_pz_clear_index_i*LINE_W+:LINE_W];
+  wire clear_named = mem_en_q && rg_pz_clear_i && mem_pz_valid_o[rg_pz_clear_index_i];
+  wire ar_after_fail = ar_take && (pz_holds(failed_valid, failed_line, ar_line) ||
+      (fail_enters && mem_berr_line_q == ar_line));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      failed_valid <= '0;
+    end else begin
+      for (int entry = 0; entry < NUM_POISON; entry++) begin
+        if (failed_valid[entry] &&
+            ((mem_en_q && tp_pz_kill_i && tp_pz_kill_line_i == failed_line[entry*LINE_W+:LINE_W]) ||
+             (clear_named && cleared_line == failed_line[entry*LINE_W+:LINE_W])) &&
+            !(fail_enters && mem_berr_line_q == failed_line[entry*LINE_W+:LINE_W])) begin
+          failed_valid[entry] <= 1'b0;
+        end
+      end
+      if (fail_enters && !pz_holds(failed_valid, failed_line, mem_berr_line_q)) begin
+        for (int entry = 0; entry < NUM_POISON; entry++) begin
+          if (!failed_valid[entry]) begin
+            failed_valid[entry] <= 1'b1;
+            failed_line[entry*LINE_W+:LINE_W] <= mem_berr_line_q;
+            break;
+          end
+        end
+      end
+    end
+  end
+
+  a_ar_after_fail_poisoned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_after_fail |=> mem_rd_poison_q[$past(m_axi_arid)])
+  else $error("AR of line %h after its failed write was not marked poisoned", $past(ar_line));
+
+  c_ar_in_fail_entry :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ar_take && fail_enters && mem_berr_line_q == ar_line);
 
   c_pz_fail_full :
   cover property (@(posedge clk) disable iff (!rst_n) mem_wfail_valid_q && (&mem_pz_valid_o));

@@ -626,8 +626,8 @@ module apl_mem #(
   // Report every failed write to the trackers and the poisoned-line table in the cycle after it
   // retires
   // The line register holds through the report cycle, because the next failed write is taken
-  // two cycles after this one at the earliest. A read of the line waits for the retirement
-  // and issues two cycles after it at the earliest, so its lookup finds the new entry.
+  // two cycles after this one at the earliest. A read that finds the write retiring at its
+  // lookup issues in the report cycle, so the table's lookup also matches the line entering.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mem_wfail_valid_q <= 1'b0;

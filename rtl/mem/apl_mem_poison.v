@@ -80,6 +80,7 @@ module apl_mem_poison (
   wire [NUM_POISON-1:0] mem_pz_ins_free_oh;
   wire mem_pz_present;
   wire mem_pz_ins_killed;
+  wire mem_pz_look_fail;
 
   genvar entry;
   integer index;
@@ -98,7 +99,6 @@ module apl_mem_poison (
     end
   endgenerate
 
-  assign mem_pz_look_hit_o   = |mem_pz_look_eq;
   assign mem_pz_fwd_hit_o    = |mem_pz_fwd_eq;
   assign mem_pz_clear_line_o = mem_pz_line_q[mem_pz_clear_index_i*LINE_W+:LINE_W];
 
@@ -126,6 +126,12 @@ module apl_mem_poison (
   // before the write failed.
   assign mem_pz_fail_take = mem_pz_fail_i && !(|mem_pz_fail_eq) && mem_pz_free_found;
   assign mem_pz_fail_oh = mem_pz_free_oh & {NUM_POISON{mem_pz_fail_take}};
+
+  // Match a read against the failed line entering in this cycle
+  // A read that found the write retiring at its lookup can issue in the cycle of the insert,
+  // before the entry is valid, so the lookup also takes the line being entered.
+  assign mem_pz_look_fail = mem_pz_fail_take && (mem_pz_fail_line_i == mem_pz_look_line_i);
+  assign mem_pz_look_hit_o = (|mem_pz_look_eq) || mem_pz_look_fail;
 
   // Enter a poisoned buffer line into the next free entry unless the line is already there
   // The insert comes a cycle after its buffer write, so a removal of the same line in this

@@ -179,6 +179,8 @@ class MemModel:
         self.poison_pending = []
         self.poison_failed = []
         self.poison_kills = {}
+        # Failed lines entering the table, which an AR of the same cycle matches
+        self.poison_entering = {}
 
     def fail(self, cycle, text):
         message = f"cycle {cycle}: {text}"
@@ -361,7 +363,7 @@ class MemModel:
         job = self.reads.get(trk)
         if job is not None:
             job.ar_resp = list(responses)
-            job.poisoned = self.poison_valid(cycle, job.line)
+            job.poisoned = self.poison_valid(cycle, job.line) or job.line in self.poison_entering.get(cycle, ())
             if job.poisoned:
                 self.stats["poisoned_reads"] += 1
 
@@ -398,6 +400,7 @@ class MemModel:
             self.stats["poison_fail_full"] += 1
             return
         self.poison_slots[free[0]] = {"line": line, "from": cycle + 1, "until": None}
+        self.poison_entering = {cycle: self.poison_entering.get(cycle, set()) | {line}}
         self.stats["poison_fail_entries"] += 1
 
     def _poison_enter(self, cycle, line, failed=()):
