@@ -92,6 +92,7 @@ class ReadJob:
         self.ar_resp = None
         self.poisoned = False
         self.beats = 0
+        self.errs = []
         # A forward takes its error flag once: the table part when it decides, two cycles
         # after it is accepted, and the entry's mark at its first buffer read, which falls
         # between the decision and beat 0 leaving the port
@@ -178,6 +179,8 @@ class MemModel:
         self.poison_pending = []
         self.poison_failed = []
         self.poison_kills = {}
+        # Failed lines entering the table, which an AR of the same cycle matches
+        self.poison_entering = {}
 
     def fail(self, cycle, text):
         message = f"cycle {cycle}: {text}"
@@ -360,7 +363,7 @@ class MemModel:
         job = self.reads.get(trk)
         if job is not None:
             job.ar_resp = list(responses)
-            job.poisoned = self.poison_valid(cycle, job.line)
+            job.poisoned = self.poison_valid(cycle, job.line) or job.line in self.poison_entering.get(cycle, ())
             if job.poisoned:
                 self.stats["poisoned_reads"] += 1
 
@@ -397,6 +400,7 @@ class MemModel:
             self.stats["poison_fail_full"] += 1
             return
         self.poison_slots[free[0]] = {"line": line, "from": cycle + 1, "until": None}
+        self.poison_entering = {cycle: self.poison_entering.get(cycle, set()) | {line}}
         self.stats["poison_fail_entries"] += 1
 
     def _poison_enter(self, cycle, line, failed=()):
@@ -525,6 +529,7 @@ class MemModel:
         else:
             responses = job.ar_resp or [AXI_RESP_OKAY] * BEATS
             expect_err = is_error(responses[beat]) or job.poisoned
+        job.errs.append(bool(err))
         if bool(err) != bool(expect_err):
             self.fail(cycle, f"fill beat {beat} of tracker {trk} err {err}, expected {int(expect_err)}")
         if not expect_err and data != job.expect[beat]:
