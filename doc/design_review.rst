@@ -443,10 +443,14 @@ in ``make test``, and ``make model`` runs outside CI.
        Errors says that such a read gets err because a read from memory
        waits for the response, which the new lookup rule no longer ensures.
      - Moderate
-     - A failed write stays pending until its line is in the poisoned-line
-       table, so a read filled from memory after the failed response finds
-       the line in the table or waits for it, and gets err.
-     - None yet
+     - A read from memory checks its line against the poisoned-line table,
+       and against the line entering it in that cycle, when its AR leaves,
+       so a read whose AR comes after the failed response gets err. The RTL
+       missed one cycle of this (an AR 3 cycles after the response, one
+       cycle before the entry was valid), which the unit test below showed
+       and which was fixed.
+     - ``test_apl_mem.test_read_around_failed_write`` (unit bench), and the
+       memory port checker (``a_ar_after_fail_poisoned``)
    * - 36
      - Line X has a write W1 waiting for its response and a younger write
        W2. W2's AW waits for W1's response, but the memory port allows W

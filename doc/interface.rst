@@ -2133,12 +2133,14 @@ pending writes, for example when it is refilled from the writeback buffer,
 written and evicted again while older writes wait for their responses, and a
 transaction waits until none is left, however many there are.
 
-A failed write stays pending until its line is in the poisoned-line table
-(see `Errors`_), which is no later than 7 cycles after its B response. A read
-that is filled from memory after a failed B response of its line therefore
-finds the line in the table or waits for it, and gets err in both cases. A
-clean that waits for a failed write keeps the error, still waits for every
-younger write of its line, its own included, and then gets Comp with err.
+A failed write puts its line into the poisoned-line table (see `Errors`_)
+no later than 7 cycles after its B response, and a read from memory checks
+its line against the table, and against the line entering it in that cycle,
+when its AR leaves. A read whose AR comes after a failed B response of its
+line therefore gets err, whether it waited for the write or found it retired
+at its lookup. A clean that waits for a failed write keeps the error, still
+waits for every younger write of its line, its own included, and then gets
+Comp with err.
 
 The wait is never lost. A B response that arrives in the cycle in which a
 transaction looks up its line, or in any cycle between that lookup and the
