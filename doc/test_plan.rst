@@ -760,25 +760,24 @@ CompAck.
      - 101.9, 101.4
      - 99.0, 98.6
 
-A read miss still holds its tracker for about 93 cycles in the clean stream,
-against the architecture's budget of 88. Its memory job still passes the
-memory port's two job stages and a read waiter, so its AR comes 4 cycles after
+On release 1.0 a read miss held its tracker for about 93 cycles in the clean
+stream, against the architecture's budget of 88. Its memory job passed the
+memory port's two job stages and a read waiter, so its AR came 4 cycles after
 S4 rather than 3. A fill beat passes the read queue and the fill queue of the
 memory port and the fill queue of the data unit, so beat 0 leaves DAT out 4
-cycles after its R beat rather than 2. The release port takes one release a
-cycle, and in the stream about 0.9 trackers are released a cycle, so a
-CompAck release that meets another waiting release takes the slower path. In
-the dirty stream, a read with a dirty victim still waits until the victim's
-read-out is queued before its AR, and WriteBacks hold their trackers from
-decode to their data write.
+cycles after its R beat rather than 2, which is still so. In the dirty stream
+a read with a dirty victim waited until the victim's read-out was queued
+before its AR, and WriteBacks held request trackers from decode to their data
+write.
 
-With eviction trackers, and with the report counting both tracker classes and
-both release paths, the stream tests gave the figures below on seed offset 0
-(with ``dv/run_tests.py perf``), slice 0 then slice 1.
-EvictClean and WriteBack no longer hold request trackers. In slice 0 the REQ
-flits exceed the takes of both classes by about 0.1 a cycle, which are the
-reads refused at the partition's quota, so the head of the REQ buffer seldom
-waits for a tracker.
+With eviction trackers, write waits held in the trackers and reads issued at
+the start beside dirty victims, the stream tests gave the figures below in
+the ``make test`` run of ``.ci/run`` on the present RTL (seed offset 0), slice
+0 then slice 1. EvictClean and WriteBack no longer hold request trackers, and
+a read with nothing pending reaches AR 3 cycles after S4 with a clean or a
+dirty victim. In slice 1 of the clean stream, and in slice 0 of the dirty
+stream, the stream's partition reaches its quota of 48, so some reads are
+refused and grant reservations hold about 3 trackers.
 
 .. list-table:: Stream figures with eviction trackers
    :header-rows: 1
@@ -788,32 +787,32 @@ waits for a tracker.
      - ``test_stream``
      - ``test_stream_dirty``
    * - AXI R busy
-     - 89.2%, 89.3%
-     - 84.9%, 85.0%
+     - 90.9%, 91.0%
+     - 87.3%, 87.3%
    * - Request trackers held by reads
-     - 42.8, 41.1
-     - 43.5, 42.7
+     - 41.5, 43.0
+     - 43.9, 42.6
    * - Grant reservations
-     - 3.6, 0.0
-     - 3.7, 0.0
+     - 0.0, 3.1
+     - 3.2, 0.1
    * - Eviction trackers held by EvictClean
-     - 3.2, 3.1
+     - 3.2, 3.2
      - 1.5, 1.5
    * - Eviction trackers held by WriteBack
      - 0.0, 0.0
-     - 7.6, 6.0
+     - 7.7, 6.2
    * - Head waiting for a request tracker
-     - 0.1%, 0.0%
-     - 0.1%, 0.0%
+     - 0.0%, 0.0%
+     - 0.0%, 0.0%
    * - Head waiting for an eviction tracker
      - 0.0%, 0.0%
-     - 0.4%, 0.0%
+     - 0.3%, 0.0%
    * - S4 to AR
-     - 4.0, 4.0
-     - 9.2, 8.8
+     - 3.0, 3.0
+     - 3.0, 3.0
    * - Read miss from decode to reservable
-     - 96.5, 92.5
-     - 103.0, 101.0
+     - 91.7, 95.0
+     - 101.1, 98.2
 
 Formal
 ======
