@@ -730,7 +730,9 @@ async def test_dat_in_burst(dut):
 WAIT_SEEDS = {row[0]: int(row[1]) for row in read_cases("write_waits.txt")}
 
 # Cycles within which a read of a line with no write pending must complete while other lines' cleans wait
-# for slow writes
+# for slow writes: the specification's 16 cycles from decode to AR (Waits for writes), the testbench's
+# read latency of 72 cycles and the return of both beats, with room for the three reads sent together
+# and the link's own cycles
 READ_BESIDE_WAITS_BOUND = 300
 
 

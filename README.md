@@ -50,7 +50,8 @@ The features below are in the RTL, and `make test` exercises each of them.
 * Way partitioning: a 16-bit way mask per hart, updated by MaskUpdate in order behind the hart's earlier requests, with fills allocating only within the mask captured at decode.
 * Line stash (`apl_stash`): a Stash pulls the producer's line, invalidates every private copy, writes the line dirty into the target's ways (in place on a hit inside them, moved on a hit outside them, allocated through the normal miss flow on a miss) and offers it to the target, which may accept or decline.
 * Eight data banks behind one 32-byte read path and two 32-byte write paths, with SECDED on every 64-bit word.
-* An AXI4 master per slice with ARID per tracker and AWID per writeback entry, out-of-order reads, a 16-entry writeback buffer that forwards to later reads of the line, and a 32-entry pending-write table.
+* An AXI4 master per slice with ARID per tracker and AWID per writeback entry, out-of-order reads, a 16-entry writeback buffer that forwards to later reads of the line, and a 32-entry pending-write table. A read or clean that finds a pending write of its line waits in its own tracker and is woken by the memory port's announcement of each write response, and a read with nothing pending goes from S4 to AR in 3 cycles.
+* A miss issues its AXI read at its start also when its victim is dirty. Victim read-outs go ahead of hit reads on the data array's read path, and a fill beat for a way whose victim beat has not been read out yet waits at the head of the fill queue.
 * SECDED on directory ways, with a 4-entry fence table that takes every way of a row found with a double-bit error while it has room, and an 8-entry poisoned-line table for double-bit errors in lines written to memory and for lines whose memory write failed.
 * A partition flush walk per slice, started over APB, that cleans or flushes the lines of one partition or of chosen ways alongside requests, using trackers by the same rules as requests.
 * One APB4 register block with identification, configuration, the hart-to-partition map, the tracker quotas, a per-slice error log that drives `irq_o`, error injection into one or several ways of the next directory write or into the next data write, fence and poisoned-line clearing, partition flush controls, and per-slice, per-partition hit, miss and occupancy counters. Software sees the block through the register header `sw/apl_llc_regs.h`, from which the testbench also reads its offsets.
@@ -58,7 +59,7 @@ The features below are in the RTL, and `make test` exercises each of them.
 
 ## Release
 
-The last release is 1.0. Since then the RTL fences every damaged directory way of a row and logs each, puts a line whose memory write failed into the poisoned-line table, gives both beats of a forwarded read one error flag, takes a way mask for error injection (`INJ_WAYS`), and keeps the flush walk from holding the last unreserved tracker against the request at the head of the REQ buffer. The specification now also says that the line of a request that still waits (a Stash waiting for a way among them) may be evicted, which the RTL already did. `make synth`, `make synth-units` and `make pnr` have not been run on the present RTL in full, so this tree is not a release (see Results).
+The last release is 1.0. Since then the slice has 16 eviction trackers beside its 48 request trackers, holds the waits for pending writes in the trackers instead of the memory port's eight shared waiters, issues a miss's AXI read at its start beside a dirty victim, and precomputes the quota room and grant picks of the tracker allocation and the writeback buffer's next offers. It also fences every damaged directory way of a row and logs each, puts a line whose memory write failed into the poisoned-line table, gives both beats of a forwarded read one error flag, takes a way mask for error injection (`INJ_WAYS`), and keeps the flush walk from holding the last unreserved tracker against the request at the head of the REQ buffer. Both streaming targets are now met. `make synth` (the full design) has not been run on the present RTL, and @PNR_RELEASE@, so this tree is not a release (see Results).
 
 ## Using it
 
@@ -89,14 +90,22 @@ Each figure below names the make target that measured it. Tests run two slices o
 | --- | --- | --- |
 | Data path busy with uniform random hits from eight harts, at least 90% per slice | 90.9% and 91.8% | `make test` (`test_perf.test_hit_throughput`, DAT out flits per cycle) |
 | AXI R busy with streaming misses, at least 90% | 90.9% and 91.0% | `make test` (`test_perf.test_stream`) |
-| AXI R busy with half the victims dirty, at least 80% | 85.5% and 85.5% | `make test` (`test_perf.test_stream_dirty`) |
-| Hart 0 hit rate with 4 ways while seven harts stream, at least 99% | 100.00% (1,148 reads, no AXI read) | `make test` (`test_isolation.test_isolation`) |
-| Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.04 / 15.02 cycles = 1.002 | `make test` (`test_isolation.test_isolation`) |
-| Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads over 8 grids | `make test` (`test_stash_grid.test_stash_grid`) |
+| AXI R busy with half the victims dirty, at least 80% | 87.3% and 87.3% | `make test` (`test_perf.test_stream_dirty`) |
+| Hart 0 hit rate with 4 ways while seven harts stream, at least 99% | 100.00% (1,339 reads, no AXI read) | `make test` (`test_isolation.test_isolation`) |
+| Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.06 / 15.01 cycles = 1.003 | `make test` (`test_isolation.test_isolation`) |
+| Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | @GRID@ | `make test` (`test_stash_grid.test_stash_grid`) |
 
-The first three rows come from one run of the `perf` suite (`dv/run_tests.py perf`, seed 1) on the RTL that holds memory waits in the trackers, which came after the CI run described below. A read miss of the clean stream then took 3.0 cycles from S4 to AR and held its tracker 91.7 and 95.0 cycles from decode to reservable, in slice 0 and slice 1.
+The three `test_perf` figures were also measured on two more seeds (`APL_PERF_SEED=1` and `2`), each from one run of `dv/run_tests.py perf` on the present RTL outside CI, slice 0 then slice 1. The hit target is missed on seed offset 2 in slice 1 (see the known issues). The isolation and grid tests were not repeated on other seeds. Each `test_perf` test logs its figures as a row of this table (`README row:` in the log), and `--seed N` of `dv/run_tests.py` with N above 1 sets the offset when `APL_PERF_SEED` is not set.
 
-Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The other figures above and below come from one run of `.ci/run` on a clean clone of the present RTL with an empty HOME on this 8-core machine, which passed in 3,333 s. Its `make test` passed 337 tests, skipped 15 that do not apply to the reduced build or to the unit bench without ECC (each with its reason) and listed the 2 known failures of the stream targets. `make test` also runs the placement check of the reference model on hand-made placements before the suites. The first 25 minutes of that run shared the machine with `make synth-units` and with runs of the random tests on new seeds, and its last 20 minutes were the `errors` suite under coverage on Verilator, which now starts first. The runs of the CI targets share make's job slots, one a core, and their limits count processor time (see [Test plan](doc/test_plan.rst), CI run). Held to two cores (`taskset -c 0,1`), where `make test` leaves nine long suites to `make test-long`, `.ci/run` took 6,276 s and passed on the runner change alone, with about 8,700 s of processor time in all, while other jobs kept the machine's load average between 2 and 70. A second run on the full machine, after the longest suites were made to start first, passed in 2,482 s with the same test counts, 28 of 30 mutation rows killed and 2 waived, every proof passed and every coverage figure met or listed. The one commit after that run decodes the clean kinds of a tracker entry with one function, with no change of behaviour, and on it the `trk` and `trk_noquota` unit suites, the `errors` suites of both builds, `make lint-default`, the proofs `trk_holder` and `trk_victim` and mutation row M20 were run and passed.
+| Seed offset | Data path busy (hits) | AXI R busy, clean | AXI R busy, dirty |
+| --- | --- | --- | --- |
+| 0 (as in CI) | 90.9%, 91.8% | 90.9%, 91.0% | 87.3%, 87.3% |
+| 1 | 91.0%, 90.9% | 92.8%, 92.8% | 87.8%, 87.9% |
+| 2 | 91.7%, 88.0% (missed) | 94.0%, 94.0% | 87.4%, 87.6% |
+
+Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers of both classes held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). A read miss of the clean stream takes 3.0 cycles from S4 to AR and holds its request tracker 91.7 and 95.0 cycles from decode to reservable, in slice 0 and slice 1.
+
+@CI_PARA@
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
@@ -109,7 +118,7 @@ Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every s
 | No fill or stash writes a way outside the mask or a way busy with another tracker | full proof, 8 sets of 16 ways, with and without ECC | `make formal` (`tagpipe_mask`, `tagpipe_mask_ecc`) |
 | Mutation rows caught | 28 of 30 killed, 2 waived (see the known issues) | `make mutants` |
 
-Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). The runs of the table below were made on the RTL of release 1.0 and were not repeated on the present RTL, whose changes since then are listed under Release. The unit table after it was measured on the present RTL.
+Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). The full design row of the table below was measured on the RTL of release 1.0 and was not repeated on the present RTL. @PNR_PARA@
 
 | Run | Figure | Measured by |
 | --- | --- | --- |
@@ -119,54 +128,40 @@ Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthes
 | Gate-level test on `apl_llc` at the test size | `test_transitions.test_read_unique_rows` passed on the netlist | `make pnr` (`pnr-gates`) |
 | Reset from an unknown state, every register starting unknown | every control output known in the 1,200 cycles after reset, on the routed slice and on the `apl_llc` netlist | `make pnr` (`pnr-reset-x`) |
 
-Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLICES=2`) by `make synth-units` on the present RTL. Every one of them meets the clock by the layout estimate and by the corner timing of its netlist. Slack is in ps, and hold at the fast corner is left to layout.
+Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLICES=2`) by `make synth-units` on the present RTL. Every one of them meets the clock by the layout estimate and by the corner timing of its netlist. With ideal clocks and wires by fan-out alone, every unit and the slice meet it except `apl_tagpipe` alone. Slack is in ps, and hold at the fast corner is left to layout.
 
 | Unit | Cells | Registers | Layout estimate | Ideal clocks | Hold, slow | Hold, fast |
 | --- | --- | --- | --- | --- | --- | --- |
-| `apl_ingress` | 11,341 | 3,091 | +31.0 | +118.4 | +34.2 | +11.3 |
+| `apl_ingress` | 11,371 | 3,091 | +41.0 | +133.3 | +34.2 | +11.3 |
 | `apl_tagpipe` | 95,530 | 15,127 | +5.0 | -43.0 | +42.6 | +8.2 |
 | `apl_home` | 19,052 | 4,305 | +2.0 | +131.3 | +55.3 | +14.5 |
-| `apl_trk` | 97,728 | 18,010 | +3.0 | +42.0 | +51.3 | +12.3 |
-| `apl_data` | 34,516 | 6,269 | +42.0 | +28.0 | +52.2 | +8.2 |
-| `apl_mem` | 55,278 | 11,546 | +9.0 | +53.8 | +34.2 | +12.5 |
+| `apl_trk` | 119,225 | 21,827 | +19.0 | +95.6 | +52.6 | +12.8 |
+| `apl_data` | 35,924 | 6,544 | +55.0 | +34.2 | +52.6 | +7.6 |
+| `apl_mem` | 54,504 | 10,904 | 0.0 | +22.9 | +34.2 | +12.8 |
 | `apl_evict` | 23,188 | 4,761 | +58.0 | +162.1 | +54.2 | +14.0 |
 | `apl_stash` | 12,846 | 3,168 | +291.0 | +328.3 | +57.7 | +16.0 |
 | `apl_maint` | 2,791 | 671 | +176.0 | +379.2 | +53.0 | +13.2 |
 | `apl_regs` | 9,828 | 1,756 | +24.0 | +39.5 | +58.5 | +16.6 |
-| `apl_slice` | 343,953 | 66,640 | +2.0 | -308.4 | +33.6 | -19.9 |
+| `apl_slice` | 373,662 | 70,003 | +16.0 | +26.5 | +31.7 | -21.0 |
 
-`make pnr` took about 42 minutes on this 8-core machine, which `.ci/run` shared for part of that time. Its gate-level test runs beside synthesis and layout. `make synth` took about 9 minutes, and `make synth-units` under 3. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
+@PNR_TIME@ `make synth` took about 9 minutes on release 1.0, and `make synth-units` took about 16 minutes on the present RTL beside the CI run. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
 
 ## Known issues
 
 The list below holds every failing test, missed target, feature not yet built and weakness known so far. Failing tests and coverage shortfalls are listed in `dv/known_failures.txt` too, so `make test` and `make coverage` run and report them without failing.
 
-Missed targets, each after three attempts, with its best figure:
+Missed targets and checks, with their best figures:
 
-* `test_perf.test_stream_dirty`: AXI R busy 76.8% and 76.8% (`make test`), against at least 80%. The best figure, 77.7% and 77.6%, came with both cuts described below, which were taken out again. Trackers are still the limit in slice 0 (the head of the REQ buffer waits for a tracker in 19% of cycles). A read with a dirty victim now sends its memory job from its start, like one with a clean victim, and the data array holds a fill beat that arrives before the victim's read-out has read that beat. WriteBacks hold about 5.6 trackers from decode to their data write, grant reservations about 2, and EvictCleans about 2.1 until their Comp. Holding a WriteBack's tracker only from its DataPull, returning the trackers of requests answered at S4 in the cycle S4 decides, and moving the CompAck wait into a line table were not built.
-* `test_perf.test_stream`: AXI R busy 89.2% and 89.3% (`make test`), against at least 90%. The best figure, 92.2% and 92.0%, came with the AR cut described below, which was taken out again. A read miss holds its tracker for about 93 cycles against the budget of 88. S4 to AR takes 4 cycles against 3, because the read still passes the memory port's job stages and a read waiter, and beat 0 leaves DAT out 4 cycles after its R beat rather than 2. A CompAck release that meets another waiting release goes through the release arbiter, so the tracker is reservable 2.5 cycles after the CompAck on average rather than 2. EvictCleans hold about 4.9 trackers until their Comp.
-* Two cuts were built and taken out again because random runs changed under them. A read that waits for no write sent straight to the AR register (S4 to AR in 3 cycles, `test_stream` 92.2% and 92.0%) left `test_random.test_random_placement` on the reduced build matching only 4 victims to the request that evicted them, under its guard of 10 (11 to 19 without it). A pass around the memory port's fill queue (R beat to DAT out in 3 cycles) came with a failed memory-write check in `test_random` case `mixed_b` (the reference model expected a CleanShared's write of line 0x1f4c0b, decoded first, to carry the data of a ReadUnique and a Stash whose messages on the line reached the ports before the CleanShared's Comp), which passed again with any one of the three read-path changes taken out. The first was not traced to its cause. The second matches a reference model fault fixed since (a clean queued behind a Stash was matched with a memory write made before the Stash), but the cut was not run again to confirm it.
+* `test_perf.test_hit_throughput` on seed offset 2 (`APL_PERF_SEED=2`, outside CI): DAT out busy 91.7% and 88.0% against at least 90% per slice. Before the write waits moved into the trackers the same seed gave 92.0% and 89.9%, and on release 1.0 the hit figure of slice 0 ranged from 89.3% to 92.3% across RTL states. Seeds 0 and 1 meet the target in both slices. The cause of the lower figure in slice 1 was not traced.
+* `make synth` of the full design was not run on the present RTL, so the full design's ideal-clock figure of release 1.0 (-202.9 ps, on the tracker allocation and the writeback buffer's offers, both reworked since) is the last one measured. At the test size the slice meets the clock in that view by 26.5 ps (`make synth-units`, `apl_slice`), where it missed by 308.4 ps before this change. The tag pipeline alone still misses by 43.0 ps (`apl_tagpipe`, from its S3 operation register to the victim's sharers at S4), although it meets the clock inside the slice run. Synthesis trades spare time for area until its layout estimate is met, so the ideal-clock figures of one unit move from run to run by up to about 100 ps on these paths.
 * With the reset quota of 48, a partition whose trackers are all held has its reads refused with RetryAck rather than queued, so some REQ slots in the stream tests carry refused reads and resends, and grant reservations hold trackers for a round trip.
 * Coverage shortfalls of single builds and slices (`make coverage`), against 90% for each. Every merged figure meets the target.
   * Branches of the shared pieces in `rtl/common`: 85.7% in the reduced build. The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, never holds more than two flits in a reduced-build suite, so its RAM path in `apl_fifo` is not taken there. In the present run of `make coverage` the default build (95.2%) and each slice (95.0%) met the target, and their lines stay in `dv/known_failures.txt` until more runs show that the path is taken every time. The FIFO unit suite takes the path, which brings the merged figure to 100%.
   * Branches of `apl_regs` in the reduced build: 81.0%. Error injection, fence clearing, the read-out of fenced ways and poisoned lines and the ECC error records are built without ECC but cannot be reached, which accounts for 15 of the 16 missed branches, and no reduced suite clears a poisoned-line entry in the way that the last one needs.
-* Timing with ideal clocks and wires by fan-out, after two attempts at these paths: the full design misses 480 MHz by 202.9 ps (`make synth`), with more than 500 endpoints negative in that view, and the slice run at the test size by 155.3 ps (`make synth-units`, `apl_slice`), where `apl_tagpipe` alone misses by 64.5 ps and `apl_mem` alone by 4.3 ps. In the full design the worst paths run from the partition counts of the tracker allocation to its grant wait, count and reservation registers (-202.9 ps to -106.9 ps), from the S4 operation register of the tag pipeline (a writeback buffer claim) to the buffer's free-entry pick (`mem_free_id_q` in `apl_mem_wbb`, -161.0 ps), from the write-data forwarding job queue of the memory port to the buffer's free and freed flags (-152.2 ps), and from the S4 operation register to the tracker CAM's tail and the eviction unit's state (-137.9 ps and -135.6 ps). The layout estimate and the corner timing meet the clock in every run, and the routed slice meets it at both corners (`make pnr`). The buffer's and the pending-write table's next offers are selected by the late claim, the poisoned-line insert is staged by a cycle and the quota is registered at the slice boundary, which took the quota port and the poisoned-line insert off the list. These figures are the best reached and stand as the final miss of this release. After the later memory port changes (failed writes in the poisoned-line table, one error flag per forward), `make synth-unit UNIT=apl_mem` meets the clock in that view by 53.8 ps, with the claim to `mem_free_id_q` at +56.3 ps (+74.4 ps on the earlier RTL in the same run type) and the forwarding job queue to the free flags at +100.3 ps (-4.3 ps before). The buffer control itself did not change, so the shift of the claim path is a difference in how synthesis built it. On the present RTL, `make synth-units` gives the slice -308.4 ps in that view, on the same family of paths as the worst of the full design (from the partition counts `al_count_q` of the tracker allocation to its grant wait registers `al_wait_q`), against -155.3 ps on release 1.0, while `apl_trk` alone meets it by 42.0 ps and `apl_tagpipe` alone misses by 43.0 ps. Synthesis builds this path differently in the slice and in the unit. With eviction trackers the same path missed by 17.9 ps in `apl_trk` alone at the full size (`make synth-unit UNIT=apl_trk SYN_UNIT_PARAMS=`). The mask of partitions after the one granted last is now kept in a register, so the grant pick no longer decodes the last partition, and each hart's grant is decided for both partition picks before the take selects one. `apl_trk` then meets the clock in that view by 84.0 ps at the full size and by 105.2 ps at the test size, on the CAM's tail pick in both runs. Its worst allocation paths are +120.5 ps (the take to the quota room `al_below_q`, full size) and +146.0 ps (the walk's take to the grant wait registers, test size). `apl_ingress` meets it by 133.3 ps, and the same at both sizes, because it has no size parameter. In `apl_slice` at the test size the slice misses by 168.4 ps (the buffer's freed flag in `apl_mem`) and the tag pipeline's victim pick by 142.3 ps. The allocation's own registers meet the clock there (+61.9 ps at worst, from decode to `al_below_q`), but the free count `al_unrsv_q` reaches the decode register `ig_apart_d1` of `apl_ingress` with -26.9 ps, a path that registering the tracker offer flags a cycle ahead would take off. The full design was not synthesized again.
-* A WriteBack from the listed owner releases its eviction tracker through its Comp and the release port, 5 cycles after the data unit reports its second beat written when no other tracker contends (5 to 6 cycles in `test_apl_trk.test_release_cycles`), rather than when the beat is written. The tracker is on the free list in the cycle after that. Releasing it from the landing report would need its Comp to move into the Comp queue at that point, which was not built. A request completed at S4 while the Comp queue has room leaves its state in the decision cycle D, and its count and free-list bit come back at the end of D+1 through a second release register, so it is on the free list from D+2. Returning them at the end of D was built and taken out again, because two top-level cases (`test_flush.test_walks_stashes_quotas` case `walk_clean` and `test_random` case `mixed_g`) failed with it and passed without it, and the cause was not traced.
-* The tracker checker bounds the release of an eviction tracker (`a_evict_release_bound`) at 428 cycles after its second WriteData beat is written or after the release of the transaction ahead of it on its line, counting only the cycles in which RSP out has a credit and the tag pipeline takes an offered re-entry. The figure is the worst case of the re-entry, response and release ports, far above the 10 counted cycles measured at most in the unit tests. Holds of the tag pipeline between S1 and S4 are counted in it and have no bound of their own.
+* A WriteBack from the listed owner releases its eviction tracker through its Comp and the release port, 5 cycles after the data unit reports its second beat written when no other tracker contends (5 to 6 cycles in `test_apl_trk.test_release_cycles`), rather than when the beat is written. A request completed at S4 while the Comp queue has room leaves its state and its line in the decision cycle D and D+1, and its count and free-list bit come back at the end of D+1 through a second release register, so it can be taken by a request decoded in D+3. The specification (Trackers, retry and credit grants) gives these cycles. Returning the count and free-list bit at the end of D was built and taken out again, because two top-level cases (`test_flush.test_walks_stashes_quotas` case `walk_clean`, where a clean walk of partition 2 ended after 3 cycles and left a line in E{5}, and `test_random` case `mixed_g`) failed with it and passed without it. Their cause was not traced.
+* The specification bounds the release of an eviction tracker at 428 cycles with an RSP out credit, counted from port events. The tracker checker (`a_evict_release_bound`) checks the same figure from internal events, counting only the cycles in which RSP out has a credit and the tag pipeline takes an offered re-entry, so it does not check the specification's count exactly. The figure is the worst case of the re-entry, response and release ports, far above the 10 counted cycles measured at most in the unit tests. Holds of the tag pipeline between S1 and S4 are counted in it and have no bound of their own.
 
-The hit target is met on the present RTL (91.5% and 91.0%) by a small margin. In `test_perf.test_hit_throughput` slice 0 measured between 89.3% and 92.3% on recent RTL states (89.3% with the AR cut described above, which does not touch hits).
-
-The table below gives the three `test_perf` figures on the seed of CI and on two more seeds (`APL_PERF_SEED=1` and `2`), each from one run of `dv/run_tests.py perf` outside CI on the present RTL with eviction trackers, slice 0 then slice 1. On seed offset 2 the hit target was missed in slice 1 (89.9%). The isolation and grid tests were not repeated on other seeds. Each `test_perf` test logs its figures as a row of this table (`README row:` in the log), and `--seed N` of `dv/run_tests.py` with N above 1 sets the offset when `APL_PERF_SEED` is not set.
-
-| Seed offset | Data path busy (hits) | AXI R busy, clean | AXI R busy, dirty |
-| --- | --- | --- | --- |
-| 0 (as in CI) | 91.9%, 92.1% | 89.2%, 89.3% | 84.9%, 85.0% |
-| 1 | 91.7%, 90.8% | 87.2%, 87.2% | 84.5%, 84.5% |
-| 2 | 92.0%, 89.9% | 90.9%, 91.1% | 84.4%, 84.4% |
-
-The eviction trackers are built. `test_trackers.test_eviction_beside_busy_request_trackers`, `test_trackers.test_evictions_while_resend_owed` and `test_trackers.test_slow_writebacks_hold_eviction_trackers`, which failed on the RTL without them, pass on the present RTL in both builds, and so does `test_trackers.test_evictions_while_granted_resend_owed`. Other suites with WriteBacks were not run again on it for this change. One point of the tracker classes is still open:
-
-* The Murphi models gained the tracker classes and passed every check that was run (see [Model checks](doc/model_check.rst), Results), but the stash check of the protocol model was not run on them, and the protocol checks together would now take about nine minutes on a quiet machine, past the five-minute limit of `make model`, so that model still has to be cut down. The protocol model has one partition, so it cannot show the hang that the limit of 47 grant reservations prevents. Only `test_trackers.test_grant_limit_quotas_past_48` covers that.
+* The Murphi models hold both tracker classes, Stashes and the write waits, and every check that was run passed (see [Model checks](doc/model_check.rst), Results), with the two write-wait faults shown by their counterexamples. `make model` itself was not run through on the present models: at a load average of 40 to 50 the pipeline checks took 284 s to 2,908 s each, the protocol stash check was stopped after 2,856 s without a verdict, and the protocol checks were not run again because that model did not change. Its limit is now an hour of check time for each model. The protocol model has one partition, so it cannot show the hang that the limit of 47 grant reservations prevents. Only `test_trackers.test_grant_limit_quotas_past_48` covers that.
 
 Weaknesses found and not yet mended:
 
@@ -181,12 +176,13 @@ Weaknesses found and not yet mended:
 * After a flush walk, the model takes a clean line without holders as invalid only if the line was placed before the walk started and its stored partition is the walk's. Other such lines stay S{} in the model until a later read settles them, or stay unsettled as above.
 * A read or a clean that finds a pending write of its line waits in its own tracker and sends its memory job again after the memory port announces a retirement of the line. The woken job passes the tracker issue port and the three job cycles again, so such a read reaches AR 7 cycles after the write retires, where the shared waiters of the memory port took 2. Only a read whose line has a write still pending and no forwarding entry waits this way.
 * A cancelled write leaves the pending-write table one cycle after the cancel is taken, and the write response pipeline stalls for that cycle, so that the port announces at most one retirement a cycle.
-* `test_random` case `mixed_j` (seed 3055) failed on the RTL that holds memory waits in the trackers: the reference model saw an eviction and a SnpInvalid of line 0x275c18, which it took to be in I. The failure was not investigated, and the case was not run on the RTL before the change. The other 11 cases that finished passed, and the run was stopped before its last cases. `random_reduced` was not run.
-* The one-holder proof (`make formal`, `trk_holder`) did not finish on the RTL that holds memory waits in the trackers. Its induction step stopped at the limit of 900 s of processor time without a result, after the base case passed. Each tracker now compares its line with the announced retirement and keeps two wait flags, and the proof harness drives the announcement as a free input, which may need a helper property or a tied-off announcement. The proof `trk_victim` was not run.
 * The memory port unit bench sweeps a retirement across the cycles around a waiting job's lookup (`test_retire_in_wait_window`) with flush waits only. Reads take the same lookup and answer, but no read was swept, and the unit bench shows a job woken by the older of two writes waiting again only with flush waits, because a read of such a line forwards from the younger write's buffer entry.
+* `test_random` cases `mixed_j` and `mixed_k` failed on this change before two faults of the reference model were mended: it closed a victim's back-invalidation before the SnpInvalid to a hart with a queued EvictClean, which the slice may send later, and it took the write of an eviction that it had just moved behind a request as a new silent victim. Both cases pass with the mended model. Neither ordering has a directed test, so only these random cases reproduce them.
+* `test_evictions.test_victim_behind_busy_read_path` cannot see at the ports whether a fill was held behind its victim's read-out. It checks the fill and the victim's memory write in every round, and the data checker (`a_fill_after_readout`, `a_readout_before_fill`) checks the order itself. `test_evictions.test_write_response_beside_read_lookup` measures its distances from the decode cycle that the reference model infers from the REQ credit, which is exact only while no earlier credit is owed, as in that quiet test.
+* A forward from the writeback buffer decides its error flag from the poisoned-line table 2 cycles after the memory port takes the read's job, so a failure answered 1 to 3 cycles before that decision may not set the flag. The buffer entry holds the newest data of the line, and the specification allows either flag for a read decoded before the failed response.
 * A memory write answered with SLVERR or DECERR while the poisoned-line table is full is logged, but its line does not enter the table, so a later read of the line from memory gets the older data without err. The specification names this case an uncontained error.
 * A line stays in the poisoned-line table after a later write of it succeeds, so its reads fail until a Stash, a MakeInvalid or `POISON_CLEAR` removes it, although memory then holds the newest data.
-* A read decoded after a failed write's B response gets err because its forwarding decision in the memory port comes at least 6 cycles after its decode (tag pipeline stages S0 to S4, then 2 job stages), while the failed line is in the table from at most 7 cycles after the response, so a read decoded in the cycle after the response still finds it. The memory port checker bounds the second figure (`a_fail_prompt`, 6 cycles to the report). The first was read from the RTL and has no assertion, so a shorter path from decode to the memory port would break the rule without a local failure.
+* A read from memory is marked poisoned by a lookup of the poisoned-line table and of the line entering it in the same cycle, when its AR leaves. A failed write's line enters the table a few cycles after its B response, which the memory port checker bounds at 6 cycles to the report (`a_fail_prompt`), and the checker also checks the mark of every AR after a failed response of its line (`a_ar_after_fail_poisoned`). The memory port unit bench sweeps the failed response around a read job (`test_apl_mem.test_read_around_failed_write`), which found the one cycle that the RTL missed before.
 * The memory port unit bench takes the cycle in which a failed write's line enters the poisoned-line table from the port's own failed-write report, so only the bound of `a_fail_prompt` and the report deadline of the bench (12 cycles) check that timing. For a forward, the bench cannot see the cycle of the first buffer read, so it accepts either flag on beat 0 when the entry's mark changed between the forwarding decision and beat 0, and checks only that beat 1 repeats it.
 * A failed write is reported to the trackers one cycle after its response. A clean whose Comp is loaded in that cycle misses the report, which is correct, because that clean cannot have waited for the write (its Comp needs its write wait to end first), and the tracker checker (`a_clean_write_error`) checks only a Comp loaded after the cycle of the report, for a clean that had started before it.
 * While a walk of a partition runs, and for 64 cycles after it reports DONE, the reference model lets that partition's requests be refused up to 8 trackers below its quota, because each walk operation holds a tracker against the partition. Its check that no request is refused below quota therefore cannot fail there for a quota of 8 or less.
