@@ -59,7 +59,7 @@ The features below are in the RTL, and `make test` exercises each of them.
 
 ## Release
 
-The last release is 1.0. Since then the slice has 16 eviction trackers beside its 48 request trackers, holds the waits for pending writes in the trackers instead of the memory port's eight shared waiters, issues a miss's AXI read at its start beside a dirty victim, and precomputes the quota room and grant picks of the tracker allocation and the writeback buffer's next offers. It also fences every damaged directory way of a row and logs each, puts a line whose memory write failed into the poisoned-line table, gives both beats of a forwarded read one error flag, takes a way mask for error injection (`INJ_WAYS`), and keeps the flush walk from holding the last unreserved tracker against the request at the head of the REQ buffer. Both streaming targets are now met. `make synth` (the full design) has not been run on the present RTL, and @PNR_RELEASE@, so this tree is not a release (see Results).
+The last release is 1.0. Since then the slice has 16 eviction trackers beside its 48 request trackers, holds the waits for pending writes in the trackers instead of the memory port's eight shared waiters, issues a miss's AXI read at its start beside a dirty victim, and precomputes the quota room and grant picks of the tracker allocation and the writeback buffer's next offers. It also fences every damaged directory way of a row and logs each, puts a line whose memory write failed into the poisoned-line table, gives both beats of a forwarded read one error flag, takes a way mask for error injection (`INJ_WAYS`), and keeps the flush walk from holding the last unreserved tracker against the request at the head of the REQ buffer. Both streaming targets are now met. `make synth` (the full design) has not been run on the present RTL, and `make pnr` was started on it but had not finished when this tree was committed, so this tree is not a release (see Results).
 
 ## Using it
 
@@ -93,7 +93,7 @@ Each figure below names the make target that measured it. Tests run two slices o
 | AXI R busy with half the victims dirty, at least 80% | 87.3% and 87.3% | `make test` (`test_perf.test_stream_dirty`) |
 | Hart 0 hit rate with 4 ways while seven harts stream, at least 99% | 100.00% (1,339 reads, no AXI read) | `make test` (`test_isolation.test_isolation`) |
 | Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.06 / 15.01 cycles = 1.003 | `make test` (`test_isolation.test_isolation`) |
-| Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | @GRID@ | `make test` (`test_stash_grid.test_stash_grid`) |
+| Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads over 8 grids | `make test` (`test_stash_grid.test_stash_grid`) |
 
 The three `test_perf` figures were also measured on two more seeds (`APL_PERF_SEED=1` and `2`), each from one run of `dv/run_tests.py perf` on the present RTL outside CI, slice 0 then slice 1. The hit target is missed on seed offset 2 in slice 1 (see the known issues). The isolation and grid tests were not repeated on other seeds. Each `test_perf` test logs its figures as a row of this table (`README row:` in the log), and `--seed N` of `dv/run_tests.py` with N above 1 sets the offset when `APL_PERF_SEED` is not set.
 
@@ -105,12 +105,12 @@ The three `test_perf` figures were also measured on two more seeds (`APL_PERF_SE
 
 Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers of both classes held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). A read miss of the clean stream takes 3.0 cycles from S4 to AR and holds its request tracker 91.7 and 95.0 cycles from decode to reservable, in slice 0 and slice 1.
 
-@CI_PARA@
+The figures of this section, except where a row or paragraph names another run, come from one run of `.ci/run` on a clean clone of the present tree with an empty HOME on this 8-core machine, which passed in 3,314 s while `make synth-units` and `make pnr` shared the machine. The commits after it change documents and one comment of a test only. Its `make test` passed 376 tests and skipped 15 that do not apply to the reduced build or to the unit bench without ECC (each with its reason), with no known failure listed, and ran the placement check of the reference model on hand-made placements before the suites. `make mutants` killed 28 of its 30 rows and 2 are waived, `make formal` passed 7 of 7, and `make coverage` met or listed every figure, with 73 of 73 cover points hit. The runs of the CI targets share make's job slots, one a core, and their limits count processor time (see [Test plan](doc/test_plan.rst), CI run). On two cores (`taskset -c 0,1`), where `make test` leaves nine long suites to `make test-long`, `.ci/run` took 6,276 s on an earlier tree.
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
-| Line coverage of the RTL, at least 90% | 99.7% merged (2,573 of 2,582), 99.5% in the default build, 96.6% in the reduced build, every unit at 90% or more in each build and slice | `make coverage` |
-| Branch coverage of the RTL, at least 90% | 99.6% merged (920 of 924), 99.1% in the default build, 94.2% in the reduced build. The shared pieces in the reduced build (85.7%) and `apl_regs` in the reduced build (81.0%) miss 90% (see the known issues). The shared pieces met it in slice 0 and in slice 1 (95.0% each) and in the default build (95.2%) in this run | `make coverage` |
+| Line coverage of the RTL, at least 90% | 99.7% merged (2,656 of 2,665), 99.5% in the default build, 96.8% in the reduced build, every unit at 90% or more in each build and slice | `make coverage` |
+| Branch coverage of the RTL, at least 90% | 99.7% merged (967 of 970), 99.6% in the default build, 94.3% in the reduced build. `apl_regs` in the reduced build (81.0%) misses 90% (see the known issues). The shared pieces met it in every build and slice in this run (95.2% in the reduced build) | `make coverage` |
 | Cover points of the test plan | 73 of 73 hit | `make coverage` |
 | No two trackers hold one line | full proof, 5 request and 2 eviction trackers, 4 sets, 115 s of processor time, assuming the victim relation of the next row, which it takes from the same check (`trk_lines`) that `trk_victim` asserts | `make formal` (`trk_holder`) |
 | A victim is never a held line or another tracker's victim, on the trackers and the tag pipeline together | bounded proof, 15 cycles, 6 request trackers and 1 eviction tracker, 8 sets of 4 ways, without walk operations or ECC, 136 s of processor time | `make formal` (`trk_victim`) |
@@ -118,7 +118,7 @@ Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every s
 | No fill or stash writes a way outside the mask or a way busy with another tracker | full proof, 8 sets of 16 ways, with and without ECC | `make formal` (`tagpipe_mask`, `tagpipe_mask_ecc`) |
 | Mutation rows caught | 28 of 30 killed, 2 waived (see the known issues) | `make mutants` |
 
-Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). The full design row of the table below was measured on the RTL of release 1.0 and was not repeated on the present RTL. @PNR_PARA@
+Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). The full design row of the table below was measured on the RTL of release 1.0 and was not repeated on the present RTL. The layout rows come from release 1.0 as well: `make pnr` on the present RTL was started, had passed its synthesis of the slice and was in placement when this tree was committed, and its figures are not given.
 
 | Run | Figure | Measured by |
 | --- | --- | --- |
@@ -144,7 +144,7 @@ Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLIC
 | `apl_regs` | 9,828 | 1,756 | +24.0 | +39.5 | +58.5 | +16.6 |
 | `apl_slice` | 373,662 | 70,003 | +16.0 | +26.5 | +31.7 | -21.0 |
 
-@PNR_TIME@ `make synth` took about 9 minutes on release 1.0, and `make synth-units` took about 16 minutes on the present RTL beside the CI run. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
+`make pnr` took about 42 minutes on release 1.0. `make synth` took about 9 minutes on release 1.0, and `make synth-units` took about 16 minutes on the present RTL beside the CI run. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
 
 ## Known issues
 
@@ -156,7 +156,7 @@ Missed targets and checks, with their best figures:
 * `make synth` of the full design was not run on the present RTL, so the full design's ideal-clock figure of release 1.0 (-202.9 ps, on the tracker allocation and the writeback buffer's offers, both reworked since) is the last one measured. At the test size the slice meets the clock in that view by 26.5 ps (`make synth-units`, `apl_slice`), where it missed by 308.4 ps before this change. The tag pipeline alone still misses by 43.0 ps (`apl_tagpipe`, from its S3 operation register to the victim's sharers at S4), although it meets the clock inside the slice run. Synthesis trades spare time for area until its layout estimate is met, so the ideal-clock figures of one unit move from run to run by up to about 100 ps on these paths.
 * With the reset quota of 48, a partition whose trackers are all held has its reads refused with RetryAck rather than queued, so some REQ slots in the stream tests carry refused reads and resends, and grant reservations hold trackers for a round trip.
 * Coverage shortfalls of single builds and slices (`make coverage`), against 90% for each. Every merged figure meets the target.
-  * Branches of the shared pieces in `rtl/common`: 85.7% in the reduced build. The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, never holds more than two flits in a reduced-build suite, so its RAM path in `apl_fifo` is not taken there. In the present run of `make coverage` the default build (95.2%) and each slice (95.0%) met the target, and their lines stay in `dv/known_failures.txt` until more runs show that the path is taken every time. The FIFO unit suite takes the path, which brings the merged figure to 100%.
+  * Branches of the shared pieces in `rtl/common`: 85.7% in the reduced build in earlier runs. The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, seldom holds more than two flits, so its RAM path in `apl_fifo` is often not taken in a single build or slice. In the latest run of `make coverage` every build and slice met the target (95.2% in the reduced build), and the four lines stay in `dv/known_failures.txt` until more runs show that the path is taken every time. The FIFO unit suite takes the path, which brings the merged figure to 100%.
   * Branches of `apl_regs` in the reduced build: 81.0%. Error injection, fence clearing, the read-out of fenced ways and poisoned lines and the ECC error records are built without ECC but cannot be reached, which accounts for 15 of the 16 missed branches, and no reduced suite clears a poisoned-line entry in the way that the last one needs.
 * A WriteBack from the listed owner releases its eviction tracker through its Comp and the release port, 5 cycles after the data unit reports its second beat written when no other tracker contends (5 to 6 cycles in `test_apl_trk.test_release_cycles`), rather than when the beat is written. A request completed at S4 while the Comp queue has room leaves its state and its line in the decision cycle D and D+1, and its count and free-list bit come back at the end of D+1 through a second release register, so it can be taken by a request decoded in D+3. The specification (Trackers, retry and credit grants) gives these cycles. Returning the count and free-list bit at the end of D was built and taken out again, because two top-level cases (`test_flush.test_walks_stashes_quotas` case `walk_clean`, where a clean walk of partition 2 ended after 3 cycles and left a line in E{5}, and `test_random` case `mixed_g`) failed with it and passed without it. Their cause was not traced.
 * The specification bounds the release of an eviction tracker at 428 cycles with an RSP out credit, counted from port events. The tracker checker (`a_evict_release_bound`) checks the same figure from internal events, counting only the cycles in which RSP out has a credit and the tag pipeline takes an offered re-entry, so it does not check the specification's count exactly. The figure is the worst case of the re-entry, response and release ports, far above the 10 counted cycles measured at most in the unit tests. Holds of the tag pipeline between S1 and S4 are counted in it and have no bound of their own.
