@@ -40,6 +40,28 @@ async def hold_request_trackers(env, readers, slice_index, set_base, tag_base):
     return gates, reads
 
 
+async def read_beside_quota(env, hart, holder, slice_index, set_base, tag_base, held_set):
+    """Give the hart a clean and a dirty line, keep partition 1 at its quota of one with the holder's read,
+    whose CompAck is parked, and send a read of the hart that the quota refuses"""
+    clean_line, dirty_line, refused_line = (env.line(slice_index, set_base + k, tag_base + k) for k in range(3))
+    held_line = env.line(slice_index, held_set, tag_base + 10)
+    env.preload([clean_line, dirty_line, refused_line, held_line])
+
+    # Give the hart one clean and one dirty line
+    await env.done(hart.op_load(clean_line))
+    await env.done(hart.op_read_unique(dirty_line, store=True))
+    await env.drain()
+
+    # Keep partition 1 at its quota of one with the holder's read
+    ack_gate = gate_from_hart(env, holder.hart, flits.RSPI, flits.COMP_ACK)
+    held = holder.op_load(held_line)
+    await ack_gate.wait_parked(1)
+
+    # Send the hart's read, which the quota refuses
+    read = hart.op_load(refused_line)
+    return clean_line, dirty_line, read, held, ack_gate
+
+
 @cocotb.test()
 async def test_eviction_beside_busy_request_trackers(dut):
     """An EvictClean and a WriteBack at the REQ head are answered while every request tracker is held"""
@@ -87,22 +109,9 @@ async def test_evictions_while_resend_owed(dut):
     await env.apb.set_quota(1, 1)
 
     for slice_index in range(env.amap.num_slices):
-        clean_line, dirty_line, refused_line = (env.line(slice_index, 30 + k, 9400 + k) for k in range(3))
-        held_line = env.line(slice_index, 40, 9410)
-        env.preload([clean_line, dirty_line, refused_line, held_line])
-
-        # The hart holds one clean and one dirty line
-        await env.done(hart.op_load(clean_line))
-        await env.done(hart.op_read_unique(dirty_line, store=True))
-        await env.drain()
-
-        # The holder keeps partition 1 at its quota of one
-        ack_gate = gate_from_hart(env, holder.hart, flits.RSPI, flits.COMP_ACK)
-        held = holder.op_load(held_line)
-        await ack_gate.wait_parked(1)
-
         # A read of the hart is refused and stays owed
-        read = hart.op_load(refused_line)
+        clean_line, dirty_line, read, held, ack_gate = await read_beside_quota(
+            env, hart, holder, slice_index, 30, 9400, 40)
         if env.quota_en:
             await env.wait_for(lambda: read.refused > 0, limit=2000)
             env.log.info(f"slice {slice_index}: read refused at cycle {env.sched.now()}")
@@ -141,22 +150,9 @@ async def test_evictions_while_granted_resend_owed(dut):
     await env.apb.set_quota(1, 1)
 
     for slice_index in range(env.amap.num_slices):
-        clean_line, dirty_line, refused_line = (env.line(slice_index, 50 + k, 9500 + k) for k in range(3))
-        held_line = env.line(slice_index, 56, 9510)
-        env.preload([clean_line, dirty_line, refused_line, held_line])
-
-        # Give the hart one clean and one dirty line
-        await env.done(hart.op_load(clean_line))
-        await env.done(hart.op_read_unique(dirty_line, store=True))
-        await env.drain()
-
-        # Keep partition 1 at its quota of one with the holder's read
-        ack_gate = gate_from_hart(env, holder.hart, flits.RSPI, flits.COMP_ACK)
-        held = holder.op_load(held_line)
-        await ack_gate.wait_parked(1)
-
         # Have the hart's read refused, and without quotas check only the evictions beside it
-        read = hart.op_load(refused_line)
+        clean_line, dirty_line, read, held, ack_gate = await read_beside_quota(
+            env, hart, holder, slice_index, 50, 9500, 56)
         if not env.quota_en:
             evictions = [hart.op_evict(dirty_line), hart.op_evict(clean_line)]
             took = await wait_done(env, evictions, 400, f"slice {slice_index}, evictions beside a read")
