@@ -11,6 +11,7 @@ localparam integer BEAT_W = 1;
 localparam integer BEATS_PER_LINE = 2;
 localparam integer DATA_W = 256;
 localparam integer STRB_W = DATA_W / 8;
+localparam integer AMO_DATA_W = 64;
 
 // Harts, transactions, partitions
 localparam integer NUM_HARTS = 32;

@@ -49,6 +49,8 @@ localparam integer RK_W = 2;
 localparam [RK_W-1:0] RK_NONE = 2'd0;
 localparam [RK_W-1:0] RK_COMP = 2'd1;
 localparam [RK_W-1:0] RK_COMP_DATA = 2'd2;
+// Answered by the atomic job with AtomicData
+localparam [RK_W-1:0] RK_ATOMIC = 2'd3;
 
 // Tracker start fields
 localparam integer STF_TRK_LSB = 0;
@@ -91,16 +93,20 @@ localparam integer STF_WBB_LSB = STF_WBB_VALID_LSB + 1;
 localparam integer START_W = STF_WBB_LSB + WBB_W;
 
 // Data job kinds
-localparam integer DJK_W = 3;
-localparam [DJK_W-1:0] DJK_RD_HART = 3'd0;
-localparam [DJK_W-1:0] DJK_RD_WBB = 3'd1;
-localparam [DJK_W-1:0] DJK_EXP_ARRAY = 3'd2;
-localparam [DJK_W-1:0] DJK_EXP_WBB = 3'd3;
-localparam [DJK_W-1:0] DJK_EXP_FILL = 3'd4;
+localparam integer DJK_W = 4;
+localparam [DJK_W-1:0] DJK_RD_HART = 4'd0;
+localparam [DJK_W-1:0] DJK_RD_WBB = 4'd1;
+localparam [DJK_W-1:0] DJK_EXP_ARRAY = 4'd2;
+localparam [DJK_W-1:0] DJK_EXP_WBB = 4'd3;
+localparam [DJK_W-1:0] DJK_EXP_FILL = 4'd4;
 // Clear a tracker's writeback destination that will get no data
-localparam [DJK_W-1:0] DJK_DROP_WBB = 3'd5;
+localparam [DJK_W-1:0] DJK_DROP_WBB = 4'd5;
 // Clear a tracker's array destination that will get no data
-localparam [DJK_W-1:0] DJK_DROP_ARRAY = 3'd6;
+localparam [DJK_W-1:0] DJK_DROP_ARRAY = 4'd6;
+// Take a tracker's atomic operand into the operand store
+localparam [DJK_W-1:0] DJK_EXP_AMO = 4'd7;
+// Read, update and write the beat of an atomic, and send AtomicData
+localparam [DJK_W-1:0] DJK_AMO = 4'd8;
 
 // Data job fields
 localparam integer DJF_KIND_LSB = 0;
@@ -121,6 +127,12 @@ localparam integer DDF_KIND_LSB = 0;
 localparam integer DDF_TRK_LSB = DDF_KIND_LSB + DJK_W;
 localparam integer DDF_ERR_LSB = DDF_TRK_LSB + TRK_W;
 localparam integer DDONE_W = DDF_ERR_LSB + 1;
+
+// Atomic attribute fields, written by decode into the operand store of the tracker
+localparam integer AMF_OP_LSB = 0;
+localparam integer AMF_SIZE_LSB = AMF_OP_LSB + AMO_OP_W;
+localparam integer AMF_OFFSET_LSB = AMF_SIZE_LSB + AMO_SIZE_W;
+localparam integer AMO_ATTR_W = AMF_OFFSET_LSB + LINE_OFFSET_W;
 
 // Snoop data response fields, sent when both beats are stored
 localparam integer DRF_TRK_LSB = 0;

@@ -15,6 +15,24 @@ localparam [REQ_OP_W-1:0] REQ_CLEAN_INVALID = 4'd6;
 localparam [REQ_OP_W-1:0] REQ_MAKE_INVALID = 4'd7;
 localparam [REQ_OP_W-1:0] REQ_STASH = 4'd8;
 localparam [REQ_OP_W-1:0] REQ_MASK_UPDATE = 4'd9;
+localparam [REQ_OP_W-1:0] REQ_ATOMIC = 4'd10;
+
+// Atomic operations
+localparam integer AMO_OP_W = 4;
+localparam [AMO_OP_W-1:0] AMO_SWAP = 4'd0;
+localparam [AMO_OP_W-1:0] AMO_ADD = 4'd1;
+localparam [AMO_OP_W-1:0] AMO_AND = 4'd2;
+localparam [AMO_OP_W-1:0] AMO_OR = 4'd3;
+localparam [AMO_OP_W-1:0] AMO_XOR = 4'd4;
+localparam [AMO_OP_W-1:0] AMO_MIN = 4'd5;
+localparam [AMO_OP_W-1:0] AMO_MAX = 4'd6;
+localparam [AMO_OP_W-1:0] AMO_MINU = 4'd7;
+localparam [AMO_OP_W-1:0] AMO_MAXU = 4'd8;
+
+// Atomic sizes, as log2 of the byte count; 0 and 1 are reserved
+localparam integer AMO_SIZE_W = 2;
+localparam [AMO_SIZE_W-1:0] AMO_SIZE_4 = 2'd2;
+localparam [AMO_SIZE_W-1:0] AMO_SIZE_8 = 2'd3;
 
 // REQ flit fields
 localparam integer REQF_OP_LSB = 0;
@@ -24,7 +42,10 @@ localparam integer REQF_LINE_LSB = REQF_TXN_LSB + TXN_W;
 localparam integer REQF_GRANTED_LSB = REQF_LINE_LSB + LINE_W;
 localparam integer REQF_TARGET_LSB = REQF_GRANTED_LSB + 1;
 localparam integer REQF_MASK_LSB = REQF_TARGET_LSB + HART_W;
-localparam integer REQ_FLIT_W = REQF_MASK_LSB + MASK_W;
+localparam integer REQF_AMO_OP_LSB = REQF_MASK_LSB + MASK_W;
+localparam integer REQF_AMO_SIZE_LSB = REQF_AMO_OP_LSB + AMO_OP_W;
+localparam integer REQF_AMO_OFFSET_LSB = REQF_AMO_SIZE_LSB + AMO_SIZE_W;
+localparam integer REQ_FLIT_W = REQF_AMO_OFFSET_LSB + LINE_OFFSET_W;
 
 // SNP opcodes
 localparam integer SNP_OP_W = 3;
@@ -94,6 +115,7 @@ localparam integer RSPO_FLIT_W = RSPOF_ERR_LSB + 1;
 // DAT out opcodes
 localparam integer DATO_OP_W = 1;
 localparam [DATO_OP_W-1:0] DATO_COMP_DATA = 1'd0;
+localparam [DATO_OP_W-1:0] DATO_ATOMIC_DATA = 1'd1;
 
 // DAT out flit fields
 localparam integer DATOF_OP_LSB = 0;
