@@ -31,7 +31,7 @@ SYNTH_DEFINES := APL_SYNTH_MACROS
 # Shipped builds and their top-level parameters
 BUILDS := default reduced
 PARAMS_default :=
-PARAMS_reduced := STASH_EN=0 ECC_EN=0 QUOTA_EN=0
+PARAMS_reduced := STASH_EN=0 ECC_EN=0 QUOTA_EN=0 AMO_EN=0
 
 # Verilator takes minutes on all eight slices, so the behavioral RAMs, which
 # differ only inside the RAM wrappers, are linted on one slice

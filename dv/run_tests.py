@@ -109,7 +109,7 @@ SUITES = [
 # The measured targets are stated for the default build, so their modules,
 # the longest ones, run on that build alone. The stash grid workload needs
 # the stash engine, which the reduced build leaves out.
-REDUCED_BUILD = {"STASH_EN": 0, "ECC_EN": 0, "QUOTA_EN": 0}
+REDUCED_BUILD = {"STASH_EN": 0, "ECC_EN": 0, "QUOTA_EN": 0, "AMO_EN": 0}
 DEFAULT_BUILD_ONLY = {"test_perf", "test_isolation", "test_stash_grid"}
 SUITES += [
     Suite(

@@ -2,7 +2,8 @@
 
 module apl_ingress #(
     parameter integer STASH_EN = 1,
-    parameter integer QUOTA_EN = 1
+    parameter integer QUOTA_EN = 1,
+    parameter integer AMO_EN   = 1
 ) (
     clk,
     rst_n,
@@ -45,6 +46,9 @@ module apl_ingress #(
     ig_refuse_o,
     ig_refuse_hart_o,
     ig_refuse_part_o,
+    ig_amo_attr_valid_o,
+    ig_amo_attr_trk_o,
+    ig_amo_attr_o,
     ig_rsp_valid_o,
     ig_rsp_o,
     ig_dat_valid_o,
@@ -116,6 +120,11 @@ module apl_ingress #(
   output wire ig_refuse_o;
   output wire [HART_W-1:0] ig_refuse_hart_o;
   output wire [PART_W-1:0] ig_refuse_part_o;
+
+  // Atomic attributes to the operand store
+  output wire ig_amo_attr_valid_o;
+  output wire [TRK_W-1:0] ig_amo_attr_trk_o;
+  output wire [AMO_ATTR_W-1:0] ig_amo_attr_o;
 
   // Inbound responses and data
   output wire ig_rsp_valid_o;
@@ -214,36 +223,40 @@ module apl_ingress #(
   // Decode requests
   apl_ingress_req #(
       .STASH_EN(STASH_EN),
-      .QUOTA_EN(QUOTA_EN)
+      .QUOTA_EN(QUOTA_EN),
+      .AMO_EN  (AMO_EN)
   ) u_req (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .ig_head_valid_i  (ig_req_head_valid),
-      .ig_head_flit_i   (ig_req_head),
-      .ig_head_pop_o    (ig_req_pop),
-      .ig_decode_o      (ig_req_decode),
-      .cfg_hart_part_i  (cfg_hart_part_i),
-      .trk_free_i       (trk_free_i),
-      .trk_free_any_i   (trk_free_any_i),
-      .trk_free_id_i    (trk_free_id_i),
-      .evt_free_i       (evt_free_i),
-      .evt_free_id_i    (evt_free_id_i),
-      .trk_part_full_i  (trk_part_full_i),
-      .trk_hart_owed_i  (trk_hart_owed_i),
-      .ig_take_o        (ig_take_o),
-      .ig_take_granted_o(ig_take_granted_o),
-      .ig_take_part_o   (ig_take_part_o),
-      .ig_take_hart_o   (ig_take_hart_o),
-      .ig_evt_take_o    (ig_evt_take_o),
-      .ig_refuse_o      (ig_refuse_o),
-      .ig_refuse_hart_o (ig_refuse_hart_o),
-      .ig_refuse_part_o (ig_refuse_part_o),
-      .ig_req_valid_o   (ig_req_valid_o),
-      .tp_req_ready_i   (tp_req_ready_i),
-      .ig_req_o         (ig_req_o),
-      .ig_own_valid_o   (ig_own_valid),
-      .ig_own_ready_i   (ig_own_ready),
-      .ig_own_flit_o    (ig_own_flit)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ig_head_valid_i    (ig_req_head_valid),
+      .ig_head_flit_i     (ig_req_head),
+      .ig_head_pop_o      (ig_req_pop),
+      .ig_decode_o        (ig_req_decode),
+      .cfg_hart_part_i    (cfg_hart_part_i),
+      .trk_free_i         (trk_free_i),
+      .trk_free_any_i     (trk_free_any_i),
+      .trk_free_id_i      (trk_free_id_i),
+      .evt_free_i         (evt_free_i),
+      .evt_free_id_i      (evt_free_id_i),
+      .trk_part_full_i    (trk_part_full_i),
+      .trk_hart_owed_i    (trk_hart_owed_i),
+      .ig_take_o          (ig_take_o),
+      .ig_take_granted_o  (ig_take_granted_o),
+      .ig_take_part_o     (ig_take_part_o),
+      .ig_take_hart_o     (ig_take_hart_o),
+      .ig_evt_take_o      (ig_evt_take_o),
+      .ig_refuse_o        (ig_refuse_o),
+      .ig_refuse_hart_o   (ig_refuse_hart_o),
+      .ig_refuse_part_o   (ig_refuse_part_o),
+      .ig_req_valid_o     (ig_req_valid_o),
+      .tp_req_ready_i     (tp_req_ready_i),
+      .ig_req_o           (ig_req_o),
+      .ig_own_valid_o     (ig_own_valid),
+      .ig_own_ready_i     (ig_own_ready),
+      .ig_own_flit_o      (ig_own_flit),
+      .ig_amo_attr_valid_o(ig_amo_attr_valid_o),
+      .ig_amo_attr_trk_o  (ig_amo_attr_trk_o),
+      .ig_amo_attr_o      (ig_amo_attr_o)
   );
 
   // Take inbound RSP straight into the event register, which is free every cycle, so the

@@ -2,7 +2,8 @@
 
 module apl_ingress_req #(
     parameter integer STASH_EN = 1,
-    parameter integer QUOTA_EN = 1
+    parameter integer QUOTA_EN = 1,
+    parameter integer AMO_EN   = 1
 ) (
     clk,
     rst_n,
@@ -31,7 +32,10 @@ module apl_ingress_req #(
     ig_req_o,
     ig_own_valid_o,
     ig_own_ready_i,
-    ig_own_flit_o
+    ig_own_flit_o,
+    ig_amo_attr_valid_o,
+    ig_amo_attr_trk_o,
+    ig_amo_attr_o
 );
 
   `include "apl_cfg.vh"
@@ -77,6 +81,11 @@ module apl_ingress_req #(
   input wire ig_own_ready_i;
   output wire [RSPO_FLIT_W-1:0] ig_own_flit_o;
 
+  // Atomic attributes, written with the tracker take
+  output wire ig_amo_attr_valid_o;
+  output wire [TRK_W-1:0] ig_amo_attr_trk_o;
+  output wire [AMO_ATTR_W-1:0] ig_amo_attr_o;
+
   // Output queues judge their space from registered state, so a decision never waits on ready
   localparam integer OUT_DEPTH = 2;
   localparam integer OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
@@ -96,6 +105,14 @@ module apl_ingress_req #(
   wire ig_is_stash_d0;
   wire ig_is_mask_d0;
   wire ig_is_err_d0;
+  wire [AMO_OP_W-1:0] ig_amo_op_d0;
+  wire [AMO_SIZE_W-1:0] ig_amo_size_d0;
+  wire [LINE_OFFSET_W-1:0] ig_amo_offset_d0;
+  wire ig_is_amo_d0;
+  wire ig_amo_op_ok_d0;
+  wire ig_amo_size_ok_d0;
+  wire ig_amo_aligned_d0;
+  wire ig_amo_bad_d0;
 
   // Decision stage
   reg ig_valid_d1;
@@ -113,6 +130,8 @@ module apl_ingress_req #(
   reg ig_is_err_d1;
   reg ig_is_evict_d1;
   reg ig_mask_zero_d1;
+  reg ig_is_amo_d1;
+  reg [AMO_ATTR_W-1:0] ig_amo_attr_d1;
 
   wire ig_owed_d1;
   wire ig_full_d1;
@@ -141,12 +160,16 @@ module apl_ingress_req #(
   assign ig_hart_d0 = ig_head_flit_i[REQF_HART_LSB+:HART_W];
   assign ig_target_d0 = ig_head_flit_i[REQF_TARGET_LSB+:HART_W];
   assign ig_new_mask_d0 = ig_head_flit_i[REQF_MASK_LSB+:MASK_W];
+  assign ig_amo_op_d0 = ig_head_flit_i[REQF_AMO_OP_LSB+:AMO_OP_W];
+  assign ig_amo_size_d0 = ig_head_flit_i[REQF_AMO_SIZE_LSB+:AMO_SIZE_W];
+  assign ig_amo_offset_d0 = ig_head_flit_i[REQF_AMO_OFFSET_LSB+:LINE_OFFSET_W];
 
   // Classify the opcode
   always @(*) begin
     case (ig_op_d0)
       REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_WRITE_BACK, REQ_EVICT_CLEAN,
-          REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID, REQ_STASH, REQ_MASK_UPDATE:
+          REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID, REQ_STASH, REQ_MASK_UPDATE,
+          REQ_ATOMIC:
       ig_known_d0 = 1'b1;
       default: ig_known_d0 = 1'b0;
     endcase
@@ -154,7 +177,17 @@ module apl_ingress_req #(
 
   assign ig_is_stash_d0 = (ig_op_d0 == REQ_STASH);
   assign ig_is_mask_d0 = (ig_op_d0 == REQ_MASK_UPDATE);
-  assign ig_is_err_d0 = !ig_known_d0 || (ig_is_stash_d0 && (STASH_EN == 0));
+  assign ig_is_amo_d0 = (ig_op_d0 == REQ_ATOMIC);
+
+  // Check the atomic fields
+  assign ig_amo_op_ok_d0 = (ig_amo_op_d0 <= AMO_MAXU);
+  assign ig_amo_size_ok_d0 = (ig_amo_size_d0 == AMO_SIZE_4) || (ig_amo_size_d0 == AMO_SIZE_8);
+  assign ig_amo_aligned_d0 = (ig_amo_offset_d0[1:0] == 2'b00) &&
+      !((ig_amo_size_d0 == AMO_SIZE_8) && ig_amo_offset_d0[2]);
+  assign ig_amo_bad_d0 = (AMO_EN == 0) || !ig_amo_op_ok_d0 || !ig_amo_size_ok_d0 || !ig_amo_aligned_d0;
+
+  assign ig_is_err_d0 = !ig_known_d0 || (ig_is_stash_d0 && (STASH_EN == 0)) ||
+      (ig_is_amo_d0 && ig_amo_bad_d0);
 
   // Look up partitions and masks
   assign ig_part_d0 = cfg_hart_part_i[ig_hart_d0*PART_W+:PART_W];
@@ -199,6 +232,8 @@ module apl_ingress_req #(
       ig_is_err_d1 <= 1'b0;
       ig_is_evict_d1 <= 1'b0;
       ig_mask_zero_d1 <= 1'b0;
+      ig_is_amo_d1 <= 1'b0;
+      ig_amo_attr_d1 <= {AMO_ATTR_W{1'b0}};
     end else if (ig_head_pop_o) begin
       ig_op_d1 <= ig_op_d0;
       ig_hart_d1 <= ig_hart_d0;
@@ -213,6 +248,10 @@ module apl_ingress_req #(
       ig_is_err_d1 <= ig_is_err_d0;
       ig_is_evict_d1 <= (ig_op_d0 == REQ_EVICT_CLEAN) || (ig_op_d0 == REQ_WRITE_BACK);
       ig_mask_zero_d1 <= (ig_new_mask_d0 == {MASK_W{1'b0}});
+      ig_is_amo_d1 <= ig_is_amo_d0;
+      ig_amo_attr_d1[AMF_OP_LSB+:AMO_OP_W] <= ig_amo_op_d0;
+      ig_amo_attr_d1[AMF_SIZE_LSB+:AMO_SIZE_W] <= ig_amo_size_d0;
+      ig_amo_attr_d1[AMF_OFFSET_LSB+:LINE_OFFSET_W] <= ig_amo_offset_d0;
     end
   end
 
@@ -281,6 +320,11 @@ module apl_ingress_req #(
   assign ig_take_part_o = ig_part_d1;
   assign ig_take_hart_o = ig_hart_d1;
   assign ig_evt_take_o = ig_valid_d1 && ig_fire_evt_d1;
+
+  // Hand a valid atomic's fields to its operand store entry
+  assign ig_amo_attr_valid_o = ig_take_o && ig_is_amo_d1;
+  assign ig_amo_attr_trk_o = trk_free_id_i;
+  assign ig_amo_attr_o = ig_amo_attr_d1;
 
   // A refused MaskUpdate is not owed, so only quota refusals are reported
   assign ig_refuse_o = ig_valid_d1 && ig_fire_own_d1 && ig_own_retry_d1 && !ig_is_mask_d1;

@@ -5,7 +5,8 @@ module apl_regs #(
     parameter integer SETS = 2048,
     parameter integer STASH_EN = 1,
     parameter integer ECC_EN = 1,
-    parameter integer QUOTA_EN = 1
+    parameter integer QUOTA_EN = 1,
+    parameter integer AMO_EN = 1
 ) (
     clk,
     rst_n,
@@ -191,7 +192,9 @@ module apl_regs #(
   localparam [7:0] CFG_PARTS = NUM_PARTS[7:0];
   localparam [APB_DATA_W-1:0] RG_CONFIG0_VALUE = {CFG_WBB, CFG_TRACKERS, CFG_WAYS, CFG_SLICES};
   localparam [APB_DATA_W-1:0] RG_CONFIG1_VALUE = {CFG_PARTS, CFG_HARTS, CFG_SETS};
-  localparam [APB_DATA_W-1:0] RG_OPTIONS_VALUE = {29'd0, QUOTA_EN != 0, ECC_EN != 0, STASH_EN != 0};
+  localparam [APB_DATA_W-1:0] RG_OPTIONS_VALUE = {
+    28'd0, AMO_EN != 0, QUOTA_EN != 0, ECC_EN != 0, STASH_EN != 0
+  };
 
   localparam [TRK_W-1:0] QUOTA_RESET = NUM_TRK[TRK_W-1:0];
   localparam [APB_DATA_W-1:0] QUOTA_MIN = 1;

@@ -5,7 +5,8 @@ module apl_llc #(
     parameter integer SETS = 2048,
     parameter integer STASH_EN = 1,
     parameter integer ECC_EN = 1,
-    parameter integer QUOTA_EN = 1
+    parameter integer QUOTA_EN = 1,
+    parameter integer AMO_EN = 1
 ) (
     clk,
     rst_n,
@@ -190,7 +191,8 @@ module apl_llc #(
       .SETS(SETS),
       .STASH_EN(STASH_EN),
       .ECC_EN(ECC_EN),
-      .QUOTA_EN(QUOTA_EN)
+      .QUOTA_EN(QUOTA_EN),
+      .AMO_EN(AMO_EN)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -241,7 +243,8 @@ module apl_llc #(
           .SLICE_ID(slice),
           .STASH_EN(STASH_EN),
           .ECC_EN(ECC_EN),
-          .QUOTA_EN(QUOTA_EN)
+          .QUOTA_EN(QUOTA_EN),
+          .AMO_EN(AMO_EN)
       ) u_slice (
           .clk(clk),
           .rst_n(rst_sync_n),
