@@ -81,6 +81,7 @@ module apl_home_xfn (
   wire xf_in_o;
   wire xf_in_m;
   wire xf_read;
+  wire xf_atomic;
   wire xf_as_unique;
 
   // Decode the requester and the state
@@ -98,6 +99,7 @@ module apl_home_xfn (
   // Read types, and a CleanUnique that lost its copy
   assign xf_read = (xf_op_i == REQ_READ_SHARED) ||
       (xf_op_i == REQ_READ_UNIQUE) || (xf_op_i == REQ_CLEAN_UNIQUE);
+  assign xf_atomic = (xf_op_i == REQ_ATOMIC);
   assign xf_as_unique = (xf_op_i == REQ_READ_UNIQUE) ||
       ((xf_op_i == REQ_CLEAN_UNIQUE) && !(xf_listed && !xf_in_i));
 
@@ -128,6 +130,8 @@ module apl_home_xfn (
       if (xf_read) begin
         xf_resp_o = RK_COMP_DATA;
         xf_ack_o  = 1'b1;
+      end else if (xf_atomic) begin
+        xf_resp_o = RK_ATOMIC;
       end
     end else if (xf_read && xf_in_i) begin
       // Miss of a read allocates and fills from memory
@@ -138,6 +142,21 @@ module apl_home_xfn (
       xf_ack_o = 1'b1;
       xf_nstate_o = HST_E;
       xf_nsharers_o = xf_requester;
+    end else if (xf_atomic) begin
+      // The slice takes the line as M with no holder, and the requester gets no copy
+      xf_resp_o = RK_ATOMIC;
+      xf_nstate_o = HST_M;
+      xf_nsharers_o = {NUM_HARTS{1'b0}};
+      if (xf_in_i) begin
+        xf_alloc_o = 1'b1;
+        xf_src_o   = SRC_MEM;
+      end else begin
+        xf_update_o = 1'b1;
+        xf_promote_o = 1'b1;
+        xf_snp_valid_o = !xf_no_sharers;
+        xf_snp_harts_o = xf_sharers_i;
+        xf_deposit_o = xf_in_e;
+      end
     end else if (xf_op_i == REQ_READ_SHARED) begin
       xf_update_o = 1'b1;
       xf_promote_o = 1'b1;
@@ -283,8 +302,9 @@ module apl_home_xfn (
     end
   end
 
-  // Nothing left for a tracker to do
+  // Nothing left for a tracker to do. An atomic always waits for its operand.
   assign xf_complete_o = !xf_snp_valid_o && !xf_pull_o && !xf_wb_o && !xf_flush_wait_o &&
-      !xf_alloc_o && !xf_ack_o && (xf_src_o == SRC_NONE) && (xf_resp_o != RK_COMP_DATA);
+      !xf_alloc_o && !xf_ack_o && (xf_src_o == SRC_NONE) && (xf_resp_o != RK_COMP_DATA) &&
+      (xf_resp_o != RK_ATOMIC);
 
 endmodule

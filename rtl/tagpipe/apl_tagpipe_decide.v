@@ -171,6 +171,7 @@ module apl_tagpipe_decide #(
   wire tp_is_upd;
   wire tp_is_init;
   wire tp_read;
+  wire tp_atomic;
   wire [SET_W-1:0] tp_set;
   wire [TAG_W-1:0] tp_tag;
   wire [WAY_W-1:0] tp_upd_way;
@@ -238,6 +239,7 @@ module apl_tagpipe_decide #(
   assign tp_checked = tp_is_req || tp_is_upd;
   assign tp_read = (tp_req_op == REQ_READ_SHARED) || (tp_req_op == REQ_READ_UNIQUE) ||
       (tp_req_op == REQ_CLEAN_UNIQUE);
+  assign tp_atomic = (tp_req_op == REQ_ATOMIC);
   assign tp_set = tp_op_s4_i[SET_LSB+:SET_W];
   assign tp_tag = tp_op_s4_i[TAG_LSB+:TAG_W];
   assign tp_upd_way = tp_op_s4_i[OPF_WAY_LSB+:WAY_W];
@@ -478,8 +480,8 @@ module apl_tagpipe_decide #(
     end
   end
 
-  // Hits and misses of reads, lines filled and dropped
-  assign tp_evt_valid_o = tp_final && tp_read;
+  // Hits and misses of reads and atomics, lines filled and dropped
+  assign tp_evt_valid_o = tp_final && (tp_read || tp_atomic);
   assign tp_evt_hit_o = tp_hit_s4_i;
   assign tp_evt_part_o = tp_op_s4_i[OPF_PART_LSB+:PART_W];
   assign tp_evt_fill_o = tp_commit_alloc || tp_repart;
