@@ -1,6 +1,8 @@
 // Mesh endpoint checker
 
-module apl_ingress_chk (
+module apl_ingress_chk #(
+    parameter integer AMO_EN = 1
+) (
     clk,
     rst_n,
     req_valid_i,
@@ -56,7 +58,14 @@ module apl_ingress_chk (
     ig_evt_take_o,
     ig_refuse_o,
     mask_wr,
-    mask_wr_data
+    mask_wr_data,
+    ig_amo_attr_valid_o,
+    ig_amo_attr_trk_o,
+    ig_amo_attr_o,
+    stage_op,
+    stage_amo_attr,
+    own_push,
+    own_rec
 );
 
   `include "apl_cfg.vh"
@@ -123,6 +132,13 @@ module apl_ingress_chk (
   input wire ig_refuse_o;
   input wire mask_wr;
   input wire [MASK_W-1:0] mask_wr_data;
+  input wire ig_amo_attr_valid_o;
+  input wire [TRK_W-1:0] ig_amo_attr_trk_o;
+  input wire [AMO_ATTR_W-1:0] ig_amo_attr_o;
+  input wire [REQ_OP_W-1:0] stage_op;
+  input wire [AMO_ATTR_W-1:0] stage_amo_attr;
+  input wire own_push;
+  input wire [RSPO_FLIT_W-1:0] own_rec;
 
   localparam integer CRD_MAX = (1 << CRD_W) - 1;
 
@@ -345,6 +361,42 @@ module apl_ingress_chk (
   assert property (@(posedge clk) disable iff (!rst_n) mask_wr |-> mask_wr_data != {MASK_W{1'b0}})
   else $error("zero way mask written");
 
+  // Atomic in the decision stage, judged from its own fields
+  wire [AMO_OP_W-1:0] stage_amo_op = stage_amo_attr[AMF_OP_LSB+:AMO_OP_W];
+  wire [AMO_SIZE_W-1:0] stage_amo_size = stage_amo_attr[AMF_SIZE_LSB+:AMO_SIZE_W];
+  wire [LINE_OFFSET_W-1:0] stage_amo_offset = stage_amo_attr[AMF_OFFSET_LSB+:LINE_OFFSET_W];
+  wire stage_atomic = req_stage_valid && (stage_op == REQ_ATOMIC);
+  wire stage_amo_ok = (AMO_EN != 0) && (stage_amo_op inside {[AMO_SWAP : AMO_MAXU]}) &&
+      (stage_amo_size inside {AMO_SIZE_4, AMO_SIZE_8}) &&
+      (int'(stage_amo_offset) % (1 << stage_amo_size) == 0);
+
+  // Attributes go out with the take of a valid atomic and name its tracker
+  a_amo_attr_with_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ig_amo_attr_valid_o |-> ig_take_o && stage_atomic && stage_amo_ok)
+  else $error("atomic attributes written without the take of a valid atomic");
+  a_amo_take_has_attr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ig_take_o && stage_atomic |-> ig_amo_attr_valid_o)
+  else $error("atomic took a tracker without writing its attributes");
+  a_amo_attr_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ig_amo_attr_valid_o |-> (ig_amo_attr_trk_o == trk_free_id_i) && (ig_amo_attr_o == stage_amo_attr))
+  else $error("atomic attributes name another tracker or other fields");
+
+  // An invalid atomic is answered at decode with an error Comp, as an unknown opcode
+  a_amo_bad_no_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_atomic && !stage_amo_ok |-> !ig_take_o && !ig_evt_take_o && !ig_refuse_o)
+  else $error("invalid atomic took or was refused a tracker");
+  a_amo_bad_comp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_atomic && !stage_amo_ok && req_decode |-> own_push &&
+      (own_rec[RSPOF_OP_LSB+:RSPO_OP_W] == RSPO_COMP) && own_rec[RSPOF_ERR_LSB] &&
+      (own_rec[RSPOF_GRANT_LSB+:GRANT_W] == GRANT_NONE) &&
+      (own_rec[RSPOF_TRK_LSB+:TRK_W] == {TRK_W{1'b0}}))
+  else $error("invalid atomic not answered with an error Comp");
+
   // Reach the special cases
   c_refuse :
   cover property (@(posedge clk) disable iff (!rst_n) ig_refuse_o);
@@ -354,6 +406,12 @@ module apl_ingress_chk (
   cover property (@(posedge clk) disable iff (!rst_n) ig_take_o ##1 ig_take_o);
   c_evt_take_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) ig_evt_take_o ##1 ig_evt_take_o);
+  c_amo_take :
+  cover property (@(posedge clk) disable iff (!rst_n) ig_amo_attr_valid_o);
+  c_amo_refused :
+  cover property (@(posedge clk) disable iff (!rst_n) stage_atomic && stage_amo_ok && ig_refuse_o);
+  c_amo_bad :
+  cover property (@(posedge clk) disable iff (!rst_n) stage_atomic && !stage_amo_ok && req_decode);
   c_rspo_contended :
   cover property (@(posedge clk) disable iff (!rst_n) trk_rspo_valid_i && ig_own_valid);
 

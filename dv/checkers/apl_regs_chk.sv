@@ -2,7 +2,11 @@
 
 module apl_regs_chk #(
     parameter integer NUM_SLICES = 8,
-    parameter integer SETS = 2048
+    parameter integer SETS = 2048,
+    parameter integer STASH_EN = 1,
+    parameter integer ECC_EN = 1,
+    parameter integer QUOTA_EN = 1,
+    parameter integer AMO_EN = 1
 ) (
     clk,
     rst_n,
@@ -45,6 +49,11 @@ module apl_regs_chk #(
   localparam integer OCC_W = $clog2(SETS * NUM_WAYS + 1);
 
   localparam integer APB_STRB_W = APB_DATA_W / 8;
+
+  localparam [APB_ADDR_W-1:0] OPTIONS_ADDR = 16'h0010;
+  localparam [APB_DATA_W-1:0] OPTIONS_VALUE = {
+    28'd0, AMO_EN != 0, QUOTA_EN != 0, ECC_EN != 0, STASH_EN != 0
+  };
 
   input wire clk;
   input wire rst_n;
@@ -137,6 +146,13 @@ module apl_regs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       apb_done && s_apb_pslverr |-> s_apb_prdata == {APB_DATA_W{1'b0}})
   else $error("failed access returned data");
+
+  // Build options read back as built
+  a_options_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_done && !s_apb_pwrite && (s_apb_paddr == OPTIONS_ADDR) |->
+      !s_apb_pslverr && (s_apb_prdata == OPTIONS_VALUE))
+  else $error("OPTIONS read %h, the build has %h", s_apb_prdata, OPTIONS_VALUE);
 
   // Configuration changes only through a completed write
   a_cfg_stable :

@@ -38,6 +38,9 @@ module apl_tagpipe_chk #(
     tp_row_s4,
     tp_fenced_s4,
     tp_double_s4,
+    tp_evt_valid_o,
+    tp_evt_hit_o,
+    tp_evt_part_o,
     tp_evt_fill_o,
     tp_evt_fill_part_o,
     tp_evt_drop_o,
@@ -106,6 +109,9 @@ module apl_tagpipe_chk #(
   input logic [ROW_DATA_W-1:0] tp_row_s4;
   input logic [NUM_WAYS-1:0] tp_fenced_s4;
   input logic [NUM_WAYS-1:0] tp_double_s4;
+  input logic tp_evt_valid_o;
+  input logic tp_evt_hit_o;
+  input logic [PART_W-1:0] tp_evt_part_o;
   input logic tp_evt_fill_o;
   input logic [PART_W-1:0] tp_evt_fill_part_o;
   input logic tp_evt_drop_o;
@@ -403,6 +409,57 @@ module apl_tagpipe_chk #(
   a_nothing_lost :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight == COUNT_W'(stage_count));
 
+  // Plan of an atomic
+  logic [REQ_OP_W-1:0] start_op;
+  logic atomic_start;
+  logic counted_op;
+
+  assign start_op = tp_start_o[STF_OP_LSB+:REQ_OP_W];
+  assign atomic_start = tp_start_valid_o && request_s4 && (start_op == REQ_ATOMIC);
+  assign counted_op = start_op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_ATOMIC};
+
+  a_atomic_not_done :
+  assert property (@(posedge clk) disable iff (!rst_n) atomic_start |-> mode != STM_DONE)
+  else $error("atomic completed at S4 without its operand");
+  a_atomic_plan :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      atomic_start && mode == STM_ACTIVE |->
+      !tp_start_o[STF_ACK_LSB] && !tp_start_o[STF_PULL_LSB] && !tp_start_o[STF_WB_LSB] &&
+      !tp_start_o[STF_FLUSH_WAIT_LSB] && (tp_start_o[STF_GRANT_LSB+:GRANT_W] == GRANT_NONE) &&
+      (tp_start_o[STF_RESP_LSB+:RK_W] == RK_ATOMIC))
+  else $error("atomic plan with an ack, pull, write, wait or grant, or without the atomic answer");
+  a_atomic_ends_m :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      atomic_start && mode == STM_ACTIVE && !tp_start_o[STF_ERR_LSB] |->
+      (tp_start_o[STF_NSTATE_LSB+:HST_W] == HST_M) &&
+      (tp_start_o[STF_NSHARERS_LSB+:NUM_HARTS] == {NUM_HARTS{1'b0}}))
+  else $error("atomic plan does not end M with no sharers");
+  a_atomic_snoops_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      atomic_start && mode == STM_ACTIVE && tp_start_o[STF_HIT_LSB] |->
+      (tp_start_o[STF_SNP_VALID_LSB] == (tp_start_o[STF_OSHARERS_LSB+:NUM_HARTS] != '0)) &&
+      (!tp_start_o[STF_SNP_VALID_LSB] || (tp_start_o[STF_SNP_OP_LSB+:SNP_OP_W] == SNP_INVALID &&
+      tp_start_o[STF_SNP_HARTS_LSB+:NUM_HARTS] == tp_start_o[STF_OSHARERS_LSB+:NUM_HARTS])))
+  else $error("atomic hit does not invalidate every holder");
+  a_atomic_fill_from_memory :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      atomic_start && mode == STM_ACTIVE && !tp_start_o[STF_ERR_LSB] |->
+      tp_start_o[STF_ALLOC_LSB] == !tp_start_o[STF_HIT_LSB] &&
+      (tp_start_o[STF_HIT_LSB] || tp_start_o[STF_SRC_LSB+:SRC_W] == SRC_MEM))
+  else $error("atomic miss without a fill from memory, or a hit that allocates");
+
+  // Reads and atomics that go ahead are counted once, by the requester's partition
+  a_hit_miss_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_evt_valid_o == (tp_start_valid_o && request_s4 && counted_op &&
+      (mode == STM_ACTIVE || mode == STM_DONE)))
+  else $error("hit or miss event without a read or atomic going ahead, or one missing");
+  a_hit_miss_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tp_evt_valid_o |-> (tp_evt_hit_o == tp_start_o[STF_HIT_LSB]) &&
+      (tp_evt_part_o == tp_start_o[STF_PART_LSB+:PART_W]))
+  else $error("hit or miss event with another outcome or partition");
+
   // A claim goes with an active start and a free entry
   a_claim_active :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -468,6 +525,15 @@ module apl_tagpipe_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) tp_start_valid_o && mode == STM_WAIT_WBB);
   c_done :
   cover property (@(posedge clk) disable iff (!rst_n) tp_start_valid_o && mode == STM_DONE);
+  c_atomic_miss :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      atomic_start && mode == STM_ACTIVE && tp_start_o[STF_ALLOC_LSB]);
+  c_atomic_deposit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      atomic_start && mode == STM_ACTIVE && tp_start_o[STF_DEPOSIT_LSB]);
+  c_atomic_fenced :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      atomic_start && mode == STM_ACTIVE && tp_start_o[STF_ERR_LSB]);
   c_move_and_drop :
   cover property (@(posedge clk) disable iff (!rst_n) tp_evt_move_o && tp_evt_drop_o);
 
