@@ -9,7 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
 from tb.address import AddressMap
-from tagpipe_model import CU, CI, CS, E, EC, MI, O, RS, RU, S, STASH, WB, DirectoryModel, I, M, P
+from tagpipe_model import AM, CU, CI, CS, E, EC, MI, O, RS, RU, S, STASH, WB, DirectoryModel, I, M, P
 
 CLOCK_NS = 2
 
@@ -759,6 +759,9 @@ class TagpipeEnv:
             ops = [RU, CU, EC, CS, CI, MI, STASH]
             if self.rng.random() < self.p_stale:
                 ops.append(WB)
+        # A hart may send an atomic whatever it holds. It goes last, so a test that does not weight
+        # it draws the same requests as before.
+        ops.append(AM)
         return ops
 
     def _entry(self, line):

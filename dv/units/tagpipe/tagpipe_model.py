@@ -17,6 +17,7 @@ RS, RU, CU = P.REQ_READ_SHARED, P.REQ_READ_UNIQUE, P.REQ_CLEAN_UNIQUE
 WB, EC = P.REQ_WRITE_BACK, P.REQ_EVICT_CLEAN
 CS, CI, MI = P.REQ_CLEAN_SHARED, P.REQ_CLEAN_INVALID, P.REQ_MAKE_INVALID
 STASH = P.REQ_STASH
+AM = P.REQ_ATOMIC
 READS = (RS, RU, CU)
 WAYS = P.NUM_WAYS
 RRPV_MAX = P.RRPV_MAX
@@ -67,7 +68,7 @@ class Plan:
             or self.alloc
             or self.ack
             or self.src != P.SRC_NONE
-            or self.resp == P.RK_COMP_DATA
+            or self.resp in (P.RK_COMP_DATA, P.RK_ATOMIC)
         )
 
 
@@ -151,6 +152,19 @@ def plan_stash(plan, hit, in_mask, sharers):
         plan.update = plan.promote = True
 
 
+def plan_atomic(plan, hit, state, sharers):
+    # Far atomics: the slice takes the line M{} and the requester keeps no copy
+    plan.resp = P.RK_ATOMIC
+    plan.nstate, plan.nsharers = M, 0
+    if not hit:
+        plan.alloc = True
+        plan.src = P.SRC_MEM
+    else:
+        plan.update = plan.promote = True
+        snoop(plan, P.SNP_INVALID, sharers)
+        plan.deposit = int(state == E)
+
+
 def plan(op, hart, hit, state, sharers, look_hit, fence_miss, in_mask=False):
     """Plan of one request, from the plan table of the unit contract and the
     tables of the specification's Home states section"""
@@ -164,6 +178,8 @@ def plan(op, hart, hit, state, sharers, look_hit, fence_miss, in_mask=False):
         result.err = 1
         if op in READS:
             result.resp, result.ack = P.RK_COMP_DATA, 1
+        elif op == AM:
+            result.resp = P.RK_ATOMIC
         return result
 
     if op in READS and not hit:
@@ -216,6 +232,8 @@ def plan(op, hart, hit, state, sharers, look_hit, fence_miss, in_mask=False):
                     snoop(result, P.SNP_MAKE_INVALID, sharers)
     elif op == STASH:
         plan_stash(result, hit, in_mask, sharers)
+    elif op == AM:
+        plan_atomic(result, hit, state, sharers)
     else:
         # Any other opcode is refused
         result.err = 1
@@ -407,7 +425,8 @@ class DirectoryModel:
             out.compare += ("way",)
         if claim:
             out.claim_line = vic_line if p.alloc else op["line"]
-        if op["op"] in READS:
+        # An atomic counts as a read
+        if op["op"] in READS or op["op"] == AM:
             out.evt = (int(hit), op["part"])
 
         if hit and not p.relocate:

@@ -4,7 +4,7 @@ import cocotb
 import pytest
 
 from tagpipe_env import HARTS, TagpipeEnv
-from tagpipe_model import CI, EC, E, I, M, O, RS, RU, WB, P
+from tagpipe_model import AM, CI, CS, CU, EC, E, I, M, O, RS, RU, S, WB, P
 
 SEED_BASE = 0x7A6
 
@@ -532,3 +532,57 @@ async def test_empty_walk_time(dut):
     env.start_walk(flush=1, by_part=0, part=0, ways=0)
     cycles = await env.wait_walk(8 * env.sets + 64)
     assert cycles <= 8 * env.sets + 64, f"an empty walk took {cycles} cycles"
+
+
+@cocotb.test()
+async def test_atomics(dut):
+    """Atomics from listed and unlisted harts against every home state, among reads and evictions"""
+    env = await start(dut, 17)
+    env.sets_used = [3, 6, 10]
+    env.tags = list(range(1, 24))
+    env.op_weights = {RS: 20, RU: 6, CU: 4, WB: 6, EC: 10, CS: 6, AM: 20}
+    env.max_cycles = 14000
+    await env.run(7000)
+    await env.drain()
+
+    # Every atomic row of the plan table was met, missing or hitting in each state
+    seen = {(state, listed) for op, state, listed, err in env.rows_seen if op == AM and not err}
+    env.log.info("atomic rows checked (state or -1 for a miss, listed): %s", sorted(seen))
+    wanted = {(-1, 0), (S, 0), (S, 1), (E, 0), (E, 1), (O, 0), (O, 1), (M, 0)}
+    missing = wanted - seen
+    assert not missing, f"no atomic met the rows {sorted(missing)}"
+    report(env, "ACTIVE", "hits", "allocs", "evictions", "WAIT_LINE")
+
+
+@cocotb.test()
+async def test_atomic_fenced_miss(dut):
+    """An atomic that misses in a set with a fenced way gets the error plan, and one that hits is served"""
+    env = await start(dut, 18, generate=False)
+    if not env.ecc_en:
+        pytest.skip("ECC_EN is 0 in this build, so no way is fenced")
+    env.p_dirupd = 0.0
+    layout = env.model.layout
+    set_index = 9
+    bits = (layout.WYF_SHARERS_LSB + 1, layout.WYF_SHARERS_LSB + 4)
+
+    # Damage one way, and two atomics to absent lines of the set miss
+    await fill_set(env, set_index, 6)
+    resident_line = env.amap.line_of(env.slice_id, set_index, env.model.row(set_index)[4].tag)
+    await damage_in_ram(env, set_index, (2,), bits)
+    errors = env.stats.get("errors", 0)
+    for tag in (901, 902):
+        env.request(HARTS[3], env.amap.line_of(env.slice_id, set_index, tag), AM)
+        await env.drain()
+    assert env.stats.get("errors", 0) - errors == 2, "an atomic miss in the fenced set was served"
+    assert env.model.fenced_ways(set_index) == {2}
+    assert (AM, -1, 0, 1) in env.rows_seen
+
+    # An atomic to a line in a good way hits, and a later read finds the line M with no sharers
+    assert (RS, M, 0, 0) not in env.rows_seen
+    env.request(HARTS[5], resident_line, AM)
+    await env.drain()
+    env.request(HARTS[6], resident_line, RS)
+    await env.drain()
+    assert (RS, M, 0, 0) in env.rows_seen, "the read after the atomic did not find the line M{}"
+    assert env.stats.get("errors", 0) - errors == 2, "an atomic hit in the fenced set got an error"
+    report(env, "errors", "hits")
