@@ -18,7 +18,8 @@ localparam integer NEED_DIRUPD = 10;
 localparam integer NEED_ACK = 11;
 localparam integer NEED_VIC = 12;
 localparam integer NEED_OFFER = 13;
-localparam integer NEED_W = 14;
+localparam integer NEED_AMO = 14;
+localparam integer NEED_W = 15;
 
 // Jobs loaded onto the issue ports
 localparam integer LOAD_EXP_ARRAY = 0;
@@ -33,7 +34,8 @@ localparam integer LOAD_RD_WBB = 8;
 localparam integer LOAD_CANCEL = 9;
 localparam integer LOAD_FLUSH = 10;
 localparam integer LOAD_DIRUPD = 11;
-localparam integer LOAD_W = 12;
+localparam integer LOAD_AMO = 12;
+localparam integer LOAD_W = 13;
 
 // Transfers and completions seen
 localparam integer SEEN_EXP_ARRAY = 0;
@@ -52,5 +54,6 @@ localparam integer SEEN_SAFE = 12;
 localparam integer SEEN_VIC = 13;
 localparam integer SEEN_OFFER = 14;
 localparam integer SEEN_ACCEPT = 15;
-localparam integer SEEN_W = 16;
+localparam integer SEEN_AMO = 16;
+localparam integer SEEN_W = 17;
 /* verilator lint_on UNUSEDPARAM */

@@ -76,6 +76,15 @@ module apl_trk_entry #(
   localparam [EST_W-1:0] EST_REL_SENT = 4'd10;
   localparam [EST_W-1:0] EST_FREEING = 4'd11;
 
+  // Operand of an atomic, from the first start until the tracker is taken again
+  localparam integer OPS_W = 3;
+  localparam [OPS_W-1:0] OPS_NONE = 3'd0;
+  localparam [OPS_W-1:0] OPS_EXPECT = 3'd1;
+  localparam [OPS_W-1:0] OPS_EXPECT_SENT = 3'd2;
+  localparam [OPS_W-1:0] OPS_PULL = 3'd3;
+  localparam [OPS_W-1:0] OPS_WAIT = 3'd4;
+  localparam [OPS_W-1:0] OPS_STORED = 3'd5;
+
   input wire clk;
   input wire rst_n;
 
@@ -167,6 +176,19 @@ module apl_trk_entry #(
   wire en_clean;
   wire en_wfail;
 
+  reg [OPS_W-1:0] en_opnd_q;
+  wire en_opnd_arrived;
+  wire en_opnd_ok;
+  wire en_expect_req;
+  wire en_expect_busy;
+  wire en_pull_req;
+  wire en_flow_djob_req;
+  wire [DJOB_W-1:0] en_flow_djob;
+  wire [RSPO_FLIT_W-1:0] en_flow_rspo;
+  reg [DJOB_W-1:0] en_expect_job;
+  reg [RSPO_FLIT_W-1:0] en_pull_flit;
+  wire en_flow_ack_last;
+
   function automatic is_clean;
     input [REQ_OP_W-1:0] op;
     begin
@@ -222,12 +244,12 @@ module apl_trk_entry #(
         end
       end
       EST_ACTIVE: begin
-        if (en_finished) begin
+        if (en_finished && en_opnd_ok) begin
           en_state_d = trk_rel_fast_i ? EST_REL_SENT : EST_REL;
         end
       end
       EST_DONE: begin
-        if (trk_rspo_load_i) begin
+        if (trk_rspo_load_i && !en_pull_req) begin
           en_state_d = EST_REL;
         end
       end
@@ -285,6 +307,67 @@ module apl_trk_entry #(
   assign en_wfail = en_start_plan ? (trk_wfail_start_i && en_start_clean) :
       (trk_wfail_i && en_active && en_clean);
 
+  // Pull the operand of an atomic once from its first start, active or waiting. The expectation
+  // goes to the data array ahead of every job of the flow, and DataPull follows once it is there.
+  assign en_opnd_arrived = trk_ddone_i && (dt_ddone_i[DDF_KIND_LSB+:DJK_W] == DJK_EXP_AMO);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      en_opnd_q <= OPS_NONE;
+    end else if (trk_taken_i) begin
+      en_opnd_q <= OPS_NONE;
+    end else if (en_start_plan && en_start_first) begin
+      en_opnd_q <= ((en_start_op == REQ_ATOMIC) && (en_start_mode != STM_DONE)) ? OPS_EXPECT : OPS_NONE;
+    end else begin
+      case (en_opnd_q)
+        OPS_EXPECT: begin
+          if (trk_djob_load_i) begin
+            en_opnd_q <= OPS_EXPECT_SENT;
+          end
+        end
+        OPS_EXPECT_SENT: begin
+          if (trk_djob_sent_i) begin
+            en_opnd_q <= OPS_PULL;
+          end
+        end
+        OPS_PULL: begin
+          if (trk_rspo_load_i) begin
+            en_opnd_q <= OPS_WAIT;
+          end
+        end
+        OPS_WAIT: begin
+          if (en_opnd_arrived) begin
+            en_opnd_q <= OPS_STORED;
+          end
+        end
+        default: begin
+          en_opnd_q <= en_opnd_q;
+        end
+      endcase
+    end
+  end
+
+  assign en_opnd_ok = (en_opnd_q == OPS_NONE) || (en_opnd_q == OPS_STORED);
+  assign en_expect_req = (en_opnd_q == OPS_EXPECT);
+  assign en_expect_busy = en_expect_req || (en_opnd_q == OPS_EXPECT_SENT);
+  assign en_pull_req = (en_opnd_q == OPS_PULL);
+
+  always @* begin
+    en_expect_job = {DJOB_W{1'b0}};
+    en_expect_job[DJF_KIND_LSB+:DJK_W] = DJK_EXP_AMO;
+    en_expect_job[DJF_TRK_LSB+:TRK_W] = SELF;
+    en_expect_job[DJF_HART_LSB+:HART_W] = en_hart_q;
+  end
+
+  always @* begin
+    en_pull_flit = {RSPO_FLIT_W{1'b0}};
+    en_pull_flit[RSPOF_OP_LSB+:RSPO_OP_W] = RSPO_DATA_PULL;
+    en_pull_flit[RSPOF_HART_LSB+:HART_W] = en_hart_q;
+    en_pull_flit[RSPOF_TXN_LSB+:TXN_W] = en_txn_q;
+    en_pull_flit[RSPOF_TRK_LSB+:TRK_W] = SELF;
+    en_pull_flit[RSPOF_GRANT_LSB+:GRANT_W] = GRANT_NONE;
+  end
+
   // Steps of the active flow
   apl_trk_flow #(
       .ENTRY(ENTRY)
@@ -300,6 +383,7 @@ module apl_trk_entry #(
       .trk_hart_i       (en_hart_q),
       .trk_txn_i        (en_txn_q),
       .trk_line_i       (trk_line_i),
+      .trk_operand_i    (en_opnd_q == OPS_STORED),
       .trk_ack_i        (trk_ack_i),
       .trk_sdone_i      (trk_sdone_i),
       .hm_sdone_i       (hm_sdone_i),
@@ -317,26 +401,33 @@ module apl_trk_entry #(
       .trk_dstate_o     (en_dstate),
       .trk_dsharers_o   (en_dsharers),
       .trk_rspo_req_o   (en_flow_rspo_req),
-      .trk_rspo_o       (trk_rspo_o),
-      .trk_rspo_load_i  (trk_rspo_load_i),
+      .trk_rspo_o       (en_flow_rspo),
+      .trk_rspo_load_i  (trk_rspo_load_i && !en_pull_req),
       .trk_snp_req_o    (trk_snp_req_o),
       .trk_snp_o        (trk_snp_o),
       .trk_snp_load_i   (trk_snp_load_i),
-      .trk_djob_req_o   (trk_djob_req_o),
-      .trk_djob_o       (trk_djob_o),
-      .trk_djob_load_i  (trk_djob_load_i),
-      .trk_djob_sent_i  (trk_djob_sent_i),
+      .trk_djob_req_o   (en_flow_djob_req),
+      .trk_djob_o       (en_flow_djob),
+      .trk_djob_load_i  (trk_djob_load_i && !en_expect_busy),
+      .trk_djob_sent_i  (trk_djob_sent_i && !en_expect_busy),
       .trk_mjob_req_o   (trk_mjob_req_o),
       .trk_mjob_o       (trk_mjob_o),
       .trk_mjob_load_i  (trk_mjob_load_i),
       .trk_finished_o   (en_finished),
-      .trk_ack_last_o   (trk_ack_last_o),
+      .trk_ack_last_o   (en_flow_ack_last),
       .trk_updating_o   (trk_updating_o),
       .trk_mem_wait_o   (trk_mem_wait_o)
   );
 
   // Comp of a request completed at S4, sent with the grant and error of its start
-  assign trk_rspo_req_o = en_flow_rspo_req || (en_state_q == EST_DONE);
+  assign trk_rspo_req_o = en_pull_req || en_flow_rspo_req || (en_state_q == EST_DONE);
+  assign trk_rspo_o = en_pull_req ? en_pull_flit : en_flow_rspo;
+
+  // Hold the flow's data jobs until the operand expectation is sent
+  assign trk_djob_req_o = en_expect_req || (en_flow_djob_req && !en_expect_busy);
+  assign trk_djob_o = en_expect_req ? en_expect_job : en_flow_djob;
+
+  assign trk_ack_last_o = en_flow_ack_last && en_opnd_ok;
 
   // Re-entry after a wakeup, or a directory update once the outcome is known
   assign trk_op_req_o   = (en_state_q == EST_REPLAY) || en_dirupd_req;

@@ -14,6 +14,7 @@ module apl_trk_flow #(
     trk_hart_i,
     trk_txn_i,
     trk_line_i,
+    trk_operand_i,
     trk_ack_i,
     trk_sdone_i,
     hm_sdone_i,
@@ -69,6 +70,9 @@ module apl_trk_flow #(
   input wire [TXN_W-1:0] trk_txn_i;
   input wire [LINE_W-1:0] trk_line_i;
 
+  // Operand of an atomic, stored in the data array
+  input wire trk_operand_i;
+
   // Completions
   input wire trk_ack_i;
   input wire trk_sdone_i;
@@ -121,6 +125,8 @@ module apl_trk_flow #(
   reg fl_wb_q;
   reg fl_vic_dirty_q;
   reg [HART_W-1:0] fl_target_q;
+  reg fl_amo_q;
+  reg fl_amo_clean_q;
 
   // Memory job held until a write of the line retires
   reg fl_wait_read_q;
@@ -144,6 +150,9 @@ module apl_trk_flow #(
   wire [DJK_W-1:0] fl_ddone_kind;
   wire fl_ddone_err;
   wire fl_fill_err;
+  wire fl_amo_done;
+  wire fl_amo_failed;
+  wire fl_sdone_dirty;
   wire fl_sdone_fwd;
   wire fl_sdone_data;
   wire [NUM_HARTS-1:0] fl_sdone_imask;
@@ -169,12 +178,18 @@ module apl_trk_flow #(
   assign fl_fill_err = trk_ddone_i && (fl_ddone_kind == DJK_EXP_FILL) && fl_ddone_err;
   assign fl_sdone_fwd = hm_sdone_i[SDF_FWD_LSB];
   assign fl_sdone_data = hm_sdone_i[SDF_DATA_LSB];
+  assign fl_sdone_dirty = hm_sdone_i[SDF_DIRTY_LSB];
   assign fl_sdone_imask = hm_sdone_i[SDF_IMASK_LSB+:NUM_HARTS];
   assign fl_snp_event = trk_sdone_i && (hm_sdone_i[SDF_SRC_LSB+:SJS_W] == SJS_TRK);
   assign fl_snp_answered = fl_snp_event && fl_need_q[NEED_SNP];
   assign fl_offer_event = trk_sdone_i && (hm_sdone_i[XDF_SRC_LSB+:SJS_W] == SJS_STASH) &&
       fl_need_q[NEED_OFFER];
   assign fl_offer_accept = fl_offer_event && hm_sdone_i[XDF_ACCEPT_LSB];
+
+  // An atomic that found a double-bit error in its beat wrote nothing. Its job went without
+  // the error flag, which stays clear in an atomic flow once the fill is in.
+  assign fl_amo_done = trk_ddone_i && (fl_ddone_kind == DJK_AMO) && fl_load_q[LOAD_AMO];
+  assign fl_amo_failed = fl_amo_done && fl_ddone_err && !fl_err_q;
 
 
   // Work out the row when snoop answers differ from the plan. A forward that found no copy
@@ -237,6 +252,8 @@ module apl_trk_flow #(
       fl_wb_q <= 1'b0;
       fl_vic_dirty_q <= 1'b0;
       fl_target_q <= {HART_W{1'b0}};
+      fl_amo_q <= 1'b0;
+      fl_amo_clean_q <= 1'b0;
     end else if (trk_plan_i) begin
       fl_way_q <= tp_start_i[STF_WAY_LSB+:WAY_W];
       fl_nstate_q <= tp_start_i[STF_NSTATE_LSB+:HST_W];
@@ -252,6 +269,10 @@ module apl_trk_flow #(
           ((tp_start_i[STF_VIC_STATE_LSB+:HST_W] == HST_M) ||
            (tp_start_i[STF_VIC_STATE_LSB+:HST_W] == HST_O));
       fl_target_q <= tp_start_i[STF_TARGET_LSB+:HART_W];
+      fl_amo_q <= (tp_start_i[STF_RESP_LSB+:RK_W] == RK_ATOMIC);
+      fl_amo_clean_q <= (tp_start_i[STF_OSTATE_LSB+:HST_W] == HST_I) ||
+          (tp_start_i[STF_OSTATE_LSB+:HST_W] == HST_S) ||
+          (tp_start_i[STF_OSTATE_LSB+:HST_W] == HST_E);
     end else if (trk_active_i) begin
       if (fl_snp_answered) begin
         fl_nstate_q   <= fl_out_state;
@@ -262,11 +283,18 @@ module apl_trk_flow #(
       end else if (fl_fill_err) begin
         fl_nstate_q   <= HST_I;
         fl_nsharers_q <= {NUM_HARTS{1'b0}};
+      end else if (fl_amo_failed && fl_amo_clean_q) begin
+        fl_nstate_q   <= HST_I;
+        fl_nsharers_q <= {NUM_HARTS{1'b0}};
       end
       if ((trk_mdone_i && fl_load_q[LOAD_FLUSH] && mem_mdone_i[MDF_ERR_LSB]) ||
           (fl_woken && fl_wait_flush_q && mem_ret_err_i) ||
-          (trk_wfail_i && !fl_load_q[LOAD_COMP])) begin
+          (trk_wfail_i && !fl_load_q[LOAD_COMP]) || (fl_fill_err && fl_amo_q)) begin
         fl_err_q <= 1'b1;
+      end
+      // Dirty data deposited by an E owner makes the slice copy dirty
+      if (fl_snp_answered && fl_sdone_data && fl_sdone_dirty) begin
+        fl_amo_clean_q <= 1'b0;
       end
       // An accepted offer sends the line to the target in S and leaves it O{T}
       if (fl_offer_accept) begin
@@ -297,6 +325,7 @@ module apl_trk_flow #(
   assign fl_need_plan[NEED_VIC] = tp_start_i[STF_VIC_VALID_LSB];
   assign fl_need_plan[NEED_OFFER] = (tp_start_i[STF_OP_LSB+:REQ_OP_W] == REQ_STASH) &&
       !tp_start_i[STF_ERR_LSB];
+  assign fl_need_plan[NEED_AMO] = (tp_start_i[STF_RESP_LSB+:RK_W] == RK_ATOMIC);
 
   // Steps that outcomes add. A deposit decides between reading the entry out and cancelling
   // it, and an accepted offer sends data, waits for its CompAck and updates the row.
@@ -314,6 +343,10 @@ module apl_trk_flow #(
     if (fl_offer_accept) begin
       fl_need_more[NEED_RD_HART] = 1'b1;
       fl_need_more[NEED_ACK] = 1'b1;
+      fl_need_more[NEED_DIRUPD] = 1'b1;
+    end
+    // Write the line invalid after a failed atomic when memory still holds its data
+    if (fl_amo_failed && fl_amo_clean_q) begin
       fl_need_more[NEED_DIRUPD] = 1'b1;
     end
   end
@@ -343,6 +376,7 @@ module apl_trk_flow #(
     fl_seen_now[SEEN_VIC] = trk_edone_i && (trk_edone_kind_i == EDK_DONE);
     fl_seen_now[SEEN_OFFER] = fl_offer_event;
     fl_seen_now[SEEN_ACCEPT] = fl_offer_accept;
+    fl_seen_now[SEEN_AMO] = fl_amo_done;
   end
 
   assign fl_load_now = fl_load_jobs | ({{(LOAD_W - 1) {1'b0}}, trk_dirupd_load_i} << LOAD_DIRUPD);
@@ -389,6 +423,8 @@ module apl_trk_flow #(
       .fl_snp_op_i    (fl_snp_op_q),
       .fl_snp_harts_i (fl_snp_harts_q),
       .fl_target_i    (fl_target_q),
+      .fl_amo_i       (fl_amo_q),
+      .trk_operand_i  (trk_operand_i),
       .trk_hart_i     (trk_hart_i),
       .trk_txn_i      (trk_txn_i),
       .trk_line_i     (trk_line_i),
@@ -430,7 +466,8 @@ module apl_trk_flow #(
       (!fl_need_q[NEED_FLUSH] || fl_seen_q[SEEN_FLUSH]) &&
       (!fl_need_q[NEED_DIRUPD] || fl_seen_q[SEEN_DIRUPD]) &&
       (!fl_need_q[NEED_VIC] || fl_seen_q[SEEN_VIC]) &&
-      (!fl_need_q[NEED_OFFER] || fl_seen_q[SEEN_OFFER]);
+      (!fl_need_q[NEED_OFFER] || fl_seen_q[SEEN_OFFER]) &&
+      (!fl_need_q[NEED_AMO] || fl_seen_q[SEEN_AMO]);
   assign fl_finished = fl_rest_done && (!fl_need_q[NEED_ACK] || fl_seen_q[SEEN_ACK] || trk_ack_i);
 
   assign trk_finished_o = fl_finished;

@@ -18,6 +18,8 @@ module apl_trk_flow_jobs #(
     fl_snp_op_i,
     fl_snp_harts_i,
     fl_target_i,
+    fl_amo_i,
+    trk_operand_i,
     trk_hart_i,
     trk_txn_i,
     trk_line_i,
@@ -51,6 +53,7 @@ module apl_trk_flow_jobs #(
   localparam [DSEL_W-1:0] DSEL_RD_HART = 3'd2;
   localparam [DSEL_W-1:0] DSEL_RD_WBB = 3'd3;
   localparam [DSEL_W-1:0] DSEL_DROP_ARRAY = 3'd4;
+  localparam [DSEL_W-1:0] DSEL_AMO = 3'd5;
 
   // Memory job choices
   localparam integer MSEL_W = 2;
@@ -74,6 +77,8 @@ module apl_trk_flow_jobs #(
   input wire [SNP_OP_W-1:0] fl_snp_op_i;
   input wire [NUM_HARTS-1:0] fl_snp_harts_i;
   input wire [HART_W-1:0] fl_target_i;
+  input wire fl_amo_i;
+  input wire trk_operand_i;
   input wire [HART_W-1:0] trk_hart_i;
   input wire [TXN_W-1:0] trk_txn_i;
   input wire [LINE_W-1:0] trk_line_i;
@@ -101,6 +106,8 @@ module apl_trk_flow_jobs #(
   wire fl_want_drop;
   wire fl_want_rd_hart;
   wire fl_want_rd_wbb;
+  wire fl_line_in;
+  wire fl_want_amo;
   reg [DSEL_W-1:0] fl_dsel;
   wire fl_want_pull;
   wire fl_want_comp;
@@ -127,6 +134,13 @@ module apl_trk_flow_jobs #(
       (!fl_need_drop_i || fl_load_i[LOAD_DROP]) &&
       (!fl_deposit_i || fl_seen_i[SEEN_LANDED]);
 
+  // Atomic job once the operand is stored and the line is in the slice with no holder left
+  assign fl_line_in = fl_snoop_ok && (!fl_need_i[NEED_EXP_FILL] || fl_seen_i[SEEN_FILL]) &&
+      (!fl_need_i[NEED_EXP_ARRAY] || fl_seen_i[SEEN_EXP_ARRAY]) &&
+      (!(fl_deposit_i && fl_seen_i[SEEN_SNP_DATA]) || fl_seen_i[SEEN_LANDED]) &&
+      (!fl_need_drop_i || fl_seen_i[SEEN_DROP]);
+  assign fl_want_amo = fl_need_i[NEED_AMO] && !fl_load_i[LOAD_AMO] && trk_operand_i && fl_line_in;
+
   always @* begin
     if (fl_want_exp_array) begin
       fl_dsel = DSEL_EXP_ARRAY;
@@ -136,13 +150,16 @@ module apl_trk_flow_jobs #(
       fl_dsel = DSEL_DROP_ARRAY;
     end else if (fl_want_rd_hart) begin
       fl_dsel = DSEL_RD_HART;
+    end else if (fl_want_amo) begin
+      fl_dsel = DSEL_AMO;
     end else begin
       fl_dsel = DSEL_RD_WBB;
     end
   end
 
   assign trk_djob_req_o = trk_active_i &&
-      (fl_want_exp_array || fl_want_exp_fill || fl_want_drop || fl_want_rd_hart || fl_want_rd_wbb);
+      (fl_want_exp_array || fl_want_exp_fill || fl_want_drop || fl_want_rd_hart || fl_want_rd_wbb ||
+       fl_want_amo);
 
   // The data of an accepted offer goes to the target with transaction 0
   assign fl_offer_data = fl_seen_i[SEEN_ACCEPT];
@@ -163,7 +180,7 @@ module apl_trk_flow_jobs #(
       end
       DSEL_EXP_FILL: begin
         trk_djob_o[DJF_KIND_LSB+:DJK_W] = DJK_EXP_FILL;
-        trk_djob_o[DJF_TO_HART_LSB] = 1'b1;
+        trk_djob_o[DJF_TO_HART_LSB] = !fl_amo_i;
         trk_djob_o[DJF_TO_ARRAY_LSB] = 1'b1;
       end
       DSEL_DROP_ARRAY: begin
@@ -173,6 +190,10 @@ module apl_trk_flow_jobs #(
         trk_djob_o[DJF_KIND_LSB+:DJK_W] = DJK_RD_HART;
         trk_djob_o[DJF_ERR_LSB] = fl_err_i;
         trk_djob_o[DJF_TO_HART_LSB] = 1'b1;
+      end
+      DSEL_AMO: begin
+        trk_djob_o[DJF_KIND_LSB+:DJK_W] = DJK_AMO;
+        trk_djob_o[DJF_ERR_LSB] = fl_err_i;
       end
       default: begin
         trk_djob_o[DJF_KIND_LSB+:DJK_W] = DJK_RD_WBB;
@@ -259,6 +280,7 @@ module apl_trk_flow_jobs #(
     fl_load_o[LOAD_DROP] = trk_djob_load_i && (fl_dsel == DSEL_DROP_ARRAY);
     fl_load_o[LOAD_RD_HART] = trk_djob_load_i && (fl_dsel == DSEL_RD_HART);
     fl_load_o[LOAD_RD_WBB] = trk_djob_load_i && (fl_dsel == DSEL_RD_WBB);
+    fl_load_o[LOAD_AMO] = trk_djob_load_i && (fl_dsel == DSEL_AMO);
     fl_load_o[LOAD_SNP] = trk_snp_load_i;
     fl_load_o[LOAD_PULL] = trk_rspo_load_i && fl_want_pull;
     fl_load_o[LOAD_COMP] = trk_rspo_load_i && !fl_want_pull;
