@@ -39,6 +39,8 @@ module apl_trk_chk #(
     trk_snp_valid_o,
     hm_trk_snp_ready_i,
     trk_snp_o,
+    hm_sdone_valid_i,
+    hm_sdone_i,
     trk_djob_valid_o,
     dt_trk_djob_ready_i,
     trk_djob_o,
@@ -145,6 +147,8 @@ module apl_trk_chk #(
   input logic trk_snp_valid_o;
   input logic hm_trk_snp_ready_i;
   input logic [SJOB_W-1:0] trk_snp_o;
+  input logic hm_sdone_valid_i;
+  input logic [SDONE_W-1:0] hm_sdone_i;
   input logic trk_djob_valid_o;
   input logic dt_trk_djob_ready_i;
   input logic [DJOB_W-1:0] trk_djob_o;
@@ -240,6 +244,18 @@ module apl_trk_chk #(
   logic [NUM_EVT-1:0] evt_clock_on;
   logic [NUM_EVT-1:0] evt_line_wait;
   int evt_clock[NUM_EVT];
+  logic [NUM_TRK_ALL-1:0] amo_held;
+  logic [NUM_TRK_ALL-1:0] amo_stored;
+  logic [NUM_TRK_ALL-1:0] amo_snooping;
+  int amo_pulls[NUM_TRK_ALL];
+  int amo_jobs[NUM_TRK_ALL];
+  logic start_atomic;
+  logic amo_job_sent;
+  logic [TRK_W-1:0] amo_job_trk;
+  logic operand_stored;
+  logic [TRK_W-1:0] operand_trk;
+  logic snoop_answered;
+  logic [TRK_W-1:0] snoop_trk;
 
   assign start_trk  = tp_start_i[STF_TRK_LSB+:TRK_W];
   assign start_mode = tp_start_i[STF_MODE_LSB+:STM_W];
@@ -503,6 +519,59 @@ module apl_trk_chk #(
     free_evictions = $countones(evt_free_list) + int'(evt_free_offered);
   end
 
+  // Follow every atomic from its first start: the operand pulled and stored, the snoops of its
+  // plan answered, and its atomic jobs
+  assign start_atomic = start_new && (start_op == REQ_ATOMIC);
+  assign amo_job_sent = trk_djob_valid_o && dt_trk_djob_ready_i && (trk_djob_o[DJF_KIND_LSB+:DJK_W] == DJK_AMO);
+  assign amo_job_trk = trk_djob_o[DJF_TRK_LSB+:TRK_W];
+  assign operand_stored = dt_ddone_valid_i && (dt_ddone_i[DDF_KIND_LSB+:DJK_W] == DJK_EXP_AMO);
+  assign operand_trk = dt_ddone_i[DDF_TRK_LSB+:TRK_W];
+  assign snoop_answered = hm_sdone_valid_i && (hm_sdone_i[SDF_SRC_LSB+:SJS_W] == SJS_TRK);
+  assign snoop_trk = hm_sdone_i[SDF_TRK_LSB+:TRK_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      amo_held <= '0;
+      amo_stored <= '0;
+      amo_snooping <= '0;
+      for (int t = 0; t < NUM_TRK_ALL; t++) begin
+        amo_pulls[t] <= 0;
+        amo_jobs[t] <= 0;
+      end
+    end else begin
+      for (int t = 0; t < NUM_TRK_ALL; t++) begin
+        if (trk_rspo_load[t] && amo_held[t] &&
+            (trk_rspo_data[t*RSPO_FLIT_W+RSPOF_OP_LSB+:RSPO_OP_W] == RSPO_DATA_PULL)) begin
+          amo_pulls[t] <= amo_pulls[t] + 1;
+        end
+      end
+      if (amo_job_sent) begin
+        amo_jobs[amo_job_trk] <= amo_jobs[amo_job_trk] + 1;
+      end
+      if (operand_stored) begin
+        amo_stored[operand_trk] <= 1'b1;
+      end
+      if (snoop_answered) begin
+        amo_snooping[snoop_trk] <= 1'b0;
+      end
+      if (trk_rel_valid) begin
+        amo_held[trk_rel_id] <= 1'b0;
+      end
+      if (trk_drel_valid_q) begin
+        amo_held[trk_drel_id_q] <= 1'b0;
+      end
+      if (start_new && !req_valid[start_trk] && trk_startable[start_trk] && !amo_held[start_trk]) begin
+        amo_held[start_trk] <= start_atomic;
+        amo_stored[start_trk] <= 1'b0;
+        amo_pulls[start_trk] <= 0;
+        amo_jobs[start_trk] <= 0;
+      end
+      if (start_atomic && (start_mode == STM_ACTIVE)) begin
+        amo_snooping[start_trk] <= tp_start_i[STF_SNP_VALID_LSB];
+      end
+    end
+  end
+
   assign rel_set  = trk_rel_data[REL_SET_LSB+:SET_W];
   assign rel_part = trk_rel_data[REL_PART_LSB+:PART_W];
 
@@ -584,6 +653,10 @@ module apl_trk_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) start_new |-> start_evict_op == start_evict_trk)
   else $error("EvictClean or WriteBack on a request tracker, or another request on an eviction tracker");
 
+  a_evict_no_atomic :
+  assert property (@(posedge clk) disable iff (!rst_n) !(start_atomic && start_evict_trk))
+  else $error("an Atomic on an eviction tracker");
+
   a_evict_no_memory :
   assert property (@(posedge clk) disable iff (!rst_n)
       start_new && start_evict_trk |-> tp_start_i[STF_SRC_LSB+:SRC_W] != SRC_MEM && !tp_start_i[STF_FLUSH_WAIT_LSB] &&
@@ -643,6 +716,38 @@ module apl_trk_chk #(
         trk_rspo_data[t*RSPO_FLIT_W+RSPOF_ERR_LSB])
     else $error("Comp without the error flag for a clean whose line had a write fail");
   end
+
+  // Atomics
+  a_atomic_not_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !(start_atomic && start_mode == STM_DONE))
+  else $error("an Atomic completed at S4");
+
+  a_atomic_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_rel_valid && amo_held[trk_rel_id] |-> amo_stored[trk_rel_id] && amo_pulls[trk_rel_id] == 1 &&
+      amo_jobs[trk_rel_id] == 1)
+  else $error("an Atomic's tracker released before its operand was stored, or without one DataPull and one atomic job");
+
+  a_atomic_direct :
+  assert property (@(posedge clk) disable iff (!rst_n) !(trk_drel_valid_q && amo_held[trk_drel_id_q]))
+  else $error("an Atomic's tracker freed at S4");
+
+  for (genvar t = 0; t < NUM_TRK_ALL; t++) begin : g_atomic
+    a_atomic_pull_once :
+    assert property (@(posedge clk) disable iff (!rst_n) amo_pulls[t] <= 1)
+    else $error("a second DataPull for the Atomic of tracker %0d", t);
+  end
+
+  a_atomic_operand :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      operand_stored |-> amo_held[operand_trk] && amo_pulls[operand_trk] == 1 && !amo_stored[operand_trk])
+  else $error("an operand stored for a tracker that pulled none or has one");
+
+  a_atomic_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amo_job_sent |-> amo_held[amo_job_trk] && amo_stored[amo_job_trk] && amo_jobs[amo_job_trk] == 0 &&
+      !amo_snooping[amo_job_trk])
+  else $error("an atomic job before the operand, with a holder left, for no Atomic, or twice");
 
   // Memory waits: a tracker told to wait holds its job from the next cycle, and a retirement of
   // its line while it waits sends the job again in the next cycle

@@ -3,7 +3,7 @@
 import cocotb
 
 from trk_env import HARTS, TrkEnv
-from trk_model import CI, CS, CU, EC, MI, RS, RU, WB, P
+from trk_model import AT, CI, CS, CU, E, EC, I, M, MI, O, RS, RU, S, WB, P
 
 SEED_BASE = 0x7C4
 
@@ -640,3 +640,153 @@ async def test_mem_waits(dut):
     assert stats.get("mem_wakes", 0) > 200, "too few memory jobs woken by a retirement"
     for offset in range(1, 5):
         assert stats.get(f"wake_after_{offset}", 0) > 10, f"too few wakes {offset} cycles after the answer"
+
+
+# Far atomics
+
+def seed_row(env, line, state, sharers, way):
+    """Put a line into the directory stand-in, as if earlier traffic had left it there"""
+    env._write(env._row(env.amap.set_of(line)), way, line, state, sharers)
+
+
+def row_of(env, line):
+    return env._find(line)
+
+
+def atomic_trackers(env):
+    return [t for t in env.model.trk if t.state != "free" and t.operand is not None]
+
+
+@cocotb.test()
+async def test_atomic_flows(dut):
+    """Atomics among random traffic on lines in every home state, fenced misses, failed fills and
+    double-bit errors in the beat"""
+    env = await start(dut, 16)
+    env.op_weights = {RS: 20, RU: 8, CU: 4, WB: 6, EC: 8, CS: 2, CI: 2, MI: 1, AT: 25}
+    env.p_fence = 0.05
+    env.max_cycles = 16000
+    await env.run(9000)
+    await env.drain()
+    report(env, "amo_ACTIVE", "amo_WAIT_LINE", "amo_I", "amo_S", "amo_E", "amo_O", "amo_M", "amo_fenced",
+           "amo_pull_not_active", "amo_dbe", "amo_failed_clean", "amo_failed_dirty", "fill_errors", "amo_releases")
+
+
+@cocotb.test()
+async def test_atomic_waiting(dut):
+    """An atomic that starts waiting for its line, a way or a writeback entry sends its DataPull from
+    that first start and never again after its replay"""
+    env = await start(dut, 17, generate=False)
+    env.p_fence = 0.0
+    env.p_fill_err = 0.0
+    env.p_look = 0.0
+    env.p_freed = 0.0
+    helper, hart = HARTS[1], HARTS[2]
+    checked = 0
+    for kind, tag in (("line", 40), ("set", 41), ("wbb", 42)):
+        line = env.amap.line_of(0, 5, tag)
+        if kind == "wbb":
+            env.p_wbb_slow = 1.0
+        else:
+            env.hold_acks.add(helper)
+            if kind == "set":
+                env.hart_mask[helper] = 0x0001
+                env.hart_mask[hart] = 0x0001
+                env.request(helper, RS, env.amap.line_of(0, 5, tag + 10))
+            else:
+                env.request(helper, RS, line)
+            await env.run_until(lambda: env.acks_held(helper), 2000, "the holder waiting for its CompAck")
+        env.log.info("atomic from hart %d on line %#x waits for its %s", hart, line, kind)
+        env.request(hart, AT, line)
+        await env.run_until(lambda: any(t.state == "waiting" for t in atomic_trackers(env)), 500,
+                            "the atomic waiting")
+        tracker = atomic_trackers(env)[0]
+        await env.run_until(lambda: tracker.operand["pull"] is not None, 300, "the DataPull of the waiting atomic")
+        assert tracker.state in ("waiting", "pipe"), f"the DataPull came in state {tracker.state}"
+        env.log.info("tracker %d sent DataPull while %s", tracker.ident, tracker.state)
+        if kind == "wbb":
+            env.p_wbb_slow = 0.0
+            env.ports["freed"].push(env.cycle + 5, 1)
+        else:
+            env.hold_acks.discard(helper)
+            env.release_acks(helper)
+        await env.drain()
+        checked += 1
+        env.hart_mask[helper] = 0xFFFF
+        env.hart_mask[hart] = 0xFFFF
+    report(env, "amo_WAIT_LINE", "amo_WAIT_SET", "amo_WAIT_WBB", "replays", "amo_releases")
+    assert env.model.stats.get("amo_pull_not_active", 0) == checked, "a waiting atomic pulled after its replay"
+
+
+@cocotb.test()
+async def test_atomic_late_operand(dut):
+    """Operands that come long after the line is in the slice hold the atomic job and the release,
+    also after a failed fill"""
+    env = await start(dut, 18, generate=False)
+    env.p_fence = 0.0
+    env.p_look = 0.0
+    env.p_amo_dbe = 0.0
+    env.delays["operand"] = (250, 350)
+    env.delays["mem"] = (4, 20)
+    harts = HARTS[1:]
+    lines = []
+    for index, hart in enumerate(harts):
+        line = env.amap.line_of(0, index % env.sets, 60 + index)
+        if index % 2:
+            seed_row(env, line, M, 0, index % P.NUM_WAYS)
+        lines.append(line)
+        env.request(hart, AT, line)
+    await env.drain()
+    env.p_fill_err = 1.0
+    for index, hart in enumerate(harts):
+        env.request(hart, AT, env.amap.line_of(0, index % env.sets, 80 + index))
+    await env.drain()
+    report(env, "amo_operand_late", "amo_late_after_fill_err")
+    stats = env.model.stats
+    assert stats["amo_operand_late"] == 2 * len(harts), \
+        f"{stats['amo_operand_late']} of {2 * len(harts)} operands came after their line"
+    assert stats["amo_late_after_fill_err"] == len(harts), "an operand came before a failed fill"
+    for index in range(len(harts)):
+        line = env.amap.line_of(0, index % env.sets, 80 + index)
+        assert row_of(env, line) is None, f"line {line:#x} of a failed fill is installed"
+
+
+# Home state before the atomic, data an E owner deposits, and whether the slice copy was clean
+DBE_CASES = (
+    ("miss", I, False, True),
+    ("S", S, False, True),
+    ("E clean", E, False, True),
+    ("E dirty", E, True, False),
+    ("O", O, False, False),
+    ("M", M, False, False),
+)
+
+
+@cocotb.test()
+async def test_atomic_double_bit_error(dut):
+    """A double-bit error in the beat writes the line invalid when the slice copy was clean before
+    the atomic and leaves it M with no sharers when it was dirty"""
+    env = await start(dut, 19, generate=False)
+    env.p_fence = 0.0
+    env.p_fill_err = 0.0
+    env.p_look = 0.0
+    env.p_amo_dbe = 1.0
+    owner, hart = HARTS[3], HARTS[4]
+    for index, (name, state, dirty, clean) in enumerate(DBE_CASES):
+        line = env.amap.line_of(0, (2 * index) % env.sets, 90 + index)
+        if state != I:
+            sharers = 0 if state == M else (1 << owner) | ((1 << hart) if state in (S, O) else 0)
+            seed_row(env, line, state, sharers, 3)
+        env.p_dirty_data = 1.0 if dirty else 0.0
+        env.log.info("atomic with a double-bit error on line %#x, %s before", line, name)
+        env.request(hart, AT, line)
+        await env.drain()
+        row = row_of(env, line)
+        if clean:
+            assert row is None, f"{name}: line left {row} after a failed atomic on a clean copy"
+        else:
+            assert row is not None and row["state"] == M and row["sharers"] == 0, \
+                f"{name}: line left {row} after a failed atomic on a dirty copy, expected M with no sharers"
+    report(env, "amo_dbe", "amo_failed_clean", "amo_failed_dirty")
+    stats = env.model.stats
+    assert stats["amo_failed_clean"] == sum(1 for case in DBE_CASES if case[3]), "clean failures miscounted"
+    assert stats["amo_failed_dirty"] == sum(1 for case in DBE_CASES if not case[3]), "dirty failures miscounted"

@@ -9,7 +9,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, ReadWrite, RisingEdge
 
 from tb.address import AddressMap
-from trk_model import (CI, CS, CU, DDONE_FIELDS, DJOB_FIELDS, E, EC, EDONE_FIELDS, EVICTIONS, I, M, MDONE_FIELDS,
+from trk_model import (AT, CI, CS, CU, DDONE_FIELDS, DJOB_FIELDS, E, EC, EDONE_FIELDS, EVICTIONS, I, M, MDONE_FIELDS,
                        MI, MJOB_FIELDS, MODE_NAMES, O, OP_FIELDS, RS, RSPO_FIELDS, RU, REVT_FIELDS,
                        SDONE_FIELDS, SJOB_FIELDS, START_FIELDS, WB, ModelError, P, TrackerModel, bits,
                        pack, plan, unpack)
@@ -118,11 +118,13 @@ class TrkEnv:
         self.p_ret_err = 0.2
         self.p_ret_noise = 0.02
         self.p_dirty_data = 0.5
+        # Double-bit errors found by atomic jobs that went without the error flag
+        self.p_amo_dbe = 0.1
         self.fwd_choice = (0.5, 0.25, 0.25)
         self.p_wbb_slow = 0.0
         self.p_freed = 0.05
         self.delays = {"snoop": (2, 30), "data": (1, 12), "mem": (4, 60), "ack": (1, 20), "evict": (1, 40),
-                       "pull": (3, 25), "wbb": (5, 60)}
+                       "pull": (3, 25), "wbb": (5, 60), "operand": (3, 40)}
         self.ready = {"op": 0.8, "rspo": 0.8, "snp": 0.8, "djob": 0.8, "mjob": 0.8}
         self.max_outstanding = 64
         self.resend_delay = (1, 12)
@@ -157,6 +159,7 @@ class TrkEnv:
         self.ports = {name: Port() for name in ("sdone", "ddone", "mdone", "edone", "rsp", "freed", "ret")}
         self.exp_array = {}
         self.exp_fill = {}
+        self.exp_amo = {}
         self.early_fill = {}
         self.starts = {}
 
@@ -647,7 +650,11 @@ class TrkEnv:
             model.flow_of(e["trk"], "snoop completion").snoop_done(e, now)
         if "ddone" in events:
             e = events["ddone"]
-            model.flow_of(e["trk"], "data completion").data_done(e["kind"], e["err"], now)
+            if e["kind"] == P.DJK_EXP_AMO:
+                model.operand_stored(e["trk"], now)
+                self.exp_amo[e["trk"]]["stored"] = True
+            else:
+                model.flow_of(e["trk"], "data completion").data_done(e["kind"], e["err"], now)
         if "mdone" in events:
             e = events["mdone"]
             model.flow_of(e["trk"], "memory completion").mem_done(e["kind"], e["err"], now, e.get("wait", 0))
@@ -736,6 +743,7 @@ class TrkEnv:
         self.starts.pop(ident, None)
         self.exp_array.pop(ident, None)
         self.exp_fill.pop(ident, None)
+        self.exp_amo.pop(ident, None)
         self.early_fill.pop(ident, None)
 
     def _ack(self, ident, due):
@@ -825,6 +833,18 @@ class TrkEnv:
                 self._ack(ident, self.cycle + self.rng.randint(2, self.delays["ack"][1] + 8))
         elif kind == P.DJK_RD_WBB:
             self.ports["ddone"].push(self._delay("data"), dict(kind=P.DJK_RD_WBB, trk=ident, err=0))
+        elif kind == P.DJK_EXP_AMO:
+            self.exp_amo[ident] = dict(job=job, stored=False)
+        elif kind == P.DJK_AMO:
+            entry = self.exp_amo.get(ident)
+            if entry is None or not entry["stored"]:
+                raise ModelError(f"tracker {ident}: atomic job with no operand in the store")
+            err = job["err"]
+            if not err and self.rng.random() < self.p_amo_dbe:
+                err = 1
+                self.stats.add("amo_dbe")
+            self.stats.add("amo_jobs")
+            self.ports["ddone"].push(self._delay("data"), dict(kind=P.DJK_AMO, trk=ident, err=err))
 
     def _fill(self, ident, due):
         err = int(self.rng.random() < self.p_fill_err)
@@ -868,6 +888,10 @@ class TrkEnv:
                 raise ModelError(f"CreditGrant to hart {hart}, which has no refused request left to resend")
             self.resends_due.append((self.cycle + self.rng.randint(*self.resend_delay), hart))
             self.stats.add("credit_grants")
+        elif op == P.RSPO_DATA_PULL and flit["trk"] in self.exp_amo:
+            # The operand lands in the store of the tracker, which reports it
+            due = self._delay("operand")
+            self.ports["ddone"].push(due, dict(kind=P.DJK_EXP_AMO, trk=flit["trk"], err=0))
         elif op == P.RSPO_DATA_PULL:
             self._land(flit["trk"], self._delay("pull"), "WriteData")
         elif op == P.RSPO_COMP:

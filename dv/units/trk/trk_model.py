@@ -10,12 +10,13 @@ I, S, E, O, M = P.HST_I, P.HST_S, P.HST_E, P.HST_O, P.HST_M
 RS, RU, CU = P.REQ_READ_SHARED, P.REQ_READ_UNIQUE, P.REQ_CLEAN_UNIQUE
 WB, EC = P.REQ_WRITE_BACK, P.REQ_EVICT_CLEAN
 CS, CI, MI = P.REQ_CLEAN_SHARED, P.REQ_CLEAN_INVALID, P.REQ_MAKE_INVALID
+AT = P.REQ_ATOMIC
 READS = (RS, RU, CU)
 EVICTIONS = (WB, EC)
 # Comps of requests completed at S4 that the slice queues after freeing their trackers
 DONE_DEPTH = 4
 OP_NAMES = {RS: "ReadShared", RU: "ReadUnique", CU: "CleanUnique", WB: "WriteBack", EC: "EvictClean",
-            CS: "CleanShared", CI: "CleanInvalid", MI: "MakeInvalid"}
+            CS: "CleanShared", CI: "CleanInvalid", MI: "MakeInvalid", AT: "Atomic"}
 STATE_NAMES = {I: "I", S: "S", E: "E", O: "O", M: "M"}
 
 MODE_NAMES = {
@@ -122,7 +123,20 @@ def plan(op, hart, hit, state, sharers, look_hit, fence_miss=False):
     def read(src, grant, nstate, nsharers):
         out.update(src=src, resp=P.RK_COMP_DATA, grant=grant, ack=1, nstate=nstate, nsharers=nsharers)
 
-    if fence_miss:
+    if op == AT:
+        # Answered by the atomic job, never complete at S4, and the requester ends with no copy
+        out.update(resp=P.RK_ATOMIC)
+        if fence_miss:
+            out.update(err=1)
+        elif miss:
+            out.update(alloc=1, src=P.SRC_MEM, nstate=M, nsharers=0)
+        else:
+            out.update(nstate=M, nsharers=0)
+            if state in (S, E, O):
+                snoop(P.SNP_INVALID, sharers)
+            if state == E:
+                out.update(deposit=1)
+    elif fence_miss:
         out.update(err=1)
         if op in READS:
             out.update(resp=P.RK_COMP_DATA, ack=1)
@@ -188,7 +202,7 @@ def plan(op, hart, hit, state, sharers, look_hit, fence_miss=False):
             out.update(nstate=I, nsharers=0)
             snoop(P.SNP_MAKE_INVALID, sharers)
     out["complete"] = not (out["snp_valid"] or out["pull"] or out["wb"] or out["flush_wait"] or out["alloc"]
-                           or out["ack"] or out["src"] != P.SRC_NONE or out["resp"] == P.RK_COMP_DATA)
+                           or out["ack"] or out["src"] != P.SRC_NONE or out["resp"] in (P.RK_COMP_DATA, P.RK_ATOMIC))
     return out
 
 
@@ -215,8 +229,11 @@ class Job:
 class Flow:
     """Every step of an active tracker, and the order between them"""
 
-    def __init__(self, ident, start, cycle):
+    def __init__(self, ident, start, cycle, operand=None):
         self.ident = ident
+        # Operand state of an atomic, shared with its tracker
+        self.operand = operand
+        self.amo_failed = None
         self.rec = dict(start)
         self.started = cycle
         rec = self.rec
@@ -242,9 +259,11 @@ class Flow:
             self.needs["exp_array"] = Job("EXP_ARRAY", dict(kind=P.DJK_EXP_ARRAY, trk=ident, line=line,
                                                              way=rec["way"], to_array=1))
         if rec["src"] == P.SRC_MEM:
+            # An atomic's fill goes to the array only
             self.needs["exp_fill"] = Job("EXP_FILL", dict(kind=P.DJK_EXP_FILL, trk=ident, line=line,
                                                            way=rec["way"], hart=rec["hart"], txn=rec["txn"],
-                                                           grant=rec["grant"], to_hart=1, to_array=1))
+                                                           grant=rec["grant"], to_hart=int(rec["op"] != AT),
+                                                           to_array=1))
             self.needs["read"] = Job("MJK_READ", dict(kind=P.MJK_READ, trk=ident, line=line))
         if rec["snp_valid"]:
             fields = dict(trk=ident, op=rec["snp_op"], line=line, harts=rec["snp_harts"])
@@ -263,6 +282,21 @@ class Flow:
             self._add_rd_wbb()
         if rec["wb"] or rec["flush_wait"]:
             self.needs["flush"] = Job("MJK_FLUSH_WAIT", dict(kind=P.MJK_FLUSH_WAIT, trk=ident, line=line))
+        if rec["resp"] == P.RK_ATOMIC:
+            check(operand is not None, f"tracker {ident}: atomic plan on a tracker that pulled no operand")
+            self.needs["amo"] = Job("AMO", dict(kind=P.DJK_AMO, trk=ident, line=line, way=rec["way"],
+                                                hart=rec["hart"], txn=rec["txn"], err=rec["err"]))
+
+    def is_atomic(self):
+        return "amo" in self.needs
+
+    def clean_before(self):
+        """The slice copy matched memory before the atomic"""
+        rec = self.rec
+        if rec["ostate"] in (O, M):
+            return False
+        answer = self.snoop_answer[1] if self.snoop_answer else None
+        return not (rec["ostate"] == E and answer is not None and answer["data"] and answer["dirty"])
 
     def _add_rd_hart(self, grant):
         rec = self.rec
@@ -337,6 +371,20 @@ class Flow:
                   f"tracker {ident}: flush wait before the clean write was placed in the writeback buffer")
         if key == "dirupd":
             check(self.dirupd_known, f"tracker {ident}: directory update before its outcome was known")
+        if key == "amo":
+            stored = self.operand["stored"]
+            check(stored is not None and stored < cycle, f"tracker {ident}: atomic job before its operand was stored")
+            check(self.snooped_before(cycle), f"tracker {ident}: atomic job while a holder is left")
+            check(self.done_before("exp_fill", cycle), f"tracker {ident}: atomic job before the fill was written")
+            check(self.before("exp_array", cycle), f"tracker {ident}: atomic job before the deposit was expected")
+            check(not (rec["deposit"] and self.snoop_answer and self.snoop_answer[1]["data"]) or
+                  (self.landed is not None and self.landed < cycle),
+                  f"tracker {ident}: atomic job before the deposited data landed")
+            check(self.before("drop_array", cycle), f"tracker {ident}: atomic job before the unused deposit was dropped")
+            line_in = [self.started, self.landed, self.snoop_answer[0] if self.snoop_answer else None]
+            if "exp_fill" in self.needs:
+                line_in.append(self.needs["exp_fill"].done)
+            self.operand["late"] = stored > max(t for t in line_in if t is not None)
 
     # Completions reaching the tracker
 
@@ -393,6 +441,9 @@ class Flow:
             check(self.sent("read"), f"tracker {ident}: fill without a memory read")
             self.fill_err = bool(err)
             self.needs["exp_fill"].done = cycle
+            if err and self.is_atomic():
+                # A failed fill leaves nothing to update, so the job only answers with the error
+                self.needs["amo"].fields["err"] = 1
             self._plan_dirupd()
         elif kind == P.DJK_RD_HART:
             check(self.sent("rd_hart"), f"tracker {ident}: read completion without a read")
@@ -400,6 +451,20 @@ class Flow:
         elif kind == P.DJK_RD_WBB:
             check(self.sent("rd_wbb"), f"tracker {ident}: writeback read completion without a read")
             self.needs["rd_wbb"].done = cycle
+        elif kind == P.DJK_AMO:
+            check(self.sent("amo"), f"tracker {ident}: atomic completion without an atomic job")
+            job = self.needs["amo"]
+            check(job.done is None, f"tracker {ident}: second atomic completion")
+            job.done = cycle
+            self.amo_failed = bool(err) and not job.fields["err"]
+            self.dirupd_known = True
+            if self.amo_failed and self.clean_before():
+                # Nothing was written and memory holds the line, so the row goes invalid
+                rec = self.rec
+                self.needs["dirupd"] = Job("DIRUPD", dict(kind=P.OPK_DIRUPD, trk=ident, line=rec["line"],
+                                                          way=rec["way"], dstate=I, dsharers=0))
+        else:
+            check(False, f"tracker {ident}: data completion of kind {kind}")
 
     def mem_done(self, kind, err, cycle, wait=0):
         key = "read" if kind == P.MJK_READ else "flush"
@@ -459,7 +524,7 @@ class Flow:
         for key, job in self.needs.items():
             if job.sent is None and key != "comp":
                 left.append(job.name)
-            elif key in ("snoop", "rd_hart", "rd_wbb", "flush", "dirupd", "exp_fill") and job.done is None:
+            elif key in ("snoop", "rd_hart", "rd_wbb", "flush", "dirupd", "exp_fill", "amo") and job.done is None:
                 left.append(f"{job.name} completion")
         if rec["pull"] and self.landed is None:
             left.append("WriteData")
@@ -472,6 +537,8 @@ class Flow:
             left.append("CompAck")
         if self.vic and self.vic_done is None:
             left.append("EDK_DONE")
+        if self.operand is not None and self.operand["stored"] is None:
+            left.append("operand")
         return left
 
     def last_event(self):
@@ -479,6 +546,8 @@ class Flow:
         for job in self.needs.values():
             times += [t for t in (job.sent, job.done) if t is not None]
         times += [t for t in (self.acked, self.vic_done, self.landed, self.safe) if t is not None]
+        if self.operand is not None and self.operand["stored"] is not None:
+            times.append(self.operand["stored"])
         if self.snoop_answer:
             times.append(self.snoop_answer[0])
         return max(times)
@@ -513,6 +582,7 @@ class Tracker:
     comp: dict = None
     taken_at: int = 0
     in_chain: bool = False
+    operand: dict = None
     history: list = field(default_factory=list)
 
 
@@ -554,6 +624,8 @@ class TrackerModel:
         # Woken set waiters all replay, so the re-entry port can queue for a while
         self.release_bound = 200
         self.replay_bound = 600
+        # Expectation and DataPull through two issue ports while every tracker competes
+        self.pull_bound = 400
 
     def add(self, key, amount=1):
         self.stats[key] = self.stats.get(key, 0) + amount
@@ -734,6 +806,13 @@ class TrackerModel:
             return
         check(tracker.state in ("reserved", "pipe"), f"start of tracker {ident} in state {tracker.state}")
         first = tracker.state == "reserved"
+        if first:
+            tracker.operand = None
+            if rec["op"] == AT:
+                # The operand is pulled once from the first start, whatever the mode
+                check(mode != P.STM_DONE, f"atomic on tracker {ident} completed at S4")
+                tracker.operand = dict(first=cycle, expect=None, pull=None, stored=None, mode=mode)
+                self.add("amo_" + MODE_NAMES[mode])
         check(self.is_evt(ident) == (rec["op"] in EVICTIONS),
               f"{OP_NAMES.get(rec['op'], rec['op'])} started on tracker {ident}")
         if self.is_evt(ident):
@@ -810,7 +889,9 @@ class TrackerModel:
                           f"{other.ident} holds it")
                 self.vic_hold[rec["vic_line"]] = ident
                 tracker.vic_line = rec["vic_line"]
-            tracker.flow = Flow(ident, rec, cycle)
+            tracker.flow = Flow(ident, rec, cycle, tracker.operand)
+            if rec["op"] == AT:
+                self.add("amo_fenced" if rec["err"] else "amo_" + STATE_NAMES[rec["ostate"]])
             tracker.wait = None
             return
         tracker.state = "waiting"
@@ -860,6 +941,16 @@ class TrackerModel:
             left = tracker.flow.pending()
             check(not left, f"tracker {ident} released while waiting for {', '.join(left)} "
                             f"({tracker.flow.describe()})")
+        if tracker.operand is not None:
+            check(tracker.operand["stored"] is not None and tracker.operand["stored"] < cycle,
+                  f"atomic tracker {ident} released before its operand was stored")
+            self.add("amo_releases")
+            if tracker.operand.get("late"):
+                self.add("amo_operand_late")
+                if tracker.flow.fill_err:
+                    self.add("amo_late_after_fill_err")
+            if tracker.flow.amo_failed:
+                self.add("amo_failed_dirty" if "dirupd" not in tracker.flow.needs else "amo_failed_clean")
         # A Comp may still wait in the RSP out queue, and leaves before any later one
         if tracker.state == "done" and tracker.comp is not None:
             self.orphans.append((ident, tracker.comp, None, False))
@@ -994,8 +1085,11 @@ class TrackerModel:
         self.flow_of(job["trk"], "snoop job").take("snoop", job, cycle)
 
     def data_job(self, job, cycle):
+        if job["kind"] == P.DJK_EXP_AMO:
+            self.operand_expect(job, cycle)
+            return
         names = {P.DJK_RD_HART: "rd_hart", P.DJK_RD_WBB: "rd_wbb", P.DJK_EXP_ARRAY: "exp_array",
-                 P.DJK_EXP_FILL: "exp_fill", P.DJK_DROP_ARRAY: "drop_array"}
+                 P.DJK_EXP_FILL: "exp_fill", P.DJK_DROP_ARRAY: "drop_array", P.DJK_AMO: "amo"}
         check(job["kind"] in names, f"data job of kind {job['kind']} from a tracker")
         self.flow_of(job["trk"], "data job").take(names[job["kind"]], job, cycle)
 
@@ -1035,16 +1129,60 @@ class TrackerModel:
                 check(flit[key] == value, f"Comp of tracker {ident}: {key} = {flit[key]}, expected {value}")
             tracker.comp = None
             return
+        if flit["op"] == P.RSPO_DATA_PULL and tracker.operand is not None:
+            self.operand_pull(flit, cycle)
+            return
         flow = self.flow_of(ident, "RSP out flit")
         key = {P.RSPO_COMP: "comp", P.RSPO_DATA_PULL: "pull"}.get(flit["op"])
         check(key is not None, f"RSP out opcode {flit['op']} from a tracker")
         flow.take(key, flit, cycle)
+
+    # Operands of atomics, pulled in any mode
+
+    def _operand_of(self, ident, what):
+        tracker = self.trk[ident]
+        check(tracker.state not in ("free", "reserved") and tracker.operand is not None,
+              f"{what} from tracker {ident} in state {tracker.state}, which holds no atomic")
+        return tracker, tracker.operand
+
+    def operand_expect(self, job, cycle):
+        tracker, operand = self._operand_of(job["trk"], "operand expectation")
+        check(operand["expect"] is None, f"tracker {tracker.ident}: second operand expectation")
+        check(job["hart"] == tracker.op["hart"],
+              f"tracker {tracker.ident}: operand expectation names hart {job['hart']}, expected {tracker.op['hart']}")
+        operand["expect"] = cycle
+
+    def operand_pull(self, flit, cycle):
+        tracker, operand = self._operand_of(flit["trk"], "DataPull")
+        ident = tracker.ident
+        check(operand["pull"] is None, f"tracker {ident}: second DataPull for one atomic")
+        check(operand["expect"] is not None and operand["expect"] < cycle,
+              f"tracker {ident}: DataPull before the operand expectation reached the data array")
+        expected = dict(hart=tracker.op["hart"], txn=tracker.op["txn"], grant=P.GRANT_NONE, err=0)
+        for key, value in expected.items():
+            check(flit[key] == value, f"tracker {ident}: DataPull {key} = {flit[key]}, expected {value}")
+        operand["pull"] = cycle
+        operand["pull_state"] = tracker.state
+        self.add("amo_pulls")
+        if tracker.state != "active":
+            self.add("amo_pull_not_active")
+
+    def operand_stored(self, ident, cycle):
+        tracker, operand = self._operand_of(ident, "operand completion")
+        check(operand["pull"] is not None, f"tracker {ident}: operand stored without a DataPull")
+        check(operand["stored"] is None, f"tracker {ident}: second operand completion")
+        operand["stored"] = cycle
 
     # Checks made every cycle
 
     def tick(self, cycle):
         self.cycle = cycle
         for tracker in self.trk:
+            operand = tracker.operand
+            if tracker.state != "free" and operand is not None and operand["pull"] is None:
+                check(cycle - operand["first"] <= self.pull_bound,
+                      f"atomic tracker {tracker.ident} has sent no DataPull {self.pull_bound} cycles after its "
+                      f"first start")
             if tracker.state == "waiting":
                 gone = tracker.wait["gone"]
                 if gone is not None:
