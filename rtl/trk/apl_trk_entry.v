@@ -317,7 +317,8 @@ module apl_trk_entry #(
     end else if (trk_taken_i) begin
       en_opnd_q <= OPS_NONE;
     end else if (en_start_plan && en_start_first) begin
-      en_opnd_q <= ((en_start_op == REQ_ATOMIC) && (en_start_mode != STM_DONE)) ? OPS_EXPECT : OPS_NONE;
+      en_opnd_q <= ((en_start_op == REQ_ATOMIC) && (en_start_mode != STM_DONE)) ? OPS_EXPECT :
+          OPS_NONE;
     end else begin
       case (en_opnd_q)
         OPS_EXPECT: begin
