@@ -82,6 +82,17 @@ SUITES = [
 ] + [
     Suite(
         name=name,
+        toplevel="apl_amo",
+        module="test_apl_amo",
+        file_lists=["rtl/common.f", "rtl/data.f"],
+        parameters={"ECC_EN": ecc},
+        unit="dv/units/amo",
+        timeout=600,
+    )
+    for name, ecc in (("amo", 1), ("amo_noecc", 0))
+] + [
+    Suite(
+        name=name,
         toplevel="apl_tagpipe_tb",
         module="test_apl_tagpipe",
         file_lists=["rtl/common.f", "rtl/tagpipe.f", "rtl/maint.f"],

@@ -31,6 +31,7 @@ rtl/trk/apl_trk_flow.v
 rtl/trk/apl_trk_entry.v
 rtl/trk/apl_trk_issue.v
 rtl/trk/apl_trk.v
+rtl/data/apl_amo.v
 rtl/data/apl_data_array.v
 rtl/data/apl_data_dest.v
 rtl/data/apl_data_ecc.v

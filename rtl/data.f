@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/data/apl_amo.v
 rtl/data/apl_data_array.v
 rtl/data/apl_data_dest.v
 rtl/data/apl_data_ecc.v

@@ -1,0 +1,2 @@
++incdir+rtl/include
+rtl/data/apl_amo.v
