@@ -9,6 +9,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/data/apl_data.v" -match "*'dt_fill_q_cou
 lint_off -rule UNUSEDSIGNAL -file "*rtl/data/apl_data.v" -match "*'dt_in_q_count'*" // Reservations keep these queues from overflowing, so their ready and count serve the checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/data/apl_data.v" -match "*'dt_fill_done_count'*" // Reservations keep these queues from overflowing, so their ready and count serve the checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/data/apl_data.v" -match "*'dt_in_done_count'*" // Reservations keep these queues from overflowing, so their ready and count serve the checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/data/apl_data.v" -match "*'dt_amo_done_ready'*" // Reservations keep these queues from overflowing, so their ready and count serve the checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/data/apl_data.v" -match "*'tp_start_i'*" // Only the tracker, mode and victim fields of a tracker start are used
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evict/apl_evict.v" -match "*'tp_start_i'*" // Only the victim fields of a tracker start are used
 lint_off -rule UNUSEDSIGNAL -file "*rtl/evict/apl_evict.v" -match "*'hm_sdone_i'*" // Only the source, tracker and data flag of a snoop completion are used

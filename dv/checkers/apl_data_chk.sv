@@ -3,7 +3,8 @@
 module apl_data_chk #(
     parameter int NUM_SLICES = 8,
     parameter int SETS       = 2048,
-    parameter int ECC_EN     = 1
+    parameter int ECC_EN     = 1,
+    parameter int AMO_EN     = 1
 ) (
     clk,
     rst_n,
@@ -58,7 +59,18 @@ module apl_data_chk #(
     dt_rd_issue,
     dt_rd_job,
     dt_rd_last,
-    dt_fhead_look_valid
+    dt_fhead_look_valid,
+    dt_rd_amo,
+    dt_rd_bank,
+    dt_rd_row,
+    dt_rd_amo_s2_q,
+    dt_amo_opnd_valid,
+    dt_i_trk,
+    dt_amo_valid_s5_q,
+    dt_amo_fail_s5,
+    dt_amo_write,
+    dt_amo_done_ready,
+    dt_second_row
 );
 
   `include "apl_cfg.vh"
@@ -69,6 +81,7 @@ module apl_data_chk #(
   localparam int INJ_POS_W = $clog2(DATA_W + DATA_ECC_W);
   localparam int SLICE_W = $clog2(NUM_SLICES);
   localparam int SET_W = $clog2(SETS);
+  localparam int ROW_ADDR_W = SET_W + WAY_W + BEAT_W - BANK_W;
   localparam int DEST_W = 2;
   localparam logic [DEST_W-1:0] DEST_NONE = 2'd0;
 
@@ -129,6 +142,17 @@ module apl_data_chk #(
   input logic [DJOB_W-1:0] dt_rd_job;
   input logic dt_rd_last;
   input logic dt_fhead_look_valid;
+  input logic dt_rd_amo;
+  input logic [BANK_W-1:0] dt_rd_bank;
+  input logic [ROW_ADDR_W-1:0] dt_rd_row;
+  input logic dt_rd_amo_s2_q;
+  input logic dt_amo_opnd_valid;
+  input logic [TRK_W-1:0] dt_i_trk;
+  input logic dt_amo_valid_s5_q;
+  input logic dt_amo_fail_s5;
+  input logic dt_amo_write;
+  input logic dt_amo_done_ready;
+  input logic [ROW_ADDR_W-1:0] dt_second_row;
 
   // Writers hold valid and payload until taken
   a_trk_djob_hold :
@@ -217,7 +241,10 @@ module apl_data_chk #(
 
   a_rd_done_space :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dt_rd_valid_s2_q && dt_rd_last_s2_q |-> dt_rd_done_ready);
+      dt_rd_valid_s2_q && dt_rd_last_s2_q && !dt_rd_amo_s2_q |-> dt_rd_done_ready);
+
+  a_amo_done_space :
+  assert property (@(posedge clk) disable iff (!rst_n) dt_amo_valid_s5_q |-> dt_amo_done_ready);
 
   // Inbound data always has a registered destination, and a fill beat moves only with one
   a_dat_in_expected :
@@ -439,5 +466,107 @@ module apl_data_chk #(
   a_drop_array_without_data :
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_drop_arr && dt_ddone_valid_o && done_kind == DJK_EXP_ARRAY |-> done_trk != trk_job_trk);
+
+  // Atomic jobs come only in a build with atomics, and only from request trackers
+  if (AMO_EN == 0) begin : g_no_amo
+    a_no_amo_jobs :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_take |-> trk_djob_i[DJF_KIND_LSB+:DJK_W] != DJK_EXP_AMO &&
+        trk_djob_i[DJF_KIND_LSB+:DJK_W] != DJK_AMO);
+  end
+
+  a_amo_request_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_take && trk_djob_i[DJF_KIND_LSB+:DJK_W] inside {DJK_EXP_AMO, DJK_AMO} |->
+      int'(trk_job_trk) < NUM_TRK);
+
+  a_ev_no_amo :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ev_take |-> !(ev_djob_i[DJF_KIND_LSB+:DJK_W] inside {DJK_EXP_AMO, DJK_AMO}));
+
+  // The operand store takes data only for a tracker that expects an operand
+  a_amo_operand_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_amo_opnd_valid |-> int'(dt_i_trk) < NUM_TRK && job_count[DJK_EXP_AMO][dt_i_trk] != '0)
+  else $error("operand stored for tracker %0d without an operand expectation", dt_i_trk);
+
+  // Follow every atomic that reads the array to the slot reserved for its write, five cycles on
+  localparam int AMO_WRITE_DELAY = 5;
+
+  logic amo_read;
+  logic slot_valid[AMO_WRITE_DELAY];
+  logic [BANK_W-1:0] slot_bank[AMO_WRITE_DELAY];
+  logic [ROW_ADDR_W-1:0] slot_row[AMO_WRITE_DELAY];
+
+  assign amo_read = dt_rd_issue && dt_rd_amo && !dt_rd_job[DJF_ERR_LSB];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < AMO_WRITE_DELAY; stage++) begin
+        slot_valid[stage] <= 1'b0;
+      end
+    end else begin
+      slot_valid[0] <= amo_read;
+      slot_bank[0]  <= dt_rd_bank;
+      slot_row[0]   <= dt_rd_row;
+      for (int stage = 1; stage < AMO_WRITE_DELAY; stage++) begin
+        slot_valid[stage] <= slot_valid[stage-1];
+        slot_bank[stage]  <= slot_bank[stage-1];
+        slot_row[stage]   <= slot_row[stage-1];
+      end
+    end
+  end
+
+  // An atomic writes exactly the bank and row that it read, in the reserved slot
+  a_amo_write_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_amo_write |-> slot_valid[AMO_WRITE_DELAY-1] &&
+      dt_in_claim == NUM_BANKS'(1) << slot_bank[AMO_WRITE_DELAY-1] &&
+      dt_second_row == slot_row[AMO_WRITE_DELAY-1] && !dt_i_write)
+  else $error("atomic write outside its reserved slot or to another row");
+
+  // The reserved slot is used unless the beat could not be corrected
+  a_amo_slot_used :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid[AMO_WRITE_DELAY-1] |-> dt_amo_valid_s5_q && (dt_amo_write || dt_amo_fail_s5))
+  else $error("reserved atomic write slot left unused");
+
+  // Every atomic job sends exactly one AtomicData
+  logic [NUM_TRK-1:0] amo_owed;
+  logic amo_take;
+  logic amo_data_out;
+  logic [TRK_W-1:0] amo_data_trk;
+
+  assign amo_take = trk_take && trk_djob_i[DJF_KIND_LSB+:DJK_W] == DJK_AMO;
+  assign amo_data_out = dt_dato_valid_o && ig_dato_ready_i &&
+      dt_dato_flit_o[DATOF_OP_LSB+:DATO_OP_W] == DATO_ATOMIC_DATA;
+  assign amo_data_trk = dt_dato_flit_o[DATOF_TRK_LSB+:TRK_W];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      amo_owed <= '0;
+    end else begin
+      for (int trk = 0; trk < NUM_TRK; trk++) begin
+        if (amo_take && trk_job_trk == TRK_W'(trk)) begin
+          amo_owed[trk] <= 1'b1;
+        end else if (amo_data_out && amo_data_trk == TRK_W'(trk)) begin
+          amo_owed[trk] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_amo_one_job :
+  assert property (@(posedge clk) disable iff (!rst_n) amo_take |-> !amo_owed[trk_job_trk]);
+
+  a_amo_data_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amo_data_out |-> int'(amo_data_trk) < NUM_TRK && amo_owed[amo_data_trk])
+  else $error("AtomicData for tracker %0d without an atomic job", amo_data_trk);
+
+  a_amo_data_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amo_data_out |-> dt_dato_flit_o[DATOF_GRANT_LSB+:GRANT_W] == GRANT_NONE &&
+      dt_dato_flit_o[DATOF_DATA_LSB+AMO_DATA_W+:DATA_W-AMO_DATA_W] == '0);
 
 endmodule

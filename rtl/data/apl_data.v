@@ -3,12 +3,16 @@
 module apl_data #(
     parameter integer NUM_SLICES = 8,
     parameter integer SETS       = 2048,
-    parameter integer ECC_EN     = 1
+    parameter integer ECC_EN     = 1,
+    parameter integer AMO_EN     = 1
 ) (
     clk,
     rst_n,
     tp_start_valid_i,
     tp_start_i,
+    ig_amo_attr_valid_i,
+    ig_amo_attr_trk_i,
+    ig_amo_attr_i,
     trk_djob_valid_i,
     dt_trk_djob_ready_o,
     trk_djob_i,
@@ -65,13 +69,16 @@ module apl_data #(
   localparam integer OUT_DEPTH = 4;
   localparam integer RD_DONE_DEPTH = 4;
   localparam integer WR_DONE_DEPTH = 2;
-  localparam integer DONE_SOURCES = 3;
+  localparam integer AMO_DONE_DEPTH = 8;
+  localparam integer DONE_SOURCES = 4;
   localparam integer DONE_INDEX_W = $clog2(DONE_SOURCES);
   localparam integer OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam integer RD_DONE_COUNT_W = $clog2(RD_DONE_DEPTH + 1);
   localparam integer RESV_W = OUT_COUNT_W + 1;
   localparam [RESV_W-1:0] OUT_LIMIT = OUT_DEPTH[RESV_W-1:0];
   localparam [RD_DONE_COUNT_W:0] RD_DONE_LIMIT = RD_DONE_DEPTH[RD_DONE_COUNT_W:0];
+  localparam integer AMO_DONE_COUNT_W = $clog2(AMO_DONE_DEPTH + 1);
+  localparam [AMO_DONE_COUNT_W:0] AMO_DONE_LIMIT = AMO_DONE_DEPTH[AMO_DONE_COUNT_W:0];
 
   // Writeback destination clears by last beat, tracker drop and eviction drop
   localparam integer WBB_CLEARS = 3;
@@ -101,6 +108,7 @@ module apl_data #(
   localparam [DEST_W-1:0] DEST_NONE = 2'd0;
   localparam [DEST_W-1:0] DEST_ARRAY = 2'd1;
   localparam [DEST_W-1:0] DEST_WBB = 2'd2;
+  localparam [DEST_W-1:0] DEST_AMO = 2'd3;
 
   // Inbound queue entry
   localparam integer INF_FLIT_LSB = 0;
@@ -122,6 +130,11 @@ module apl_data #(
   // Tracker starts, of which only the victim fields are used
   input wire tp_start_valid_i;
   input wire [START_W-1:0] tp_start_i;
+
+  // Atomic attributes from decode
+  input wire ig_amo_attr_valid_i;
+  input wire [TRK_W-1:0] ig_amo_attr_trk_i;
+  input wire [AMO_ATTR_W-1:0] ig_amo_attr_i;
 
   input wire trk_djob_valid_i;
   output wire dt_trk_djob_ready_o;
@@ -215,6 +228,8 @@ module apl_data #(
   wire [ROW_ADDR_W-1:0] dt_rd_row;
   wire [DJOB_W-1:0] dt_rd_job;
   wire dt_rd_victim;
+  wire dt_rd_amo;
+  wire [READ_SLOTS-1:0] dt_slot_nobank;
   reg [READ_SLOTS-1:0] dt_slot_err_q;
 
   // Victim beats not yet read out, indexed {tracker, beat}, and the fill head looked up again
@@ -235,7 +250,9 @@ module apl_data #(
   wire [RESV_W-1:0] dt_out_resv;
   wire [RD_DONE_COUNT_W-1:0] dt_rd_done_count;
   wire [RD_DONE_COUNT_W:0] dt_rd_done_resv;
+  wire dt_out_ok;
   wire dt_hart_ok;
+  wire dt_amo_ok;
   wire dt_wbb_ok;
   wire dt_rd_done_ok;
 
@@ -259,6 +276,7 @@ module apl_data #(
   reg [BANK_W-1:0] dt_rd_bank_s1_q;
   reg [ROW_ADDR_W-1:0] dt_rd_row_s1_q;
   reg [DJOB_W-1:0] dt_rd_job_s1_q;
+  reg dt_rd_amo_s1_q;
   reg dt_rd_valid_s2_q;
   reg dt_rd_hart_s2_q;
   reg dt_rd_last_s2_q;
@@ -266,6 +284,7 @@ module apl_data #(
   reg [BANK_W-1:0] dt_rd_bank_s2_q;
   reg [ROW_ADDR_W-1:0] dt_rd_row_s2_q;
   reg [DJOB_W-1:0] dt_rd_job_s2_q;
+  reg dt_rd_amo_s2_q;
   wire [ROW_W-1:0] dt_rd_row_data_s2;
   wire [DATA_W-1:0] dt_rd_data_s2;
   wire dt_rd_double_s2;
@@ -322,6 +341,7 @@ module apl_data #(
   wire dt_in_in_snp;
   wire dt_in_use_wbb;
   wire dt_in_use_arr;
+  wire dt_in_use_amo;
   wire [DEST_W-1:0] dt_in_in_dest;
   wire dt_i_valid;
   wire [IN_ENTRY_W-1:0] dt_i_entry;
@@ -332,6 +352,7 @@ module apl_data #(
   wire [WAY_W-1:0] dt_i_way;
   wire [TRK_W-1:0] dt_i_trk;
   wire dt_i_last;
+  wire dt_i_amo;
   wire dt_i_needs_bank;
   wire dt_i_needs_wbb;
   wire dt_i_done_ok;
@@ -345,6 +366,50 @@ module apl_data #(
   wire dt_in_done_ready;
   wire dt_in_done_push;
   wire [DDONE_W-1:0] dt_in_done;
+
+  // Atomic jobs
+  wire dt_amo_exp_set;
+  wire dt_amo_look_valid;
+  wire [TRK_W-1:0] dt_amo_look_trk;
+  wire am_look_beat;
+  wire dt_amo_opnd_valid;
+  wire dt_amo_s1;
+  wire dt_amo_s2;
+  reg dt_amo_valid_s3_q;
+  reg dt_amo_err_s3_q;
+  reg [HART_W-1:0] dt_amo_hart_s3_q;
+  reg [TXN_W-1:0] dt_amo_txn_s3_q;
+  reg [TRK_W-1:0] dt_amo_trk_s3_q;
+  reg dt_amo_beat_s3_q;
+  reg [BANK_W-1:0] dt_amo_bank_s3_q;
+  reg [ROW_ADDR_W-1:0] dt_amo_row_s3_q;
+  reg dt_amo_valid_s4_q;
+  reg dt_amo_err_s4_q;
+  reg [TRK_W-1:0] dt_amo_trk_s4_q;
+  reg [BANK_W-1:0] dt_amo_bank_s4_q;
+  reg [ROW_ADDR_W-1:0] dt_amo_row_s4_q;
+  reg dt_amo_valid_s5_q;
+  reg dt_amo_err_s5_q;
+  reg [TRK_W-1:0] dt_amo_trk_s5_q;
+  reg [BANK_W-1:0] dt_amo_bank_s5_q;
+  reg [ROW_ADDR_W-1:0] dt_amo_row_s5_q;
+  wire am_valid_s3;
+  wire am_double_s3;
+  wire [AMO_DATA_W-1:0] am_old_s3;
+  wire am_valid_s5;
+  wire am_double_s5;
+  wire [ROW_W-1:0] am_row_s5;
+  wire dt_amo_fail_s3;
+  wire dt_amo_push;
+  wire [DATO_FLIT_W-1:0] dt_amo_flit_s3;
+  wire dt_amo_fail_s5;
+  wire dt_amo_write;
+  wire [DDONE_W-1:0] dt_amo_done_s5;
+  wire [AMO_DONE_COUNT_W-1:0] dt_amo_done_count;
+  wire [AMO_DONE_COUNT_W:0] dt_amo_done_resv;
+  wire dt_amo_done_ok;
+  wire [ROW_ADDR_W-1:0] dt_second_row;
+  wire dt_second_write;
 
   // Scrub and injection
   wire dt_scrub_valid;
@@ -381,6 +446,7 @@ module apl_data #(
   wire [1:0] dt_in_q_count;
   wire [1:0] dt_fill_done_count;
   wire [1:0] dt_in_done_count;
+  wire dt_amo_done_ready;
   reg dt_busy_q;
 
   genvar entry;
@@ -388,7 +454,8 @@ module apl_data #(
   // Queue reads, send expectations and drops to the tables
   assign dt_trk_kind = trk_djob_i[DJF_KIND_LSB+:DJK_W];
   assign dt_ev_kind = ev_djob_i[DJF_KIND_LSB+:DJK_W];
-  assign dt_trk_is_read = (dt_trk_kind == DJK_RD_HART) || (dt_trk_kind == DJK_RD_WBB);
+  assign dt_trk_is_read = (dt_trk_kind == DJK_RD_HART) || (dt_trk_kind == DJK_RD_WBB) ||
+      (dt_trk_kind == DJK_AMO);
   assign dt_ev_is_read = (dt_ev_kind == DJK_RD_HART) || (dt_ev_kind == DJK_RD_WBB);
   assign dt_trk_djob_ready_o = !dt_trk_is_read || dt_trk_rdq_ready;
   assign dt_ev_djob_ready_o = !dt_ev_is_read || dt_ev_rdq_ready;
@@ -408,6 +475,7 @@ module apl_data #(
   assign dt_wbb_drop_b = dt_ev_exp && (dt_ev_kind == DJK_DROP_WBB);
   assign dt_fdest_set_a = dt_trk_exp && (dt_trk_kind == DJK_EXP_FILL);
   assign dt_fdest_set_b = dt_ev_exp && (dt_ev_kind == DJK_EXP_FILL);
+  assign dt_amo_exp_set = dt_trk_exp && (dt_trk_kind == DJK_EXP_AMO);
 
   assign dt_trk_adest[ADF_SET_LSB+:SET_W] = trk_djob_i[DJF_LINE_LSB+SLICE_W+:SET_W];
   assign dt_trk_adest[ADF_WAY_LSB+:WAY_W] = trk_djob_i[DJF_WAY_LSB+:WAY_W];
@@ -525,12 +593,17 @@ module apl_data #(
       .dt_hart_ok_i      (dt_hart_ok),
       .dt_wbb_ok_i       (dt_wbb_ok),
       .dt_rd_done_ok_i   (dt_rd_done_ok),
+      .dt_amo_ok_i       (dt_amo_ok),
+      .dt_amo_look_trk_o (dt_amo_look_trk),
+      .am_look_beat_i    (am_look_beat),
       .dt_rd_issue_i     (dt_rd_issue),
       .dt_rd_slot_i      (dt_rd_slot),
       .dt_slot_ready_o   (dt_slot_ready),
       .dt_slot_bank_o    (dt_slot_bank),
       .dt_slot_first_o   (dt_slot_first),
+      .dt_slot_nobank_o  (dt_slot_nobank),
       .dt_rd_hart_o      (dt_rd_hart),
+      .dt_rd_amo_o       (dt_rd_amo),
       .dt_rd_last_o      (dt_rd_last),
       .dt_rd_bank_o      (dt_rd_bank),
       .dt_rd_row_o       (dt_rd_row),
@@ -539,13 +612,26 @@ module apl_data #(
   );
 
   // Reserve DAT out space and completion space before a read issues
+  assign dt_amo_s1 = dt_rd_valid_s1_q && dt_rd_amo_s1_q;
+  assign dt_amo_s2 = dt_rd_valid_s2_q && dt_rd_amo_s2_q;
   assign dt_out_resv = {1'b0, dt_out_count} + {{(RESV_W - 1) {1'b0}}, dt_rd_valid_s1_q && dt_rd_hart_s1_q} +
-      {{(RESV_W - 1) {1'b0}}, dt_rd_valid_s2_q && dt_rd_hart_s2_q};
+      {{(RESV_W - 1) {1'b0}}, dt_rd_valid_s2_q && dt_rd_hart_s2_q} +
+      {{(RESV_W - 1) {1'b0}}, dt_amo_s1} + {{(RESV_W - 1) {1'b0}}, dt_amo_s2} +
+      {{(RESV_W - 1) {1'b0}}, dt_amo_valid_s3_q};
   assign dt_rd_done_resv = {1'b0, dt_rd_done_count} +
-      {{RD_DONE_COUNT_W{1'b0}}, dt_rd_valid_s1_q && dt_rd_last_s1_q} +
-      {{RD_DONE_COUNT_W{1'b0}}, dt_rd_valid_s2_q && dt_rd_last_s2_q};
-  assign dt_hart_ok = !dt_fill_starved && (dt_out_resv < OUT_LIMIT);
+      {{RD_DONE_COUNT_W{1'b0}}, dt_rd_valid_s1_q && dt_rd_last_s1_q && !dt_rd_amo_s1_q} +
+      {{RD_DONE_COUNT_W{1'b0}}, dt_rd_valid_s2_q && dt_rd_last_s2_q && !dt_rd_amo_s2_q};
+  assign dt_amo_done_resv = {1'b0, dt_amo_done_count} + {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_s1} +
+      {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_s2} + {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_valid_s3_q} +
+      {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_valid_s4_q} + {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_valid_s5_q};
+  assign dt_out_ok = !dt_fill_starved && (dt_out_resv < OUT_LIMIT);
   assign dt_rd_done_ok = (dt_rd_done_resv < RD_DONE_LIMIT);
+  assign dt_amo_done_ok = (dt_amo_done_resv < AMO_DONE_LIMIT);
+
+  // Hold a hit read for a cycle after an atomic's read, whose old value takes DAT out a
+  // cycle later than hit data would
+  assign dt_hart_ok = dt_out_ok && !dt_amo_s1;
+  assign dt_amo_ok = dt_out_ok && dt_amo_done_ok;
 
   // Hold victim reads while inbound data waits for the writeback port
   assign dt_wbb_ok = !(dt_i_valid && (dt_i_dest == DEST_WBB));
@@ -664,7 +750,7 @@ module apl_data #(
   assign dt_f_needs_bank = dt_f_dest[FDF_TO_ARRAY_LSB] && !dt_f_beat_err;
   assign dt_f_needs_out = dt_f_dest[FDF_TO_HART_LSB];
   assign dt_f_done_ok = !dt_f_last || dt_fill_done_ready;
-  assign dt_f_out_ok = !dt_f_needs_out || (!dt_rd_hart_push &&
+  assign dt_f_out_ok = !dt_f_needs_out || (!dt_rd_hart_push && !dt_amo_push &&
       (dt_fill_starved ? (dt_out_resv < OUT_LIMIT) : ((dt_out_resv + 1'b1) < OUT_LIMIT)));
   assign dt_f_other_ok = dt_f_done_ok && dt_f_out_ok;
   assign dt_f_want = dt_f_valid && !dt_f_held && dt_f_needs_bank && dt_f_other_ok;
@@ -691,9 +777,11 @@ module apl_data #(
   assign dt_in_in_last = ig_dat_i[DATIF_BEAT_LSB];
   assign dt_in_in_snp = (ig_dat_i[DATIF_OP_LSB+:DATI_OP_W] == DATI_SNP_RESP_DATA);
   assign dt_in_accept = ig_dat_valid_i && dt_dat_ready_o;
-  assign dt_in_use_wbb = dt_wbb_look_valid && (dt_in_in_snp || !dt_arr_look_valid);
-  assign dt_in_use_arr = dt_arr_look_valid && !dt_in_use_wbb;
-  assign dt_in_in_dest = dt_in_use_wbb ? DEST_WBB : (dt_in_use_arr ? DEST_ARRAY : DEST_NONE);
+  assign dt_in_use_amo = dt_amo_look_valid && !dt_in_in_snp;
+  assign dt_in_use_wbb = !dt_in_use_amo && dt_wbb_look_valid && (dt_in_in_snp || !dt_arr_look_valid);
+  assign dt_in_use_arr = dt_arr_look_valid && !dt_in_use_wbb && !dt_in_use_amo;
+  assign dt_in_in_dest = dt_in_use_amo ? DEST_AMO :
+      (dt_in_use_wbb ? DEST_WBB : (dt_in_use_arr ? DEST_ARRAY : DEST_NONE));
   assign dt_in_entry[INF_FLIT_LSB+:DATI_FLIT_W] = ig_dat_i;
   assign dt_in_entry[INF_DEST_LSB+:DEST_W] = dt_in_in_dest;
   assign dt_in_entry[INF_ADEST_LSB+:ADEST_W] = dt_arr_look;
@@ -721,6 +809,7 @@ module apl_data #(
   assign dt_i_way   = dt_i_adest[ADF_WAY_LSB+:WAY_W];
   assign dt_i_trk   = dt_i_flit[DATIF_TRK_LSB+:TRK_W];
   assign dt_i_last  = dt_i_flit[DATIF_BEAT_LSB];
+  assign dt_i_amo   = (dt_i_dest == DEST_AMO);
   apl_data_place #(
       .SETS(SETS)
   ) u_in_place (
@@ -731,20 +820,23 @@ module apl_data #(
       .dt_row_o (dt_i_row)
   );
 
-  // An inbound beat needs its bank or the writeback port, and completion space
+  // An inbound beat needs its bank or the writeback port, and completion space. An atomic's
+  // operand is one beat and goes to the operand store.
   assign dt_i_needs_bank = (dt_i_dest == DEST_ARRAY) && dt_i_adest[ADF_TO_ARRAY_LSB];
   assign dt_i_needs_wbb = (dt_i_dest == DEST_WBB);
-  assign dt_i_done_ok = !dt_i_last || (dt_i_dest == DEST_NONE) || dt_in_done_ready;
+  assign dt_i_done_ok = !(dt_i_last || dt_i_amo) || (dt_i_dest == DEST_NONE) || dt_in_done_ready;
   assign dt_i_wbb_ok = !dt_i_needs_wbb || !dt_rd_wbb_write;
   assign dt_i_other_ok = dt_i_done_ok && dt_i_wbb_ok;
   assign dt_i_want = dt_i_valid && dt_i_needs_bank && dt_i_other_ok;
   assign dt_i_go = dt_i_valid && dt_i_other_ok && (!dt_i_needs_bank || dt_in_grant);
   assign dt_i_write = dt_i_go && dt_i_needs_bank;
 
-  assign dt_in_done_push = dt_i_go && dt_i_last && (dt_i_dest != DEST_NONE);
-  assign dt_in_done[DDF_KIND_LSB+:DJK_W] = dt_i_needs_wbb ? DJK_EXP_WBB : DJK_EXP_ARRAY;
+  assign dt_in_done_push = dt_i_go && (dt_i_last || dt_i_amo) && (dt_i_dest != DEST_NONE);
+  assign dt_in_done[DDF_KIND_LSB+:DJK_W] = dt_i_needs_wbb ? DJK_EXP_WBB :
+      (dt_i_amo ? DJK_EXP_AMO : DJK_EXP_ARRAY);
   assign dt_in_done[DDF_TRK_LSB+:TRK_W] = dt_i_trk;
   assign dt_in_done[DDF_ERR_LSB] = 1'b0;
+  assign dt_amo_opnd_valid = dt_i_go && dt_i_amo;
 
   // Schedule the banks
   apl_data_sched u_sched (
@@ -753,6 +845,9 @@ module apl_data #(
       .dt_rd_ready_i    (dt_slot_ready),
       .dt_rd_bank_i     (dt_slot_bank),
       .dt_rd_first_i    (dt_slot_first),
+      .dt_rd_nobank_i   (dt_slot_nobank),
+      .dt_amo_want_i    (dt_amo_write),
+      .dt_amo_bank_i    (dt_amo_bank_s5_q),
       .dt_in_want_i     (dt_i_want),
       .dt_in_bank_i     (dt_i_bank),
       .dt_fill_want_i   (dt_f_want),
@@ -778,23 +873,25 @@ module apl_data #(
       .SETS  (SETS),
       .ECC_EN(ECC_EN)
   ) u_array (
-      .clk             (clk),
-      .dt_rd_claim_i   (dt_rd_claim),
-      .dt_rd_row_i     (dt_rd_row),
-      .dt_fill_claim_i (dt_fill_claim),
-      .dt_fill_row_i   (dt_f_row),
-      .dt_fill_data_i  (dt_f_data),
-      .dt_fill_flip_i  (dt_fill_flip),
-      .dt_in_claim_i   (dt_in_claim),
-      .dt_in_row_i     (dt_i_row),
-      .dt_in_data_i    (dt_i_flit[DATIF_DATA_LSB+:DATA_W]),
-      .dt_in_flip_i    (dt_in_flip),
-      .dt_scrub_claim_i(dt_scrub_claim),
-      .dt_scrub_row_i  (dt_scrub_row),
-      .dt_scrub_data_i (dt_scrub_data),
-      .dt_rd_valid_s1_i(dt_rd_valid_s1_q),
-      .dt_rd_bank_s1_i (dt_rd_bank_s1_q),
-      .dt_rd_data_s2_o (dt_rd_row_data_s2)
+      .clk              (clk),
+      .dt_rd_claim_i    (dt_rd_claim),
+      .dt_rd_row_i      (dt_rd_row),
+      .dt_fill_claim_i  (dt_fill_claim),
+      .dt_fill_row_i    (dt_f_row),
+      .dt_fill_data_i   (dt_f_data),
+      .dt_fill_flip_i   (dt_fill_flip),
+      .dt_in_claim_i    (dt_in_claim),
+      .dt_in_row_i      (dt_second_row),
+      .dt_in_data_i     (dt_i_flit[DATIF_DATA_LSB+:DATA_W]),
+      .dt_in_flip_i     (dt_in_flip),
+      .dt_amo_write_i   (dt_amo_write),
+      .dt_amo_row_data_i(am_row_s5),
+      .dt_scrub_claim_i (dt_scrub_claim),
+      .dt_scrub_row_i   (dt_scrub_row),
+      .dt_scrub_data_i  (dt_scrub_data),
+      .dt_rd_valid_s1_i (dt_rd_valid_s1_q),
+      .dt_rd_bank_s1_i  (dt_rd_bank_s1_q),
+      .dt_rd_data_s2_o  (dt_rd_row_data_s2)
   );
 
   // Carry the read beat down the pipeline
@@ -816,6 +913,7 @@ module apl_data #(
       dt_rd_bank_s1_q <= dt_rd_bank;
       dt_rd_row_s1_q  <= dt_rd_row;
       dt_rd_job_s1_q  <= dt_rd_job;
+      dt_rd_amo_s1_q  <= dt_rd_amo;
     end
     if (dt_rd_valid_s1_q) begin
       dt_rd_hart_s2_q <= dt_rd_hart_s1_q;
@@ -824,6 +922,7 @@ module apl_data #(
       dt_rd_bank_s2_q <= dt_rd_bank_s1_q;
       dt_rd_row_s2_q  <= dt_rd_row_s1_q;
       dt_rd_job_s2_q  <= dt_rd_job_s1_q;
+      dt_rd_amo_s2_q  <= dt_rd_amo_s1_q;
     end
   end
 
@@ -848,9 +947,9 @@ module apl_data #(
       .dt_fill_claim_i    (dt_fill_claim),
       .dt_fill_row_i      (dt_f_row),
       .dt_in_claim_i      (dt_in_claim),
-      .dt_in_row_i        (dt_i_row),
+      .dt_in_row_i        (dt_second_row),
       .dt_fill_write_i    (dt_f_write),
-      .dt_in_write_i      (dt_i_write),
+      .dt_in_write_i      (dt_second_write),
       .dt_scrub_grant_i   (dt_scrub_grant),
       .dt_scrub_valid_o   (dt_scrub_valid),
       .dt_scrub_bank_o    (dt_scrub_bank),
@@ -875,7 +974,7 @@ module apl_data #(
 
   // A read for an error response may land on a way that was never written, so its
   // data is not checked and goes out as zero
-  assign dt_rd_fail_s2 = dt_rd_hart_s2_q && dt_rd_job_err_s2;
+  assign dt_rd_fail_s2 = (dt_rd_hart_s2_q || dt_rd_amo_s2_q) && dt_rd_job_err_s2;
   assign dt_rd_err_s2 = dt_rd_job_err_s2 || dt_rd_double_s2 ||
       (dt_rd_last_s2_q && dt_slot_err_q[dt_rd_slot_s2_q]);
 
@@ -888,7 +987,7 @@ module apl_data #(
   end
 
   assign dt_rd_hart_push = dt_rd_valid_s2_q && dt_rd_hart_s2_q;
-  assign dt_rd_wbb_write = dt_rd_valid_s2_q && !dt_rd_hart_s2_q;
+  assign dt_rd_wbb_write = dt_rd_valid_s2_q && !dt_rd_hart_s2_q && !dt_rd_amo_s2_q;
 
   assign dt_rd_flit_s2[DATOF_OP_LSB+:DATO_OP_W] = DATO_COMP_DATA;
   assign dt_rd_flit_s2[DATOF_HART_LSB+:HART_W] = dt_rd_job_s2_q[DJF_HART_LSB+:HART_W];
@@ -903,9 +1002,136 @@ module apl_data #(
   assign dt_rd_done_s2[DDF_TRK_LSB+:TRK_W] = dt_rd_job_s2_q[DJF_TRK_LSB+:TRK_W];
   assign dt_rd_done_s2[DDF_ERR_LSB] = dt_rd_err_s2;
 
-  // Send hit data and fill data out, hits first
-  assign dt_out_push = dt_rd_hart_push || dt_f_out_push;
-  assign dt_out_flit = dt_rd_hart_push ? dt_rd_flit_s2 : dt_f_flit;
+  // Carry an atomic past the read pipeline to its old value and its write
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_amo_valid_s3_q <= 1'b0;
+      dt_amo_valid_s4_q <= 1'b0;
+      dt_amo_valid_s5_q <= 1'b0;
+    end else begin
+      dt_amo_valid_s3_q <= dt_amo_s2;
+      dt_amo_valid_s4_q <= dt_amo_valid_s3_q;
+      dt_amo_valid_s5_q <= dt_amo_valid_s4_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (dt_amo_s2) begin
+      dt_amo_err_s3_q  <= dt_rd_job_err_s2;
+      dt_amo_hart_s3_q <= dt_rd_job_s2_q[DJF_HART_LSB+:HART_W];
+      dt_amo_txn_s3_q  <= dt_rd_job_s2_q[DJF_TXN_LSB+:TXN_W];
+      dt_amo_trk_s3_q  <= dt_rd_job_s2_q[DJF_TRK_LSB+:TRK_W];
+      dt_amo_beat_s3_q <= dt_rd_last_s2_q;
+      dt_amo_bank_s3_q <= dt_rd_bank_s2_q;
+      dt_amo_row_s3_q  <= dt_rd_row_s2_q;
+    end
+    if (dt_amo_valid_s3_q) begin
+      dt_amo_err_s4_q  <= dt_amo_fail_s3;
+      dt_amo_trk_s4_q  <= dt_amo_trk_s3_q;
+      dt_amo_bank_s4_q <= dt_amo_bank_s3_q;
+      dt_amo_row_s4_q  <= dt_amo_row_s3_q;
+    end
+    if (dt_amo_valid_s4_q) begin
+      dt_amo_err_s5_q  <= dt_amo_err_s4_q;
+      dt_amo_trk_s5_q  <= dt_amo_trk_s4_q;
+      dt_amo_bank_s5_q <= dt_amo_bank_s4_q;
+      dt_amo_row_s5_q  <= dt_amo_row_s4_q;
+    end
+  end
+
+  // Expect operands and run the atomic unit
+  generate
+    if (AMO_EN != 0) begin : g_amo
+      reg  [   NUM_TRK-1:0] dt_amo_exp_q;
+      wire [(1<<TRK_W)-1:0] dt_amo_exp_pad;
+      wire [   NUM_TRK-1:0] dt_amo_exp_set_oh;
+      wire [   NUM_TRK-1:0] dt_amo_exp_clear_oh;
+
+      assign dt_amo_exp_set_oh = trk_one_hot(dt_amo_exp_set, trk_djob_i[DJF_TRK_LSB+:TRK_W]);
+      assign dt_amo_exp_clear_oh = trk_one_hot(dt_in_accept && dt_in_use_amo, dt_in_in_trk);
+      assign dt_amo_exp_pad = {{((1 << TRK_W) - NUM_TRK) {1'b0}}, dt_amo_exp_q};
+      assign dt_amo_look_valid = dt_amo_exp_pad[dt_in_in_trk];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dt_amo_exp_q <= {NUM_TRK{1'b0}};
+        end else begin
+          dt_amo_exp_q <= (dt_amo_exp_q & ~dt_amo_exp_clear_oh) | dt_amo_exp_set_oh;
+        end
+      end
+
+      apl_amo #(
+          .ECC_EN(ECC_EN)
+      ) u_amo (
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .ig_amo_attr_valid_i(ig_amo_attr_valid_i),
+          .ig_amo_attr_trk_i  (ig_amo_attr_trk_i),
+          .ig_amo_attr_i      (ig_amo_attr_i),
+          .dt_amo_opnd_valid_i(dt_amo_opnd_valid),
+          .dt_amo_opnd_trk_i  (dt_i_trk),
+          .dt_amo_opnd_i      (dt_i_flit[DATIF_DATA_LSB+:AMO_DATA_W]),
+          .dt_amo_look_trk_i  (dt_amo_look_trk),
+          .am_look_beat_o     (am_look_beat),
+          .dt_amo_valid_s1_i  (dt_amo_s1 && !dt_rd_job_s1_q[DJF_ERR_LSB]),
+          .dt_amo_trk_s1_i    (dt_rd_job_s1_q[DJF_TRK_LSB+:TRK_W]),
+          .dt_amo_row_s2_i    (dt_rd_row_data_s2),
+          .am_valid_s3_o      (am_valid_s3),
+          .am_double_s3_o     (am_double_s3),
+          .am_old_s3_o        (am_old_s3),
+          .am_valid_s5_o      (am_valid_s5),
+          .am_double_s5_o     (am_double_s5),
+          .am_row_s5_o        (am_row_s5)
+      );
+    end else begin : g_no_amo
+      wire dt_amo_unused;
+
+      assign dt_amo_unused = ^{
+        ig_amo_attr_valid_i,
+        ig_amo_attr_trk_i,
+        ig_amo_attr_i,
+        dt_amo_exp_set,
+        dt_amo_look_trk,
+        dt_amo_opnd_valid
+      };
+      assign dt_amo_look_valid = 1'b0;
+      assign am_look_beat = 1'b0;
+      assign am_valid_s3 = 1'b0;
+      assign am_double_s3 = 1'b0;
+      assign am_old_s3 = {AMO_DATA_W{1'b0}};
+      assign am_valid_s5 = 1'b0;
+      assign am_double_s5 = 1'b0;
+      assign am_row_s5 = {ROW_W{1'b0}};
+    end
+  endgenerate
+
+  // Send the old value as AtomicData, zero with the error flag when the job came with an error
+  // or the beat was uncorrectable
+  assign dt_amo_fail_s3 = dt_amo_err_s3_q || (am_valid_s3 && am_double_s3);
+  assign dt_amo_push = dt_amo_valid_s3_q;
+  assign dt_amo_flit_s3[DATOF_OP_LSB+:DATO_OP_W] = DATO_ATOMIC_DATA;
+  assign dt_amo_flit_s3[DATOF_HART_LSB+:HART_W] = dt_amo_hart_s3_q;
+  assign dt_amo_flit_s3[DATOF_TXN_LSB+:TXN_W] = dt_amo_txn_s3_q;
+  assign dt_amo_flit_s3[DATOF_TRK_LSB+:TRK_W] = dt_amo_trk_s3_q;
+  assign dt_amo_flit_s3[DATOF_BEAT_LSB+:BEAT_W] = dt_amo_beat_s3_q;
+  assign dt_amo_flit_s3[DATOF_GRANT_LSB+:GRANT_W] = GRANT_NONE;
+  assign dt_amo_flit_s3[DATOF_ERR_LSB] = dt_amo_fail_s3;
+  assign dt_amo_flit_s3[DATOF_DATA_LSB+:DATA_W] = {
+    {(DATA_W - AMO_DATA_W) {1'b0}}, dt_amo_fail_s3 ? {AMO_DATA_W{1'b0}} : am_old_s3
+  };
+
+  // Write the new beat in the slot reserved with the read, and complete after it
+  assign dt_amo_fail_s5 = dt_amo_err_s5_q || (am_valid_s5 && am_double_s5);
+  assign dt_amo_write = dt_amo_valid_s5_q && !dt_amo_fail_s5;
+  assign dt_second_write = dt_i_write || dt_amo_write;
+  assign dt_second_row = dt_amo_write ? dt_amo_row_s5_q : dt_i_row;
+  assign dt_amo_done_s5[DDF_KIND_LSB+:DJK_W] = DJK_AMO;
+  assign dt_amo_done_s5[DDF_TRK_LSB+:TRK_W] = dt_amo_trk_s5_q;
+  assign dt_amo_done_s5[DDF_ERR_LSB] = dt_amo_fail_s5;
+
+  // Send hit data, old values and fill data out, hits first
+  assign dt_out_push = dt_rd_hart_push || dt_amo_push || dt_f_out_push;
+  assign dt_out_flit = dt_rd_hart_push ? dt_rd_flit_s2 : (dt_amo_push ? dt_amo_flit_s3 : dt_f_flit);
 
   // Pass a flit straight to the DAT out register when the queue is empty
   assign dt_out_empty = (dt_out_count == {OUT_COUNT_W{1'b0}});
@@ -984,7 +1210,7 @@ module apl_data #(
   ) u_rd_done_q (
       .clk        (clk),
       .rst_n      (rst_n),
-      .in_valid_i (dt_rd_valid_s2_q && dt_rd_last_s2_q),
+      .in_valid_i (dt_rd_valid_s2_q && dt_rd_last_s2_q && !dt_rd_amo_s2_q),
       .in_ready_o (dt_rd_done_ready),
       .in_data_i  (dt_rd_done_s2),
       .out_valid_o(dt_done_valid[0]),
@@ -1023,6 +1249,21 @@ module apl_data #(
       .count_o    (dt_in_done_count)
   );
 
+  apl_fifo #(
+      .WIDTH(DDONE_W),
+      .DEPTH(AMO_DONE_DEPTH)
+  ) u_amo_done_q (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid_i (dt_amo_valid_s5_q),
+      .in_ready_o (dt_amo_done_ready),
+      .in_data_i  (dt_amo_done_s5),
+      .out_valid_o(dt_done_valid[3]),
+      .out_ready_i(dt_done_grant[3]),
+      .out_data_o (dt_done_data[3*DDONE_W+:DDONE_W]),
+      .count_o    (dt_amo_done_count)
+  );
+
   apl_rr_arb #(
       .NUM_REQ(DONE_SOURCES)
   ) u_done_arb (
@@ -1059,7 +1300,7 @@ module apl_data #(
     if (!rst_n) begin
       dt_busy_q <= 1'b0;
     end else begin
-      dt_busy_q <= dt_rd_issue || dt_f_go || dt_i_go;
+      dt_busy_q <= dt_rd_issue || dt_f_go || dt_i_go || dt_amo_write;
     end
   end
 

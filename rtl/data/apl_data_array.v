@@ -15,6 +15,8 @@ module apl_data_array #(
     dt_in_row_i,
     dt_in_data_i,
     dt_in_flip_i,
+    dt_amo_write_i,
+    dt_amo_row_data_i,
     dt_scrub_claim_i,
     dt_scrub_row_i,
     dt_scrub_data_i,
@@ -43,6 +45,8 @@ module apl_data_array #(
   input wire [ROW_ADDR_W-1:0] dt_in_row_i;
   input wire [DATA_W-1:0] dt_in_data_i;
   input wire [ROW_W-1:0] dt_in_flip_i;
+  input wire dt_amo_write_i;
+  input wire [ROW_W-1:0] dt_amo_row_data_i;
   input wire [NUM_BANKS-1:0] dt_scrub_claim_i;
   input wire [ROW_ADDR_W-1:0] dt_scrub_row_i;
   input wire [ROW_W-1:0] dt_scrub_data_i;
@@ -58,7 +62,7 @@ module apl_data_array #(
   genvar word;
   genvar bank;
 
-  // Encode both write paths
+  // Encode both write paths, the second one carrying an atomic's beat already encoded
   generate
     if (ECC_EN != 0) begin : g_ecc
       wire [CHECK_BITS-1:0] dt_fill_check;
@@ -83,10 +87,11 @@ module apl_data_array #(
       end
 
       assign dt_fill_row_data = {dt_fill_check, dt_fill_data_i} ^ dt_fill_flip_i;
-      assign dt_in_row_data   = {dt_in_check, dt_in_data_i} ^ dt_in_flip_i;
+      assign dt_in_row_data   = (dt_amo_write_i ? dt_amo_row_data_i : {dt_in_check, dt_in_data_i}) ^
+          dt_in_flip_i;
     end else begin : g_plain
       assign dt_fill_row_data = dt_fill_data_i ^ dt_fill_flip_i;
-      assign dt_in_row_data   = dt_in_data_i ^ dt_in_flip_i;
+      assign dt_in_row_data   = (dt_amo_write_i ? dt_amo_row_data_i : dt_in_data_i) ^ dt_in_flip_i;
     end
   endgenerate
 

@@ -15,12 +15,17 @@ module apl_data_rdq #(
     dt_hart_ok_i,
     dt_wbb_ok_i,
     dt_rd_done_ok_i,
+    dt_amo_ok_i,
+    dt_amo_look_trk_o,
+    am_look_beat_i,
     dt_rd_issue_i,
     dt_rd_slot_i,
     dt_slot_ready_o,
     dt_slot_bank_o,
     dt_slot_first_o,
+    dt_slot_nobank_o,
     dt_rd_hart_o,
+    dt_rd_amo_o,
     dt_rd_last_o,
     dt_rd_bank_o,
     dt_rd_row_o,
@@ -56,12 +61,17 @@ module apl_data_rdq #(
   input wire dt_hart_ok_i;
   input wire dt_wbb_ok_i;
   input wire dt_rd_done_ok_i;
+  input wire dt_amo_ok_i;
+  output wire [TRK_W-1:0] dt_amo_look_trk_o;
+  input wire am_look_beat_i;
   input wire dt_rd_issue_i;
   input wire dt_rd_slot_i;
   output wire [READ_SLOTS-1:0] dt_slot_ready_o;
   output wire [READ_SLOTS*BANK_W-1:0] dt_slot_bank_o;
   output wire dt_slot_first_o;
+  output wire [READ_SLOTS-1:0] dt_slot_nobank_o;
   output wire dt_rd_hart_o;
+  output wire dt_rd_amo_o;
   output wire dt_rd_last_o;
   output wire [BANK_W-1:0] dt_rd_bank_o;
   output wire [ROW_ADDR_W-1:0] dt_rd_row_o;
@@ -98,6 +108,8 @@ module apl_data_rdq #(
   reg [READ_SLOTS-1:0] dt_slot_victim_d;
   wire dt_slot_split_d;
   wire [READ_SLOTS-1:0] dt_slot_hart;
+  wire [READ_SLOTS-1:0] dt_slot_amo;
+  wire dt_rdq_amo;
   wire [READ_SLOTS*BANK_W-1:0] dt_slot_bank;
   wire [READ_SLOTS*ROW_ADDR_W-1:0] dt_slot_row;
   wire [READ_SLOTS-1:0] dt_slot_next_valid;
@@ -168,6 +180,10 @@ module apl_data_rdq #(
   end
 
   assign dt_rdq_job = dt_rdq_grant_index ? dt_ev_head_job : dt_trk_head_job;
+
+  // An atomic reads the one beat that holds its bytes
+  assign dt_rdq_amo = (dt_rdq_job[DJF_KIND_LSB+:DJK_W] == DJK_AMO);
+  assign dt_amo_look_trk_o = dt_rdq_job[DJF_TRK_LSB+:TRK_W];
   assign dt_slot_refill = dt_rdq_grant_valid && !(&dt_slot_valid_q);
   assign dt_slot_target = dt_slot_valid_q[0];
 
@@ -186,11 +202,14 @@ module apl_data_rdq #(
       );
 
       assign dt_slot_hart[slot] = (dt_slot_job_q[slot][DJF_KIND_LSB+:DJK_W] == DJK_RD_HART);
-      assign dt_slot_ready_o[slot] = dt_slot_valid_q[slot] &&
-          (dt_slot_hart[slot] ? dt_hart_ok_i : dt_wbb_ok_i) &&
-          (!dt_slot_beat_q[slot] || dt_rd_done_ok_i);
+      assign dt_slot_amo[slot] = (dt_slot_job_q[slot][DJF_KIND_LSB+:DJK_W] == DJK_AMO);
+      assign dt_slot_ready_o[slot] = dt_slot_valid_q[slot] && (dt_slot_amo[slot] ? dt_amo_ok_i :
+          ((dt_slot_hart[slot] ? dt_hart_ok_i : dt_wbb_ok_i) &&
+          (!dt_slot_beat_q[slot] || dt_rd_done_ok_i)));
+      assign dt_slot_nobank_o[slot] = dt_slot_amo[slot] && dt_slot_job_q[slot][DJF_ERR_LSB];
       assign dt_slot_next_valid[slot] = (dt_slot_refill && (dt_slot_target == slot)) ||
-          (dt_slot_valid_q[slot] && !(dt_rd_issue_i && (dt_rd_slot_i == slot) && dt_slot_beat_q[slot]));
+          (dt_slot_valid_q[slot] && !(dt_rd_issue_i && (dt_rd_slot_i == slot) &&
+          (dt_slot_beat_q[slot] || dt_slot_amo[slot])));
 
       // Advance the slot
       always @(posedge clk or negedge rst_n) begin
@@ -199,9 +218,9 @@ module apl_data_rdq #(
           dt_slot_beat_q[slot]  <= 1'b0;
         end else if (dt_slot_refill && (dt_slot_target == slot)) begin
           dt_slot_valid_q[slot] <= 1'b1;
-          dt_slot_beat_q[slot]  <= 1'b0;
+          dt_slot_beat_q[slot]  <= dt_rdq_amo && am_look_beat_i;
         end else if (dt_rd_issue_i && (dt_rd_slot_i == slot)) begin
-          dt_slot_valid_q[slot] <= !dt_slot_beat_q[slot];
+          dt_slot_valid_q[slot] <= !dt_slot_beat_q[slot] && !dt_slot_amo[slot];
           dt_slot_beat_q[slot]  <= 1'b1;
         end
       end
@@ -251,6 +270,7 @@ module apl_data_rdq #(
 
   // Hand the issued beat to the pipeline
   assign dt_rd_hart_o = dt_slot_hart[dt_rd_slot_i];
+  assign dt_rd_amo_o = dt_slot_amo[dt_rd_slot_i];
   assign dt_rd_last_o = dt_slot_beat_q[dt_rd_slot_i];
   assign dt_rd_bank_o = dt_slot_bank[dt_rd_slot_i*BANK_W+:BANK_W];
   assign dt_rd_row_o = dt_slot_row[dt_rd_slot_i*ROW_ADDR_W+:ROW_ADDR_W];

@@ -6,6 +6,9 @@ module apl_data_sched (
     dt_rd_ready_i,
     dt_rd_bank_i,
     dt_rd_first_i,
+    dt_rd_nobank_i,
+    dt_amo_want_i,
+    dt_amo_bank_i,
     dt_in_want_i,
     dt_in_bank_i,
     dt_fill_want_i,
@@ -36,6 +39,9 @@ module apl_data_sched (
   input wire [READ_SLOTS-1:0] dt_rd_ready_i;
   input wire [SLOT_BANK_W-1:0] dt_rd_bank_i;
   input wire dt_rd_first_i;
+  input wire [READ_SLOTS-1:0] dt_rd_nobank_i;
+  input wire dt_amo_want_i;
+  input wire [BANK_W-1:0] dt_amo_bank_i;
   input wire dt_in_want_i;
   input wire [BANK_W-1:0] dt_in_bank_i;
   input wire dt_fill_want_i;
@@ -75,6 +81,8 @@ module apl_data_sched (
   wire [  NUM_BANKS-1:0] dt_in_bank_oh;
   wire [  NUM_BANKS-1:0] dt_fill_bank_oh;
   wire [  NUM_BANKS-1:0] dt_scrub_bank_oh;
+  wire [  NUM_BANKS-1:0] dt_amo_bank_oh;
+  wire [  NUM_BANKS-1:0] dt_taken_amo;
 
   wire [  NUM_BANKS-1:0] dt_taken_fill;
   wire                   dt_fill_first;
@@ -111,25 +119,31 @@ module apl_data_sched (
   // Decode banks
   generate
     for (slot = 0; slot < READ_SLOTS; slot = slot + 1) begin : g_slot
-      assign dt_rd_bank_oh[slot] = {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << dt_rd_bank_i[slot*BANK_W+:BANK_W];
+      assign dt_rd_bank_oh[slot] = dt_rd_nobank_i[slot] ? {NUM_BANKS{1'b0}} :
+          ({{(NUM_BANKS - 1) {1'b0}}, 1'b1} << dt_rd_bank_i[slot*BANK_W+:BANK_W]);
     end
   endgenerate
 
   assign dt_in_bank_oh = {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << dt_in_bank_i;
   assign dt_fill_bank_oh = {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << dt_fill_bank_i;
   assign dt_scrub_bank_oh = {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << dt_scrub_bank_i;
+  assign dt_amo_bank_oh = {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << dt_amo_bank_i;
 
   assign dt_rd_starved = (dt_rd_wait_q == READ_WAIT_MAX);
   assign dt_fill_starved = (dt_fill_wait_q == FILL_WAIT_MAX);
   assign dt_first_slot = dt_rd_first_i;
   assign dt_second_slot = !dt_rd_first_i;
 
-  // Give a starved fill its bank first
-  assign dt_fill_first = dt_fill_starved && dt_fill_want_i;
-  assign dt_taken_fill = dt_fill_first ? dt_fill_bank_oh : {NUM_BANKS{1'b0}};
+  // Give an atomic's write its bank and the second write path in the slot taken with its read,
+  // ahead of every other user, so that the write never waits
+  assign dt_taken_amo = dt_amo_want_i ? dt_amo_bank_oh : {NUM_BANKS{1'b0}};
+
+  // Give a starved fill its bank next
+  assign dt_fill_first = dt_fill_starved && dt_fill_want_i && !(|(dt_taken_amo & dt_fill_bank_oh));
+  assign dt_taken_fill = dt_taken_amo | (dt_fill_first ? dt_fill_bank_oh : {NUM_BANKS{1'b0}});
 
   // Order inbound write, then read
-  assign dt_in_ok_a = dt_in_want_i && !(|(dt_taken_fill & dt_in_bank_oh));
+  assign dt_in_ok_a = dt_in_want_i && !dt_amo_want_i && !(|(dt_taken_fill & dt_in_bank_oh));
   assign dt_taken_a = dt_taken_fill | (dt_in_ok_a ? dt_in_bank_oh : {NUM_BANKS{1'b0}});
   assign dt_rd_first_ok_a = dt_rd_ready_i[dt_first_slot] && !(|(dt_taken_a & dt_rd_bank_oh[dt_first_slot]));
   assign dt_rd_second_ok_a = dt_rd_ready_i[dt_second_slot] &&
@@ -142,7 +156,8 @@ module apl_data_sched (
       !(|(dt_taken_fill & dt_rd_bank_oh[dt_second_slot]));
   assign dt_rd_claim_b = dt_rd_first_ok_b ? dt_rd_bank_oh[dt_first_slot] :
       (dt_rd_second_ok_b ? dt_rd_bank_oh[dt_second_slot] : {NUM_BANKS{1'b0}});
-  assign dt_in_ok_b = dt_in_want_i && !(|((dt_taken_fill | dt_rd_claim_b) & dt_in_bank_oh));
+  assign dt_in_ok_b = dt_in_want_i && !dt_amo_want_i &&
+      !(|((dt_taken_fill | dt_rd_claim_b) & dt_in_bank_oh));
 
   // Pick the order, the first read slot ahead
   assign dt_rd_first_ok = dt_rd_starved ? dt_rd_first_ok_b : dt_rd_first_ok_a;
@@ -182,7 +197,7 @@ module apl_data_sched (
   assign dt_rd_slot_o = dt_rd_slot;
   assign dt_rd_claim_o = dt_rd_claim;
   assign dt_in_grant_o = dt_in_grant;
-  assign dt_in_claim_o = dt_in_grant ? dt_in_bank_oh : {NUM_BANKS{1'b0}};
+  assign dt_in_claim_o = dt_in_grant ? dt_in_bank_oh : dt_taken_amo;
   assign dt_fill_grant_o = dt_fill_grant;
   assign dt_fill_claim_o = dt_fill_grant ? dt_fill_bank_oh : {NUM_BANKS{1'b0}};
   assign dt_scrub_grant_o = dt_scrub_grant;

@@ -18,6 +18,20 @@ def field(value, lsb, width):
     return (value >> lsb) & ((1 << width) - 1)
 
 
+class AtomicFlit:
+    """The fields of one AtomicData flit"""
+
+    def __init__(self, cycle, flit):
+        self.cycle = cycle
+        self.hart = field(flit, P.DATOF_HART_LSB, P.HART_W)
+        self.txn = field(flit, P.DATOF_TXN_LSB, P.TXN_W)
+        self.trk = field(flit, P.DATOF_TRK_LSB, P.TRK_W)
+        self.beat = field(flit, P.DATOF_BEAT_LSB, 1)
+        self.grant = field(flit, P.DATOF_GRANT_LSB, P.GRANT_W)
+        self.err = field(flit, P.DATOF_ERR_LSB, 1)
+        self.data = field(flit, P.DATOF_DATA_LSB, P.DATA_W)
+
+
 class DataEnv:
     """Drives the job, fill and start ports of apl_data and records what leaves it"""
 
@@ -40,17 +54,29 @@ class DataEnv:
         self.ev_taken = []
         self.read_issues = []
         self.fill_ready_low = 0
-        self._took = {"trk": False, "ev": False, "fill": False}
+        self.dats = deque()
+        self.attr_next = None
+        self.atomic_flits = []
+        self.ddone_errs = []
+        self.second_writes = []
+        self.read_claims = []
+        self.ecc_events = []
+        self._took = {"trk": False, "ev": False, "fill": False, "dat": False}
 
     def line(self, set_index, tag=1):
         return (tag << (self.slice_w + (self.sets - 1).bit_length())) | (set_index << self.slice_w)
 
     @staticmethod
-    def djob(kind, trk, line, way, wbb=0, hart=0, txn=0, to_hart=0, to_array=0):
-        return ((kind << P.DJF_KIND_LSB) | (trk << P.DJF_TRK_LSB) | (line << P.DJF_LINE_LSB)
+    def djob(kind, trk, line, way, wbb=0, hart=0, txn=0, to_hart=0, to_array=0, err=0):
+        return ((err << P.DJF_ERR_LSB) | (kind << P.DJF_KIND_LSB) | (trk << P.DJF_TRK_LSB) | (line << P.DJF_LINE_LSB)
                 | (way << P.DJF_WAY_LSB) | (hart << P.DJF_HART_LSB) | (txn << P.DJF_TXN_LSB)
                 | (wbb << P.DJF_WBB_LSB) | (to_hart << P.DJF_TO_HART_LSB)
                 | (to_array << P.DJF_TO_ARRAY_LSB))
+
+    @staticmethod
+    def write_data(trk, beat, data, hart=0):
+        return ((P.DATI_WRITE_DATA << P.DATIF_OP_LSB) | (hart << P.DATIF_HART_LSB) | (trk << P.DATIF_TRK_LSB)
+                | (beat << P.DATIF_BEAT_LSB) | ((data & DATA_MASK) << P.DATIF_DATA_LSB))
 
     @staticmethod
     def fill(trk, beat, data):
@@ -66,7 +92,8 @@ class DataEnv:
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
         dut.rst_n.value = 0
-        for name in ("tp_start_valid_i", "tp_start_i", "trk_djob_valid_i", "trk_djob_i", "ev_djob_valid_i",
+        for name in ("tp_start_valid_i", "tp_start_i", "ig_amo_attr_valid_i", "ig_amo_attr_trk_i", "ig_amo_attr_i",
+                     "trk_djob_valid_i", "trk_djob_i", "ev_djob_valid_i",
                      "ev_djob_i", "ig_dat_valid_i", "ig_dat_i", "mem_fill_valid_i", "mem_fill_i",
                      "rg_inject_valid_i", "rg_inject_pos0_i", "rg_inject_pos1_i", "rg_inject_two_i"):
             getattr(dut, name).value = 0
@@ -88,6 +115,8 @@ class DataEnv:
                 self.trk_jobs.popleft()
             if self._took["ev"]:
                 self.ev_taken.append((self.cycle, self.ev_jobs.popleft()))
+            if self._took["dat"]:
+                self.dats.popleft()
             if self._took["fill"]:
                 taken = self.fills.popleft()
                 self.fills_taken.append((self.cycle, field(taken, P.FLF_TRK_LSB, P.TRK_W),
@@ -100,6 +129,12 @@ class DataEnv:
             dut.ev_djob_i.value = self.ev_jobs[0] if self.ev_jobs else 0
             dut.mem_fill_valid_i.value = int(bool(self.fills))
             dut.mem_fill_i.value = self.fills[0] if self.fills else 0
+            dut.ig_dat_valid_i.value = int(bool(self.dats))
+            dut.ig_dat_i.value = self.dats[0] if self.dats else 0
+            dut.ig_amo_attr_valid_i.value = int(self.attr_next is not None)
+            dut.ig_amo_attr_trk_i.value = self.attr_next[0] if self.attr_next else 0
+            dut.ig_amo_attr_i.value = self.attr_next[1] if self.attr_next else 0
+            self.attr_next = None
             dut.tp_start_valid_i.value = int(self.start_next is not None)
             dut.tp_start_i.value = self.start_next or 0
             self.start_next = None
@@ -109,12 +144,21 @@ class DataEnv:
             self._took["trk"] = bool(self.trk_jobs) and bool(dut.dt_trk_djob_ready_o.value)
             self._took["ev"] = bool(self.ev_jobs) and bool(dut.dt_ev_djob_ready_o.value)
             self._took["fill"] = bool(self.fills) and bool(dut.dt_fill_ready_o.value)
+            self._took["dat"] = bool(self.dats) and bool(dut.dt_dat_ready_o.value)
             if self.fills and not int(dut.dt_fill_ready_o.value):
                 self.fill_ready_low += 1
             if int(dut.dt_rd_issue.value):
                 job = int(dut.dt_rd_job.value)
                 self.read_issues.append((self.cycle, field(job, P.DJF_KIND_LSB, P.DJK_W),
                                          field(job, P.DJF_TRK_LSB, P.TRK_W), int(dut.dt_rd_last.value)))
+                self.read_claims.append((self.cycle, field(job, P.DJF_TRK_LSB, P.TRK_W),
+                                         int(dut.dt_rd_claim.value)))
+            if int(dut.dt_second_write.value):
+                self.second_writes.append((self.cycle, int(dut.dt_amo_write.value), int(dut.dt_in_claim.value),
+                                           int(dut.dt_second_row.value)))
+            if int(dut.dt_ecc_valid_o.value):
+                self.ecc_events.append((self.cycle, int(dut.dt_ecc_double_o.value), int(dut.dt_ecc_set_o.value),
+                                        int(dut.dt_ecc_way_o.value)))
             if int(dut.dt_wbb_valid_o.value):
                 value = int(dut.dt_wbb_o.value)
                 self.wbb_writes.append((self.cycle, field(value, P.WBF_WBB_LSB, P.WBB_W),
@@ -122,14 +166,19 @@ class DataEnv:
                                         field(value, P.WBF_DATA_LSB, P.DATA_W)))
             if int(dut.dt_dato_valid_o.value) and self.dato_ready:
                 flit = int(dut.dt_dato_flit_o.value)
-                self.dato_flits.append((self.cycle, field(flit, P.DATOF_TRK_LSB, P.TRK_W),
-                                        field(flit, P.DATOF_BEAT_LSB, 1),
-                                        field(flit, P.DATOF_DATA_LSB, P.DATA_W),
-                                        field(flit, P.DATOF_ERR_LSB, 1)))
+                if field(flit, P.DATOF_OP_LSB, P.DATO_OP_W) == P.DATO_ATOMIC_DATA:
+                    self.atomic_flits.append(AtomicFlit(self.cycle, flit))
+                else:
+                    self.dato_flits.append((self.cycle, field(flit, P.DATOF_TRK_LSB, P.TRK_W),
+                                            field(flit, P.DATOF_BEAT_LSB, 1),
+                                            field(flit, P.DATOF_DATA_LSB, P.DATA_W),
+                                            field(flit, P.DATOF_ERR_LSB, 1)))
             if int(dut.dt_ddone_valid_o.value):
                 done = int(dut.dt_ddone_o.value)
                 self.ddones.append((self.cycle, field(done, P.DDF_KIND_LSB, P.DJK_W),
                                     field(done, P.DDF_TRK_LSB, P.TRK_W)))
+                self.ddone_errs.append((self.cycle, field(done, P.DDF_KIND_LSB, P.DJK_W),
+                                        field(done, P.DDF_TRK_LSB, P.TRK_W), field(done, P.DDF_ERR_LSB, 1)))
 
     async def cycles(self, count):
         for _ in range(count):
@@ -145,20 +194,25 @@ class DataEnv:
     def done(self, kind, trk):
         return any(k == kind and t == trk for _, k, t in self.ddones)
 
+    def done_since(self, kind, trk, cycle):
+        return any(k == kind and t == trk and c >= cycle for c, k, t in self.ddones)
+
     async def write_line(self, trk, set_index, way, beats):
         """Fill a line into the array alone, with no victim and no requester"""
+        started = self.cycle
         self.trk_jobs.append(self.djob(P.DJK_EXP_FILL, trk, self.line(set_index), way, to_array=1))
         for beat, data in enumerate(beats):
             self.fills.append(self.fill(trk, beat, data))
-        await self.until(lambda: self.done(P.DJK_EXP_FILL, trk), 200, f"fill of tracker {trk}")
+        await self.until(lambda: self.done_since(P.DJK_EXP_FILL, trk, started), 200, f"fill of tracker {trk}")
         self.log.info("cycle %d: set %d way %d written by tracker %d", self.cycle, set_index, way, trk)
 
     async def read_line(self, trk, set_index, way, hart=1, txn=3):
         """Read a line to a hart and return its two beats"""
         first = len(self.dato_flits)
+        started = self.cycle
         self.trk_jobs.append(self.djob(P.DJK_RD_HART, trk, self.line(set_index), way, hart=hart, txn=txn,
                                        to_hart=1))
-        await self.until(lambda: self.done(P.DJK_RD_HART, trk), 200, f"read of tracker {trk}")
+        await self.until(lambda: self.done_since(P.DJK_RD_HART, trk, started), 200, f"read of tracker {trk}")
         await self.cycles(4)
         beats = {beat: data for _, t, beat, data, _ in self.dato_flits[first:] if t == trk}
         assert sorted(beats) == [0, 1], f"tracker {trk} read returned beats {sorted(beats)}"

@@ -133,3 +133,286 @@ async def test_readout_ahead_of_hit_reads(dut):
     for trk in hits:
         assert [got[(trk, 0)], got[(trk, 1)]] == [pattern(0x10), pattern(0x11)], f"hit read of tracker {trk}"
     env.log.info("cycle %d: %d read beats issued", env.cycle, len(env.read_issues))
+
+
+# Atomics
+
+AMO_OPS = {
+    "swap": P.AMO_SWAP, "add": P.AMO_ADD, "and": P.AMO_AND, "or": P.AMO_OR, "xor": P.AMO_XOR,
+    "min": P.AMO_MIN, "max": P.AMO_MAX, "minu": P.AMO_MINU, "maxu": P.AMO_MAXU,
+}
+AMO_SIZES = {4: P.AMO_SIZE_4, 8: P.AMO_SIZE_8}
+
+# Cycles from an atomic's bank read to its write
+AMO_WRITE_DELAY = 5
+
+
+def signed(value, bits):
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def atomic_new(op, size, old, operand):
+    bits = 8 * size
+    mask = (1 << bits) - 1
+    old &= mask
+    operand &= mask
+    results = {
+        "swap": operand,
+        "add": (old + operand) & mask,
+        "and": old & operand,
+        "or": old | operand,
+        "xor": old ^ operand,
+        "min": old if signed(old, bits) <= signed(operand, bits) else operand,
+        "max": old if signed(old, bits) >= signed(operand, bits) else operand,
+        "minu": min(old, operand),
+        "maxu": max(old, operand),
+    }
+    return results[op]
+
+
+class Atomic:
+    """One atomic on a line whose two beats the test knows, and what it must leave behind"""
+
+    def __init__(self, trk, set_index, way, op, size, offset, operand, beats, hart=3, txn=9):
+        self.trk = trk
+        self.set_index = set_index
+        self.way = way
+        self.op = op
+        self.size = size
+        self.offset = offset
+        self.operand = operand
+        self.hart = hart
+        self.txn = txn
+        self.beat = offset >> 5
+        bits = 8 * size
+        shift = 8 * (offset % 32)
+        old = (beats[self.beat] >> shift) & ((1 << bits) - 1)
+        self.old = signed(old, bits) & ((1 << 64) - 1)
+        new = atomic_new(op, size, old, operand)
+        self.after = list(beats)
+        self.after[self.beat] = (beats[self.beat] & ~(((1 << bits) - 1) << shift)) | (new << shift)
+        self.started = None
+
+    def attr(self):
+        return ((AMO_OPS[self.op] << P.AMF_OP_LSB) | (AMO_SIZES[self.size] << P.AMF_SIZE_LSB)
+                | (self.offset << P.AMF_OFFSET_LSB))
+
+    def name(self):
+        return f"tracker {self.trk} {self.op}.{self.size} at offset {self.offset}"
+
+
+def done_since(env, kind, trk, cycle):
+    return [(c, e) for c, k, t, e in env.ddone_errs if k == kind and t == trk and c >= cycle]
+
+
+async def send_operand(env, atomic):
+    """Decode's attributes, the operand expectation and the hart's WriteData, with junk above the operand"""
+    writes_before = len(env.second_writes)
+    env.attr_next = (atomic.trk, atomic.attr())
+    env.trk_jobs.append(env.djob(P.DJK_EXP_AMO, atomic.trk, 0, 0, hart=atomic.hart))
+    await env.cycles(3)
+    junk = env_rng(atomic).getrandbits(P.DATA_W) & ~((1 << (8 * atomic.size)) - 1)
+    started = env.cycle
+    env.dats.append(env.write_data(atomic.trk, 0, atomic.operand | junk, hart=atomic.hart))
+    await env.until(lambda: done_since(env, P.DJK_EXP_AMO, atomic.trk, started), 50,
+                    f"operand of {atomic.name()}")
+    assert len(env.second_writes) == writes_before, f"operand of {atomic.name()} was written into the array"
+
+
+def env_rng(atomic):
+    import random
+    return random.Random(atomic.trk * 1000 + atomic.offset)
+
+
+def start_atomic(env, atomic, err=0):
+    atomic.started = env.cycle
+    env.trk_jobs.append(env.djob(P.DJK_AMO, atomic.trk, env.line(atomic.set_index), atomic.way, hart=atomic.hart,
+                                 txn=atomic.txn, err=err))
+
+
+async def finish_atomic(env, atomic):
+    await env.until(lambda: done_since(env, P.DJK_AMO, atomic.trk, atomic.started), 100, atomic.name())
+    await env.cycles(4)
+
+
+def check_atomic(env, atomic, err=False, write=True):
+    """One read of the right beat, one AtomicData, the write in the slot of the read, the completion after it"""
+    reads = [(c, last) for c, kind, t, last in env.read_issues
+             if kind == P.DJK_AMO and t == atomic.trk and c >= atomic.started]
+    assert len(reads) == 1, f"{atomic.name()}: {len(reads)} reads"
+    read_cycle, beat = reads[0]
+    assert beat == atomic.beat, f"{atomic.name()}: read beat {beat}"
+    claim = [c for cycle, t, c in env.read_claims if cycle == read_cycle][0]
+    flits = [f for f in env.atomic_flits if f.trk == atomic.trk and f.cycle >= atomic.started]
+    assert len(flits) == 1, f"{atomic.name()}: {len(flits)} AtomicData flits"
+    flit = flits[0]
+    assert (flit.hart, flit.txn, flit.beat, flit.grant) == (atomic.hart, atomic.txn, atomic.beat, P.GRANT_NONE), \
+        f"{atomic.name()}: AtomicData fields {(flit.hart, flit.txn, flit.beat, flit.grant)}"
+    assert flit.err == int(err), f"{atomic.name()}: AtomicData error flag {flit.err}"
+    expected_data = 0 if err else atomic.old
+    assert flit.data == expected_data, f"{atomic.name()}: AtomicData {flit.data:#x}, expected {expected_data:#x}"
+    dones = done_since(env, P.DJK_AMO, atomic.trk, atomic.started)
+    assert len(dones) == 1 and dones[0][1] == int(err), f"{atomic.name()}: completions {dones}"
+    # Other atomics write in their own slots, so only the slot of this read is looked at
+    slot = read_cycle + AMO_WRITE_DELAY
+    writes = [(c, cl) for c, amo, cl, _ in env.second_writes if amo and c == slot]
+    if write:
+        assert claim != 0, f"{atomic.name()}: the read claimed no bank"
+        assert writes == [(slot, claim)], f"{atomic.name()}: read at {read_cycle} on banks {claim:#x}, writes {writes}"
+        assert dones[0][0] > slot, f"{atomic.name()}: completed before its write"
+    else:
+        assert not writes, f"{atomic.name()}: wrote {writes}"
+    return read_cycle, claim
+
+
+class Readers:
+    """Tracker numbers for fills and read-backs, clear of the atomics and victims"""
+
+    def __init__(self):
+        self.next = 42
+
+    def take(self):
+        self.next = 42 + (self.next - 42 + 1) % 6
+        return self.next
+
+
+@cocotb.test()
+async def test_atomic_jobs(dut):
+    """Operands go to the store, and an atomic reads, updates and writes back its beat"""
+    env = await setup(dut)
+    readers = Readers()
+    cases = [("add", 8, 0), ("swap", 4, 36), ("min", 4, 4), ("maxu", 8, 56), ("xor", 8, 40), ("max", 4, 28),
+             ("minu", 4, 60), ("and", 8, 16), ("or", 4, 8)]
+    for index, (op, size, offset) in enumerate(cases):
+        set_index, way = 1 + index % 8, index % 16
+        beats = [pattern(0x40 + 2 * index) | (1 << 255), pattern(0x41 + 2 * index) | (1 << 127)]
+        await env.write_line(readers.take(), set_index, way, beats)
+        operand = (0xFFFF_FFF0_8000_0003 * (index + 1)) & ((1 << 64) - 1)
+        atomic = Atomic(index, set_index, way, op, size, offset, operand, beats)
+        await send_operand(env, atomic)
+        start_atomic(env, atomic)
+        await finish_atomic(env, atomic)
+        check_atomic(env, atomic)
+        got = await env.read_line(readers.take(), set_index, way)
+        assert got == atomic.after, f"{atomic.name()}: line after the atomic differs"
+        env.log.info("cycle %d: %s returned %#x and wrote its beat", env.cycle, atomic.name(), atomic.old)
+
+
+@cocotb.test()
+async def test_atomic_error_job(dut):
+    """An atomic job that comes with an error sends AtomicData with the flag and touches no bank"""
+    env = await setup(dut)
+    readers = Readers()
+    beats = [pattern(0x60), pattern(0x61)]
+    await env.write_line(readers.take(), 2, 5, beats)
+    atomic = Atomic(7, 2, 5, "add", 8, 40, 11, beats)
+    await send_operand(env, atomic)
+    start_atomic(env, atomic, err=1)
+    await finish_atomic(env, atomic)
+    _, claim = check_atomic(env, atomic, err=True, write=False)
+    assert claim == 0, f"the error job read banks {claim:#x}"
+    assert not env.ecc_events, "the error job logged an error"
+    assert await env.read_line(readers.take(), 2, 5) == beats, "the error job changed the line"
+    env.log.info("cycle %d: error job answered without a read or a write", env.cycle)
+
+
+async def inject(env, positions):
+    dut = env.dut
+    dut.rg_inject_pos0_i.value = positions[0]
+    dut.rg_inject_pos1_i.value = positions[-1]
+    dut.rg_inject_two_i.value = int(len(positions) == 2)
+    dut.rg_inject_valid_i.value = 1
+    await env.cycles(1)
+    dut.rg_inject_valid_i.value = 0
+    await env.cycles(1)
+
+
+@cocotb.test()
+async def test_atomic_bit_errors(dut):
+    """A single flip is corrected into the written beat, a double flip leaves the beat alone"""
+    env = await setup(dut)
+    readers = Readers()
+
+    # Two flips in the addressed word of beat 0
+    beats = [pattern(0x70), pattern(0x71)]
+    await inject(env, [64 * 1 + 3, 64 * 1 + 40])
+    await env.write_line(readers.take(), 3, 2, beats)
+    atomic = Atomic(4, 3, 2, "add", 8, 8, 5, beats)
+    await send_operand(env, atomic)
+    start_atomic(env, atomic)
+    await finish_atomic(env, atomic)
+    check_atomic(env, atomic, err=True, write=False)
+    events = [e for e in env.ecc_events if e[0] >= atomic.started]
+    assert events and all(e[1:] == (1, 3, 2) for e in events), f"uncorrectable error events {events}"
+    env.log.info("cycle %d: double flip answered with the error flag and no write", env.cycle)
+
+    # One flip in beat 0, in a check bit of another word or in the addressed word, then the beat reads clean
+    for trk, (position, offset) in enumerate([(P.DATA_W + 8 * 3 + 6, 4), (64 * 0 + 17, 4), (64 * 2 + 63, 20)], 20):
+        set_index, way = 4 + trk % 3, 7
+        beats = [pattern(0x72 + trk), pattern(0x73 + trk)]
+        await inject(env, [position])
+        await env.write_line(readers.take(), set_index, way, beats)
+        atomic = Atomic(trk, set_index, way, "swap", 4, offset, 0x1234_5678, beats)
+        await send_operand(env, atomic)
+        start_atomic(env, atomic)
+        await finish_atomic(env, atomic)
+        check_atomic(env, atomic)
+        events = [e for e in env.ecc_events if e[0] >= atomic.started]
+        assert events and all(e[1] == 0 for e in events), f"{atomic.name()}: error events {events}"
+        logged = len(env.ecc_events)
+        got = await env.read_line(readers.take(), set_index, way)
+        assert got == atomic.after, f"{atomic.name()}: line after the corrected atomic differs"
+        assert len(env.ecc_events) == logged, f"{atomic.name()}: the written beat still reads with an error"
+        env.log.info("cycle %d: flip at row bit %d corrected and written with the new bytes", env.cycle, position)
+
+
+@cocotb.test()
+async def test_atomics_beside_reads(dut):
+    """Atomics of several trackers share the read path with hit reads and victim read-outs"""
+    env = await setup(dut)
+    readers = Readers()
+    lines = {}
+    for index in range(6):
+        beats = [pattern(0x80 + 2 * index), pattern(0x81 + 2 * index)]
+        lines[index] = beats
+        await env.write_line(readers.take(), index, 6, beats)
+    atomics = [Atomic(30 + n, n, 6, op, size, offset, 0x0102_0304_0506_0708 * (n + 3), lines[n], hart=n)
+               for n, (op, size, offset) in enumerate([("add", 8, 32), ("maxu", 4, 12), ("xor", 8, 0),
+                                                       ("min", 8, 48)])]
+    for atomic in atomics:
+        await send_operand(env, atomic)
+
+    # Dirty victims in sets 4 and 5, read out beside the atomics and hit reads of sets 0 to 3
+    victims = [40, 41]
+    for index, trk in enumerate(victims):
+        env.start(trk, env.line(4 + index), 6, P.HST_M)
+        await env.cycles(1)
+    hits = list(range(10, 18))
+    for atomic in atomics:
+        start_atomic(env, atomic)
+        env.trk_jobs.append(env.djob(P.DJK_RD_HART, hits[atomic.set_index], env.line((atomic.set_index + 1) % 4), 6,
+                                     hart=1, txn=hits[atomic.set_index], to_hart=1))
+    for index, trk in enumerate(victims):
+        env.ev_jobs.append(env.djob(P.DJK_RD_WBB, trk, env.line(4 + index), 6, wbb=index))
+    for n in range(4, 8):
+        env.trk_jobs.append(env.djob(P.DJK_RD_HART, hits[n], env.line(n % 4), 6, hart=2, txn=n, to_hart=1))
+    began = env.cycle
+    await env.until(lambda: all(done_since(env, P.DJK_AMO, a.trk, a.started) for a in atomics)
+                    and all(env.done(P.DJK_RD_HART, t) for t in hits)
+                    and all(env.done(P.DJK_RD_WBB, t) for t in victims), 300, "atomics, reads and read-outs")
+    env.log.info("cycle %d: 4 atomics, 8 hit reads and 2 read-outs done in %d cycles", env.cycle, env.cycle - began)
+    await env.cycles(4)
+
+    # Hit reads of sets that an atomic also changed may see either version, but only whole lines
+    for n, trk in enumerate(hits):
+        set_index = (n + 1) % 4 if n < 4 else n % 4
+        got = [[d for _, t, b, d, _ in env.dato_flits if t == trk and b == beat] for beat in range(2)]
+        assert all(len(g) == 1 for g in got), f"hit read of tracker {trk}: beats {got}"
+        versions = [lines[set_index]] + [a.after for a in atomics if a.set_index == set_index]
+        assert [got[0][0], got[1][0]] in versions, f"hit read of tracker {trk} returned a mixed line"
+    for atomic in atomics:
+        check_atomic(env, atomic)
+        assert await env.read_line(readers.take(), atomic.set_index, 6) == atomic.after, atomic.name()
+    for index, trk in enumerate(victims):
+        written = {beat: data for _, entry, beat, data in env.wbb_writes if entry == index}
+        assert written == {0: lines[4 + index][0], 1: lines[4 + index][1]}, f"read-out of tracker {trk}"
