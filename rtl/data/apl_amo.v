@@ -95,7 +95,6 @@ module apl_amo #(
   reg am_double_s3_q;
   reg [AMO_OP_W-1:0] am_op_s3_q;
   reg am_size4_s3_q;
-  reg am_zero_ext_s3_q;
   reg [WORD_SEL_W-1:0] am_word_sel_s3_q;
   reg am_half_s3_q;
   reg [AMO_DATA_W-1:0] am_old_s3_q;
@@ -285,7 +284,6 @@ module apl_amo #(
       am_double_s3_q <= am_double_s2;
       am_op_s3_q <= am_op_s2;
       am_size4_s3_q <= am_size4_s2;
-      am_zero_ext_s3_q <= am_size4_s2 && ((am_op_s2 == AMO_MINU) || (am_op_s2 == AMO_MAXU));
       am_word_sel_s3_q <= am_word_sel_s2;
       am_half_s3_q <= am_half_s2;
       am_old_s3_q <= am_old_s2;
@@ -298,10 +296,10 @@ module apl_amo #(
   assign am_double_s3_o = am_double_s3_q;
   assign am_old_s3_o = am_old_s3_q;
 
-  // Add and compare in halves, the high sum for both carries. A 4-byte
-  // unsigned compare sees its operands zero-extended.
-  assign am_old_high_s3 = am_zero_ext_s3_q ? {HALF_W{1'b0}} : am_old_s3_q[HALF_W+:HALF_W];
-  assign am_opnd_high_s3 = am_zero_ext_s3_q ? {HALF_W{1'b0}} : am_opnd_s3_q[HALF_W+:HALF_W];
+  // Add and compare in halves, the high sum for both carries. A 4-byte value
+  // sign-extended keeps its order in both the signed and the unsigned compare.
+  assign am_old_high_s3 = am_old_s3_q[HALF_W+:HALF_W];
+  assign am_opnd_high_s3 = am_opnd_s3_q[HALF_W+:HALF_W];
   assign am_sum_low_s3 = {1'b0, am_old_s3_q[0+:HALF_W]} + {1'b0, am_opnd_s3_q[0+:HALF_W]};
   assign am_sum_high_s3 = am_old_s3_q[HALF_W+:HALF_W] + am_opnd_s3_q[HALF_W+:HALF_W];
   assign am_sum_carry_s3 = am_old_s3_q[HALF_W+:HALF_W] + am_opnd_s3_q[HALF_W+:HALF_W] + 1'b1;

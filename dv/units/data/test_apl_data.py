@@ -262,6 +262,9 @@ def check_atomic(env, atomic, err=False, write=True):
         assert dones[0][0] > slot, f"{atomic.name()}: completed before its write"
     else:
         assert not writes, f"{atomic.name()}: wrote {writes}"
+    env.log.info("%s: job at cycle %d, read +%d, AtomicData +%d, write +%s, completion +%d", atomic.name(),
+                 atomic.started, read_cycle - atomic.started, flit.cycle - atomic.started,
+                 slot - atomic.started if write else "none", dones[0][0] - atomic.started)
     return read_cycle, claim
 
 
