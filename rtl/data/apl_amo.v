@@ -35,6 +35,10 @@ module apl_amo #(
   localparam integer WORD_SEL_W = $clog2(ECC_WORDS);
   localparam integer HALF_W = AMO_DATA_W / 2;
 
+  // Adds and compares run in 16-bit chunks, joined in the next stage
+  localparam integer CHUNK_W = 16;
+  localparam integer CHUNKS = AMO_DATA_W / CHUNK_W;
+
   // Byte offset bits that pick the word, the half word and the beat
   localparam integer OFFSET_HALF = 2;
   localparam integer OFFSET_WORD = 3;
@@ -102,11 +106,11 @@ module apl_amo #(
   reg [DATA_W-1:0] am_data_s3_q;
 
   // Add and compare
-  wire [HALF_W-1:0] am_old_high_s3;
-  wire [HALF_W-1:0] am_opnd_high_s3;
-  wire [HALF_W:0] am_sum_low_s3;
-  wire [HALF_W-1:0] am_sum_high_s3;
-  wire [HALF_W-1:0] am_sum_carry_s3;
+  wire [CHUNKS*(CHUNK_W+1)-1:0] am_sum_s3;
+  wire [CHUNKS*(CHUNK_W+1)-1:0] am_sum_carry_s3;
+  wire [CHUNKS-1:0] am_less_s3;
+  wire [CHUNKS-1:0] am_equal_s3;
+  wire am_top_less_signed_s3;
   wire [AMO_DATA_W-1:0] am_logic_s3;
   reg am_valid_s4_q;
   reg am_double_s4_q;
@@ -116,21 +120,19 @@ module apl_amo #(
   reg am_half_s4_q;
   reg [AMO_DATA_W-1:0] am_old_s4_q;
   reg [AMO_DATA_W-1:0] am_opnd_s4_q;
-  reg [HALF_W-1:0] am_sum_low_s4_q;
-  reg am_carry_s4_q;
-  reg [HALF_W-1:0] am_sum_high_s4_q;
-  reg [HALF_W-1:0] am_sum_carry_s4_q;
-  reg am_low_less_s4_q;
-  reg am_high_less_s4_q;
-  reg am_high_less_signed_s4_q;
-  reg am_high_equal_s4_q;
+  reg [CHUNKS*(CHUNK_W+1)-1:0] am_sum_s4_q;
+  reg [CHUNKS*(CHUNK_W+1)-1:0] am_sum_carry_s4_q;
+  reg [CHUNKS-1:0] am_less_s4_q;
+  reg [CHUNKS-1:0] am_equal_s4_q;
+  reg am_top_less_signed_s4_q;
   reg [AMO_DATA_W-1:0] am_logic_s4_q;
   reg [DATA_W-1:0] am_data_s4_q;
 
   // Select and merge
-  wire [AMO_DATA_W-1:0] am_sum_s4;
+  reg [AMO_DATA_W-1:0] am_sum_s4;
+  reg am_carry_s4;
   wire am_signed_s4;
-  wire am_less_s4;
+  reg am_less_s4;
   reg [AMO_DATA_W-1:0] am_new_s4;
   wire [AMO_DATA_W-1:0] am_word_s4;
   wire [AMO_DATA_W-1:0] am_merged_s4;
@@ -143,6 +145,8 @@ module apl_amo #(
 
   genvar entry;
   genvar word;
+  genvar chunk;
+  integer index;
 
   // Write the store
   generate
@@ -296,13 +300,28 @@ module apl_amo #(
   assign am_double_s3_o = am_double_s3_q;
   assign am_old_s3_o = am_old_s3_q;
 
-  // Add and compare in halves, the high sum for both carries. A 4-byte value
+  // Add and compare each chunk, with the sum for both carries in. A 4-byte value
   // sign-extended keeps its order in both the signed and the unsigned compare.
-  assign am_old_high_s3 = am_old_s3_q[HALF_W+:HALF_W];
-  assign am_opnd_high_s3 = am_opnd_s3_q[HALF_W+:HALF_W];
-  assign am_sum_low_s3 = {1'b0, am_old_s3_q[0+:HALF_W]} + {1'b0, am_opnd_s3_q[0+:HALF_W]};
-  assign am_sum_high_s3 = am_old_s3_q[HALF_W+:HALF_W] + am_opnd_s3_q[HALF_W+:HALF_W];
-  assign am_sum_carry_s3 = am_old_s3_q[HALF_W+:HALF_W] + am_opnd_s3_q[HALF_W+:HALF_W] + 1'b1;
+  generate
+    for (chunk = 0; chunk < CHUNKS; chunk = chunk + 1) begin : g_chunk
+      wire [CHUNK_W-1:0] am_old_chunk;
+      wire [CHUNK_W-1:0] am_opnd_chunk;
+
+      assign am_old_chunk = am_old_s3_q[chunk*CHUNK_W+:CHUNK_W];
+      assign am_opnd_chunk = am_opnd_s3_q[chunk*CHUNK_W+:CHUNK_W];
+      assign am_sum_s3[chunk*(CHUNK_W+1)+:CHUNK_W+1] = {1'b0, am_old_chunk} + {1'b0, am_opnd_chunk};
+      assign am_sum_carry_s3[chunk*(CHUNK_W+1)+:CHUNK_W+1] = {1'b0, am_old_chunk} + {1'b0, am_opnd_chunk} +
+          {{CHUNK_W{1'b0}}, 1'b1};
+      assign am_less_s3[chunk] = (am_old_chunk < am_opnd_chunk);
+      assign am_equal_s3[chunk] = (am_old_chunk == am_opnd_chunk);
+    end
+  endgenerate
+
+  assign am_top_less_signed_s3 = ($signed(
+      am_old_s3_q[AMO_DATA_W-CHUNK_W+:CHUNK_W]
+  ) < $signed(
+      am_opnd_s3_q[AMO_DATA_W-CHUNK_W+:CHUNK_W]
+  ));
   assign am_logic_s3 = (am_op_s3_q == AMO_AND) ? (am_old_s3_q & am_opnd_s3_q) :
       ((am_op_s3_q == AMO_OR) ? (am_old_s3_q | am_opnd_s3_q) : (am_old_s3_q ^ am_opnd_s3_q));
 
@@ -323,25 +342,33 @@ module apl_amo #(
       am_half_s4_q <= am_half_s3_q;
       am_old_s4_q <= am_old_s3_q;
       am_opnd_s4_q <= am_opnd_s3_q;
-      am_sum_low_s4_q <= am_sum_low_s3[0+:HALF_W];
-      am_carry_s4_q <= am_sum_low_s3[HALF_W];
-      am_sum_high_s4_q <= am_sum_high_s3;
+      am_sum_s4_q <= am_sum_s3;
       am_sum_carry_s4_q <= am_sum_carry_s3;
-      am_low_less_s4_q <= (am_old_s3_q[0+:HALF_W] < am_opnd_s3_q[0+:HALF_W]);
-      am_high_less_s4_q <= (am_old_high_s3 < am_opnd_high_s3);
-      am_high_less_signed_s4_q <= ($signed(am_old_high_s3) < $signed(am_opnd_high_s3));
-      am_high_equal_s4_q <= (am_old_high_s3 == am_opnd_high_s3);
+      am_less_s4_q <= am_less_s3;
+      am_equal_s4_q <= am_equal_s3;
+      am_top_less_signed_s4_q <= am_top_less_signed_s3;
       am_logic_s4_q <= am_logic_s3;
       am_data_s4_q <= am_data_s3_q;
     end
   end
 
-  // Pick the new value
-  assign am_sum_s4 = {am_carry_s4_q ? am_sum_carry_s4_q : am_sum_high_s4_q, am_sum_low_s4_q};
+  // Join the chunks, carries upward and the compare from the top chunk down
   assign am_signed_s4 = (am_op_s4_q == AMO_MIN) || (am_op_s4_q == AMO_MAX);
-  assign am_less_s4 = (am_signed_s4 ? am_high_less_signed_s4_q : am_high_less_s4_q) ||
-      (am_high_equal_s4_q && am_low_less_s4_q);
 
+  always @* begin
+    am_carry_s4 = 1'b0;
+    am_less_s4  = 1'b0;
+    for (index = 0; index < CHUNKS; index = index + 1) begin
+      am_sum_s4[index*CHUNK_W+:CHUNK_W] = am_carry_s4 ?
+          am_sum_carry_s4_q[index*(CHUNK_W+1)+:CHUNK_W] : am_sum_s4_q[index*(CHUNK_W+1)+:CHUNK_W];
+      am_carry_s4 = am_carry_s4 ? am_sum_carry_s4_q[index*(CHUNK_W+1)+CHUNK_W] :
+          am_sum_s4_q[index*(CHUNK_W+1)+CHUNK_W];
+      am_less_s4 = ((am_signed_s4 && (index == CHUNKS - 1)) ? am_top_less_signed_s4_q : am_less_s4_q[index]) ||
+          (am_equal_s4_q[index] && am_less_s4);
+    end
+  end
+
+  // Pick the new value
   always @* begin
     case (am_op_s4_q)
       AMO_SWAP: am_new_s4 = am_opnd_s4_q;
