@@ -277,6 +277,7 @@ module apl_data #(
   reg [ROW_ADDR_W-1:0] dt_rd_row_s1_q;
   reg [DJOB_W-1:0] dt_rd_job_s1_q;
   reg dt_rd_amo_s1_q;
+  reg dt_rd_out_s1_q;
   reg dt_rd_valid_s2_q;
   reg dt_rd_hart_s2_q;
   reg dt_rd_last_s2_q;
@@ -285,6 +286,7 @@ module apl_data #(
   reg [ROW_ADDR_W-1:0] dt_rd_row_s2_q;
   reg [DJOB_W-1:0] dt_rd_job_s2_q;
   reg dt_rd_amo_s2_q;
+  reg dt_rd_out_s2_q;
   wire [ROW_W-1:0] dt_rd_row_data_s2;
   wire [DATA_W-1:0] dt_rd_data_s2;
   wire dt_rd_double_s2;
@@ -590,6 +592,7 @@ module apl_data #(
       .dt_ev_rd_valid_i  (dt_ev_rd_valid),
       .dt_ev_rdq_ready_o (dt_ev_rdq_ready),
       .ev_djob_i         (ev_djob_i),
+      .dt_out_ok_i       (dt_out_ok),
       .dt_hart_ok_i      (dt_hart_ok),
       .dt_wbb_ok_i       (dt_wbb_ok),
       .dt_rd_done_ok_i   (dt_rd_done_ok),
@@ -614,10 +617,8 @@ module apl_data #(
   // Reserve DAT out space and completion space before a read issues
   assign dt_amo_s1 = dt_rd_valid_s1_q && dt_rd_amo_s1_q;
   assign dt_amo_s2 = dt_rd_valid_s2_q && dt_rd_amo_s2_q;
-  assign dt_out_resv = {1'b0, dt_out_count} + {{(RESV_W - 1) {1'b0}}, dt_rd_valid_s1_q && dt_rd_hart_s1_q} +
-      {{(RESV_W - 1) {1'b0}}, dt_rd_valid_s2_q && dt_rd_hart_s2_q} +
-      {{(RESV_W - 1) {1'b0}}, dt_amo_s1} + {{(RESV_W - 1) {1'b0}}, dt_amo_s2} +
-      {{(RESV_W - 1) {1'b0}}, dt_amo_valid_s3_q};
+  assign dt_out_resv = {1'b0, dt_out_count} + {{(RESV_W - 1) {1'b0}}, dt_rd_out_s1_q} +
+      {{(RESV_W - 1) {1'b0}}, dt_rd_out_s2_q} + {{(RESV_W - 1) {1'b0}}, dt_amo_valid_s3_q};
   assign dt_rd_done_resv = {1'b0, dt_rd_done_count} +
       {{RD_DONE_COUNT_W{1'b0}}, dt_rd_valid_s1_q && dt_rd_last_s1_q && !dt_rd_amo_s1_q} +
       {{RD_DONE_COUNT_W{1'b0}}, dt_rd_valid_s2_q && dt_rd_last_s2_q && !dt_rd_amo_s2_q};
@@ -629,9 +630,9 @@ module apl_data #(
   assign dt_amo_done_ok = (dt_amo_done_resv < AMO_DONE_LIMIT);
 
   // Hold a hit read for a cycle after an atomic's read, whose old value takes DAT out a
-  // cycle later than hit data would
-  assign dt_hart_ok = dt_out_ok && !dt_amo_s1;
-  assign dt_amo_ok = dt_out_ok && dt_amo_done_ok;
+  // cycle later than hit data would. The read slots add DAT out space to both.
+  assign dt_hart_ok = !dt_amo_s1;
+  assign dt_amo_ok = dt_amo_done_ok;
 
   // Hold victim reads while inbound data waits for the writeback port
   assign dt_wbb_ok = !(dt_i_valid && (dt_i_dest == DEST_WBB));
@@ -899,9 +900,13 @@ module apl_data #(
     if (!rst_n) begin
       dt_rd_valid_s1_q <= 1'b0;
       dt_rd_valid_s2_q <= 1'b0;
+      dt_rd_out_s1_q   <= 1'b0;
+      dt_rd_out_s2_q   <= 1'b0;
     end else begin
       dt_rd_valid_s1_q <= dt_rd_issue;
       dt_rd_valid_s2_q <= dt_rd_valid_s1_q;
+      dt_rd_out_s1_q   <= dt_rd_issue && (dt_rd_hart || dt_rd_amo);
+      dt_rd_out_s2_q   <= dt_rd_out_s1_q;
     end
   end
 

@@ -12,6 +12,7 @@ module apl_data_rdq #(
     dt_ev_rd_valid_i,
     dt_ev_rdq_ready_o,
     ev_djob_i,
+    dt_out_ok_i,
     dt_hart_ok_i,
     dt_wbb_ok_i,
     dt_rd_done_ok_i,
@@ -58,6 +59,7 @@ module apl_data_rdq #(
   input wire dt_ev_rd_valid_i;
   output wire dt_ev_rdq_ready_o;
   input wire [DJOB_W-1:0] ev_djob_i;
+  input wire dt_out_ok_i;
   input wire dt_hart_ok_i;
   input wire dt_wbb_ok_i;
   input wire dt_rd_done_ok_i;
@@ -203,8 +205,9 @@ module apl_data_rdq #(
 
       assign dt_slot_hart[slot] = (dt_slot_job_q[slot][DJF_KIND_LSB+:DJK_W] == DJK_RD_HART);
       assign dt_slot_amo[slot] = (dt_slot_job_q[slot][DJF_KIND_LSB+:DJK_W] == DJK_AMO);
-      assign dt_slot_ready_o[slot] = dt_slot_valid_q[slot] && (dt_slot_amo[slot] ? dt_amo_ok_i :
-          ((dt_slot_hart[slot] ? dt_hart_ok_i : dt_wbb_ok_i) &&
+      assign dt_slot_ready_o[slot] = dt_slot_valid_q[slot] &&
+          ((dt_slot_hart[slot] || dt_slot_amo[slot]) ? dt_out_ok_i : dt_wbb_ok_i) &&
+          (dt_slot_amo[slot] ? dt_amo_ok_i : ((!dt_slot_hart[slot] || dt_hart_ok_i) &&
           (!dt_slot_beat_q[slot] || dt_rd_done_ok_i)));
       assign dt_slot_nobank_o[slot] = dt_slot_amo[slot] && dt_slot_job_q[slot][DJF_ERR_LSB];
       assign dt_slot_next_valid[slot] = (dt_slot_refill && (dt_slot_target == slot)) ||

@@ -107,6 +107,7 @@ module apl_data_sched (
   wire                   dt_rd_issue;
   wire                   dt_rd_slot;
   wire [  NUM_BANKS-1:0] dt_rd_claim;
+  wire [  NUM_BANKS-1:0] dt_rd_enable;
   wire                   dt_in_grant;
   wire [  NUM_BANKS-1:0] dt_taken_rdin;
   wire                   dt_fill_late;
@@ -119,8 +120,7 @@ module apl_data_sched (
   // Decode banks
   generate
     for (slot = 0; slot < READ_SLOTS; slot = slot + 1) begin : g_slot
-      assign dt_rd_bank_oh[slot] = dt_rd_nobank_i[slot] ? {NUM_BANKS{1'b0}} :
-          ({{(NUM_BANKS - 1) {1'b0}}, 1'b1} << dt_rd_bank_i[slot*BANK_W+:BANK_W]);
+      assign dt_rd_bank_oh[slot] = {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << dt_rd_bank_i[slot*BANK_W+:BANK_W];
     end
   endgenerate
 
@@ -165,6 +165,10 @@ module apl_data_sched (
   assign dt_rd_issue = dt_rd_first_ok || dt_rd_second_ok;
   assign dt_rd_slot = dt_rd_first_ok ? dt_first_slot : dt_second_slot;
   assign dt_rd_claim = dt_rd_issue ? dt_rd_bank_oh[dt_rd_slot] : {NUM_BANKS{1'b0}};
+
+  // A read that needs no data issues in its turn but leaves its bank unread. It still waits
+  // for the bank, which keeps the bank checks off the read path's critical timing.
+  assign dt_rd_enable = dt_rd_claim & {NUM_BANKS{!dt_rd_nobank_i[dt_rd_slot]}};
   assign dt_in_grant = dt_rd_starved ? dt_in_ok_b : dt_in_ok_a;
 
   // Fill and scrub take what is left
@@ -195,7 +199,7 @@ module apl_data_sched (
 
   assign dt_rd_issue_o = dt_rd_issue;
   assign dt_rd_slot_o = dt_rd_slot;
-  assign dt_rd_claim_o = dt_rd_claim;
+  assign dt_rd_claim_o = dt_rd_enable;
   assign dt_in_grant_o = dt_in_grant;
   assign dt_in_claim_o = dt_in_grant ? dt_in_bank_oh : dt_taken_amo;
   assign dt_fill_grant_o = dt_fill_grant;
