@@ -6,6 +6,9 @@ module apl_data_sched (
     dt_rd_ready_i,
     dt_rd_bank_i,
     dt_rd_first_i,
+    dt_rd_nobank_i,
+    dt_amo_want_i,
+    dt_amo_bank_i,
     dt_in_want_i,
     dt_in_bank_i,
     dt_fill_want_i,
@@ -36,6 +39,9 @@ module apl_data_sched (
   input wire [READ_SLOTS-1:0] dt_rd_ready_i;
   input wire [SLOT_BANK_W-1:0] dt_rd_bank_i;
   input wire dt_rd_first_i;
+  input wire [READ_SLOTS-1:0] dt_rd_nobank_i;
+  input wire dt_amo_want_i;
+  input wire [BANK_W-1:0] dt_amo_bank_i;
   input wire dt_in_want_i;
   input wire [BANK_W-1:0] dt_in_bank_i;
   input wire dt_fill_want_i;
@@ -75,6 +81,8 @@ module apl_data_sched (
   wire [  NUM_BANKS-1:0] dt_in_bank_oh;
   wire [  NUM_BANKS-1:0] dt_fill_bank_oh;
   wire [  NUM_BANKS-1:0] dt_scrub_bank_oh;
+  wire [  NUM_BANKS-1:0] dt_amo_bank_oh;
+  wire [  NUM_BANKS-1:0] dt_taken_amo;
 
   wire [  NUM_BANKS-1:0] dt_taken_fill;
   wire                   dt_fill_first;
@@ -99,6 +107,7 @@ module apl_data_sched (
   wire                   dt_rd_issue;
   wire                   dt_rd_slot;
   wire [  NUM_BANKS-1:0] dt_rd_claim;
+  wire [  NUM_BANKS-1:0] dt_rd_enable;
   wire                   dt_in_grant;
   wire [  NUM_BANKS-1:0] dt_taken_rdin;
   wire                   dt_fill_late;
@@ -118,18 +127,23 @@ module apl_data_sched (
   assign dt_in_bank_oh = {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << dt_in_bank_i;
   assign dt_fill_bank_oh = {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << dt_fill_bank_i;
   assign dt_scrub_bank_oh = {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << dt_scrub_bank_i;
+  assign dt_amo_bank_oh = {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << dt_amo_bank_i;
 
   assign dt_rd_starved = (dt_rd_wait_q == READ_WAIT_MAX);
   assign dt_fill_starved = (dt_fill_wait_q == FILL_WAIT_MAX);
   assign dt_first_slot = dt_rd_first_i;
   assign dt_second_slot = !dt_rd_first_i;
 
-  // Give a starved fill its bank first
-  assign dt_fill_first = dt_fill_starved && dt_fill_want_i;
-  assign dt_taken_fill = dt_fill_first ? dt_fill_bank_oh : {NUM_BANKS{1'b0}};
+  // Give an atomic's write its bank and the second write path in the slot taken with its read,
+  // ahead of every other user, so that the write never waits
+  assign dt_taken_amo = dt_amo_want_i ? dt_amo_bank_oh : {NUM_BANKS{1'b0}};
+
+  // Give a starved fill its bank next
+  assign dt_fill_first = dt_fill_starved && dt_fill_want_i && !(|(dt_taken_amo & dt_fill_bank_oh));
+  assign dt_taken_fill = dt_taken_amo | (dt_fill_first ? dt_fill_bank_oh : {NUM_BANKS{1'b0}});
 
   // Order inbound write, then read
-  assign dt_in_ok_a = dt_in_want_i && !(|(dt_taken_fill & dt_in_bank_oh));
+  assign dt_in_ok_a = dt_in_want_i && !dt_amo_want_i && !(|(dt_taken_fill & dt_in_bank_oh));
   assign dt_taken_a = dt_taken_fill | (dt_in_ok_a ? dt_in_bank_oh : {NUM_BANKS{1'b0}});
   assign dt_rd_first_ok_a = dt_rd_ready_i[dt_first_slot] && !(|(dt_taken_a & dt_rd_bank_oh[dt_first_slot]));
   assign dt_rd_second_ok_a = dt_rd_ready_i[dt_second_slot] &&
@@ -142,7 +156,8 @@ module apl_data_sched (
       !(|(dt_taken_fill & dt_rd_bank_oh[dt_second_slot]));
   assign dt_rd_claim_b = dt_rd_first_ok_b ? dt_rd_bank_oh[dt_first_slot] :
       (dt_rd_second_ok_b ? dt_rd_bank_oh[dt_second_slot] : {NUM_BANKS{1'b0}});
-  assign dt_in_ok_b = dt_in_want_i && !(|((dt_taken_fill | dt_rd_claim_b) & dt_in_bank_oh));
+  assign dt_in_ok_b = dt_in_want_i && !dt_amo_want_i &&
+      !(|((dt_taken_fill | dt_rd_claim_b) & dt_in_bank_oh));
 
   // Pick the order, the first read slot ahead
   assign dt_rd_first_ok = dt_rd_starved ? dt_rd_first_ok_b : dt_rd_first_ok_a;
@@ -150,6 +165,10 @@ module apl_data_sched (
   assign dt_rd_issue = dt_rd_first_ok || dt_rd_second_ok;
   assign dt_rd_slot = dt_rd_first_ok ? dt_first_slot : dt_second_slot;
   assign dt_rd_claim = dt_rd_issue ? dt_rd_bank_oh[dt_rd_slot] : {NUM_BANKS{1'b0}};
+
+  // A read that needs no data issues in its turn but leaves its bank unread. It still waits
+  // for the bank, which keeps the bank checks off the read path's critical timing.
+  assign dt_rd_enable = dt_rd_claim & {NUM_BANKS{!dt_rd_nobank_i[dt_rd_slot]}};
   assign dt_in_grant = dt_rd_starved ? dt_in_ok_b : dt_in_ok_a;
 
   // Fill and scrub take what is left
@@ -180,9 +199,9 @@ module apl_data_sched (
 
   assign dt_rd_issue_o = dt_rd_issue;
   assign dt_rd_slot_o = dt_rd_slot;
-  assign dt_rd_claim_o = dt_rd_claim;
+  assign dt_rd_claim_o = dt_rd_enable;
   assign dt_in_grant_o = dt_in_grant;
-  assign dt_in_claim_o = dt_in_grant ? dt_in_bank_oh : {NUM_BANKS{1'b0}};
+  assign dt_in_claim_o = dt_in_grant ? dt_in_bank_oh : dt_taken_amo;
   assign dt_fill_grant_o = dt_fill_grant;
   assign dt_fill_claim_o = dt_fill_grant ? dt_fill_bank_oh : {NUM_BANKS{1'b0}};
   assign dt_scrub_grant_o = dt_scrub_grant;
