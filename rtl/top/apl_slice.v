@@ -651,15 +651,16 @@ module apl_slice #(
   apl_data #(
       .NUM_SLICES(NUM_SLICES),
       .SETS      (SETS),
-      .ECC_EN    (ECC_EN)
+      .ECC_EN    (ECC_EN),
+      .AMO_EN    (AMO_EN)
   ) u_data (
       .clk                (clk),
       .rst_n              (rst_n),
       .tp_start_valid_i   (tp_start_valid),
       .tp_start_i         (tp_start),
-      .ig_amo_attr_valid_i(1'b0),
-      .ig_amo_attr_trk_i  ({TRK_W{1'b0}}),
-      .ig_amo_attr_i      ({AMO_ATTR_W{1'b0}}),
+      .ig_amo_attr_valid_i(ig_amo_attr_valid),
+      .ig_amo_attr_trk_i  (ig_amo_attr_trk),
+      .ig_amo_attr_i      (ig_amo_attr),
       .trk_djob_valid_i   (trk_djob_valid),
       .dt_trk_djob_ready_o(dt_trk_djob_ready),
       .trk_djob_i         (trk_djob),
