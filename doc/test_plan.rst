@@ -625,6 +625,120 @@ A line is read a grid after it was stashed, and by then the consumer's
 256-line private cache has replaced it, so every read is served by the slice
 from the consumer's ways.
 
+Far atomics
+===========
+
+``test_atomics.py`` sends Atomics through the hart agents and checks every
+answer with its own arithmetic beside the reference model. For each Atomic it
+computes the old value field of AtomicData (a 4-byte old value sign-extended
+to 64 bits) and the whole line after the operation from the line's latest
+value, little-endian, and it reads the line back from another hart and
+compares all 64 bytes. Where a test evicts the line, it gives every hart the
+way mask 0x0001, so that a fill of another line of the set evicts it, and then
+compares the line in the memory model with the value it computed. The seeds
+are in ``dv/tests/cases/atomics.txt``. On the reduced build (``AMO_EN`` = 0)
+every test other than ``test_invalid_requests`` only checks that a valid
+Atomic on a line held dirty by a hart gets an error Comp and leaves the line
+and the hart's copy as they were, and says so in its log.
+
+.. list-table:: Atomic tests
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - What it checks
+   * - ``test_every_state``
+     - An Atomic on a line in I, S{}, S{X} and E{B} without and with the
+       requester listed, E{B} with a clean and a dirty owner, O{X} without
+       and with the requester, and M{}, each with another operation, size and
+       offset. The old value must match, no hart may hold the line
+       afterwards, the model must have the line in M{}, a read from another
+       hart must return the new line, and its eviction must write it to
+       memory. Two more Atomics are sent while the line's dirty eviction
+       write is open, one of them with the write responses held for 300
+       cycles. The hit and miss counters must then match the model.
+   * - ``test_operations``
+     - Each of the nine operations at both sizes, on a line of its own, with
+       seven harts at once. For each of 11 pairs of edge values (0, -1, the
+       most negative and most positive values, 1, and a bit pattern) a SWAP
+       sets the word and the operation follows, at offsets 0, the last word
+       of beat 0, the first word of beat 1 and the last word of the line, and
+       two offsets inside the beats. Every other 4-byte Atomic carries
+       0xDEADBEEF in operand bits 63:32, which must be ignored. Four 4-byte
+       ADDs at each of four offsets carry out of bit 31, and the word above
+       must not change. Every line is read back whole at the end.
+   * - ``test_invalid_requests``
+     - The reserved operations 9 to 15, the reserved sizes 0 and 1, and
+       misaligned offsets of both sizes, each on a line held dirty by a hart,
+       on a resident line without holders and on a missing line. Each must
+       get an error Comp within 400 cycles and no RetryAck, in a quiet slice,
+       while partition 1 is held at its quota of one (default build), and
+       while 48 reads with parked CompAcks hold every request tracker of the
+       slice. No memory read may follow, and the states, values and the
+       owner's dirty copy must be unchanged. On the reduced build, valid
+       Atomics must get the same answer.
+   * - ``test_quota_retry``
+     - An XOR from a hart of partition 1, held at its quota of one by another
+       hart's read with a parked CompAck, on a line in I, M{} and S{X}. It
+       must be refused, must not complete within 200 cycles, and once the
+       read ends it must be resent with the granted flag and get the right
+       old value.
+   * - ``test_operand_late_after_read_error``
+     - In each slice an Atomic misses on a line whose AXI read fails, while
+       its WriteData is parked in the mesh. 47 Atomics of other harts on
+       other lines then take the other request trackers with their operands
+       parked too, and a read is sent. For 1,500 cycles neither the first
+       Atomic nor the read may be answered. The first operand is released 40
+       cycles ahead of the others. The first Atomic must get AtomicData with
+       the error flag and old value 0, each of the 47 must get its own old
+       value and leave its own new value, and a later read of the failed
+       line must miss and return memory's data.
+   * - ``test_operand_late_on_fenced_set``
+     - The same with an Atomic that misses every good way of a set whose way
+       3 is fenced after a double-bit directory error. It must make no memory
+       read. An Atomic that hits the good way is then served, and after the
+       fence is cleared the miss is served. Default build only.
+   * - ``test_double_bit_error_clean_and_dirty``
+     - A double-bit error in the Atomic's beat. The injection is armed before
+       the fill of a clean line in E{B} and in S{}, so it lands in beat 0.
+       The Atomic must get AtomicData with the error flag, the log must
+       record an uncorrectable data error at the line's set and way 0, and a
+       later read must miss and return memory's data. For a dirty line the
+       damaged beat is written by a WriteBack (M{}) or by the owner's
+       SnpRespData deposited for the Atomic (E{B} dirty), with the other beat
+       held in the mesh so that the flips land in the chosen beat. The model
+       must keep the line in M{}, and a later read must hit it with the error
+       flag. A single-bit error in a line in M{} must be corrected, logged as
+       correctable and the new value written and evicted. Default build
+       only.
+   * - ``test_poisoned_line_not_installed``
+     - A line enters the poisoned-line table through a failed eviction write.
+       An Atomic on it must get AtomicData with the error flag, first while
+       the line's writeback buffer entry still holds it and again after other
+       dirty evictions have taken the entry, and a read after each must still
+       fail. After ``POISON_CLEAR`` an Atomic must be served.
+   * - ``test_contended_counter``
+     - The eight harts each add 1 to one 8-byte word 32 times, all at once,
+       each waiting for its AtomicData before the next. The old values must
+       be exactly 0 to 255, and the word must read 256 at the end. The test
+       prints the cycles between successive AtomicData flits at the slice
+       port (see the table below).
+   * - ``test_reset_mid_atomics``
+     - Random traffic with 40% Atomics on 24 lines, with reset asserted in
+       mid-traffic three times, as in ``test_reset.py``. In the first cycle
+       with ``rst_n`` high a hart sends a 4-byte MAX on a line that only
+       memory holds, which must be served with the right old value once the
+       links are up. A last round of traffic runs without reset.
+   * - ``test_atomics_beside_stash_and_walk``
+     - An Atomic that arrives while a Stash of its line waits for the
+       producer's WriteData must return the stashed data, and a Stash that
+       arrives while an Atomic waits for its operand must end with its own
+       data in the line (default build only for both). Then 20 lines of
+       partition 0 in slice 0, in five home states, each get ADDs one after
+       another while a flush walk of partition 0 runs, and each line must
+       read back with every ADD applied. The walk must leave no selected
+       line that no request touched.
+
 Throughput
 ==========
 
