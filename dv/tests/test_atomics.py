@@ -725,22 +725,24 @@ async def test_double_bit_error_clean_and_dirty(dut):
     await set_masks(env, harts, 0x0001)
     regs = env.model.regs
 
-    # Clean lines: the fill writes beat 0 first, and the injection is armed before it
-    for index, name in enumerate(("E{B}", "S{}")):
+    # Clean lines: a fill writes beat 0 first, and the injection is armed before it, for the Atomic's own
+    # fill of a line in I
+    for index, name in enumerate(("I", "E{B}", "S{}")):
         slice_index = index % 2
         set_index = 50 + index
         line = env.line(slice_index, set_index, 8500 + index)
         env.preload([line])
         await clear_log(env, slice_index)
         await inject_data(env, slice_index, DOUBLE_FLIPS)
-        await env.done(filler.op_load(line))
-        if filler.state(line) == "I":
-            raise AssertionError(f"clean {name}: the fill that took the damaged beat failed")
+        if name != "I":
+            await env.done(filler.op_load(line))
+            if filler.state(line) == "I":
+                raise AssertionError(f"clean {name}: the fill that took the damaged beat failed")
         if name == "S{}":
             await env.done(filler.op_evict(line))
         await env.drain()
         before = atomics.latest(line)
-        reads = reads_of(env, line)
+        reads = reads_of(env, line) + (name == "I")
         regs.data_ue.add(line)
         env.log.info(f"clean {name}: Atomic on beat 0 of line {line:#x}, damaged by the fill")
         await atomics.failed(requester, line, P.AMO_ADD, 8, 16, 7, f"clean {name} with a double-bit error")
@@ -761,7 +763,7 @@ async def test_double_bit_error_clean_and_dirty(dut):
     # Dirty lines: M{} from a WriteBack with the damaged beat, and E{B} whose dirty deposit carries it
     for index, name in enumerate(("M{}", "E{B} dirty deposit")):
         slice_index = index % 2
-        set_index = 54 + index
+        set_index = 55 + index
         beat = 1 - index
         offset = BEAT_BYTES * beat + 8
         line = env.line(slice_index, set_index, 8600 + index)
@@ -959,13 +961,15 @@ async def test_contended_counter(dut):
     expected = (start_value & ~(((1 << 64) - 1) << (8 * offset))) | (total << (8 * offset))
     await read_back(env, harts[7], line, expected, "counter")
 
-    # Spacing of the answers at the port, without the first and last few
-    gaps = [later - earlier for earlier, later in zip(log.cycles, log.cycles[1:])]
-    steady = gaps[8:-8] if len(gaps) > 32 else gaps
+    # Measure the spacing at the port over a window that leaves out the first and last 8 AtomicData flits
+    window = log.cycles[8:-8] if len(log.cycles) > 32 else log.cycles
+    gaps = [later - earlier for earlier, later in zip(window, window[1:])]
+    spacing = (window[-1] - window[0]) / (len(window) - 1)
     env.log.info(f"{total} ADDs from {len(harts)} harts on one word (before {base:#x}) in {took} cycles, "
                  f"old values 0 to {total - 1} each seen once")
-    env.log.info(f"cycles from one AtomicData to the next: mean {statistics.mean(steady):.1f}, median "
-                 f"{statistics.median(steady)}, least {min(steady)}, most {max(steady)} over {len(steady)} gaps")
+    env.log.info(f"Atomic spacing: {spacing:.2f} cycles per Atomic over a window of {window[-1] - window[0]} cycles "
+                 f"and {len(window) - 1} AtomicData flits; gaps median {statistics.median(gaps)}, least {min(gaps)}, "
+                 f"most {max(gaps)}")
     await env.finish()
 
 
