@@ -42,6 +42,7 @@ CLEAN_INVALID = P.REQ_CLEAN_INVALID
 MAKE_INVALID = P.REQ_MAKE_INVALID
 STASH = P.REQ_STASH
 MASK_UPDATE = P.REQ_MASK_UPDATE
+ATOMIC = P.REQ_ATOMIC
 
 SNP_SHARED_FWD = P.SNP_SHARED_FWD
 SNP_UNIQUE_FWD = P.SNP_UNIQUE_FWD
@@ -64,6 +65,24 @@ RETRY_ACK = P.RSPO_RETRY_ACK
 CREDIT_GRANT = P.RSPO_CREDIT_GRANT
 
 COMP_DATA = P.DATO_COMP_DATA
+ATOMIC_DATA = P.DATO_ATOMIC_DATA
+
+# Atomic operations and sizes
+AMO_SWAP = P.AMO_SWAP
+AMO_ADD = P.AMO_ADD
+AMO_AND = P.AMO_AND
+AMO_OR = P.AMO_OR
+AMO_XOR = P.AMO_XOR
+AMO_MIN = P.AMO_MIN
+AMO_MAX = P.AMO_MAX
+AMO_MINU = P.AMO_MINU
+AMO_MAXU = P.AMO_MAXU
+AMO_SIZE_4 = P.AMO_SIZE_4
+AMO_SIZE_8 = P.AMO_SIZE_8
+
+AMO_OP_NAMES = {AMO_SWAP: "SWAP", AMO_ADD: "ADD", AMO_AND: "AND", AMO_OR: "OR", AMO_XOR: "XOR", AMO_MIN: "MIN",
+                AMO_MAX: "MAX", AMO_MINU: "MINU", AMO_MAXU: "MAXU"}
+AMO_SIZE_BYTES = {AMO_SIZE_4: 4, AMO_SIZE_8: 8}
 
 GRANT_NONE = P.GRANT_NONE
 GRANT_S = P.GRANT_S
@@ -77,14 +96,14 @@ OP_NAMES = {
     REQ: {RD_SHARED: "ReadShared", RD_UNIQUE: "ReadUnique", CLEAN_UNIQUE: "CleanUnique",
           WRITE_BACK: "WriteBack", EVICT_CLEAN: "EvictClean", CLEAN_SHARED: "CleanShared",
           CLEAN_INVALID: "CleanInvalid", MAKE_INVALID: "MakeInvalid", STASH: "Stash",
-          MASK_UPDATE: "MaskUpdate"},
+          MASK_UPDATE: "MaskUpdate", ATOMIC: "Atomic"},
     SNP: {SNP_SHARED_FWD: "SnpSharedFwd", SNP_UNIQUE_FWD: "SnpUniqueFwd", SNP_INVALID: "SnpInvalid",
           SNP_CLEAN: "SnpClean", SNP_MAKE_INVALID: "SnpMakeInvalid", SNP_STASH_OFFER: "StashOffer"},
     RSPI: {SNP_RESP: "SnpResp", COMP_ACK: "CompAck", STASH_ACCEPT: "StashAccept",
            STASH_DECLINE: "StashDecline"},
     DATI: {SNP_RESP_DATA: "SnpRespData", WRITE_DATA: "WriteData"},
     RSPO: {COMP: "Comp", DATA_PULL: "DataPull", RETRY_ACK: "RetryAck", CREDIT_GRANT: "CreditGrant"},
-    DATO: {COMP_DATA: "CompData"},
+    DATO: {COMP_DATA: "CompData", ATOMIC_DATA: "AtomicData"},
 }
 GRANT_NAMES = {GRANT_NONE: "-", GRANT_S: "S", GRANT_E: "E", GRANT_M: "M"}
 
@@ -115,6 +134,8 @@ class Msg:
         width, fields = FIELDS[self.ch]
         for field, _, _ in fields:
             if field in ("op",):
+                continue
+            if field.startswith("amo_") and not (self.ch == REQ and self.op == ATOMIC):
                 continue
             value = getattr(self, field)
             if field == "data":

@@ -18,7 +18,7 @@ DIRTY_STATES = (J.HST_M, J.HST_O)
 
 DJOB_NAMES = {J.DJK_RD_HART: "read for hart", J.DJK_RD_WBB: "victim read-out", J.DJK_EXP_ARRAY: "expect array",
               J.DJK_EXP_WBB: "expect buffer", J.DJK_EXP_FILL: "expect fill", J.DJK_DROP_WBB: "drop buffer",
-              J.DJK_DROP_ARRAY: "drop array"}
+              J.DJK_DROP_ARRAY: "drop array", J.DJK_EXP_AMO: "expect operand", J.DJK_AMO: "atomic"}
 MJOB_NAMES = {J.MJK_READ: "read", J.MJK_FLUSH_WAIT: "flush wait", J.MJK_CANCEL: "cancel", J.MJK_POISON: "poison"}
 
 
