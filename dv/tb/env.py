@@ -126,10 +126,12 @@ class Env:
         self.stash_en = build_option(dut, "STASH_EN", 1)
         self.quota_en = build_option(dut, "QUOTA_EN", 1)
         self.ecc_en = build_option(dut, "ECC_EN", 1)
+        self.amo_en = build_option(dut, "AMO_EN", 1)
         self.sched = Scheduler(dut.clk, CLOCK_PS)
         self.amap = AddressMap(NUM_SLICES, self.sets)
         self.preloaded = set()
-        self.model = HomeModel(self.amap, self.sched, self.stash_en, self.quota_en, self.log, self.initial_memory)
+        self.model = HomeModel(self.amap, self.sched, self.stash_en, self.quota_en, self.log, self.initial_memory,
+                               amo_en=self.amo_en)
         self.observed = Observations(self)
         self.mesh = Mesh(dut, self.sched, self.amap, random.Random(seed * 7 + 1), self.config.mesh, NUM_SLICES)
         self.port = ModelPort(self)

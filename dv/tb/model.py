@@ -2,7 +2,7 @@
 
 import collections
 
-from . import flits
+from . import flits, model_amo
 from .flits import DATI, DATO, REQ, RSPI, RSPO, SNP
 from .hart import E, I, M, S, unique_value
 from .model_place import PlacementCheck
@@ -14,6 +14,8 @@ OP = flits.OP_NAMES[REQ]
 SNP_NAME = flits.OP_NAMES[SNP]
 
 READS = (flits.RD_SHARED, flits.RD_UNIQUE, flits.CLEAN_UNIQUE)
+# Requests counted as a hit or a miss of their partition
+COUNTED = READS + (flits.ATOMIC,)
 CLEANS = (flits.CLEAN_SHARED, flits.CLEAN_INVALID, flits.MAKE_INVALID)
 DEFINED_OPS = set(OP)
 
@@ -51,6 +53,11 @@ UNKNOWN = object()
 def initial_value(line):
     """Memory contents that the testbench loads before traffic"""
     return unique_value(line, 255, 0)
+
+
+def decode_only(txn):
+    """Requests that the slice answers at decode without a tracker"""
+    return txn.op == flits.MASK_UPDATE or txn.op not in DEFINED_OPS or bool(getattr(txn, "at_decode", None))
 
 
 def fmt_state(state, sharers):
@@ -216,6 +223,22 @@ class Txn(Op):
         self.own_read = False
         self.proves = False
         self.prior = None
+        self.quota_checked = False
+
+        # Atomic fields and progress
+        self.amo_op = getattr(msg, "amo_op", 0)
+        self.amo_size = getattr(msg, "amo_size", 0)
+        self.amo_offset = getattr(msg, "amo_offset", 0)
+        self.at_decode = None
+        self.pull_at = None
+        self.operand = None
+        self.operand_at = None
+        self.deposit = False
+        self.amo_prior = None
+        self.amo_result = None
+        self.amo_error = None
+        self.amo_flexible = None
+        self.atomic_seen = None
 
     @property
     def name(self):
@@ -223,8 +246,14 @@ class Txn(Op):
 
     def describe(self):
         line = f" line {self.line:#x}" if self.line is not None else ""
-        return (f"{self.name} from hart {self.hart} txn {self.txn}{line} slice {self.slice}"
-                + (" granted" if self.granted else ""))
+        text = f"{self.name} from hart {self.hart} txn {self.txn}{line} slice {self.slice}"
+        if self.op == flits.ATOMIC:
+            text += (f" ({model_amo.op_name(self.amo_op)}, size {self.amo_size}, offset {self.amo_offset})")
+        return text + (" granted" if self.granted else "")
+
+    @property
+    def atomic(self):
+        return self.op == flits.ATOMIC and not self.at_decode
 
     def inputs_done(self):
         if not self.snoops_answered():
@@ -237,6 +266,10 @@ class Txn(Op):
             if self.offer_state == "declined":
                 return True
             return self.offer_state == "data" and self.acked
+        if self.atomic:
+            # An Atomic keeps its line until its operand has arrived
+            if self.status in (QUEUED, PRESUMED_REFUSED, REFUSED) or self.operand is None:
+                return False
         if self.op in CLEANS and self.rec.line is not None:
             rec = self.rec
             if rec.open_writes or any(entry[2] is None or not entry[2].done for entry in rec.writes):
@@ -251,6 +284,8 @@ class Txn(Op):
             return False
         if self.expect.get("pull") and not self.got_pull:
             return False
+        if self.atomic and self.atomic_seen is None:
+            return False
         return True
 
 
@@ -258,7 +293,7 @@ class LineRec:
     __slots__ = ("line", "slice", "state", "sharers", "ops", "pending", "pending_snoop",
                  "pending_grant", "writes", "open_writes", "last_write", "mem", "failed_writes",
                  "unmatched_writes", "reads", "log", "ways", "read_cycles", "reads_claimed", "placed_at",
-                 "last_stash", "axi_writes")
+                 "last_stash", "axi_writes", "last_atomic", "fill_done")
 
     def __init__(self, line, slice_index):
         self.line = line
@@ -286,6 +321,9 @@ class LineRec:
         self.placed_at = None
         # The Stash that served the line last, while no later operation has acted on it
         self.last_stash = None
+        # The Atomic that found the line M{} with no AXI read, while no later operation has acted on it
+        self.last_atomic = None
+        self.fill_done = None
 
     def listed(self, hart):
         if hart in self.sharers or self.pending_snoop[hart] > 0 or hart in self.pending_grant:
@@ -346,12 +384,13 @@ class HomeModel:
     known. Evictions by the slice are inferred from their snoops and writes.
     """
 
-    def __init__(self, amap, sched, stash_en=1, quota_en=1, log=None, initial=initial_value):
+    def __init__(self, amap, sched, stash_en=1, quota_en=1, log=None, initial=initial_value, amo_en=1):
         self.initial = initial
         self.amap = amap
         self.sched = sched
         self.stash_en = stash_en
         self.quota_en = quota_en
+        self.amo_en = amo_en
         self.log = log
         self.errors = []
         self.warnings = []
@@ -538,7 +577,11 @@ class HomeModel:
         if old is not None and old.status not in (DONE, REFUSED) and not (old.op == flits.STASH and old.got_comp):
             self.error(f"hart {msg.hart} reused txn {msg.txn} at slice {slice_index} while it is outstanding", old)
         state = self.slices[slice_index]
-        if msg.op == flits.MASK_UPDATE or msg.op not in DEFINED_OPS:
+        at_decode = None
+        if msg.op == flits.ATOMIC:
+            at_decode = "AMO_EN = 0" if not self.amo_en else \
+                model_amo.decode_error(msg.amo_op, msg.amo_size, msg.amo_offset)
+        if msg.op == flits.MASK_UPDATE or msg.op not in DEFINED_OPS or at_decode:
             rec = LineRec(None, slice_index)
         else:
             if self.amap.slice_of(msg.line) != slice_index:
@@ -546,7 +589,8 @@ class HomeModel:
             rec = self._rec(msg.line)
         txn = Txn(self, rec, msg)
         txn.slice = slice_index
-        if msg.op in READS:
+        txn.at_decode = at_decode
+        if msg.op in READS or txn.atomic:
             txn.ways = self._target_ways(slice_index, msg.hart)
         elif msg.op == flits.STASH:
             txn.ways = self._target_ways(slice_index, msg.target)
@@ -628,6 +672,14 @@ class HomeModel:
                 op.status = HELD
                 continue
             # Queued and not yet seen at the ports
+            if isinstance(op, Txn) and op.atomic and op.got_pull:
+                # Its DataPull shows that it holds a tracker, so it was served before this operation
+                self._activate(op, op.trk)
+                if not op.inputs_done():
+                    self.error(f"{upto.describe()} acted while the Atomic ahead on the line was still waiting "
+                               f"for its messages", op)
+                    op.status = HELD
+                continue
             if op.op in CLEANS and self._claim_group(rec, op):
                 if not op.inputs_done():
                     self.error(f"{upto.describe()} acted while the operation ahead on the line was still "
@@ -778,6 +830,12 @@ class HomeModel:
             self._add_snoop(txn, snoop)
             return
 
+        # The first snoop of an Atomic whose DataPull named the tracker
+        for op in rec.ops:
+            if isinstance(op, Txn) and op.atomic and op.status == QUEUED and op.got_pull and op.trk == msg.trk:
+                self._activate(op, msg.trk)
+                self._add_snoop(op, snoop)
+                return
         # An operation on this line that already uses the tracker
         for op in rec.ops:
             if op.status == ACTIVE and op.trk == msg.trk and msg.hart not in op.snoops:
@@ -800,10 +858,8 @@ class HomeModel:
                 self._add_snoop(op, snoop)
                 return
         owner = self.trk_ops.get((slice_index, msg.trk))
-        if msg.op == flits.SNP_INVALID and owner is not None and owner.status == ACTIVE and \
-                not owner.inputs_done() and \
-                owner.line != msg.line and isinstance(owner, Txn) and \
-                (owner.op in READS or owner.op == flits.STASH):
+        if msg.op == flits.SNP_INVALID and owner is not None and self._fills(owner) and \
+                not owner.inputs_done() and owner.line != msg.line:
             # The tracker works on another line, so this line is its victim
             evict = self._eviction(rec, f"victim of tracker {msg.trk}")
             self._bind(evict, msg.trk)
@@ -815,6 +871,15 @@ class HomeModel:
             return
         rec.pending.setdefault(msg.trk, []).append(snoop)
         self.pending_by_trk[(slice_index, msg.trk)].add(rec)
+
+    @staticmethod
+    def _fills(op):
+        # An Atomic shows that it is served only when it answers, but its DataPull proves its tracker
+        if not isinstance(op, Txn):
+            return False
+        if op.atomic:
+            return op.status == ACTIVE or (op.status == QUEUED and op.got_pull)
+        return op.status == ACTIVE and (op.op in READS or op.op == flits.STASH)
 
     def _pop_pending(self, rec, trk):
         snoops = rec.pending.pop(trk, [])
@@ -904,6 +969,9 @@ class HomeModel:
             op = self.trk_ops.get((slice_index, msg.trk))
             if not isinstance(op, Txn) or not op.got_pull or op.hart != msg.hart or op.status == DONE:
                 self.error(f"WriteData {msg} follows no DataPull")
+                return
+            if op.op == flits.ATOMIC:
+                self._atomic_operand(op, msg)
                 return
             if msg.beat in op.wdata:
                 self.error(f"WriteData beat {msg.beat} sent twice", op)
@@ -1000,8 +1068,11 @@ class HomeModel:
         if msg.op == flits.RETRY_ACK:
             self._retry(txn, msg)
             return
-        if txn.op == flits.MASK_UPDATE or txn.op not in DEFINED_OPS:
+        if decode_only(txn):
             self._decode_answer(txn, msg)
+            return
+        if txn.op == flits.ATOMIC:
+            self._atomic_response(txn, msg)
             return
         if txn.status in (QUEUED, PRESUMED_REFUSED):
             trk = msg.trk if (msg.op == flits.DATA_PULL or txn.op == flits.CLEAN_UNIQUE) else None
@@ -1014,6 +1085,9 @@ class HomeModel:
             self.error(f"undefined RSP out opcode in {msg}", txn)
 
     def _on_dato(self, slice_index, msg):
+        if msg.op == flits.ATOMIC_DATA:
+            self._atomic_data(slice_index, msg)
+            return
         if msg.txn == 0:
             op = self.trk_ops.get((slice_index, msg.trk))
             if isinstance(op, Txn) and op.op == flits.STASH and op.offer_state in ("accepted", "data") and \
@@ -1089,6 +1163,8 @@ class HomeModel:
                 self._add_snoop(txn, snoop)
         for evict in moved:
             self._redo_eviction(rec, evict)
+        if txn.atomic:
+            self._atomic_progress(txn)
 
     def _bind(self, op, trk):
         key = (op.slice, trk)
@@ -1248,6 +1324,7 @@ class HomeModel:
         op = txn.op
         txn.expect = {}
         rec.last_stash = txn if op == flits.STASH and self.stash_en else None
+        rec.last_atomic = None
         self.cover(OP[op], self._state_class(state, sharers, R))
 
         if op == flits.CLEAN_UNIQUE and not listed:
@@ -1332,6 +1409,15 @@ class HomeModel:
             txn.status = HELD
         elif op in CLEANS:
             self._plan_clean(txn, op, state, sharers)
+        elif op == flits.ATOMIC:
+            # Every holder is invalidated, the requester included, and the line ends M{} unless an error
+            # stops the write
+            txn.exp_snoops = {h: (flits.SNP_INVALID, 0, 0) for h in sharers}
+            txn.expect["atomic"] = True
+            txn.branch = "miss" if state == I else "hit"
+            if state == S and not sharers:
+                txn.maybe_dropped = True
+            rec.state, rec.sharers = M, set()
         elif op == flits.STASH:
             if not self.stash_en:
                 txn.expect["comp"] = (flits.GRANT_NONE, 1)
@@ -1607,6 +1693,234 @@ class HomeModel:
             txn.value = value
             self._stash_progress(txn)
 
+    # Atomics
+    def _atomic_response(self, txn, msg):
+        if msg.op != flits.DATA_PULL:
+            self.error(f"{msg} for a valid Atomic, which is answered with AtomicData", txn)
+            return
+        if txn.got_pull:
+            self.error("second DataPull for one Atomic", txn)
+            return
+        if msg.trk not in REQUEST_TRACKERS:
+            self.error(f"DataPull names tracker {msg.trk}, which is not a request tracker", txn)
+        if txn.status == PRESUMED_REFUSED:
+            self.error(f"{txn.describe()} got its DataPull after a later operation on its line acted", txn)
+            txn.status = QUEUED
+        txn.got_pull = True
+        txn.pull_at = self.now()
+        self._check_served_quota(txn)
+        self._bind(txn, msg.trk)
+        rec = txn.rec
+        if any(op is not txn and op.status in (ACTIVE, HELD) and not op.inputs_done() for op in rec.ops):
+            self.cover("Atomic", "DataPull while the line is held")
+
+        # Snoops seen ahead of the DataPull wait under its tracker
+        pending = rec.pending.get(msg.trk)
+        if txn.status == QUEUED and pending and self._after_arrival(txn, pending):
+            self._activate(txn, msg.trk)
+
+    def _atomic_operand(self, txn, msg):
+        if txn.operand is not None:
+            self.error("second WriteData for one Atomic", txn)
+            return
+        txn.operand = model_amo.operand_of(msg.data, txn.amo_size)
+        txn.operand_at = self.now()
+        txn.note(f"operand {txn.operand:#x} received")
+        self._atomic_progress(txn)
+        self._try_finish(txn)
+
+    def _atomic_progress(self, txn, seen=None):
+        """Decide the outcome once the Atomic is served, its operand is in and every snoop is answered"""
+        if txn.amo_result is not None or txn.operand is None or txn.status not in (ACTIVE, HELD):
+            return
+        if not txn.snoops_answered():
+            return
+        self._claim_read(txn)
+        if txn.start_state[0] == M and txn.own_read:
+            self._atomic_evicted_before(txn)
+        required, allowed = self._atomic_errors(txn)
+        err = required
+        if err is None and allowed is not None:
+            # Take the flag of the AtomicData when it is already seen, else decide again when it comes
+            if seen is not None:
+                err = allowed if seen.err else None
+            else:
+                txn.amo_flexible = allowed
+        self._atomic_apply(txn, err)
+        self._atomic_cover_late(txn)
+        self._try_finish(txn)
+
+    def _atomic_errors(self, txn):
+        """Error that the Atomic must report, and one that it may report"""
+        regs = self.regs
+        start = txn.start_state[0]
+        missed = start == I or "miss" in (txn.branch or "")
+        failure = self.read_errors.get((txn.slice, txn.trk))
+        if failure is not None and failure[1] == txn.line:
+            self.read_errors.pop((txn.slice, txn.trk))
+            return "AXI read error", None
+        if start == I and not txn.own_read and regs.in_fenced_set(txn):
+            return "fenced miss", None
+        if regs.filled(txn) and regs.poisoned_during(txn):
+            if regs.read_must_fail(txn):
+                return "poisoned fill", None
+            return None, "poisoned fill"
+        if not missed and txn.line in regs.data_ue and \
+                model_amo.beat(txn.amo_offset) in regs.ue_beats.get(txn.line, (0, 1)):
+            return "data error", None
+        return None, None
+
+    def _atomic_apply(self, txn, err):
+        rec = txn.rec
+        start, holders = txn.start_state
+        txn.amo_error = err
+        if err is None:
+            prior = self.value_of(txn.line)
+            txn.amo_prior = prior
+            if prior is UNKNOWN:
+                txn.amo_result = (0, None)
+            else:
+                old, new = model_amo.apply(prior, txn.amo_op, txn.amo_size, txn.amo_offset, txn.operand)
+                self.latest[txn.line] = new
+                txn.amo_result = (0, old)
+                txn.note(f"old value {old:#018x}, line written")
+            self._set_line(txn, M, set())
+            if "miss" in txn.branch:
+                self._place(txn, txn.ways)
+            elif start == M and not txn.own_read:
+                rec.last_atomic = txn
+        else:
+            txn.amo_result = (1, 0)
+            txn.read_failed = True
+            if err == "fenced miss":
+                rec.state, rec.sharers = start, set(holders)
+            elif err == "data error":
+                # The slice copy is left as it was: dropped when it was clean, kept M{} when dirty
+                dirty = start in (O, M) or (start == E and txn.deposit)
+                rec.state, rec.sharers = (M if dirty else I), set()
+                if not dirty:
+                    self.placement.not_installed(txn.line)
+                err = f"data error, {'dirty' if dirty else 'clean'} line"
+            else:
+                rec.state, rec.sharers = I, set()
+                self.placement.not_installed(txn.line)
+            txn.note(f"no write: {err}")
+            self.cover("Atomic error", err)
+        self.check_line(txn.line)
+
+    def _atomic_redo(self, txn, err):
+        """Take an error the Atomic was allowed, once its AtomicData shows it, while nothing has followed"""
+        rec = txn.rec
+        later = rec.ops[rec.ops.index(txn) + 1:] if txn in rec.ops else []
+        if any(op.status not in (QUEUED, PRESUMED_REFUSED) for op in later):
+            return
+        if txn.amo_prior is not None:
+            self.latest[txn.line] = txn.amo_prior
+        if rec.last_atomic is txn:
+            rec.last_atomic = None
+        self._atomic_apply(txn, err)
+
+    def _atomic_evicted_before(self, txn):
+        # Its AXI read shows that the M{} line was evicted, with its write, before the Atomic was served
+        rec = txn.rec
+        evict = Eviction(self, rec, "M{} victim seen by the AXI read of an Atomic")
+        evict.start_state = (M, set())
+        evict.status = HELD
+        rec.writes.append([self.value_of(rec.line), evict, None])
+        self._match_unmatched(rec)
+        txn.branch = "miss after eviction of M{}"
+        self.cover("eviction", "M{} seen by the AXI read of an Atomic")
+
+    def _atomic_after_eviction(self, rec, write):
+        """Take a write of the value from before an Atomic that found M{} as the eviction ahead of it
+
+        The eviction was chosen before the Atomic was served, and the Atomic was filled from the
+        writeback buffer with no AXI read, so only the late write shows that it missed. Reads of the
+        line still check the value that the Atomic left.
+        """
+        txn = rec.last_atomic
+        if txn is None or txn.amo_prior is None or txn.amo_prior is UNKNOWN or write.value != txn.amo_prior:
+            return
+        if write.value == self.latest.get(rec.line) or self._line_busy(rec):
+            return
+        rec.last_atomic = None
+        evict = Eviction(self, rec, "M{} victim chosen before an Atomic, seen by its late write")
+        evict.start_state = (M, set())
+        evict.status = HELD
+        position = next((index for index, entry in enumerate(rec.writes) if entry[2] is None), len(rec.writes))
+        rec.writes.insert(position, [write.value, evict, None])
+        txn.branch = "miss from the writeback buffer after eviction of M{}"
+        txn.note("its line was evicted before it was served, as a late write shows")
+        self._place(txn, txn.ways)
+        if txn.status == DONE:
+            self.regs.recount_miss(txn)
+        self.cover("eviction", "M{} chosen before an Atomic, seen by its late write")
+
+    def _atomic_cover_late(self, txn):
+        ready = [snoop.answered for snoop in txn.snoops.values() if snoop.answered is not None]
+        fill_done = txn.rec.fill_done if txn.own_read else None
+        if fill_done is not None:
+            ready.append(fill_done)
+        if ready and txn.operand_at > max(ready):
+            self.cover("Atomic", "operand later than the line")
+        if txn.amo_error == "AXI read error" and fill_done is not None and txn.operand_at > fill_done:
+            self.cover("Atomic", "operand later than a failed fill")
+
+    def _atomic_data(self, slice_index, msg):
+        txn = self.txns.get((slice_index, msg.hart, msg.txn))
+        if txn is None or txn.status in (DONE, REFUSED):
+            self.error(f"{msg} answers no outstanding request")
+            return
+        if not txn.atomic:
+            self.error(f"AtomicData for {txn.describe()}", txn)
+            return
+        txn.note(f"got {msg}")
+        if txn.atomic_seen is not None:
+            self.error("second AtomicData", txn)
+            return
+        if not txn.got_pull:
+            self.error("AtomicData before the DataPull of its Atomic", txn)
+        elif msg.trk != txn.trk:
+            self.error(f"AtomicData names tracker {msg.trk}, the DataPull named {txn.trk}", txn)
+        if txn.operand is None:
+            self.error("AtomicData before the operand arrived", txn)
+        if txn.status in (QUEUED, PRESUMED_REFUSED):
+            self._activate(txn, txn.trk if txn.trk is not None else msg.trk)
+        if not txn.snoops_answered():
+            self.error(f"AtomicData before every snoop was answered ({self._exp_text(txn)} expected)", txn)
+        txn.atomic_seen = msg
+        if txn.amo_result is None:
+            self._atomic_progress(txn, seen=msg)
+        elif txn.amo_flexible and msg.err and txn.amo_error is None:
+            self._atomic_redo(txn, txn.amo_flexible)
+        if txn.amo_result is not None:
+            self._atomic_check(txn, msg)
+        self._try_finish(txn)
+
+    def _atomic_check(self, txn, msg):
+        problems = []
+        beat = model_amo.beat(txn.amo_offset)
+        if msg.beat != beat:
+            problems.append(f"beat {msg.beat}, expected {beat}")
+        if msg.grant != flits.GRANT_NONE:
+            problems.append(f"grant {flits.GRANT_NAMES.get(msg.grant, msg.grant)}, expected none")
+        if msg.data >> model_amo.OLD_BITS:
+            problems.append("data bits 255:64 are not zero")
+        err, old = txn.amo_result
+        seen_old = msg.data & model_amo.OLD_MASK
+        if msg.err != err:
+            reason = f" ({txn.amo_error})" if txn.amo_error else ""
+            problems.append(f"error flag {msg.err}, expected {err}{reason}")
+        elif old is not None and seen_old != old:
+            problems.append(f"old value {seen_old:#018x}, expected {old:#018x}")
+        if problems:
+            self.error("AtomicData " + ", ".join(problems), txn)
+        self.checked["atomic"] += 1
+        if not err:
+            self.cover("Atomic op", model_amo.op_name(txn.amo_op), model_amo.size_bytes(txn.amo_size))
+        if txn.hart in txn.exp_snoops:
+            self.cover("Atomic", "requester snooped")
+
     def _on_ack(self, slice_index, msg):
         op = self.trk_ops.get((slice_index, msg.trk))
         if not isinstance(op, Txn) or op.status == DONE:
@@ -1666,6 +1980,10 @@ class HomeModel:
             if answer.has_data and answer.dirty:
                 self._expect_write(rec, txn)
             self.cover("CleanInvalid snoop", repr(answer))
+        elif txn.op == flits.ATOMIC:
+            if answer.has_data and answer.dirty:
+                txn.deposit = True
+            self.cover("Atomic snoop", repr(answer))
         elif answer.has_data:
             self.cover(SNP_NAME[snoop.op], "answered with data", txn.name)
         if txn.snoops_answered():
@@ -1690,6 +2008,8 @@ class HomeModel:
             return
         if txn.op in CLEANS:
             txn.status = HELD
+        if txn.atomic:
+            self._atomic_progress(txn)
         self._try_finish(txn)
 
     def _discard(self, txn):
@@ -1783,7 +2103,7 @@ class HomeModel:
         for other in state.decoded:
             if other is txn or other.decode is None or other.decode >= decode or other.part != txn.part:
                 continue
-            if other.op == flits.MASK_UPDATE or other.op not in DEFINED_OPS or other.status == REFUSED:
+            if decode_only(other) or other.status == REFUSED:
                 continue
             if other.op in EVICTIONS:
                 continue
@@ -1819,8 +2139,9 @@ class HomeModel:
     def _check_served_quota(self, txn):
         if not self.quota_en or txn.decode is None or txn.part is None or txn.granted:
             return
-        if txn.op in EVICTIONS or txn.op == flits.MASK_UPDATE or txn.op not in DEFINED_OPS:
+        if txn.op in EVICTIONS or decode_only(txn) or txn.quota_checked:
             return
+        txn.quota_checked = True
         surely, _ = self._partition_counts(txn)
         low, high = self._quota_range(txn.part, txn.decode)
         if surely >= high:
@@ -1845,8 +2166,8 @@ class HomeModel:
 
     @staticmethod
     def _refusable_unanswered(txn, hart):
-        return txn.hart == hart and txn.status == QUEUED and not txn.granted and txn.op in DEFINED_OPS and \
-            txn.op not in EVICTIONS and txn.op != flits.MASK_UPDATE
+        return txn.hart == hart and txn.status == QUEUED and not txn.granted and not decode_only(txn) and \
+            txn.op not in EVICTIONS
 
     def _retry(self, txn, msg):
         state = self.slices[txn.slice]
@@ -1863,8 +2184,10 @@ class HomeModel:
             return
         if not self.quota_en:
             self.error("RetryAck with quotas left out", txn)
-        if txn.op in EVICTIONS or txn.granted or txn.op not in DEFINED_OPS:
+        if txn.op in EVICTIONS or txn.granted or decode_only(txn):
             self.error(f"RetryAck for a request that is never refused: {txn.describe()}", txn)
+        if txn.got_pull:
+            self.error("RetryAck for an Atomic that got its DataPull", txn)
         if txn.status not in (QUEUED, PRESUMED_REFUSED):
             self.error(f"RetryAck for a request that was already served ({txn.status})", txn)
         elif self.quota_en:
@@ -1886,6 +2209,11 @@ class HomeModel:
             if not msg.err:
                 self.error("undefined opcode answered without error", txn)
             self.cover("undefined opcode")
+        elif txn.op == flits.ATOMIC:
+            if not msg.err or msg.grant != flits.GRANT_NONE or msg.trk != 0:
+                self.error(f"Atomic answered at decode ({txn.at_decode}) with {msg}, expected Comp with err, "
+                           f"grant none and tracker 0", txn)
+            self.cover("Atomic error", txn.at_decode)
         else:
             zero = int(txn.mask == 0)
             if msg.err != zero:
@@ -2029,7 +2357,7 @@ class HomeModel:
         rec.read_cycles.append(self.now())
         self.cover("axi", "read")
         # The read is matched to its request when the CompData shows which one it was
-        if not any(isinstance(op, Txn) and op.op in READS and op.status in (QUEUED, PRESUMED_REFUSED, ACTIVE)
+        if not any(isinstance(op, Txn) and op.op in COUNTED and op.status in (QUEUED, PRESUMED_REFUSED, ACTIVE)
                    for op in rec.ops):
             self.error(f"slice {slice_index} read line {line:#x}, which no request is waiting for")
 
@@ -2048,6 +2376,7 @@ class HomeModel:
             self.read_errors.setdefault((slice_index, rid), (beat, line))
             self.cover("axi", "read error")
         if last:
+            self._rec(line).fill_done = self.now()
             state.reads_by_id.pop(rid)
             state.read_beats.pop(rid, None)
             state.axi_lines[line] -= 1
@@ -2127,6 +2456,7 @@ class HomeModel:
         rec = self._rec(write.line)
         rec.last_write = write.value
         self.cover("axi", "write")
+        self._atomic_after_eviction(rec, write)
         rec.unmatched_writes.append(write)
         self._match_unmatched(rec)
         if write in rec.unmatched_writes:
@@ -2256,5 +2586,6 @@ class HomeModel:
 
     def summary(self):
         return (f"{self.completed} transactions, {self.checked['compdata']} CompData, {self.checked['comp']} Comp, "
-                f"{self.checked['write']} memory writes, {self.checked['fill']} fills and "
+                f"{self.checked['atomic']} AtomicData, {self.checked['write']} memory writes, "
+                f"{self.checked['fill']} fills and "
                 f"{self.checked['invariant']} invariant checks, {self.placement.checks} placements judged")

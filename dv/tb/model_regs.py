@@ -5,7 +5,7 @@ import types
 
 from . import flits
 from .hart import E, I, M, S
-from .model import ACTIVE, CLEANS, DONE, HELD, O, PRESUMED_REFUSED, QUEUED, READS, REFUSED, Txn, fmt_state
+from .model import ACTIVE, CLEANS, COUNTED, DONE, HELD, O, PRESUMED_REFUSED, QUEUED, REFUSED, Txn, fmt_state
 from .params import P
 from .reg_header import load
 
@@ -125,6 +125,8 @@ class RegModel:
         self.corrupt = {}
         self.spans = collections.defaultdict(list)
         self.data_ue = set()
+        # Beats of a line in data_ue that hold the damaged word, both when a test names none
+        self.ue_beats = {}
         self.strays = collections.Counter()
         self.stray_logged = {}
         self.walks = [None] * num
@@ -143,12 +145,12 @@ class RegModel:
         if not isinstance(txn, Txn) or txn.hart == WALK_HART:
             return
         slice_index = txn.slice
-        if txn.op in READS and txn.part is not None and txn.undecided:
+        if txn.op in COUNTED and txn.part is not None and txn.undecided:
             self.undecided[(slice_index, txn.part)] += 1
             parts = self.alloc_either.get(txn.line, {self.alloc.get(txn.line)}) | {txn.part}
             if len(parts) > 1:
                 self.alloc_either[txn.line] = parts
-        elif txn.op in READS and txn.part is not None:
+        elif txn.op in COUNTED and txn.part is not None:
             branch = txn.branch or ""
             missed = "miss" in branch
             if missed:
@@ -167,6 +169,14 @@ class RegModel:
             if walk is not None and walk.done_at is None and self.selected(walk, txn.line, ever=True):
                 kind = "flush" if walk.flush else "clean"
                 self.model.cover("partition walk", f"{txn.name} of a selected line during a {kind} walk")
+
+    def recount_miss(self, txn):
+        """A finished hit that later messages show to have been a miss"""
+        if txn.part is None or txn.undecided:
+            return
+        self.hits[txn.slice][txn.part] -= 1
+        self.misses[txn.slice][txn.part] += 1
+        self.allocate(txn.line, txn.part)
 
     def allocate(self, line, part):
         self.alloc[line] = part
