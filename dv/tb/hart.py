@@ -2,6 +2,7 @@
 
 import collections
 import hashlib
+import random
 
 from cocotb.triggers import Event
 
@@ -26,7 +27,8 @@ def unique_value(line, hart, sequence):
 
 class HartConfig:
     def __init__(self, delay=(0, 6), capacity=16, max_outstanding=8, think=(0, 4),
-                 stash_accept=0.7, snp_clean_state=S, write_back_delay=0):
+                 stash_accept=0.7, snp_clean_state=S, write_back_delay=0, operand_delay=(0, 6), operand_late=0.1,
+                 operand_late_cycles=(40, 300)):
         self.delay = delay
         self.capacity = capacity
         self.max_outstanding = max_outstanding
@@ -34,14 +36,20 @@ class HartConfig:
         self.stash_accept = stash_accept
         self.snp_clean_state = snp_clean_state
         self.write_back_delay = write_back_delay
+        # The operand of an Atomic follows its DataPull after operand_delay cycles, and with chance
+        # operand_late after operand_late_cycles more
+        self.operand_delay = operand_delay
+        self.operand_late = operand_late
+        self.operand_late_cycles = operand_late_cycles
 
 
 class HartTxn:
     __slots__ = ("op", "line", "txn", "slice", "granted", "target", "mask", "value", "store",
                  "done", "grant", "err", "beats", "trk", "refused", "sent", "issued", "finished", "key",
-                 "seq", "first_sent", "answered")
+                 "seq", "first_sent", "answered", "amo_op", "amo_size", "amo_offset", "operand", "old", "answer")
 
-    def __init__(self, op, line, slice_index, target=0, mask=0, value=0, store=False):
+    def __init__(self, op, line, slice_index, target=0, mask=0, value=0, store=False, amo_op=0, amo_size=0,
+                 amo_offset=0, operand=0):
         self.op = op
         self.line = line
         self.slice = slice_index
@@ -63,6 +71,13 @@ class HartTxn:
         self.seq = None
         self.first_sent = None
         self.answered = False
+        self.amo_op = amo_op
+        self.amo_size = amo_size
+        self.amo_offset = amo_offset
+        self.operand = operand
+        # Set when an Atomic ends: the answer's name and the 64-bit old value field of its AtomicData
+        self.old = None
+        self.answer = None
         self.key = line if op != flits.MASK_UPDATE else ("mask", slice_index)
 
     @property
@@ -84,6 +99,8 @@ class HartAgent:
         self.checker = env.model
         self.traffic = None
         self.stopped = False
+        # Filler for the bits that the slice must ignore, drawn apart so that other traffic keeps its sequence
+        self.filler = random.Random(hart * 7919 + 17)
         self.reset()
 
     # State
@@ -157,6 +174,11 @@ class HartAgent:
         # Requests to one slice leave in the order they are issued
         msg = Msg(REQ, op=txn.op, hart=self.hart, txn=txn.txn, line=txn.line if txn.op != flits.MASK_UPDATE else 0,
                   granted=txn.granted, target=txn.target, mask=txn.mask)
+        if txn.op == flits.ATOMIC:
+            msg.amo_op, msg.amo_size, msg.amo_offset = txn.amo_op, txn.amo_size, txn.amo_offset
+            # Target and mask mean nothing to an Atomic
+            msg.target = self.filler.randrange(1 << P.HART_W)
+            msg.mask = self.filler.randrange(1 << P.MASK_W)
         at = max(self.sched.now() + self._delay(), self.last_send[txn.slice])
         if txn.op != flits.MASK_UPDATE:
             # The CompAck of the line's last read leaves first
@@ -301,6 +323,11 @@ class HartAgent:
         value = self._new_value(line)
         return self._begin(flits.STASH, line, target=target, value=value)
 
+    def op_atomic(self, line, op, size, offset, operand):
+        """Atomic on the line: op and size as coded in the flit, offset in bytes, operand as an integer"""
+        return self._begin(flits.ATOMIC, line, amo_op=op, amo_size=size, amo_offset=offset,
+                           operand=operand & ((1 << 64) - 1))
+
     def op_mask(self, mask):
         self.mask = mask
         started = []
@@ -394,6 +421,10 @@ class HartAgent:
         if msg.op != flits.COMP:
             self.fail(f"unknown response {msg}")
             return
+        if txn.op == flits.ATOMIC:
+            txn.answer = "Comp"
+            self._finish(txn, msg.grant, msg.err)
+            return
         if txn.op == flits.CLEAN_UNIQUE:
             if msg.err:
                 self._finish(txn, msg.grant, msg.err)
@@ -438,11 +469,37 @@ class HartAgent:
                 value = 0
         elif txn.op == flits.STASH:
             value = txn.value
+        elif txn.op == flits.ATOMIC:
+            self._send_operand(txn, msg.trk)
+            return
         else:
             self.fail(f"DataPull for {txn.name}")
             return
         extra = self.config.write_back_delay if txn.op == flits.WRITE_BACK else 0
         self._send_line(DATI, flits.WRITE_DATA, txn.line, msg.trk, value, extra=extra)
+
+    def _send_operand(self, txn, trk):
+        delay = self.rng.randint(*self.config.operand_delay)
+        if self.rng.random() < self.config.operand_late:
+            delay += self.rng.randint(*self.config.operand_late_cycles)
+
+        # Fill the bits above the operand, which the slice must ignore
+        bits = 8 * flits.AMO_SIZE_BYTES.get(txn.amo_size, 8)
+        data = (txn.operand & ((1 << bits) - 1)) | (self.filler.getrandbits(flits.BEAT_BITS - bits) << bits)
+        msg = Msg(DATI, op=flits.WRITE_DATA, hart=self.hart, trk=trk, beat=0, data=data)
+        self.sched.after(delay, self.mesh.hart_to_slice, self.hart, DATI, msg, txn.slice)
+
+    def _on_atomic_data(self, msg):
+        txn = self._txn_of(msg)
+        if txn is None:
+            return
+        self._note_answer(txn)
+        if txn.op != flits.ATOMIC:
+            self.fail(f"AtomicData for {txn.name}: {msg}")
+            return
+        txn.old = msg.data & ((1 << 64) - 1)
+        txn.answer = "AtomicData"
+        self._finish(txn, msg.grant, msg.err)
 
     def _send_line(self, ch, op, line, trk, value, state=0, dirty=0, fwd=0, extra=0):
         slice_index = self.amap.slice_of(line)
@@ -464,6 +521,9 @@ class HartAgent:
         self.sched.at(at, self.mesh.hart_to_slice, self.hart, RSPI, msg, self.amap.slice_of(txn.line))
 
     def _on_data(self, msg):
+        if msg.op == flits.ATOMIC_DATA:
+            self._on_atomic_data(msg)
+            return
         offer = self.offers.get((msg.slice, msg.trk)) if msg.slice is not None else None
         if offer is not None:
             txn = offer
