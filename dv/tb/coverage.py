@@ -20,7 +20,18 @@ ROWS = [
     ("MakeInvalid", "I"), ("MakeInvalid", "S{X}"), ("MakeInvalid", "E{B}"), ("MakeInvalid", "O{X}"),
     ("MakeInvalid", "M"),
     ("Stash", "I"), ("Stash", "S{X}"), ("Stash", "E{B}"), ("Stash", "O{X}"), ("Stash", "M"),
+    ("Atomic", "I"), ("Atomic", "S{}"), ("Atomic", "S{X}"), ("Atomic", "S{X} with R"), ("Atomic", "E{B}"),
+    ("Atomic", "E{R}"), ("Atomic", "O{X}"), ("Atomic", "O{X} with R"), ("Atomic", "M"),
 ]
+
+# Operations and sizes of atomics that wrote their line
+ATOMIC_OPS = [("Atomic op", name, count) for name in ("SWAP", "ADD", "AND", "OR", "XOR", "MIN", "MAX", "MINU",
+                                                     "MAXU") for count in (4, 8)]
+
+# Atomics answered with the error flag, at decode or with AtomicData
+ATOMIC_ERRORS = [("Atomic error", reason) for reason in (
+    "reserved operation", "reserved size", "misaligned offset", "AMO_EN = 0", "fenced miss", "AXI read error",
+    "poisoned fill", "data error, clean line", "data error, dirty line")]
 
 # Races and outcomes that are order-free or depend on a hart's situation
 OUTCOMES = [
@@ -36,7 +47,10 @@ OUTCOMES = [
     ("StashOffer", "accepted"), ("StashOffer", "declined"),
     ("MaskUpdate", "applied"), ("MaskUpdate", "zero"), ("RetryAck", "ReadShared"), ("RetryAck", "MaskUpdate"),
     ("CreditGrant",), ("CompData", "read error"), ("axi", "write error"),
-]
+    ("RetryAck", "Atomic"), ("Atomic", "operand later than the line"), ("Atomic", "operand later than a failed fill"),
+    ("Atomic", "requester snooped"), ("Atomic", "DataPull while the line is held"),
+    ("Atomic snoop", "SnpRespData(I, dirty)"),
+] + ATOMIC_OPS + ATOMIC_ERRORS
 
 
 @CoverPoint("apl.model.rows", xf=lambda key: key[:2], bins=ROWS)

@@ -1,5 +1,6 @@
 # Random and streaming workloads for the hart agents
 
+from . import flits
 from .hart import I
 
 DEFAULT_MIX = {
@@ -14,6 +15,37 @@ DEFAULT_MIX = {
     "stash": 4,
     "mask": 1,
 }
+
+# Share of atomics with a reserved operation or size or a misaligned offset
+ATOMIC_INVALID = 0.05
+
+# Operands near the edges of the signed and unsigned compares
+EDGE_OPERANDS = (0, 1, 0x7FFF_FFFF, 0x8000_0000, 0xFFFF_FFFF, 0x7FFF_FFFF_FFFF_FFFF, 0x8000_0000_0000_0000,
+                 0xFFFF_FFFF_FFFF_FFFF)
+
+
+def random_atomic(rng):
+    """Operation, size code, offset and operand of a random Atomic, now and then an invalid one"""
+    op = rng.choice(sorted(flits.AMO_OP_NAMES))
+    size = rng.choice((flits.AMO_SIZE_4, flits.AMO_SIZE_8))
+    count = flits.AMO_SIZE_BYTES[size]
+    offset = rng.randrange(0, 64, count)
+    if rng.random() < ATOMIC_INVALID:
+        fault = rng.choice(("operation", "size", "offset"))
+        if fault == "operation":
+            op = rng.randrange(len(flits.AMO_OP_NAMES), 1 << 4)
+        elif fault == "size":
+            size = rng.choice((0, 1))
+        else:
+            offset = rng.randrange(0, 64 - count, count) + rng.randrange(1, count)
+    choice = rng.random()
+    if choice < 0.3:
+        operand = rng.choice(EDGE_OPERANDS)
+    elif choice < 0.6:
+        operand = rng.randrange(16)
+    else:
+        operand = rng.getrandbits(64)
+    return op, size, offset, operand
 
 
 class RandomTraffic:
@@ -79,6 +111,8 @@ class RandomTraffic:
         elif kind == "stash":
             target = rng.choice(list(self.env.harts))
             agent.op_stash(line, target)
+        elif kind == "atomic":
+            agent.op_atomic(line, *random_atomic(rng))
         return True
 
 

@@ -12,7 +12,7 @@ from tb.hart import HartConfig  # noqa: E402
 from tb.memory import MemoryConfig  # noqa: E402
 from tb.mesh import MeshConfig  # noqa: E402
 from tb.scenario import covered, read_cases, start  # noqa: E402
-from tb.traffic import RandomTraffic  # noqa: E402
+from tb.traffic import DEFAULT_MIX, RandomTraffic  # noqa: E402
 
 CASES = {row[0]: row for row in read_cases("random.txt")}
 PLACEMENT_CASES = {row[0]: row for row in read_cases("placement.txt")}
@@ -45,7 +45,8 @@ def pool(env, kind):
 @cocotb.parametrize(case=sorted(CASES))
 async def test_random(dut, case):
     """Random mix of every request type from eight harts"""
-    name, seed, memory, mesh, ops, lines, quota = CASES[case]
+    name, seed, memory, mesh, ops, lines, quota, *atomics = CASES[case]
+    mix = dict(DEFAULT_MIX, atomic=int(atomics[0])) if atomics else None
     seed = traffic_seed(seed)
     config = EnvConfig(seed=seed, mesh=MESH[mesh](),
                        hart=HartConfig(delay=(0, 6), capacity=8, max_outstanding=6, think=(0, 6)),
@@ -59,16 +60,35 @@ async def test_random(dut, case):
         await env.apb.set_quota(1, int(quota))
     lines_used = pool(env, lines)
     env.preload(lines_used)
-    traffic = RandomTraffic(env, lines_used, int(ops))
+    traffic = RandomTraffic(env, lines_used, int(ops), mix=mix)
     for agent in harts:
         agent.start_traffic(traffic)
     await env.wait_for(traffic.done, limit=500_000, step=128)
     await env.finish()
     model = env.model
     env.log.info(f"{name}: {model.completed} transactions, {len(model.coverage)} model rows seen")
+    if mix is not None:
+        check_atomics(env, name)
     if quota != "-" and model.coverage.get(("RetryAck", "ReadShared"), 0) + \
             model.coverage.get(("RetryAck", "ReadUnique"), 0) == 0 and env.quota_en:
         env.log.warning(f"{name}: no request was refused for quota")
+
+
+def check_atomics(env, name):
+    # Without atomics in the build every Atomic is answered at decode, and with them most write their line
+    model = env.model
+    written = model.checked["atomic"]
+    disabled = covered(env, "Atomic error", "AMO_EN = 0")
+    at_decode = sum(count for key, count in model.coverage.items() if key[0] == "Atomic error" and
+                    key[1] in ("reserved operation", "reserved size", "misaligned offset"))
+    env.log.info(f"{name}: {written} AtomicData checked, {at_decode} invalid and {disabled} disabled atomics "
+                 f"answered at decode")
+    if env.amo_en and (written == 0 or at_decode == 0 or disabled):
+        raise AssertionError(f"{name}: expected AtomicData and invalid atomics answered at decode, saw {written} "
+                             f"AtomicData, {at_decode} invalid and {disabled} disabled atomics")
+    if not env.amo_en and (written or disabled == 0):
+        raise AssertionError(f"{name}: with atomics left out of the build every Atomic must get an error Comp, "
+                             f"saw {written} AtomicData and {disabled} error Comps")
 
 
 # Narrow masks, most of them disjoint, so that fills and stashes of one set compete for few ways
