@@ -663,8 +663,8 @@ and the hart's copy as they were, and says so in its log.
        most negative and most positive values, 1, and a bit pattern) a SWAP
        sets the word and the operation follows, at offsets 0, the last word
        of beat 0, the first word of beat 1 and the last word of the line, and
-       two offsets inside the beats. Every other 4-byte Atomic carries
-       0xDEADBEEF in operand bits 63:32, which must be ignored. Four 4-byte
+       two offsets inside the beats. The hart agent fills the WriteData bits
+       above the operand with random bits, which must be ignored. Four 4-byte
        ADDs at each of four offsets carry out of bit 31, and the word above
        must not change. Every line is read back whole at the end.
    * - ``test_invalid_requests``

@@ -10,7 +10,7 @@ from cocotb.triggers import RisingEdge, Timer
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
 from tb import flits  # noqa: E402
-from tb.env import CLOCK_PS, build_option  # noqa: E402
+from tb.env import CLOCK_PS  # noqa: E402
 from tb.hart import HartConfig  # noqa: E402
 from tb.model import UNKNOWN, initial_value  # noqa: E402
 from tb.model_regs import DATA_CE, DATA_UE  # noqa: E402
@@ -122,7 +122,7 @@ class Atomics:
 
     def __init__(self, env):
         self.env = env
-        self.enabled = build_option(env.dut, "AMO_EN", 1)
+        self.enabled = env.amo_en
         self.count = 0
 
     def latest(self, line):
@@ -326,11 +326,8 @@ async def run_operation(env, atomics, agent, line, op, size, log):
     value = atomics.latest(line)
     for index, (first, second) in enumerate(edge_values(size)):
         offset = OFFSETS[size][index % len(OFFSETS[size])]
-
-        # Leave junk above a 4-byte operand in every other case, since those bits must be ignored
-        junk = (0xDEAD_BEEF << 32) if size == 4 and index % 2 else 0
-        _, value = await atomics.apply(agent, line, P.AMO_SWAP, size, offset, first | junk, before=value)
-        _, value = await atomics.apply(agent, line, op, size, offset, second | junk, before=value)
+        _, value = await atomics.apply(agent, line, P.AMO_SWAP, size, offset, first, before=value)
+        _, value = await atomics.apply(agent, line, op, size, offset, second, before=value)
     log.append((OP_NAMES[op], size, line, value))
     return value
 
