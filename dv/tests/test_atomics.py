@@ -95,7 +95,9 @@ def amo_result(line_value, op, size, offset, operand):
 
 
 def describe(op, size, offset, operand):
-    return f"{OP_NAMES.get(op, f'op{op}')} size {size} offset {offset} operand {operand:#x}"
+    name = OP_NAMES.get(op, f"operation {op}")
+    width = f"{size} bytes" if size in SIZE_FIELD else f"size field {size}"
+    return f"{name}, {width}, offset {offset}, operand {operand:#x}"
 
 
 def memory_value(env, line):
@@ -404,15 +406,16 @@ async def send_invalid(env, atomics, agent, lines, what, limit):
         line = lines[index % len(lines)]
         reads = reads_of(env, line)
         started = env.sched.now()
-        txn = atomics.send(agent, line, op, size, offset, 0x1234_5678_9ABC_DEF0)
+        operand = 0x1234_5678_9ABC_DEF0
+        name = describe(op, size, offset, operand)
+        txn = atomics.send(agent, line, op, size, offset, operand)
         await env.done(txn, limit=limit)
-        atomics.check(txn, "Comp", 1, None, f"{what}: {describe(op, size, offset, 0)}")
+        atomics.check(txn, "Comp", 1, None, f"{what}: {name}")
         if txn.refused:
-            raise AssertionError(f"{what}: {describe(op, size, offset, 0)} was refused with RetryAck")
+            raise AssertionError(f"{what}: {name} was refused with RetryAck")
         if reads_of(env, line) != reads:
-            raise AssertionError(f"{what}: {describe(op, size, offset, 0)} read line {line:#x} from memory")
-        env.log.info(f"{what}: {describe(op, size, offset, 0)} answered with an error Comp after "
-                     f"{env.sched.now() - started} cycles")
+            raise AssertionError(f"{what}: {name} read line {line:#x} from memory")
+        env.log.info(f"{what}: {name} answered with an error Comp after {env.sched.now() - started} cycles")
 
 
 @cocotb.test()
