@@ -718,11 +718,14 @@ and the hart's copy as they were, and says so in its log.
        dirty evictions have taken the entry, and a read after each must still
        fail. After ``POISON_CLEAR`` an Atomic must be served.
    * - ``test_contended_counter``
-     - The eight harts each add 1 to one 8-byte word 32 times, all at once,
-       each waiting for its AtomicData before the next. The old values must
-       be exactly 0 to 255, and the word must read 256 at the end. The test
-       prints the cycles between successive AtomicData flits at the slice
-       port (see the table below).
+     - The eight harts add 1 to one 8-byte word, all at once, each sending
+       its next ADD when the AtomicData of the last one arrives, until
+       12,600 cycles have passed. For n ADDs the old values must be exactly 0
+       to n - 1 and the word must read n at the end. The test prints the
+       Atomic spacing as the specification measures it (Measured targets):
+       the window that leaves out the first and last 10% of the run, which
+       must be at least 10,000 cycles, divided by the AtomicData flits sent
+       in it (see the table below).
    * - ``test_reset_mid_atomics``
      - Random traffic with 40% Atomics on 24 lines, with reset asserted in
        mid-traffic three times, as in ``test_reset.py``. In the first cycle

@@ -53,6 +53,9 @@ TAG_FLIPS = (3 + 4, 3 + 9)
 # Cycles an operand is held in the mesh after the line is ready
 OPERAND_HOLD = 1500
 
+# Cycles of the contended counter, so that the middle 80% is at least 10,000
+RUN_CYCLES = 12_600
+
 
 # Arithmetic of the testbench
 def word(value, offset, size):
@@ -923,7 +926,7 @@ class AtomicDataLog:
 
 @cocotb.test()
 async def test_contended_counter(dut):
-    """Every hart adds 1 to one 8-byte word many times; every old value is seen exactly once"""
+    """Every hart adds 1 to one 8-byte word over and over; every old value is seen exactly once"""
     config = directed_config(SEEDS["contended"])
     config.hart = HartConfig(delay=(0, 1), capacity=64, max_outstanding=8, stash_accept=1.0)
     env = await start(dut, "contended_counter", config)
@@ -931,44 +934,45 @@ async def test_contended_counter(dut):
     if await disabled(env, atomics, "contended_counter"):
         return
     harts = env.agents()
-    rounds = 32
     offset = 40
     line = env.line(0, 77, 8900)
     env.preload([line])
-    base = word(atomics.latest(line), offset, 8)
     _, start_value = await atomics.apply(harts[0], line, P.AMO_SWAP, 8, offset, 0)
     log = AtomicDataLog(env)
     olds = []
+    started = env.sched.now()
 
     async def count(agent):
-        for _ in range(rounds):
+        while env.sched.now() - started < RUN_CYCLES:
             txn = await env.done(atomics.send(agent, line, P.AMO_ADD, 8, offset, 1))
             if txn.answer != "AtomicData" or txn.err:
                 raise AssertionError(f"hart {agent.hart}: ADD answered {txn.answer} err {txn.err}")
             olds.append(txn.old)
 
-    # Every hart adds at once
-    started = env.sched.now()
+    # Every hart adds until the run is long enough
     tasks = [cocotb.start_soon(count(agent)) for agent in harts]
     for task in tasks:
         await task
-    took = env.sched.now() - started
-    total = rounds * len(harts)
+    ended = log.cycles[-1]
+    total = len(olds)
     if sorted(olds) != list(range(total)):
-        repeated = len(olds) - len(set(olds))
+        repeated = total - len(set(olds))
         raise AssertionError(f"{total} ADDs returned {len(set(olds))} distinct old values ({repeated} repeated), "
                              f"from {min(olds)} to {max(olds)}, expected 0 to {total - 1}")
     expected = (start_value & ~(((1 << 64) - 1) << (8 * offset))) | (total << (8 * offset))
     await read_back(env, harts[7], line, expected, "counter")
+    env.log.info(f"{total} ADDs from {len(harts)} harts on one word in {ended - started} cycles, old values 0 to "
+                 f"{total - 1} each seen once")
 
-    # Measure the spacing at the port over a window that leaves out the first and last 8 AtomicData flits
-    window = log.cycles[8:-8] if len(log.cycles) > 32 else log.cycles
-    gaps = [later - earlier for earlier, later in zip(window, window[1:])]
-    spacing = (window[-1] - window[0]) / (len(window) - 1)
-    env.log.info(f"{total} ADDs from {len(harts)} harts on one word (before {base:#x}) in {took} cycles, "
-                 f"old values 0 to {total - 1} each seen once")
-    env.log.info(f"Atomic spacing: {spacing:.2f} cycles per Atomic over a window of {window[-1] - window[0]} cycles "
-                 f"and {len(window) - 1} AtomicData flits; gaps median {statistics.median(gaps)}, least {min(gaps)}, "
+    # Measure the spacing over the run less its first and last 10%
+    length = ended - started
+    first, last = started + length // 10, ended - length // 10
+    inside = [cycle for cycle in log.cycles if first < cycle <= last]
+    if last - first < 10_000:
+        raise AssertionError(f"the measuring window is {last - first} cycles, shorter than 10,000")
+    gaps = [later - earlier for earlier, later in zip(inside, inside[1:])]
+    env.log.info(f"Atomic spacing: {(last - first) / len(inside):.2f} cycles per Atomic ({len(inside)} AtomicData "
+                 f"flits in cycles {first} to {last}); gaps median {statistics.median(gaps)}, least {min(gaps)}, "
                  f"most {max(gaps)}")
     await env.finish()
 
