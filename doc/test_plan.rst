@@ -1756,10 +1756,11 @@ Suites
 ``make coverage`` runs these suites, with four at once:
 
 * on the default build ``evictions``, ``flush``, ``integrity``, ``errors``,
-  ``transitions``, ``quota``, ``reset``, ``counters`` and ``registers``,
+  ``atomics``, ``transitions``, ``quota``, ``reset``, ``counters`` and
+  ``registers``,
 * on the reduced build ``evictions_reduced``, ``flush_reduced``,
-  ``integrity_reduced``, ``errors_reduced``, ``transitions_reduced``,
-  ``counters_reduced`` and ``registers_reduced``,
+  ``integrity_reduced``, ``errors_reduced``, ``atomics_reduced``,
+  ``transitions_reduced``, ``counters_reduced`` and ``registers_reduced``,
 * the unit suites ``mem``, ``tagpipe_noecc`` and ``fifo``.
 
 The default-build suites other than ``errors``, with ``integrity_reduced``,
@@ -1772,7 +1773,9 @@ were added for its figures. ``errors`` was added because it is the suite that
 makes AXI errors in slice 1, which brought the lines of apl_regs in that slice
 from 84.2% to 92.1% on an earlier RTL state. ``errors_reduced`` was added because its
 ``test_err_count_saturation`` is the only test that takes the error count of
-the reduced build to 0xFFFF.
+the reduced build to 0xFFFF. ``atomics`` and ``atomics_reduced`` were added
+for the atomic unit and for the atomic cover points, which no other suite of
+the list reaches. The figures below were measured before they were added.
 
 On later RTL the lines of apl_regs in slice 1 fell to 86.8%, because the
 only data ECC error of the coverage run in slice 1 came from the random

@@ -9,12 +9,15 @@ COVER_BUILD := $(BUILD)/coverage
 # Suites run on Verilator for coverage, longest first, with one suite of each
 # top-level build at the head so that both models compile at once. The
 # reduced suites are there for the figures of the reduced build, errors for
-# the AXI errors of slice 1, and errors_reduced for the error count of the
-# reduced build at its limit. The random and model-check suites are left out,
-# because each would add more time than CI has to spare.
+# the AXI errors of slice 1, errors_reduced for the error count of the
+# reduced build at its limit, and atomics and atomics_reduced for the atomic
+# unit and the atomic cover points. The random and model-check suites are
+# left out, because each would add more time than CI has to spare.
 COVER_SUITES := \
 	errors \
 	errors_reduced \
+	atomics \
+	atomics_reduced \
 	evictions \
 	evictions_reduced \
 	mem \
