@@ -1754,7 +1754,6 @@ class HomeModel:
         """Error that the Atomic must report, and one that it may report"""
         regs = self.regs
         start = txn.start_state[0]
-        missed = start == I or "miss" in (txn.branch or "")
         failure = self.read_errors.get((txn.slice, txn.trk))
         if failure is not None and failure[1] == txn.line:
             self.read_errors.pop((txn.slice, txn.trk))
@@ -1765,8 +1764,8 @@ class HomeModel:
             if regs.read_must_fail(txn):
                 return "poisoned fill", None
             return None, "poisoned fill"
-        if not missed and txn.line in regs.data_ue and \
-                model_amo.beat(txn.amo_offset) in regs.ue_beats.get(txn.line, (0, 1)):
+        # The Atomic reads its beat from the array also after its own fill, so a damaged fill shows too
+        if txn.line in regs.data_ue and model_amo.beat(txn.amo_offset) in regs.ue_beats.get(txn.line, (0, 1)):
             return "data error", None
         return None, None
 
