@@ -6,7 +6,7 @@ import random
 
 from cocotb.triggers import Event
 
-from . import flits
+from . import flits, model_amo
 from .flits import DATI, DATO, REQ, RSPI, RSPO, SNP, Msg
 from .params import P
 
@@ -215,13 +215,22 @@ class HartAgent:
             return not (txn.refused and self._unanswered_before(txn))
         if block is not None and block.seq < txn.seq:
             return False
-        if txn.op not in UNREFUSED_OPS and self.refused[slice_index]:
+        if not self._unrefused(txn) and self.refused[slice_index]:
             return False
         return True
 
     def _unanswered_before(self, txn):
         return any(other.slice == txn.slice and other.seq < txn.seq and other.sent and not other.answered and
-                   not other.granted and other.op not in UNREFUSED_OPS for other in self.txns.values())
+                   not other.granted and not self._unrefused(other) for other in self.txns.values())
+
+    def _unrefused(self, txn):
+        return txn.op in UNREFUSED_OPS or self._at_decode(txn)
+
+    def _at_decode(self, txn):
+        # An Atomic answered at decode is never refused, so it may pass a refusal as an eviction does
+        if txn.op != flits.ATOMIC:
+            return False
+        return not self.env.amo_en or model_amo.decode_error(txn.amo_op, txn.amo_size, txn.amo_offset) is not None
 
     def _note_answer(self, txn):
         # Look at held requests once this response has been handled
@@ -243,7 +252,8 @@ class HartAgent:
 
         # Let evictions pass requests held only by a refusal, because they are never refused
         if held and self.refused[slice_index]:
-            for txn in [item for item in held if item.op in EVICTION_OPS and self._may_send(item)]:
+            for txn in [item for item in held if (item.op in EVICTION_OPS or self._at_decode(item)) and
+                        self._may_send(item)]:
                 held.remove(txn)
                 self._send_req(txn)
 
@@ -397,7 +407,7 @@ class HartAgent:
             return
         self._note_answer(txn)
         if msg.op == flits.RETRY_ACK:
-            if txn.op in EVICTION_OPS or txn.granted:
+            if txn.op in EVICTION_OPS or self._at_decode(txn) or txn.granted:
                 self.fail(f"{txn.name} refused: {msg}")
             txn.refused += 1
             if txn.op == flits.MASK_UPDATE:
