@@ -493,8 +493,10 @@ class HomeModel:
             self._rec(line).mem = value
             return True
         if value != latest:
+            differ = value ^ latest
+            first = ((differ & -differ).bit_length() - 1) // 8
             self.error(f"{what} of line {line:#x} carries {value & 0xFFFF_FFFF:08x}.., the latest write is "
-                       f"{latest & 0xFFFF_FFFF:08x}..", op)
+                       f"{latest & 0xFFFF_FFFF:08x}.., first differing at byte {first}", op)
             return False
         return True
 
@@ -1838,11 +1840,15 @@ class HomeModel:
         line still check the value that the Atomic left.
         """
         txn = rec.last_atomic
-        if txn is None or txn.amo_prior is None or txn.amo_prior is UNKNOWN or write.value != txn.amo_prior:
+        if txn is None:
+            return
+
+        # The line has one AXI transaction at a time, so only the first write after the Atomic can be that one
+        rec.last_atomic = None
+        if txn.amo_prior is None or txn.amo_prior is UNKNOWN or write.value != txn.amo_prior:
             return
         if write.value == self.latest.get(rec.line) or self._line_busy(rec):
             return
-        rec.last_atomic = None
         evict = Eviction(self, rec, "M{} victim chosen before an Atomic, seen by its late write")
         evict.start_state = (M, set())
         evict.status = HELD
