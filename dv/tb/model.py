@@ -493,8 +493,10 @@ class HomeModel:
             self._rec(line).mem = value
             return True
         if value != latest:
+            differ = value ^ latest
+            first = ((differ & -differ).bit_length() - 1) // 8
             self.error(f"{what} of line {line:#x} carries {value & 0xFFFF_FFFF:08x}.., the latest write is "
-                       f"{latest & 0xFFFF_FFFF:08x}..", op)
+                       f"{latest & 0xFFFF_FFFF:08x}.., first differing at byte {first}", op)
             return False
         return True
 
@@ -1754,7 +1756,6 @@ class HomeModel:
         """Error that the Atomic must report, and one that it may report"""
         regs = self.regs
         start = txn.start_state[0]
-        missed = start == I or "miss" in (txn.branch or "")
         failure = self.read_errors.get((txn.slice, txn.trk))
         if failure is not None and failure[1] == txn.line:
             self.read_errors.pop((txn.slice, txn.trk))
@@ -1765,8 +1766,8 @@ class HomeModel:
             if regs.read_must_fail(txn):
                 return "poisoned fill", None
             return None, "poisoned fill"
-        if not missed and txn.line in regs.data_ue and \
-                model_amo.beat(txn.amo_offset) in regs.ue_beats.get(txn.line, (0, 1)):
+        # The Atomic reads its beat from the array also after its own fill, so a damaged fill shows too
+        if txn.line in regs.data_ue and model_amo.beat(txn.amo_offset) in regs.ue_beats.get(txn.line, (0, 1)):
             return "data error", None
         return None, None
 
@@ -1839,11 +1840,15 @@ class HomeModel:
         line still check the value that the Atomic left.
         """
         txn = rec.last_atomic
-        if txn is None or txn.amo_prior is None or txn.amo_prior is UNKNOWN or write.value != txn.amo_prior:
+        if txn is None:
+            return
+
+        # The line has one AXI transaction at a time, so only the first write after the Atomic can be that one
+        rec.last_atomic = None
+        if txn.amo_prior is None or txn.amo_prior is UNKNOWN or write.value != txn.amo_prior:
             return
         if write.value == self.latest.get(rec.line) or self._line_busy(rec):
             return
-        rec.last_atomic = None
         evict = Eviction(self, rec, "M{} victim chosen before an Atomic, seen by its late write")
         evict.start_state = (M, set())
         evict.status = HELD
