@@ -672,9 +672,9 @@ and the hart's copy as they were, and says so in its log.
        misaligned offsets of both sizes, each on a line held dirty by a hart,
        on a resident line without holders and on a missing line. Each must
        get an error Comp within 400 cycles and no RetryAck, in a quiet slice,
-       while partition 1 is held at its quota of one (default build), and
-       while 48 reads with parked CompAcks hold every request tracker of the
-       slice. No memory read may follow, and the states, values and the
+       while partition 1 is held at its quota of one, again while the sender
+       owes a refused read (both default build only), and while 48 reads with
+       parked CompAcks hold every request tracker of the slice. No memory read may follow, and the states, values and the
        owner's dirty copy must be unchanged. On the reduced build, valid
        Atomics must get the same answer.
    * - ``test_quota_retry``

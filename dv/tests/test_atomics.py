@@ -470,8 +470,17 @@ async def test_invalid_requests(dut):
         held_read = harts[5].op_load(held_line)
         await ack_gate.wait_parked(1)
         await send_invalid(env, atomics, sender, lines[0], "partition 1 at its quota", 400)
+
+        # Owe a refused read, and send them again before its grant
+        owed_line = env.line(0, 14, 7831)
+        env.preload([owed_line])
+        owed = sender.op_load(owed_line)
+        await env.wait_for(lambda: owed.refused > 0, limit=2000)
+        await send_invalid(env, atomics, sender, lines[0], "refused read owed", 400)
+        if owed.done.is_set():
+            raise AssertionError("the refused read completed while its partition was held at its quota")
         ack_gate.release()
-        await env.done(held_read)
+        await env.done([held_read, owed])
         await env.apb.set_quota(1, 48)
         await env.apb.set_partition(sender.hart, 0)
         await env.apb.set_partition(harts[5].hart, 0)
