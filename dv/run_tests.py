@@ -82,6 +82,17 @@ SUITES = [
 ] + [
     Suite(
         name=name,
+        toplevel="apl_ingress",
+        module="test_apl_ingress",
+        file_lists=["rtl/common.f", "rtl/ingress.f"],
+        parameters={"AMO_EN": amo},
+        unit="dv/units/ingress",
+        timeout=600,
+    )
+    for name, amo in (("ingress", 1), ("ingress_noamo", 0))
+] + [
+    Suite(
+        name=name,
         toplevel="apl_tagpipe_tb",
         module="test_apl_tagpipe",
         file_lists=["rtl/common.f", "rtl/tagpipe.f", "rtl/maint.f"],
