@@ -142,21 +142,6 @@ module apl_home_xfn (
       xf_ack_o = 1'b1;
       xf_nstate_o = HST_E;
       xf_nsharers_o = xf_requester;
-    end else if (xf_atomic) begin
-      // The slice takes the line as M with no holder, and the requester gets no copy
-      xf_resp_o = RK_ATOMIC;
-      xf_nstate_o = HST_M;
-      xf_nsharers_o = {NUM_HARTS{1'b0}};
-      if (xf_in_i) begin
-        xf_alloc_o = 1'b1;
-        xf_src_o   = SRC_MEM;
-      end else begin
-        xf_update_o = 1'b1;
-        xf_promote_o = 1'b1;
-        xf_snp_valid_o = !xf_no_sharers;
-        xf_snp_harts_o = xf_sharers_i;
-        xf_deposit_o = xf_in_e;
-      end
     end else if (xf_op_i == REQ_READ_SHARED) begin
       xf_update_o = 1'b1;
       xf_promote_o = 1'b1;
@@ -296,6 +281,21 @@ module apl_home_xfn (
         xf_update_o  = 1'b1;
         xf_promote_o = 1'b1;
       end
+    end else if (xf_atomic) begin
+      // The slice takes the line as M with no holder, and the requester gets no copy
+      xf_resp_o = RK_ATOMIC;
+      xf_nstate_o = HST_M;
+      xf_nsharers_o = {NUM_HARTS{1'b0}};
+      if (xf_in_i) begin
+        xf_alloc_o = 1'b1;
+        xf_src_o   = SRC_MEM;
+      end else begin
+        xf_update_o = 1'b1;
+        xf_promote_o = 1'b1;
+        xf_snp_valid_o = !xf_no_sharers;
+        xf_snp_harts_o = xf_sharers_i;
+        xf_deposit_o = xf_in_e;
+      end
     end else begin
       // Undefined opcodes are refused
       xf_err_o = 1'b1;
@@ -304,7 +304,6 @@ module apl_home_xfn (
 
   // Nothing left for a tracker to do. An atomic always waits for its operand.
   assign xf_complete_o = !xf_snp_valid_o && !xf_pull_o && !xf_wb_o && !xf_flush_wait_o &&
-      !xf_alloc_o && !xf_ack_o && (xf_src_o == SRC_NONE) && (xf_resp_o != RK_COMP_DATA) &&
-      (xf_resp_o != RK_ATOMIC);
+      !xf_alloc_o && !xf_ack_o && (xf_src_o == SRC_NONE) && (xf_resp_o != RK_COMP_DATA) && !xf_atomic;
 
 endmodule
