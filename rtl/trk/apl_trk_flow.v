@@ -270,9 +270,8 @@ module apl_trk_flow #(
            (tp_start_i[STF_VIC_STATE_LSB+:HST_W] == HST_O));
       fl_target_q <= tp_start_i[STF_TARGET_LSB+:HART_W];
       fl_amo_q <= (tp_start_i[STF_RESP_LSB+:RK_W] == RK_ATOMIC);
-      fl_amo_clean_q <= (tp_start_i[STF_OSTATE_LSB+:HST_W] == HST_I) ||
-          (tp_start_i[STF_OSTATE_LSB+:HST_W] == HST_S) ||
-          (tp_start_i[STF_OSTATE_LSB+:HST_W] == HST_E);
+      fl_amo_clean_q <= !tp_start_i[STF_HIT_LSB] ||
+          ((tp_start_i[STF_OSTATE_LSB+:HST_W] != HST_O) && (tp_start_i[STF_OSTATE_LSB+:HST_W] != HST_M));
     end else if (trk_active_i) begin
       if (fl_snp_answered) begin
         fl_nstate_q   <= fl_out_state;

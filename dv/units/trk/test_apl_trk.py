@@ -723,6 +723,7 @@ async def test_atomic_late_operand(dut):
     also after a failed fill"""
     env = await start(dut, 18, generate=False)
     env.p_fence = 0.0
+    env.p_fill_err = 0.0
     env.p_look = 0.0
     env.p_amo_dbe = 0.0
     env.delays["operand"] = (250, 350)

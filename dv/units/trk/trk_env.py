@@ -11,7 +11,7 @@ from cocotb.triggers import ReadOnly, ReadWrite, RisingEdge
 from tb.address import AddressMap
 from trk_model import (AT, CI, CS, CU, DDONE_FIELDS, DJOB_FIELDS, E, EC, EDONE_FIELDS, EVICTIONS, I, M, MDONE_FIELDS,
                        MI, MJOB_FIELDS, MODE_NAMES, O, OP_FIELDS, RS, RSPO_FIELDS, RU, REVT_FIELDS,
-                       SDONE_FIELDS, SJOB_FIELDS, START_FIELDS, WB, ModelError, P, TrackerModel, bits,
+                       S, SDONE_FIELDS, SJOB_FIELDS, START_FIELDS, WB, ModelError, P, TrackerModel, bits,
                        pack, plan, unpack)
 
 CLOCK_NS = 2
@@ -474,6 +474,9 @@ class TrkEnv:
         fence = self.rng.random() < self.p_fence
         p = plan(op["op"], op["hart"], hit, state, sharers, look_hit, fence_miss=fence and not hit)
         rec.update(hit=int(hit), way=found["way"] if hit else 0, ostate=state, osharers=sharers)
+        if not hit:
+            # The old state of a miss names no line, so give it any value
+            rec.update(ostate=self.rng.choice((I, S, E, O, M)), osharers=self.rng.getrandbits(P.NUM_HARTS))
         for name in ("nstate", "nsharers", "snp_valid", "snp_op", "snp_harts", "src", "pull", "resp", "grant",
                      "ack", "wb", "flush_wait", "err", "deposit", "alloc"):
             rec[name] = p[name]

@@ -293,7 +293,7 @@ class Flow:
     def clean_before(self):
         """The slice copy matched memory before the atomic"""
         rec = self.rec
-        if rec["ostate"] in (O, M):
+        if rec["hit"] and rec["ostate"] in (O, M):
             return False
         answer = self.snoop_answer[1] if self.snoop_answer else None
         return not (rec["ostate"] == E and answer is not None and answer["data"] and answer["dirty"])
@@ -891,7 +891,7 @@ class TrackerModel:
                 tracker.vic_line = rec["vic_line"]
             tracker.flow = Flow(ident, rec, cycle, tracker.operand)
             if rec["op"] == AT:
-                self.add("amo_fenced" if rec["err"] else "amo_" + STATE_NAMES[rec["ostate"]])
+                self.add("amo_fenced" if rec["err"] else "amo_" + STATE_NAMES[rec["ostate"] if rec["hit"] else I])
             tracker.wait = None
             return
         tracker.state = "waiting"
