@@ -18,9 +18,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/home/apl_home.v" -match "*'hm_trk_count'
 lint_off -rule UNUSEDSIGNAL -file "*rtl/home/apl_home.v" -match "*'hm_ev_count'*" // The fan-out always has a target left, and the queues need no count
 lint_off -rule UNUSEDSIGNAL -file "*rtl/home/apl_home.v" -match "*'hm_st_count'*" // The fan-out always has a target left, and the queues need no count
 lint_off -rule UNUSEDSIGNAL -file "*rtl/home/apl_home.v" -match "*'hm_fo_hart_valid'*" // The fan-out always has a target left, and the queues need no count
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/apl_slice.v" -match "*'ig_amo_attr_valid'*" // The operand store of apl_data does not take the atomic attributes in this tree yet, so they go unread until it is connected
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/apl_slice.v" -match "*'ig_amo_attr_trk'*" // The operand store of apl_data does not take the atomic attributes in this tree yet, so they go unread until it is connected
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/apl_slice.v" -match "*'ig_amo_attr'*" // The operand store of apl_data does not take the atomic attributes in this tree yet, so they go unread until it is connected
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/apl_ingress.v" -match "*'ig_req_buf_ready'*" // Credits keep the inbound buffers from overflowing, so their ready and count serve the checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/apl_ingress.v" -match "*'ig_req_buf_count'*" // Credits keep the inbound buffers from overflowing, so their ready and count serve the checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ingress/apl_ingress.v" -match "*'ig_dat_buf_ready'*" // Credits keep the inbound buffers from overflowing, so their ready and count serve the checker

@@ -152,7 +152,6 @@ module apl_trk_flow #(
   wire fl_fill_err;
   wire fl_amo_done;
   wire fl_amo_failed;
-  wire fl_sdone_dirty;
   wire fl_sdone_fwd;
   wire fl_sdone_data;
   wire [NUM_HARTS-1:0] fl_sdone_imask;
@@ -178,7 +177,6 @@ module apl_trk_flow #(
   assign fl_fill_err = trk_ddone_i && (fl_ddone_kind == DJK_EXP_FILL) && fl_ddone_err;
   assign fl_sdone_fwd = hm_sdone_i[SDF_FWD_LSB];
   assign fl_sdone_data = hm_sdone_i[SDF_DATA_LSB];
-  assign fl_sdone_dirty = hm_sdone_i[SDF_DIRTY_LSB];
   assign fl_sdone_imask = hm_sdone_i[SDF_IMASK_LSB+:NUM_HARTS];
   assign fl_snp_event = trk_sdone_i && (hm_sdone_i[SDF_SRC_LSB+:SJS_W] == SJS_TRK);
   assign fl_snp_answered = fl_snp_event && fl_need_q[NEED_SNP];
@@ -270,8 +268,8 @@ module apl_trk_flow #(
            (tp_start_i[STF_VIC_STATE_LSB+:HST_W] == HST_O));
       fl_target_q <= tp_start_i[STF_TARGET_LSB+:HART_W];
       fl_amo_q <= (tp_start_i[STF_RESP_LSB+:RK_W] == RK_ATOMIC);
-      fl_amo_clean_q <= !tp_start_i[STF_HIT_LSB] ||
-          ((tp_start_i[STF_OSTATE_LSB+:HST_W] != HST_O) && (tp_start_i[STF_OSTATE_LSB+:HST_W] != HST_M));
+      // Only an I or S copy is known clean, because an owner granted M may hold no copy
+      fl_amo_clean_q <= !tp_start_i[STF_HIT_LSB] || (tp_start_i[STF_OSTATE_LSB+:HST_W] == HST_S);
     end else if (trk_active_i) begin
       if (fl_snp_answered) begin
         fl_nstate_q   <= fl_out_state;
@@ -290,10 +288,6 @@ module apl_trk_flow #(
           (fl_woken && fl_wait_flush_q && mem_ret_err_i) ||
           (trk_wfail_i && !fl_load_q[LOAD_COMP]) || (fl_fill_err && fl_amo_q)) begin
         fl_err_q <= 1'b1;
-      end
-      // Dirty data deposited by an E owner makes the slice copy dirty
-      if (fl_snp_answered && fl_sdone_data && fl_sdone_dirty) begin
-        fl_amo_clean_q <= 1'b0;
       end
       // An accepted offer sends the line to the target in S and leaves it O{T}
       if (fl_offer_accept) begin

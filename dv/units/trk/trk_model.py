@@ -291,12 +291,10 @@ class Flow:
         return "amo" in self.needs
 
     def clean_before(self):
-        """The slice copy matched memory before the atomic"""
+        """The slice copy is known to match memory: a miss, or a hit on S. An E line counts as dirty,
+        because an owner granted M after a damaged read holds no copy and answers without data."""
         rec = self.rec
-        if rec["hit"] and rec["ostate"] in (O, M):
-            return False
-        answer = self.snoop_answer[1] if self.snoop_answer else None
-        return not (rec["ostate"] == E and answer is not None and answer["data"] and answer["dirty"])
+        return not rec["hit"] or rec["ostate"] == S
 
     def _add_rd_hart(self, grant):
         rec = self.rec
