@@ -70,7 +70,13 @@ module apl_data_chk #(
     dt_amo_fail_s5,
     dt_amo_write,
     dt_amo_done_ready,
-    dt_second_row
+    dt_second_row,
+    dt_rd_valid_s1_q,
+    dt_rd_hart_s1_q,
+    dt_rd_hart_s2_q,
+    dt_rd_amo_s1_q,
+    dt_amo_valid_s3_q,
+    dt_out_pend_q
 );
 
   `include "apl_cfg.vh"
@@ -153,6 +159,12 @@ module apl_data_chk #(
   input logic dt_amo_write;
   input logic dt_amo_done_ready;
   input logic [ROW_ADDR_W-1:0] dt_second_row;
+  input logic dt_rd_valid_s1_q;
+  input logic dt_rd_hart_s1_q;
+  input logic dt_rd_hart_s2_q;
+  input logic dt_rd_amo_s1_q;
+  input logic dt_amo_valid_s3_q;
+  input logic [1:0] dt_out_pend_q;
 
   // Writers hold valid and payload until taken
   a_trk_djob_hold :
@@ -242,6 +254,13 @@ module apl_data_chk #(
   a_rd_done_space :
   assert property (@(posedge clk) disable iff (!rst_n)
       dt_rd_valid_s2_q && dt_rd_last_s2_q && !dt_rd_amo_s2_q |-> dt_rd_done_ready);
+
+  // The count of flits on their way holds every hit read in the first two stages and every
+  // atomic in the first three
+  a_out_pend_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(dt_out_pend_q) == int'(dt_rd_valid_s1_q && (dt_rd_hart_s1_q || dt_rd_amo_s1_q)) +
+      int'(dt_rd_valid_s2_q && (dt_rd_hart_s2_q || dt_rd_amo_s2_q)) + int'(dt_amo_valid_s3_q));
 
   a_amo_done_space :
   assert property (@(posedge clk) disable iff (!rst_n) dt_amo_valid_s5_q |-> dt_amo_done_ready);

@@ -76,6 +76,9 @@ module apl_data #(
   localparam integer RD_DONE_COUNT_W = $clog2(RD_DONE_DEPTH + 1);
   localparam integer RESV_W = OUT_COUNT_W + 1;
   localparam [RESV_W-1:0] OUT_LIMIT = OUT_DEPTH[RESV_W-1:0];
+
+  // DAT out flits on their way from reads that issued, at most three of an atomic's stages
+  localparam integer PEND_W = 2;
   localparam [RD_DONE_COUNT_W:0] RD_DONE_LIMIT = RD_DONE_DEPTH[RD_DONE_COUNT_W:0];
   localparam integer AMO_DONE_COUNT_W = $clog2(AMO_DONE_DEPTH + 1);
   localparam [AMO_DONE_COUNT_W:0] AMO_DONE_LIMIT = AMO_DONE_DEPTH[AMO_DONE_COUNT_W:0];
@@ -248,6 +251,7 @@ module apl_data #(
   // Reservations
   wire [OUT_COUNT_W-1:0] dt_out_count;
   wire [RESV_W-1:0] dt_out_resv;
+  reg [PEND_W-1:0] dt_out_pend_q;
   wire [RD_DONE_COUNT_W-1:0] dt_rd_done_count;
   wire [RD_DONE_COUNT_W:0] dt_rd_done_resv;
   wire dt_out_ok;
@@ -277,7 +281,6 @@ module apl_data #(
   reg [ROW_ADDR_W-1:0] dt_rd_row_s1_q;
   reg [DJOB_W-1:0] dt_rd_job_s1_q;
   reg dt_rd_amo_s1_q;
-  reg dt_rd_out_s1_q;
   reg dt_rd_valid_s2_q;
   reg dt_rd_hart_s2_q;
   reg dt_rd_last_s2_q;
@@ -286,7 +289,6 @@ module apl_data #(
   reg [ROW_ADDR_W-1:0] dt_rd_row_s2_q;
   reg [DJOB_W-1:0] dt_rd_job_s2_q;
   reg dt_rd_amo_s2_q;
-  reg dt_rd_out_s2_q;
   wire [ROW_W-1:0] dt_rd_row_data_s2;
   wire [DATA_W-1:0] dt_rd_data_s2;
   wire dt_rd_double_s2;
@@ -617,8 +619,7 @@ module apl_data #(
   // Reserve DAT out space and completion space before a read issues
   assign dt_amo_s1 = dt_rd_valid_s1_q && dt_rd_amo_s1_q;
   assign dt_amo_s2 = dt_rd_valid_s2_q && dt_rd_amo_s2_q;
-  assign dt_out_resv = {1'b0, dt_out_count} + {{(RESV_W - 1) {1'b0}}, dt_rd_out_s1_q} +
-      {{(RESV_W - 1) {1'b0}}, dt_rd_out_s2_q} + {{(RESV_W - 1) {1'b0}}, dt_amo_valid_s3_q};
+  assign dt_out_resv = {1'b0, dt_out_count} + {{(RESV_W - PEND_W) {1'b0}}, dt_out_pend_q};
   assign dt_rd_done_resv = {1'b0, dt_rd_done_count} +
       {{RD_DONE_COUNT_W{1'b0}}, dt_rd_valid_s1_q && dt_rd_last_s1_q && !dt_rd_amo_s1_q} +
       {{RD_DONE_COUNT_W{1'b0}}, dt_rd_valid_s2_q && dt_rd_last_s2_q && !dt_rd_amo_s2_q};
@@ -626,6 +627,17 @@ module apl_data #(
       {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_s2} + {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_valid_s3_q} +
       {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_valid_s4_q} + {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_valid_s5_q};
   assign dt_out_ok = !dt_fill_starved && (dt_out_resv < OUT_LIMIT);
+
+  // Count the flits of issued reads until they reach DAT out, which is at most one a cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_out_pend_q <= {PEND_W{1'b0}};
+    end else begin
+      dt_out_pend_q <= dt_out_pend_q +
+          {{(PEND_W - 1) {1'b0}}, dt_rd_issue && (dt_rd_hart || dt_rd_amo)} -
+          {{(PEND_W - 1) {1'b0}}, dt_rd_hart_push || dt_amo_push};
+    end
+  end
   assign dt_rd_done_ok = (dt_rd_done_resv < RD_DONE_LIMIT);
   assign dt_amo_done_ok = (dt_amo_done_resv < AMO_DONE_LIMIT);
 
@@ -900,13 +912,9 @@ module apl_data #(
     if (!rst_n) begin
       dt_rd_valid_s1_q <= 1'b0;
       dt_rd_valid_s2_q <= 1'b0;
-      dt_rd_out_s1_q   <= 1'b0;
-      dt_rd_out_s2_q   <= 1'b0;
     end else begin
       dt_rd_valid_s1_q <= dt_rd_issue;
       dt_rd_valid_s2_q <= dt_rd_valid_s1_q;
-      dt_rd_out_s1_q   <= dt_rd_issue && (dt_rd_hart || dt_rd_amo);
-      dt_rd_out_s2_q   <= dt_rd_out_s1_q;
     end
   end
 

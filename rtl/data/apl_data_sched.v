@@ -108,6 +108,7 @@ module apl_data_sched (
   wire                   dt_rd_slot;
   wire [  NUM_BANKS-1:0] dt_rd_claim;
   wire [  NUM_BANKS-1:0] dt_rd_enable;
+  wire [  NUM_BANKS-1:0] dt_rd_enable_oh   [0:READ_SLOTS-1];
   wire                   dt_in_grant;
   wire [  NUM_BANKS-1:0] dt_taken_rdin;
   wire                   dt_fill_late;
@@ -121,6 +122,7 @@ module apl_data_sched (
   generate
     for (slot = 0; slot < READ_SLOTS; slot = slot + 1) begin : g_slot
       assign dt_rd_bank_oh[slot] = {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << dt_rd_bank_i[slot*BANK_W+:BANK_W];
+      assign dt_rd_enable_oh[slot] = dt_rd_nobank_i[slot] ? {NUM_BANKS{1'b0}} : dt_rd_bank_oh[slot];
     end
   endgenerate
 
@@ -168,7 +170,7 @@ module apl_data_sched (
 
   // A read that needs no data issues in its turn but leaves its bank unread. It still waits
   // for the bank, which keeps the bank checks off the read path's critical timing.
-  assign dt_rd_enable = dt_rd_claim & {NUM_BANKS{!dt_rd_nobank_i[dt_rd_slot]}};
+  assign dt_rd_enable = dt_rd_issue ? dt_rd_enable_oh[dt_rd_slot] : {NUM_BANKS{1'b0}};
   assign dt_in_grant = dt_rd_starved ? dt_in_ok_b : dt_in_ok_a;
 
   // Fill and scrub take what is left
