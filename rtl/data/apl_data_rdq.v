@@ -111,7 +111,9 @@ module apl_data_rdq #(
   wire dt_slot_split_d;
   wire [READ_SLOTS-1:0] dt_slot_hart;
   wire [READ_SLOTS-1:0] dt_slot_amo;
-  wire dt_rdq_amo;
+  wire dt_trk_in_amo;
+  wire dt_trk_rdq_beat;
+  wire dt_rdq_beat;
   wire [READ_SLOTS*BANK_W-1:0] dt_slot_bank;
   wire [READ_SLOTS*ROW_ADDR_W-1:0] dt_slot_row;
   wire [READ_SLOTS-1:0] dt_slot_next_valid;
@@ -122,7 +124,10 @@ module apl_data_rdq #(
   genvar slot;
 
   // Offer a job to the slots as it arrives when its queue is empty, and queue it if not taken
-  assign dt_trk_direct = dt_trk_rd_valid_i && (dt_trk_rdq_count == {RDQ_COUNT_W{1'b0}});
+  // An atomic always goes through the queue, which takes its beat from the operand store
+  assign dt_trk_in_amo = (trk_djob_i[DJF_KIND_LSB+:DJK_W] == DJK_AMO);
+  assign dt_amo_look_trk_o = trk_djob_i[DJF_TRK_LSB+:TRK_W];
+  assign dt_trk_direct = dt_trk_rd_valid_i && (dt_trk_rdq_count == {RDQ_COUNT_W{1'b0}}) && !dt_trk_in_amo;
   assign dt_ev_direct = dt_ev_rd_valid_i && (dt_ev_rdq_count == {RDQ_COUNT_W{1'b0}});
   assign dt_trk_head_valid = dt_trk_rdq_valid || dt_trk_direct;
   assign dt_trk_head_job = dt_trk_rdq_valid ? dt_trk_rdq_job : trk_djob_i;
@@ -133,17 +138,17 @@ module apl_data_rdq #(
 
   // Queue read jobs per port
   apl_fifo #(
-      .WIDTH(DJOB_W),
+      .WIDTH(DJOB_W + 1),
       .DEPTH(RDQ_DEPTH)
   ) u_trk_rdq (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid_i (dt_trk_rd_valid_i && !(dt_trk_direct && dt_trk_take)),
       .in_ready_o (dt_trk_rdq_ready_o),
-      .in_data_i  (trk_djob_i),
+      .in_data_i  ({dt_trk_in_amo && am_look_beat_i, trk_djob_i}),
       .out_valid_o(dt_trk_rdq_valid),
       .out_ready_i(dt_trk_take),
-      .out_data_o (dt_trk_rdq_job),
+      .out_data_o ({dt_trk_rdq_beat, dt_trk_rdq_job}),
       .count_o    (dt_trk_rdq_count)
   );
 
@@ -184,8 +189,7 @@ module apl_data_rdq #(
   assign dt_rdq_job = dt_rdq_grant_index ? dt_ev_head_job : dt_trk_head_job;
 
   // An atomic reads the one beat that holds its bytes
-  assign dt_rdq_amo = (dt_rdq_job[DJF_KIND_LSB+:DJK_W] == DJK_AMO);
-  assign dt_amo_look_trk_o = dt_rdq_job[DJF_TRK_LSB+:TRK_W];
+  assign dt_rdq_beat = !dt_rdq_grant_index && dt_trk_rdq_valid && dt_trk_rdq_beat;
   assign dt_slot_refill = dt_rdq_grant_valid && !(&dt_slot_valid_q);
   assign dt_slot_target = dt_slot_valid_q[0];
 
@@ -221,7 +225,7 @@ module apl_data_rdq #(
           dt_slot_beat_q[slot]  <= 1'b0;
         end else if (dt_slot_refill && (dt_slot_target == slot)) begin
           dt_slot_valid_q[slot] <= 1'b1;
-          dt_slot_beat_q[slot]  <= dt_rdq_amo && am_look_beat_i;
+          dt_slot_beat_q[slot]  <= dt_rdq_beat;
         end else if (dt_rd_issue_i && (dt_rd_slot_i == slot)) begin
           dt_slot_valid_q[slot] <= !dt_slot_beat_q[slot] && !dt_slot_amo[slot];
           dt_slot_beat_q[slot]  <= 1'b1;
