@@ -840,7 +840,7 @@ module apl_data #(
   assign dt_i_done_ok = !(dt_i_last || dt_i_amo) || (dt_i_dest == DEST_NONE) || dt_in_done_ready;
   assign dt_i_wbb_ok = !dt_i_needs_wbb || !dt_rd_wbb_write;
   assign dt_i_other_ok = dt_i_done_ok && dt_i_wbb_ok;
-  assign dt_i_want = dt_i_valid && dt_i_needs_bank && dt_i_other_ok;
+  assign dt_i_want = dt_i_valid && dt_i_needs_bank && dt_i_other_ok && !dt_amo_write;
   assign dt_i_go = dt_i_valid && dt_i_other_ok && (!dt_i_needs_bank || dt_in_grant);
   assign dt_i_write = dt_i_go && dt_i_needs_bank;
 

@@ -137,7 +137,8 @@ module apl_data_sched (
   assign dt_second_slot = !dt_rd_first_i;
 
   // Give an atomic's write its bank and the second write path in the slot taken with its read,
-  // ahead of every other user, so that the write never waits
+  // ahead of every other user, so that the write never waits. The caller withdraws an inbound
+  // write from that slot.
   assign dt_taken_amo = dt_amo_want_i ? dt_amo_bank_oh : {NUM_BANKS{1'b0}};
 
   // Give a starved fill its bank next
@@ -145,7 +146,7 @@ module apl_data_sched (
   assign dt_taken_fill = dt_taken_amo | (dt_fill_first ? dt_fill_bank_oh : {NUM_BANKS{1'b0}});
 
   // Order inbound write, then read
-  assign dt_in_ok_a = dt_in_want_i && !dt_amo_want_i && !(|(dt_taken_fill & dt_in_bank_oh));
+  assign dt_in_ok_a = dt_in_want_i && !(|(dt_taken_fill & dt_in_bank_oh));
   assign dt_taken_a = dt_taken_fill | (dt_in_ok_a ? dt_in_bank_oh : {NUM_BANKS{1'b0}});
   assign dt_rd_first_ok_a = dt_rd_ready_i[dt_first_slot] && !(|(dt_taken_a & dt_rd_bank_oh[dt_first_slot]));
   assign dt_rd_second_ok_a = dt_rd_ready_i[dt_second_slot] &&
@@ -158,8 +159,7 @@ module apl_data_sched (
       !(|(dt_taken_fill & dt_rd_bank_oh[dt_second_slot]));
   assign dt_rd_claim_b = dt_rd_first_ok_b ? dt_rd_bank_oh[dt_first_slot] :
       (dt_rd_second_ok_b ? dt_rd_bank_oh[dt_second_slot] : {NUM_BANKS{1'b0}});
-  assign dt_in_ok_b = dt_in_want_i && !dt_amo_want_i &&
-      !(|((dt_taken_fill | dt_rd_claim_b) & dt_in_bank_oh));
+  assign dt_in_ok_b = dt_in_want_i && !(|((dt_taken_fill | dt_rd_claim_b) & dt_in_bank_oh));
 
   // Pick the order, the first read slot ahead
   assign dt_rd_first_ok = dt_rd_starved ? dt_rd_first_ok_b : dt_rd_first_ok_a;
@@ -203,7 +203,7 @@ module apl_data_sched (
   assign dt_rd_slot_o = dt_rd_slot;
   assign dt_rd_claim_o = dt_rd_enable;
   assign dt_in_grant_o = dt_in_grant;
-  assign dt_in_claim_o = dt_in_grant ? dt_in_bank_oh : dt_taken_amo;
+  assign dt_in_claim_o = (dt_in_grant ? dt_in_bank_oh : {NUM_BANKS{1'b0}}) | dt_taken_amo;
   assign dt_fill_grant_o = dt_fill_grant;
   assign dt_fill_claim_o = dt_fill_grant ? dt_fill_bank_oh : {NUM_BANKS{1'b0}};
   assign dt_scrub_grant_o = dt_scrub_grant;
