@@ -413,7 +413,6 @@ module apl_data #(
   wire [AMO_DONE_COUNT_W:0] dt_amo_done_resv;
   wire dt_amo_done_ok;
   wire [ROW_ADDR_W-1:0] dt_second_row;
-  wire dt_second_write;
 
   // Scrub and injection
   wire dt_scrub_valid;
@@ -962,7 +961,7 @@ module apl_data #(
       .dt_in_claim_i      (dt_in_claim),
       .dt_in_row_i        (dt_second_row),
       .dt_fill_write_i    (dt_f_write),
-      .dt_in_write_i      (dt_second_write),
+      .dt_in_write_i      (dt_i_write),
       .dt_scrub_grant_i   (dt_scrub_grant),
       .dt_scrub_valid_o   (dt_scrub_valid),
       .dt_scrub_bank_o    (dt_scrub_bank),
@@ -1133,10 +1132,10 @@ module apl_data #(
     {(DATA_W - AMO_DATA_W) {1'b0}}, dt_amo_fail_s3 ? {AMO_DATA_W{1'b0}} : am_old_s3
   };
 
-  // Write the new beat in the slot reserved with the read, and complete after it
+  // Write the new beat in the slot reserved with the read, and complete after it. An injected
+  // error waits for the next fill or inbound write, which keeps the injection off the slot.
   assign dt_amo_fail_s5 = dt_amo_err_s5_q || (am_valid_s5 && am_double_s5);
   assign dt_amo_write = dt_amo_valid_s5_q && !dt_amo_fail_s5;
-  assign dt_second_write = dt_i_write || dt_amo_write;
   assign dt_second_row = dt_amo_write ? dt_amo_row_s5_q : dt_i_row;
   assign dt_amo_done_s5[DDF_KIND_LSB+:DJK_W] = DJK_AMO;
   assign dt_amo_done_s5[DDF_TRK_LSB+:TRK_W] = dt_amo_trk_s5_q;

@@ -153,7 +153,7 @@ class DataEnv:
                                          field(job, P.DJF_TRK_LSB, P.TRK_W), int(dut.dt_rd_last.value)))
                 self.read_claims.append((self.cycle, field(job, P.DJF_TRK_LSB, P.TRK_W),
                                          int(dut.dt_rd_claim.value)))
-            if int(dut.dt_second_write.value):
+            if int(dut.dt_i_write.value) or int(dut.dt_amo_write.value):
                 self.second_writes.append((self.cycle, int(dut.dt_amo_write.value), int(dut.dt_in_claim.value),
                                            int(dut.dt_second_row.value)))
             if int(dut.dt_ecc_valid_o.value):
