@@ -108,6 +108,7 @@ module apl_data_sched (
   wire                   dt_rd_slot;
   wire [  NUM_BANKS-1:0] dt_rd_claim;
   wire [  NUM_BANKS-1:0] dt_rd_enable;
+  wire [  NUM_BANKS-1:0] dt_rd_enable_oh   [0:READ_SLOTS-1];
   wire                   dt_in_grant;
   wire [  NUM_BANKS-1:0] dt_taken_rdin;
   wire                   dt_fill_late;
@@ -121,6 +122,7 @@ module apl_data_sched (
   generate
     for (slot = 0; slot < READ_SLOTS; slot = slot + 1) begin : g_slot
       assign dt_rd_bank_oh[slot] = {{(NUM_BANKS - 1) {1'b0}}, 1'b1} << dt_rd_bank_i[slot*BANK_W+:BANK_W];
+      assign dt_rd_enable_oh[slot] = dt_rd_nobank_i[slot] ? {NUM_BANKS{1'b0}} : dt_rd_bank_oh[slot];
     end
   endgenerate
 
@@ -135,7 +137,8 @@ module apl_data_sched (
   assign dt_second_slot = !dt_rd_first_i;
 
   // Give an atomic's write its bank and the second write path in the slot taken with its read,
-  // ahead of every other user, so that the write never waits
+  // ahead of every other user, so that the write never waits. The caller withdraws an inbound
+  // write from that slot.
   assign dt_taken_amo = dt_amo_want_i ? dt_amo_bank_oh : {NUM_BANKS{1'b0}};
 
   // Give a starved fill its bank next
@@ -143,7 +146,7 @@ module apl_data_sched (
   assign dt_taken_fill = dt_taken_amo | (dt_fill_first ? dt_fill_bank_oh : {NUM_BANKS{1'b0}});
 
   // Order inbound write, then read
-  assign dt_in_ok_a = dt_in_want_i && !dt_amo_want_i && !(|(dt_taken_fill & dt_in_bank_oh));
+  assign dt_in_ok_a = dt_in_want_i && !(|(dt_taken_fill & dt_in_bank_oh));
   assign dt_taken_a = dt_taken_fill | (dt_in_ok_a ? dt_in_bank_oh : {NUM_BANKS{1'b0}});
   assign dt_rd_first_ok_a = dt_rd_ready_i[dt_first_slot] && !(|(dt_taken_a & dt_rd_bank_oh[dt_first_slot]));
   assign dt_rd_second_ok_a = dt_rd_ready_i[dt_second_slot] &&
@@ -156,8 +159,7 @@ module apl_data_sched (
       !(|(dt_taken_fill & dt_rd_bank_oh[dt_second_slot]));
   assign dt_rd_claim_b = dt_rd_first_ok_b ? dt_rd_bank_oh[dt_first_slot] :
       (dt_rd_second_ok_b ? dt_rd_bank_oh[dt_second_slot] : {NUM_BANKS{1'b0}});
-  assign dt_in_ok_b = dt_in_want_i && !dt_amo_want_i &&
-      !(|((dt_taken_fill | dt_rd_claim_b) & dt_in_bank_oh));
+  assign dt_in_ok_b = dt_in_want_i && !(|((dt_taken_fill | dt_rd_claim_b) & dt_in_bank_oh));
 
   // Pick the order, the first read slot ahead
   assign dt_rd_first_ok = dt_rd_starved ? dt_rd_first_ok_b : dt_rd_first_ok_a;
@@ -168,7 +170,7 @@ module apl_data_sched (
 
   // A read that needs no data issues in its turn but leaves its bank unread. It still waits
   // for the bank, which keeps the bank checks off the read path's critical timing.
-  assign dt_rd_enable = dt_rd_claim & {NUM_BANKS{!dt_rd_nobank_i[dt_rd_slot]}};
+  assign dt_rd_enable = dt_rd_issue ? dt_rd_enable_oh[dt_rd_slot] : {NUM_BANKS{1'b0}};
   assign dt_in_grant = dt_rd_starved ? dt_in_ok_b : dt_in_ok_a;
 
   // Fill and scrub take what is left
@@ -201,7 +203,7 @@ module apl_data_sched (
   assign dt_rd_slot_o = dt_rd_slot;
   assign dt_rd_claim_o = dt_rd_enable;
   assign dt_in_grant_o = dt_in_grant;
-  assign dt_in_claim_o = dt_in_grant ? dt_in_bank_oh : dt_taken_amo;
+  assign dt_in_claim_o = (dt_in_grant ? dt_in_bank_oh : {NUM_BANKS{1'b0}}) | dt_taken_amo;
   assign dt_fill_grant_o = dt_fill_grant;
   assign dt_fill_claim_o = dt_fill_grant ? dt_fill_bank_oh : {NUM_BANKS{1'b0}};
   assign dt_scrub_grant_o = dt_scrub_grant;
