@@ -76,6 +76,9 @@ module apl_data #(
   localparam integer RD_DONE_COUNT_W = $clog2(RD_DONE_DEPTH + 1);
   localparam integer RESV_W = OUT_COUNT_W + 1;
   localparam [RESV_W-1:0] OUT_LIMIT = OUT_DEPTH[RESV_W-1:0];
+
+  // DAT out flits on their way from reads that issued, at most three of an atomic's stages
+  localparam integer PEND_W = 2;
   localparam [RD_DONE_COUNT_W:0] RD_DONE_LIMIT = RD_DONE_DEPTH[RD_DONE_COUNT_W:0];
   localparam integer AMO_DONE_COUNT_W = $clog2(AMO_DONE_DEPTH + 1);
   localparam [AMO_DONE_COUNT_W:0] AMO_DONE_LIMIT = AMO_DONE_DEPTH[AMO_DONE_COUNT_W:0];
@@ -248,6 +251,7 @@ module apl_data #(
   // Reservations
   wire [OUT_COUNT_W-1:0] dt_out_count;
   wire [RESV_W-1:0] dt_out_resv;
+  reg [PEND_W-1:0] dt_out_pend_q;
   wire [RD_DONE_COUNT_W-1:0] dt_rd_done_count;
   wire [RD_DONE_COUNT_W:0] dt_rd_done_resv;
   wire dt_out_ok;
@@ -277,7 +281,6 @@ module apl_data #(
   reg [ROW_ADDR_W-1:0] dt_rd_row_s1_q;
   reg [DJOB_W-1:0] dt_rd_job_s1_q;
   reg dt_rd_amo_s1_q;
-  reg dt_rd_out_s1_q;
   reg dt_rd_valid_s2_q;
   reg dt_rd_hart_s2_q;
   reg dt_rd_last_s2_q;
@@ -286,7 +289,6 @@ module apl_data #(
   reg [ROW_ADDR_W-1:0] dt_rd_row_s2_q;
   reg [DJOB_W-1:0] dt_rd_job_s2_q;
   reg dt_rd_amo_s2_q;
-  reg dt_rd_out_s2_q;
   wire [ROW_W-1:0] dt_rd_row_data_s2;
   wire [DATA_W-1:0] dt_rd_data_s2;
   wire dt_rd_double_s2;
@@ -411,7 +413,6 @@ module apl_data #(
   wire [AMO_DONE_COUNT_W:0] dt_amo_done_resv;
   wire dt_amo_done_ok;
   wire [ROW_ADDR_W-1:0] dt_second_row;
-  wire dt_second_write;
 
   // Scrub and injection
   wire dt_scrub_valid;
@@ -617,8 +618,7 @@ module apl_data #(
   // Reserve DAT out space and completion space before a read issues
   assign dt_amo_s1 = dt_rd_valid_s1_q && dt_rd_amo_s1_q;
   assign dt_amo_s2 = dt_rd_valid_s2_q && dt_rd_amo_s2_q;
-  assign dt_out_resv = {1'b0, dt_out_count} + {{(RESV_W - 1) {1'b0}}, dt_rd_out_s1_q} +
-      {{(RESV_W - 1) {1'b0}}, dt_rd_out_s2_q} + {{(RESV_W - 1) {1'b0}}, dt_amo_valid_s3_q};
+  assign dt_out_resv = {1'b0, dt_out_count} + {{(RESV_W - PEND_W) {1'b0}}, dt_out_pend_q};
   assign dt_rd_done_resv = {1'b0, dt_rd_done_count} +
       {{RD_DONE_COUNT_W{1'b0}}, dt_rd_valid_s1_q && dt_rd_last_s1_q && !dt_rd_amo_s1_q} +
       {{RD_DONE_COUNT_W{1'b0}}, dt_rd_valid_s2_q && dt_rd_last_s2_q && !dt_rd_amo_s2_q};
@@ -626,6 +626,17 @@ module apl_data #(
       {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_s2} + {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_valid_s3_q} +
       {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_valid_s4_q} + {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_valid_s5_q};
   assign dt_out_ok = !dt_fill_starved && (dt_out_resv < OUT_LIMIT);
+
+  // Count the flits of issued reads until they reach DAT out, which is at most one a cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_out_pend_q <= {PEND_W{1'b0}};
+    end else begin
+      dt_out_pend_q <= dt_out_pend_q +
+          {{(PEND_W - 1) {1'b0}}, dt_rd_issue && (dt_rd_hart || dt_rd_amo)} -
+          {{(PEND_W - 1) {1'b0}}, dt_rd_hart_push || dt_amo_push};
+    end
+  end
   assign dt_rd_done_ok = (dt_rd_done_resv < RD_DONE_LIMIT);
   assign dt_amo_done_ok = (dt_amo_done_resv < AMO_DONE_LIMIT);
 
@@ -828,7 +839,7 @@ module apl_data #(
   assign dt_i_done_ok = !(dt_i_last || dt_i_amo) || (dt_i_dest == DEST_NONE) || dt_in_done_ready;
   assign dt_i_wbb_ok = !dt_i_needs_wbb || !dt_rd_wbb_write;
   assign dt_i_other_ok = dt_i_done_ok && dt_i_wbb_ok;
-  assign dt_i_want = dt_i_valid && dt_i_needs_bank && dt_i_other_ok;
+  assign dt_i_want = dt_i_valid && dt_i_needs_bank && dt_i_other_ok && !dt_amo_write;
   assign dt_i_go = dt_i_valid && dt_i_other_ok && (!dt_i_needs_bank || dt_in_grant);
   assign dt_i_write = dt_i_go && dt_i_needs_bank;
 
@@ -900,13 +911,9 @@ module apl_data #(
     if (!rst_n) begin
       dt_rd_valid_s1_q <= 1'b0;
       dt_rd_valid_s2_q <= 1'b0;
-      dt_rd_out_s1_q   <= 1'b0;
-      dt_rd_out_s2_q   <= 1'b0;
     end else begin
       dt_rd_valid_s1_q <= dt_rd_issue;
       dt_rd_valid_s2_q <= dt_rd_valid_s1_q;
-      dt_rd_out_s1_q   <= dt_rd_issue && (dt_rd_hart || dt_rd_amo);
-      dt_rd_out_s2_q   <= dt_rd_out_s1_q;
     end
   end
 
@@ -954,7 +961,7 @@ module apl_data #(
       .dt_in_claim_i      (dt_in_claim),
       .dt_in_row_i        (dt_second_row),
       .dt_fill_write_i    (dt_f_write),
-      .dt_in_write_i      (dt_second_write),
+      .dt_in_write_i      (dt_i_write),
       .dt_scrub_grant_i   (dt_scrub_grant),
       .dt_scrub_valid_o   (dt_scrub_valid),
       .dt_scrub_bank_o    (dt_scrub_bank),
@@ -1125,10 +1132,10 @@ module apl_data #(
     {(DATA_W - AMO_DATA_W) {1'b0}}, dt_amo_fail_s3 ? {AMO_DATA_W{1'b0}} : am_old_s3
   };
 
-  // Write the new beat in the slot reserved with the read, and complete after it
+  // Write the new beat in the slot reserved with the read, and complete after it. An injected
+  // error waits for the next fill or inbound write, which keeps the injection off the slot.
   assign dt_amo_fail_s5 = dt_amo_err_s5_q || (am_valid_s5 && am_double_s5);
   assign dt_amo_write = dt_amo_valid_s5_q && !dt_amo_fail_s5;
-  assign dt_second_write = dt_i_write || dt_amo_write;
   assign dt_second_row = dt_amo_write ? dt_amo_row_s5_q : dt_i_row;
   assign dt_amo_done_s5[DDF_KIND_LSB+:DJK_W] = DJK_AMO;
   assign dt_amo_done_s5[DDF_TRK_LSB+:TRK_W] = dt_amo_trk_s5_q;

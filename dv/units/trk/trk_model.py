@@ -291,12 +291,10 @@ class Flow:
         return "amo" in self.needs
 
     def clean_before(self):
-        """The slice copy matched memory before the atomic"""
+        """The slice copy is known to match memory: a miss, or a hit on S. An E line counts as dirty,
+        because an owner granted M after a damaged read holds no copy and answers without data."""
         rec = self.rec
-        if rec["ostate"] in (O, M):
-            return False
-        answer = self.snoop_answer[1] if self.snoop_answer else None
-        return not (rec["ostate"] == E and answer is not None and answer["data"] and answer["dirty"])
+        return not rec["hit"] or rec["ostate"] == S
 
     def _add_rd_hart(self, grant):
         rec = self.rec
@@ -891,7 +889,7 @@ class TrackerModel:
                 tracker.vic_line = rec["vic_line"]
             tracker.flow = Flow(ident, rec, cycle, tracker.operand)
             if rec["op"] == AT:
-                self.add("amo_fenced" if rec["err"] else "amo_" + STATE_NAMES[rec["ostate"]])
+                self.add("amo_fenced" if rec["err"] else "amo_" + STATE_NAMES[rec["ostate"] if rec["hit"] else I])
             tracker.wait = None
             return
         tracker.state = "waiting"
