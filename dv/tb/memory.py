@@ -87,6 +87,7 @@ class SliceMemory:
         getattr(dut, f"{prefix}_shim_err_rd_beats").value = 0b11
         getattr(dut, f"{prefix}_shim_err_wr_en").value = 0
         getattr(dut, f"{prefix}_shim_b_hold").value = 0
+        getattr(dut, f"{prefix}_shim_rd_hold_last").value = 0
         self.monitors = []
         model = env.model
         in_reset = env.in_reset
@@ -148,3 +149,12 @@ class SliceMemory:
     def hold_write_responses(self, hold=True):
         """Keep every B response back until released (one already on the bus still goes out)"""
         getattr(self.env.dut, f"s{self.index}_shim_b_hold").value = int(hold)
+
+    def hold_last_read_beat(self, line, hold=True):
+        """Keep beat 1 of every read of the line back until released, after its beat 0 has gone out
+
+        The line shares the address register of the error set-up, so set_read_error on another line moves the
+        hold too. Without interleaving of R beats the hold stalls every read behind it.
+        """
+        getattr(self.env.dut, f"s{self.index}_shim_err_addr").value = line * LINE_BYTES
+        getattr(self.env.dut, f"s{self.index}_shim_rd_hold_last").value = int(hold)

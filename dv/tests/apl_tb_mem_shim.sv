@@ -22,6 +22,7 @@ module apl_tb_mem_shim #(
     input logic [1:0] err_rd_beats,
     input logic err_wr_en,
     input logic b_hold,
+    input logic rd_hold_last,
 
     // From the slice
     input logic [WID_W-1:0] s_awid,
@@ -241,6 +242,10 @@ module apl_tb_mem_shim #(
         r_eligible = 1'b0;
       end
       if (r_taken && r_out_beat && SLOT_W'(k) == r_out_slot) begin
+        r_eligible = 1'b0;
+      end
+      if (rd_hold_last && (rd_sent0[k] || (r_taken && SLOT_W'(k) == r_out_slot)) &&
+          rd_addr[k][ADDR_W-1:LINE_OFFSET_W] == err_addr[ADDR_W-1:LINE_OFFSET_W]) begin
         r_eligible = 1'b0;
       end
       r_key = mode[MODE_REORDER_R] ? (rd_order[k] * 32'h9E37_79B9) ^ rand_state : rd_order[k];

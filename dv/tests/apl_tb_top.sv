@@ -165,6 +165,7 @@ module apl_tb_top (
     s0_shim_err_rd_beats,
     s0_shim_err_wr_en,
     s0_shim_b_hold,
+    s0_shim_rd_hold_last,
     s1_shim_rd_lat,
     s1_shim_wr_lat,
     s1_shim_mode,
@@ -175,6 +176,7 @@ module apl_tb_top (
     s1_shim_err_rd_beats,
     s1_shim_err_wr_en,
     s1_shim_b_hold,
+    s1_shim_rd_hold_last,
     s0_meas_dato,
     s0_meas_rbeat,
     s1_meas_dato,
@@ -382,6 +384,7 @@ module apl_tb_top (
   input [1:0] s0_shim_err_rd_beats;
   input s0_shim_err_wr_en;
   input s0_shim_b_hold;
+  input s0_shim_rd_hold_last;
   input [15:0] s1_shim_rd_lat;
   input [15:0] s1_shim_wr_lat;
   input [7:0] s1_shim_mode;
@@ -392,6 +395,7 @@ module apl_tb_top (
   input [1:0] s1_shim_err_rd_beats;
   input s1_shim_err_wr_en;
   input s1_shim_b_hold;
+  input s1_shim_rd_hold_last;
 
   // Measurement counters, free running from reset
   output reg [MEAS_W-1:0] s0_meas_dato;
@@ -652,6 +656,7 @@ module apl_tb_top (
       .err_rd_beats(s0_shim_err_rd_beats),
       .err_wr_en(s0_shim_err_wr_en),
       .b_hold(s0_shim_b_hold),
+      .rd_hold_last(s0_shim_rd_hold_last),
       .s_awid(m_axi_awid[0*AXI_WID_W+:AXI_WID_W]),
       .s_awaddr(m_axi_awaddr[0*ADDR_W+:ADDR_W]),
       .s_awlen(m_axi_awlen[0*AXI_LEN_W+:AXI_LEN_W]),
@@ -731,6 +736,7 @@ module apl_tb_top (
       .err_rd_beats(s1_shim_err_rd_beats),
       .err_wr_en(s1_shim_err_wr_en),
       .b_hold(s1_shim_b_hold),
+      .rd_hold_last(s1_shim_rd_hold_last),
       .s_awid(m_axi_awid[1*AXI_WID_W+:AXI_WID_W]),
       .s_awaddr(m_axi_awaddr[1*ADDR_W+:ADDR_W]),
       .s_awlen(m_axi_awlen[1*AXI_LEN_W+:AXI_LEN_W]),
