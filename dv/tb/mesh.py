@@ -356,6 +356,7 @@ class Mesh:
                 if any(getattr(item, "order_key", None) == key for item in gate.parked):
                     deliver.order_key = key
                     gate.parked.append(deliver)
+                    gate.arrived.set()
                     return
             deliver.order_key = key
         self._park_or_run(ch, msg, hart, ("slice", slice_index), deliver)
