@@ -1796,8 +1796,9 @@ class HomeModel:
             if err == "fenced miss":
                 rec.state, rec.sharers = start, set(holders)
             elif err == "data error":
-                # The slice copy is left as it was: dropped when it was clean, kept M{} when dirty
-                dirty = start in (O, M) or (start == E and txn.deposit)
+                # Dropped from I or S, kept M{} from E, O or M. An E owner that got M with a damaged read answers
+                # without data while the slice copy is the newest, so E counts as dirty whatever it answered.
+                dirty = start in (E, O, M)
                 rec.state, rec.sharers = (M if dirty else I), set()
                 if not dirty:
                     self.placement.not_installed(txn.line)
