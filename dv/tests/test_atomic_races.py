@@ -33,6 +33,13 @@ NO_ATOMICS = "AMO_EN is 0 in this build, so no Atomic is served and the case can
 NO_ECC = "ECC_EN is 0 in this build, so no double-bit data error can be injected"
 
 
+def race_config(name):
+    """Directed set-up whose operands always follow their DataPull within a few cycles"""
+    config = directed_config(SEEDS[name])
+    config.hart.operand_late = 0.0
+    return config
+
+
 def address(line):
     return line << 6
 
@@ -146,7 +153,7 @@ async def test_slow_victim_answer_holds_atomic_tracker(dut):
     # A design that releases the tracker once the beat is written lets the probe read take it while B's
     # SnpRespData is parked: the probe completes during the hold, B's answer then names the probe's tracker
     # and memory keeps the victim's data from before B's store.
-    env = await start(dut, "slow_victim_answer_holds_atomic_tracker", directed_config(SEEDS["slow_victim"]))
+    env = await start(dut, "slow_victim_answer_holds_atomic_tracker", race_config("slow_victim"))
     if not env.amo_en:
         pytest.skip(NO_ATOMICS)
     states = States(env)
@@ -281,7 +288,7 @@ async def test_poisoned_miss_holds_tracker_until_last_beat(dut):
     # A design that releases the tracker when the poisoned line is found at the AR lets the probe read issue an
     # AR with the same ARID while the Atomic's slow read is outstanding: the model reports the second read of
     # the ARID, the probe's AR comes before the last beat and the probe can be filled with the poisoned line.
-    env = await start(dut, "poisoned_miss_holds_tracker_until_last_beat", directed_config(SEEDS["poisoned_miss"]))
+    env = await start(dut, "poisoned_miss_holds_tracker_until_last_beat", race_config("poisoned_miss"))
     if not env.amo_en:
         pytest.skip(NO_ATOMICS)
     states = States(env)
@@ -330,7 +337,7 @@ async def test_read_error_on_first_beat_late_last_beat(dut):
     # A design that releases the tracker on the error of beat 0 lets the probe read take it and issue an AR with
     # the same ARID while beat 1 is held: the probe completes during the hold, the model reports the second read
     # of the ARID, and the held beat can land in the probe's fill.
-    env = await start(dut, "read_error_on_first_beat_late_last_beat", directed_config(SEEDS["first_beat_error"]))
+    env = await start(dut, "read_error_on_first_beat_late_last_beat", race_config("first_beat_error"))
     if not env.amo_en:
         pytest.skip(NO_ATOMICS)
     harts = env.agents()
@@ -371,7 +378,7 @@ async def test_double_bit_error_on_owner_without_copy(dut):
     """An Atomic on E{C}, where C holds no copy after a damaged read, keeps the damaged line M{}"""
     # A design that writes the line invalid because C answered without data drops B's write from the slice:
     # the read after the Atomic misses and gets memory's copy from before B's write without the error flag.
-    env = await start(dut, "double_bit_error_on_owner_without_copy", directed_config(SEEDS["owner_without_copy"]))
+    env = await start(dut, "double_bit_error_on_owner_without_copy", race_config("owner_without_copy"))
     if not env.amo_en:
         pytest.skip(NO_ATOMICS)
     if not env.ecc_en:
@@ -458,7 +465,7 @@ async def test_malformed_atomic_with_trackers_full(dut):
     """With every request tracker held, a malformed Atomic is answered at once and the EvictClean behind it served"""
     # A design that makes the malformed Atomic wait for a request tracker stalls the REQ buffer: neither the
     # Atomic nor the EvictClean behind it is answered until the held reads end.
-    env = await start(dut, "malformed_atomic_with_trackers_full", directed_config(SEEDS["malformed_full"]))
+    env = await start(dut, "malformed_atomic_with_trackers_full", race_config("malformed_full"))
     harts = env.agents()
     sender = harts[0]
     readers = harts[1:6]
