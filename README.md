@@ -152,6 +152,7 @@ The list below holds every failing test, missed target, feature not yet built an
 
 Missed targets and checks, with their best figures:
 
+* `test_atomic_races.test_double_bit_error_on_owner_without_copy` fails. A WriteBack leaves a line M{} with a double-bit error in beat 0, and a ReadUnique that fails on it leaves its requester C listed in E without a copy. An Atomic on beat 0 then snoops C, which answers SnpResp (I), and gets AtomicData with the error flag as it should, but the slice writes the line invalid. The next read misses and gets memory's copy from before the WriteBack without the error flag. The specification (Errors) keeps every E line M{} after a double-bit error in an Atomic's beat, whatever the owner answered.
 * `test_perf.test_hit_throughput` on seed offset 2 (`APL_PERF_SEED=2`, outside CI): DAT out busy 91.7% and 88.0% against at least 90% per slice. Before the write waits moved into the trackers the same seed gave 92.0% and 89.9%, and on release 1.0 the hit figure of slice 0 ranged from 89.3% to 92.3% across RTL states. Seeds 0 and 1 meet the target in both slices. The cause of the lower figure in slice 1 was not traced.
 * `make synth` of the full design was not run on the present RTL, so the full design's ideal-clock figure of release 1.0 (-202.9 ps, on the tracker allocation and the writeback buffer's offers, both reworked since) is the last one measured. At the test size the slice meets the clock in that view by 26.5 ps (`make synth-units`, `apl_slice`), where it missed by 308.4 ps before this change. The tag pipeline alone still misses by 43.0 ps (`apl_tagpipe`, from its S3 operation register to the victim's sharers at S4), although it meets the clock inside the slice run. Synthesis trades spare time for area until its layout estimate is met, so the ideal-clock figures of one unit move from run to run by up to about 100 ps on these paths.
 * With the reset quota of 48, a partition whose trackers are all held has its reads refused with RetryAck rather than queued, so some REQ slots in the stream tests carry refused reads and resends, and grant reservations hold trackers for a round trip.
@@ -165,6 +166,7 @@ Missed targets and checks, with their best figures:
 
 Weaknesses found and not yet mended:
 
+* The clean E{B} case of `test_atomics.test_double_bit_error_clean_and_dirty` expects the line to be dropped after the Atomic's double-bit error and the next read to miss. The specification (Errors) now keeps an E line M{}, so the case passes only because the slice still drops it (see the failing test above). The test forgets the damage before that read, so the reference model does not report it either.
 * A victim read-out waits for a free slot of the data array's read path. When both slots hold hit reads that wait for DAT out credits, the read-out waits for DAT out, and a fill beat held for it keeps RREADY low for every read of the slice until then. The data unit bench shows the wait (`test_apl_data.test_readout_ahead_of_hit_reads`, no read-out beat while DAT out is stalled). It cannot deadlock, because DAT out does not wait for fills.
 * Inbound data for a miss's own way beside a dirty victim (the DataPull of a Stash that misses) is ordered behind the victim's read-out only by the tracker, which sends DataPull once the read-out job is queued in the data array, and by the read-out's place ahead of hit reads. The data array does not hold such a beat, so a read-out held behind stalled hit reads could in principle be overtaken. The checker reports it (`a_in_after_readout`).
 * The one-holder proof (`make formal`, `trk_holder`) is a full proof at 5 request and 2 eviction trackers, but assumes that a victim is never a held line or another tracker's victim. At 8 request trackers its induction step ran past the limit. Its 7 trackers share one group of the issue arbiters, so the arbitration between groups is checked only in simulation. The victim relation is checked on the trackers and the tag pipeline together only to 15 cycles from reset (`trk_victim`), at 6 request trackers, 1 eviction tracker and 8 sets of 4 ways, and without walk operations or ECC. With eviction trackers a 16th cycle did not fit within the limit. An unbounded proof of it by PDR was stopped after 9 minutes without a result, and k-induction would need helper properties that tie the directory, its write queue and the rows and busy ways in flight to the CAM entries, which are not written yet. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`). The tracker proof reads internal state of `apl_trk` through helper properties, which must follow changes to the trackers (see [Test plan](doc/test_plan.rst), Formal).
