@@ -742,6 +742,68 @@ and the hart's copy as they were, and says so in its log.
        read back with every ADD applied. The walk must leave no selected
        line that no request touched.
 
+Atomic races
+------------
+
+``test_atomic_races.py`` holds an Atomic's tracker in the cases where a late
+message could reach the wrong request. To make a reused tracker visible, each
+test first takes the other request trackers of the slice with reads whose
+CompAcks are parked in the mesh, so that a read of another line sent after the
+Atomic (the probe) can only take the Atomic's tracker. The probe must not
+issue its AR before the event that frees that tracker, it must take the
+Atomic's tracker, and it must return its own line. The memory shim can hold
+back beat 1 of every read of one line until the test releases it
+(``hold_last_read_beat``). The harts send every operand within a few cycles of
+its DataPull. The seeds are in ``dv/tests/cases/atomic_races.txt``. On the
+reduced build (``AMO_EN`` = 0) every test but the last is skipped with its
+reason.
+
+.. list-table:: Atomic race tests
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - What it checks
+   * - ``test_slow_victim_answer_holds_atomic_tracker``
+     - An ADD misses on a line whose dirty eviction is still in the
+       writeback buffer, and its victim is E{B} with B's dirty copy. B's
+       SnpRespData is parked for 1,500 cycles. The AtomicData must arrive
+       during the hold with the right old value and without a memory read,
+       and the probe must not complete during the hold. Once the answer is
+       released, memory must receive B's data for the victim, and the
+       Atomic's line must read back with its new value.
+   * - ``test_poisoned_miss_holds_tracker_until_last_beat``
+     - A line enters the poisoned-line table through a failed eviction
+       write, and dirty evictions then take its writeback buffer entry. An
+       ADD misses on it with a read latency of 900 cycles for its own AR,
+       and the probe is sent 112 cycles after that AR. The Atomic must get
+       AtomicData with the error flag and make exactly one memory read, and
+       the probe's AR must come after the Atomic's last R beat.
+   * - ``test_read_error_on_first_beat_late_last_beat``
+     - In each slice a 4-byte SWAP misses on a line whose AXI read answers
+       SLVERR on beat 0, while beat 1 is held in the shim for 1,500 cycles.
+       The probe is sent after beat 0 has come and must not issue its AR
+       before beat 1. The Atomic must get AtomicData with the error flag, the
+       log must hold ``AXI_READ`` with the line address, and a later read
+       must miss and return memory's data.
+   * - ``test_double_bit_error_on_owner_without_copy``
+     - B's WriteBack carries a double-bit error in beat 0 (both beats are
+       parked while the injection is armed), so the line is M{}. C's
+       ReadUnique must get CompData with the error flag and leave C listed
+       in E without a copy. An ADD on beat 0 then snoops C, which answers
+       SnpResp (I), and must get AtomicData with the error flag. The line
+       must stay M{}, so a later read must hit it with the error flag and
+       make no memory read. Each step must log ``DATA_UE`` at the line's set
+       and way 0.
+   * - ``test_malformed_atomic_with_trackers_full``
+     - In each slice 48 reads with parked CompAcks hold every request
+       tracker. An Atomic with a reserved operation, then one with a reserved
+       size and then one with a misaligned offset is sent with an EvictClean
+       of the same hart right behind it, both released together from the
+       mesh. The Atomic must get an error Comp and the EvictClean its Comp
+       within 400 cycles, with no RetryAck and no memory read, while every
+       CompAck stays parked. Runs on both builds.
+
 Throughput
 ==========
 
