@@ -128,7 +128,17 @@ async def check_tracker_wait(env, agent, probe, released, what):
         raise AssertionError(f"{what}: the read of line {probe.line:#x} issued its AR in cycle {cycles[0]} and "
                              f"completed in cycle {probe.finished}, but the Atomic's tracker was not free before "
                              f"cycle {released}")
+    if request is None or request.trk is None:
+        raise AssertionError(f"{what}: the reference model has no tracker for the read of line {probe.line:#x}")
     return request
+
+
+def same_tracker(env, requester, txn, request, what):
+    atomic_request = model_txn(env, requester, txn)
+    if atomic_request is None or atomic_request.trk != request.trk:
+        held = atomic_request.trk if atomic_request is not None else "unknown"
+        raise AssertionError(f"{what}: the read took tracker {request.trk}, not the Atomic's tracker {held}, so "
+                             f"the other trackers were not all held")
 
 
 async def push_out_of_buffer(env, states, harts, line, slice_index, set_base, tag_base):
@@ -207,13 +217,10 @@ async def test_slow_victim_answer_holds_atomic_tracker(dut):
     released = env.sched.now()
     answer_gate.release()
     request = await check_tracker_wait(env, probe_agent, probe, released, "slow victim answer")
-    atomic_request = model_txn(env, requester, txn)
-    if request is not None and atomic_request is not None and request.trk != atomic_request.trk:
-        raise AssertionError(f"the read took tracker {request.trk}, not the Atomic's tracker {atomic_request.trk}, "
-                             f"so the other trackers were not all held")
+    same_tracker(env, requester, txn, request, "slow victim answer")
     if probe_agent.data.get(probe_line) != initial_value(probe_line):
         raise AssertionError(f"the read of line {probe_line:#x} got another line's data")
-    env.log.info(f"read of line {probe_line:#x} took tracker {request.trk if request else '?'} in cycle "
+    env.log.info(f"read of line {probe_line:#x} took tracker {request.trk} in cycle "
                  f"{record(env, probe_line).read_cycles[0]}, after the answer was released in cycle {released}")
     await free_trackers(env, gates, reads)
     await env.drain()
@@ -267,10 +274,7 @@ async def slow_read_case(env, what, line, requester, readers, probe_agent, set_b
     await env.done(txn)
     check_atomic(txn, "AtomicData", 1, 0, what)
     request = await check_tracker_wait(env, probe_agent, probe, last_beat, what)
-    atomic_request = model_txn(env, requester, txn)
-    if request is not None and atomic_request is not None and request.trk != atomic_request.trk:
-        raise AssertionError(f"{what}: the read took tracker {request.trk}, not the Atomic's tracker "
-                             f"{atomic_request.trk}, so the other trackers were not all held")
+    same_tracker(env, requester, txn, request, what)
     if probe_agent.data.get(probe_line) != initial_value(probe_line):
         raise AssertionError(f"{what}: the read of line {probe_line:#x} got data that is not its own line's")
     env.log.info(f"{what}: read of line {probe_line:#x} issued its AR in cycle "
