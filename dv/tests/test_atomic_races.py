@@ -240,8 +240,8 @@ async def slow_read_case(env, what, line, requester, readers, probe_agent, set_b
                          release_beat=None):
     """Run a failing Atomic miss while every other tracker is held, then a read that needs its tracker
 
-    slow_read starts the Atomic; release_beat, when given, lets the held last R beat go. Returns the cycle of the
-    last R beat of the Atomic's read.
+    slow_read starts the Atomic, and release_beat, when given, lets the held last R beat go. The cycle of the last
+    R beat of the Atomic's read is returned.
     """
     slice_index = env.amap.slice_of(line)
     state = env.model.slices[slice_index]
