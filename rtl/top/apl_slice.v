@@ -6,7 +6,8 @@ module apl_slice #(
     parameter integer SLICE_ID = 0,
     parameter integer STASH_EN = 1,
     parameter integer ECC_EN = 1,
-    parameter integer QUOTA_EN = 1
+    parameter integer QUOTA_EN = 1,
+    parameter integer AMO_EN = 1
 ) (
     clk,
     rst_n,
@@ -212,6 +213,11 @@ module apl_slice #(
   wire [HART_W-1:0] ig_refuse_hart;
   wire [PART_W-1:0] ig_refuse_part;
 
+  // Atomic attributes to the operand store
+  wire ig_amo_attr_valid;
+  wire [TRK_W-1:0] ig_amo_attr_trk;
+  wire [AMO_ATTR_W-1:0] ig_amo_attr;
+
   // Inbound responses and data
   wire ig_rsp_valid;
   wire [REVT_W-1:0] ig_rsp;
@@ -408,63 +414,67 @@ module apl_slice #(
   // Mesh endpoint
   apl_ingress #(
       .STASH_EN(STASH_EN),
-      .QUOTA_EN(QUOTA_EN)
+      .QUOTA_EN(QUOTA_EN),
+      .AMO_EN  (AMO_EN)
   ) u_ingress (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .req_valid_i      (req_valid_i),
-      .req_flit_i       (req_flit_i),
-      .req_crd_o        (req_crd_o),
-      .rspi_valid_i     (rspi_valid_i),
-      .rspi_flit_i      (rspi_flit_i),
-      .rspi_crd_o       (rspi_crd_o),
-      .dati_valid_i     (dati_valid_i),
-      .dati_flit_i      (dati_flit_i),
-      .dati_crd_o       (dati_crd_o),
-      .snp_valid_o      (snp_valid_o),
-      .snp_flit_o       (snp_flit_o),
-      .snp_crd_i        (snp_crd_i),
-      .rspo_valid_o     (rspo_valid_o),
-      .rspo_flit_o      (rspo_flit_o),
-      .rspo_crd_i       (rspo_crd_i),
-      .dato_valid_o     (dato_valid_o),
-      .dato_flit_o      (dato_flit_o),
-      .dato_crd_i       (dato_crd_i),
-      .link_up_o        (link_up_o),
-      .mt_init_done_i   (mt_init_done),
-      .cfg_hart_part_i  (cfg_hart_part_i),
-      .ig_req_valid_o   (ig_req_valid),
-      .tp_req_ready_i   (tp_req_ready),
-      .ig_req_o         (ig_req),
-      .trk_free_i       (trk_free),
-      .trk_free_any_i   (trk_free_any),
-      .trk_free_id_i    (trk_free_id),
-      .evt_free_i       (evt_free),
-      .evt_free_id_i    (evt_free_id),
-      .trk_part_full_i  (trk_part_full),
-      .trk_hart_owed_i  (trk_hart_owed),
-      .ig_take_o        (ig_take),
-      .ig_take_granted_o(ig_take_granted),
-      .ig_take_part_o   (ig_take_part),
-      .ig_take_hart_o   (ig_take_hart),
-      .ig_evt_take_o    (ig_evt_take),
-      .ig_refuse_o      (ig_refuse),
-      .ig_refuse_hart_o (ig_refuse_hart),
-      .ig_refuse_part_o (ig_refuse_part),
-      .ig_rsp_valid_o   (ig_rsp_valid),
-      .ig_rsp_o         (ig_rsp),
-      .ig_dat_valid_o   (ig_dat_valid),
-      .dt_dat_ready_i   (dt_dat_ready),
-      .ig_dat_o         (ig_dat),
-      .hm_snp_valid_i   (hm_snp_valid),
-      .ig_snp_ready_o   (ig_snp_ready),
-      .hm_snp_flit_i    (hm_snp_flit),
-      .trk_rspo_valid_i (trk_rspo_valid),
-      .ig_rspo_ready_o  (ig_rspo_ready),
-      .trk_rspo_flit_i  (trk_rspo_flit),
-      .dt_dato_valid_i  (dt_dato_valid),
-      .ig_dato_ready_o  (ig_dato_ready),
-      .dt_dato_flit_i   (dt_dato_flit)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .req_valid_i        (req_valid_i),
+      .req_flit_i         (req_flit_i),
+      .req_crd_o          (req_crd_o),
+      .rspi_valid_i       (rspi_valid_i),
+      .rspi_flit_i        (rspi_flit_i),
+      .rspi_crd_o         (rspi_crd_o),
+      .dati_valid_i       (dati_valid_i),
+      .dati_flit_i        (dati_flit_i),
+      .dati_crd_o         (dati_crd_o),
+      .snp_valid_o        (snp_valid_o),
+      .snp_flit_o         (snp_flit_o),
+      .snp_crd_i          (snp_crd_i),
+      .rspo_valid_o       (rspo_valid_o),
+      .rspo_flit_o        (rspo_flit_o),
+      .rspo_crd_i         (rspo_crd_i),
+      .dato_valid_o       (dato_valid_o),
+      .dato_flit_o        (dato_flit_o),
+      .dato_crd_i         (dato_crd_i),
+      .link_up_o          (link_up_o),
+      .mt_init_done_i     (mt_init_done),
+      .cfg_hart_part_i    (cfg_hart_part_i),
+      .ig_req_valid_o     (ig_req_valid),
+      .tp_req_ready_i     (tp_req_ready),
+      .ig_req_o           (ig_req),
+      .trk_free_i         (trk_free),
+      .trk_free_any_i     (trk_free_any),
+      .trk_free_id_i      (trk_free_id),
+      .evt_free_i         (evt_free),
+      .evt_free_id_i      (evt_free_id),
+      .trk_part_full_i    (trk_part_full),
+      .trk_hart_owed_i    (trk_hart_owed),
+      .ig_take_o          (ig_take),
+      .ig_take_granted_o  (ig_take_granted),
+      .ig_take_part_o     (ig_take_part),
+      .ig_take_hart_o     (ig_take_hart),
+      .ig_evt_take_o      (ig_evt_take),
+      .ig_refuse_o        (ig_refuse),
+      .ig_refuse_hart_o   (ig_refuse_hart),
+      .ig_refuse_part_o   (ig_refuse_part),
+      .ig_amo_attr_valid_o(ig_amo_attr_valid),
+      .ig_amo_attr_trk_o  (ig_amo_attr_trk),
+      .ig_amo_attr_o      (ig_amo_attr),
+      .ig_rsp_valid_o     (ig_rsp_valid),
+      .ig_rsp_o           (ig_rsp),
+      .ig_dat_valid_o     (ig_dat_valid),
+      .dt_dat_ready_i     (dt_dat_ready),
+      .ig_dat_o           (ig_dat),
+      .hm_snp_valid_i     (hm_snp_valid),
+      .ig_snp_ready_o     (ig_snp_ready),
+      .hm_snp_flit_i      (hm_snp_flit),
+      .trk_rspo_valid_i   (trk_rspo_valid),
+      .ig_rspo_ready_o    (ig_rspo_ready),
+      .trk_rspo_flit_i    (trk_rspo_flit),
+      .dt_dato_valid_i    (dt_dato_valid),
+      .ig_dato_ready_o    (ig_dato_ready),
+      .dt_dato_flit_i     (dt_dato_flit)
   );
 
   // Tag pipeline
@@ -641,12 +651,16 @@ module apl_slice #(
   apl_data #(
       .NUM_SLICES(NUM_SLICES),
       .SETS      (SETS),
-      .ECC_EN    (ECC_EN)
+      .ECC_EN    (ECC_EN),
+      .AMO_EN    (AMO_EN)
   ) u_data (
       .clk                (clk),
       .rst_n              (rst_n),
       .tp_start_valid_i   (tp_start_valid),
       .tp_start_i         (tp_start),
+      .ig_amo_attr_valid_i(ig_amo_attr_valid),
+      .ig_amo_attr_trk_i  (ig_amo_attr_trk),
+      .ig_amo_attr_i      (ig_amo_attr),
       .trk_djob_valid_i   (trk_djob_valid),
       .dt_trk_djob_ready_o(dt_trk_djob_ready),
       .trk_djob_i         (trk_djob),
