@@ -654,9 +654,9 @@ and the hart's copy as they were, and says so in its log.
        offset. The old value must match, no hart may hold the line
        afterwards, the model must have the line in M{}, a read from another
        hart must return the new line, and its eviction must write it to
-       memory. Two more Atomics are sent while the line's dirty eviction
-       write is open, one of them with the write responses held for 300
-       cycles. The hit and miss counters must then match the model.
+       memory. Two more Atomics are sent as soon as the memory write of the
+       line's dirty eviction is seen, one of them with the write responses
+       held for 300 cycles. The hit and miss counters must then match the model.
    * - ``test_operations``
      - Each of the nine operations at both sizes, on a line of its own, with
        seven harts at once. For each of 11 pairs of edge values (0, -1, the
@@ -700,15 +700,18 @@ and the hart's copy as they were, and says so in its log.
        fence is cleared the miss is served. Default build only.
    * - ``test_double_bit_error_clean_and_dirty``
      - A double-bit error in the Atomic's beat. The injection is armed before
-       the fill of a clean line in E{B} and in S{}, so it lands in beat 0.
+       the fill of a clean line, the Atomic's own fill of a line in I or the
+       fill of a read that leaves E{B} or, after an EvictClean, S{}, so it
+       lands in beat 0.
        The Atomic must get AtomicData with the error flag, the log must
        record an uncorrectable data error at the line's set and way 0, and a
        later read must miss and return memory's data. For a dirty line the
-       damaged beat is written by a WriteBack (M{}) or by the owner's
-       SnpRespData deposited for the Atomic (E{B} dirty), with the other beat
-       held in the mesh so that the flips land in the chosen beat. The model
-       must keep the line in M{}, and a later read must hit it with the error
-       flag. A single-bit error in a line in M{} must be corrected, logged as
+       damaged beat is beat 0 of a WriteBack (M{}), with the injection armed
+       before it, or beat 1 of the owner's SnpRespData deposited for the
+       Atomic (E{B} dirty), with the injection armed while beat 1 is held in
+       the mesh. Beat 0 is never held, because the mesh keeps the beats of a
+       line in order. The model must keep the line in M{}, and a later read
+       must hit it with the error flag. A single-bit error in a line in M{} must be corrected, logged as
        correctable and the new value written and evicted. Default build
        only.
    * - ``test_poisoned_line_not_installed``

@@ -283,7 +283,7 @@ async def test_every_state(dut):
         before = atomics.latest(line)
         if hold:
             memory.hold_write_responses()
-        await env.done(evictor.op_load(other))
+        fill = evictor.op_load(other)
         await env.wait_for(lambda: env.model.lines[line].open_writes > 0, limit=2000)
         operand = rng.getrandbits(64)
         env.log.info(f"{case}: ADD {operand:#x} on line {line:#x} while its eviction write is open")
@@ -292,6 +292,7 @@ async def test_every_state(dut):
             await env.sched.cycles(300)
             env.log.info(f"{case}: releasing the write responses, Atomic answered before: {pending.done.is_set()}")
             memory.hold_write_responses(False)
+        await env.done(fill)
         txn = await env.done(pending)
         old, after = amo_result(before, P.AMO_ADD, 8, 16, operand)
         atomics.check(txn, "AtomicData", 0, old, case)
@@ -707,14 +708,20 @@ async def test_operand_late_on_fenced_set(dut):
 
 
 async def damage_beat(env, agent, line, beat, flips, channel_op, start):
-    """Arm the injection while the given beat of the hart's data for the line is held in the mesh, so the flips
-    land in that beat"""
+    """Put the flips into one beat of the hart's data for the line as the slice writes it"""
+    slice_index = env.amap.slice_of(line)
+    if beat == 0:
+        await inject_data(env, slice_index, flips)
+        return start()
+
+    # Arm the injection while beat 1 is held in the mesh. Beat 0 cannot be held instead, because the mesh
+    # keeps the two beats of a line in order.
     gate = env.mesh.hold(lambda kind, msg, src, dst: kind == flits.DATI and src == agent.hart and
-                         msg.op == channel_op and msg.beat == beat, f"beat {beat} from hart {agent.hart}")
+                         msg.op == channel_op and msg.beat == 1, f"beat 1 from hart {agent.hart}")
     txn = start()
     await gate.wait_parked(1)
     await env.sched.cycles(40)
-    await inject_data(env, env.amap.slice_of(line), flips)
+    await inject_data(env, slice_index, flips)
     gate.release()
     return txn
 
@@ -776,7 +783,7 @@ async def test_double_bit_error_clean_and_dirty(dut):
     for index, name in enumerate(("M{}", "E{B} dirty deposit")):
         slice_index = index % 2
         set_index = 55 + index
-        beat = 1 - index
+        beat = index
         offset = BEAT_BYTES * beat + 8
         line = env.line(slice_index, set_index, 8600 + index)
         env.preload([line])
