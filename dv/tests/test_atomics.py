@@ -944,7 +944,9 @@ class AtomicDataLog:
 async def test_contended_counter(dut):
     """Every hart adds 1 to one 8-byte word over and over; every old value is seen exactly once"""
     config = directed_config(SEEDS["contended"])
-    config.hart = HartConfig(delay=(0, 1), capacity=64, max_outstanding=8, stash_accept=1.0)
+    # Send every operand at once, so that only the slice sets the pace
+    config.hart = HartConfig(delay=(0, 1), capacity=64, max_outstanding=8, stash_accept=1.0, operand_delay=(0, 1),
+                             operand_late=0.0)
     env = await start(dut, "contended_counter", config)
     atomics = Atomics(env)
     if await disabled(env, atomics, "contended_counter"):
