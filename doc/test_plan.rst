@@ -656,7 +656,10 @@ and the hart's copy as they were, and says so in its log.
        hart must return the new line, and its eviction must write it to
        memory. Two more Atomics are sent as soon as the memory write of the
        line's dirty eviction is seen, one of them with the write responses
-       held for 300 cycles. The hit and miss counters must then match the model.
+       held for 300 cycles. A third is sent after later dirty evictions have
+       taken the line's writeback buffer entry while its write, answered
+       after 12,000 cycles, is still open, and it must not be answered before
+       that write response. The hit and miss counters must then match the model.
    * - ``test_operations``
      - Each of the nine operations at both sizes, on a line of its own, with
        seven harts at once. For each of 11 pairs of edge values (0, -1, the

@@ -53,6 +53,9 @@ TAG_FLIPS = (3 + 4, 3 + 9)
 # Cycles an operand is held in the mesh after the line is ready
 OPERAND_HOLD = 1500
 
+# Write response latency that keeps a write open while later evictions take every buffer entry
+SLOW_WRITE = 12_000
+
 # Cycles of the contended counter, so that the middle 80% is at least 10,000
 RUN_CYCLES = 12_600
 
@@ -298,6 +301,47 @@ async def test_every_state(dut):
         atomics.check(txn, "AtomicData", 0, old, case)
         await read_back(env, reader, line, after, case)
         await evict_and_check(env, evictor, line, env.line(slice_index, set_index, 7500 + index), after, case)
+
+    # A dirty line whose memory write is still open after later writes have taken its buffer entry
+    case = "pending write without a buffer entry"
+    slice_index, set_index = 0, 44
+    line = env.line(slice_index, set_index, 7600)
+    other = env.line(slice_index, set_index, 7601)
+    env.preload([line, other])
+    latency = getattr(dut, f"s{slice_index}_shim_wr_lat")
+    latency.value = SLOW_WRITE
+    await states.make(line, "M{}", harts)
+    before = atomics.latest(line)
+    await env.done(evictor.op_load(other))
+    count = 0
+    while env.model.buffered(line):
+        if count >= 40:
+            raise AssertionError(f"{case}: {count} dirty evictions left line {line:#x} in a writeback buffer entry")
+        victim = env.line(slice_index, 120 + count, 7700 + count)
+        newcomer = env.line(slice_index, 120 + count, 7800 + count)
+        env.preload([victim, newcomer])
+        await states.make(victim, "M{}", harts)
+        await env.done(evictor.op_load(newcomer))
+        count += 1
+    latency.value = env.config.memory.wr_lat
+    if not env.model.lines[line].open_writes:
+        raise AssertionError(f"{case}: the write of line {line:#x} was answered before {count} dirty evictions took "
+                             f"its buffer entry")
+    env.log.info(f"{case}: {count} dirty evictions took the buffer entry of line {line:#x}, whose write is open")
+
+    # The Atomic must wait for the write response before it reads memory
+    operand = rng.getrandbits(64)
+    pending = atomics.send(harts[3], line, P.AMO_ADD, 8, 16, operand)
+    while env.model.lines[line].open_writes:
+        if pending.done.is_set():
+            raise AssertionError(f"{case}: the Atomic was answered while the write of its line was open")
+        await env.sched.cycles(4)
+    txn = await env.done(pending)
+    old, after = amo_result(before, P.AMO_ADD, 8, 16, operand)
+    atomics.check(txn, "AtomicData", 0, old, case)
+    await read_back(env, reader, line, after, case)
+    await env.wait_for(lambda: env.model.slices[slice_index].open_writes == 0, limit=2 * SLOW_WRITE, step=64)
+    await evict_and_check(env, evictor, line, env.line(slice_index, set_index, 7602), after, case)
 
     await check_counters(env)
     env.log.info(f"{atomics.count} Atomics checked over {len(STATE_CASES) + 2} cases")
