@@ -82,6 +82,17 @@ SUITES = [
 ] + [
     Suite(
         name=name,
+        toplevel="apl_amo",
+        module="test_apl_amo",
+        file_lists=["rtl/common.f", "rtl/data.f"],
+        parameters={"ECC_EN": ecc},
+        unit="dv/units/amo",
+        timeout=600,
+    )
+    for name, ecc in (("amo", 1), ("amo_noecc", 0))
+] + [
+    Suite(
+        name=name,
         toplevel="apl_tagpipe_tb",
         module="test_apl_tagpipe",
         file_lists=["rtl/common.f", "rtl/tagpipe.f", "rtl/maint.f"],
@@ -109,7 +120,7 @@ SUITES = [
 # The measured targets are stated for the default build, so their modules,
 # the longest ones, run on that build alone. The stash grid workload needs
 # the stash engine, which the reduced build leaves out.
-REDUCED_BUILD = {"STASH_EN": 0, "ECC_EN": 0, "QUOTA_EN": 0}
+REDUCED_BUILD = {"STASH_EN": 0, "ECC_EN": 0, "QUOTA_EN": 0, "AMO_EN": 0}
 DEFAULT_BUILD_ONLY = {"test_perf", "test_isolation", "test_stash_grid"}
 SUITES += [
     Suite(
