@@ -197,6 +197,7 @@ module apl_tb_top (
   parameter integer STASH_EN = 1;
   parameter integer ECC_EN = 1;
   parameter integer QUOTA_EN = 1;
+  parameter integer AMO_EN = 1;
 
   `include "apl_cfg.vh"
   `include "apl_state.vh"
@@ -564,7 +565,8 @@ module apl_tb_top (
       .SETS(SETS),
       .STASH_EN(STASH_EN),
       .ECC_EN(ECC_EN),
-      .QUOTA_EN(QUOTA_EN)
+      .QUOTA_EN(QUOTA_EN),
+      .AMO_EN(AMO_EN)
   ) u_llc (
 `endif
       .clk(clk),
