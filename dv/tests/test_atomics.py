@@ -21,7 +21,9 @@ from tb.reg_access import (check_counters, clear_fence, clear_log, clear_poison,
 from tb.scenario import States, arrived, directed_config, gate_from_hart, read_cases, set_masks, start  # noqa: E402
 from tb.traffic import RandomTraffic  # noqa: E402
 
-SEEDS = {row[0]: int(row[1]) for row in read_cases("atomics.txt")}
+# A runner seed other than its default of 1 is added to every test's seed, to run the tests on other traffic
+SEED_OFFSET = cocotb.RANDOM_SEED if cocotb.RANDOM_SEED != 1 else 0
+SEEDS = {row[0]: int(row[1]) + SEED_OFFSET for row in read_cases("atomics.txt")}
 
 OPS = {
     "SWAP": P.AMO_SWAP,
