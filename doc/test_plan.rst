@@ -731,7 +731,7 @@ and the hart's copy as they were, and says so in its log.
        Atomic spacing as the specification measures it (Measured targets):
        the window that leaves out the first and last 10% of the run, which
        must be at least 10,000 cycles, divided by the AtomicData flits sent
-       in it (see the table below).
+       in it (see Atomic spacing).
    * - ``test_reset_mid_atomics``
      - Random traffic with 40% Atomics on 24 lines, with reset asserted in
        mid-traffic three times, as in ``test_reset.py``. In the first cycle
@@ -747,6 +747,70 @@ and the hart's copy as they were, and says so in its log.
        another while a flush walk of partition 0 runs, and each line must
        read back with every ADD applied. The walk must leave no selected
        line that no request touched.
+
+Atomic spacing
+--------------
+
+``test_contended_counter`` reports the Atomic spacing of the specification's
+Measured targets, which has no pass mark. The plan expects about 17 cycles
+from one release to the next.
+
+.. list-table:: Atomic spacing, dv/run_tests.py atomics, seed 1
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Measure
+     - Result
+   * - Cycles per Atomic
+     - 22.34 (457 AtomicData flits in a window of 10,209 cycles)
+   * - Cycles between successive AtomicData flits
+     - 22 at the median, 22 at least and 25 at most
+   * - Run
+     - 570 ADDs from 8 harts in 12,759 cycles, old values 0 to 569 each
+       returned once
+
+The measured spacing is about 5 cycles longer than the plan's figure. The
+test sends every operand within a cycle of its DataPull, so the operands do
+not set the pace.
+
+Atomic cover points
+-------------------
+
+The reference model records the cover points below for Atomics. The counts
+are the tests of one run of ``atomics`` and ``atomics_reduced`` (seed 1) that
+reached each point, taken from the coverage exports of that run, because
+``make coverage`` was not run with these suites.
+
+.. list-table:: Atomic cover points, atomics and atomics_reduced
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cover point
+     - Tests that reach it
+   * - Atomic in I, S{}, S{X}, S{X} with R
+     - 10, 3, 2, 1
+   * - Atomic in E{B}, E{R}, O{X}, O{X} with R, M
+     - 4, 3, 4, 3, 7
+   * - RetryAck of an Atomic
+     - 1
+   * - Operand later than the line, later than a failed fill
+     - 7, 1
+   * - Requester snooped, DataPull while the line is held
+     - 3, 2
+   * - SnpRespData (I, dirty) for an Atomic
+     - 4
+   * - SWAP, ADD, AND, OR, XOR, MIN, MAX, MINU, MAXU of 4 bytes
+     - 3, 3, 2, 3, 2, 2, 3, 3, 2
+   * - The same of 8 bytes
+     - 3, 8, 3, 3, 4, 3, 2, 3, 3
+   * - Reserved operation, reserved size, misaligned offset
+     - 2, 2, 2
+   * - Atomic with ``AMO_EN`` = 0
+     - 11
+   * - Fenced miss, AXI read error, poisoned fill
+     - 1, 1, 1
+   * - Double-bit data error on a clean line, on a dirty line
+     - 1, 1
 
 Throughput
 ==========
