@@ -772,6 +772,8 @@ from one release to the next.
      - 22.34 (457 AtomicData flits in a window of 10,209 cycles)
    * - Cycles between successive AtomicData flits
      - 22 at the median, 22 at least and 25 at most
+   * - Cycles per Atomic with runner seeds 3, 4 and 5
+     - 22.44, 22.28 and 22.38
    * - Run
      - 570 ADDs from 8 harts in 12,759 cycles, old values 0 to 569 each
        returned once
