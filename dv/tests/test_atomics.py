@@ -249,7 +249,7 @@ async def test_every_state(dut):
     reader, evictor = harts[4], harts[5]
     rng = env.rng
 
-    # Keep every line in way 0 of its set, so one fill evicts it
+    # Keep every line in way 0, so one fill evicts it
     await set_masks(env, harts, 0x0001)
 
     for index, (case, name, position) in enumerate(STATE_CASES):
@@ -267,7 +267,7 @@ async def test_every_state(dut):
         env.log.info(f"{case}: {describe(op, size, offset, operand)} from hart {requester.hart} on line {line:#x}")
         txn, after = await atomics.apply(requester, line, op, size, offset, operand, before=before, what=case)
 
-        # The line ends M{} with no private copy
+        # Check M{} and no private copy
         await env.drain()
         if holders(env, line):
             raise AssertionError(f"{case}: harts {holders(env, line)} still hold line {line:#x} after the Atomic")
@@ -275,7 +275,7 @@ async def test_every_state(dut):
         await read_back(env, reader, line, after, case)
         await evict_and_check(env, evictor, line, other, after, case)
 
-    # A dirty line just evicted, whose write is in the writeback buffer and the pending-write table
+    # Send Atomics behind a dirty eviction
     for index, hold in enumerate((False, True)):
         case = "pending write, response held" if hold else "pending write"
         slice_index = index
@@ -304,7 +304,7 @@ async def test_every_state(dut):
         await read_back(env, reader, line, after, case)
         await evict_and_check(env, evictor, line, env.line(slice_index, set_index, 7500 + index), after, case)
 
-    # A dirty line whose memory write is still open after later writes have taken its buffer entry
+    # Take the buffer entry of an open write
     case = "pending write without a buffer entry"
     slice_index, set_index = 0, 44
     line = env.line(slice_index, set_index, 7600)
@@ -331,7 +331,7 @@ async def test_every_state(dut):
                              f"its buffer entry")
     env.log.info(f"{case}: {count} dirty evictions took the buffer entry of line {line:#x}, whose write is open")
 
-    # The Atomic must wait for the write response before it reads memory
+    # Wait for the write response
     operand = rng.getrandbits(64)
     pending = atomics.send(harts[3], line, P.AMO_ADD, 8, 16, operand)
     while env.model.lines[line].open_writes:
@@ -398,7 +398,7 @@ async def test_operations(dut):
     env.preload(lines)
     log = []
 
-    # Run every operation and size on a line of its own, seven harts at once
+    # Run every operation and size
     tasks = []
     for index, ((op, size), line) in enumerate(zip(cases, lines)):
         agent = harts[index % 7]
@@ -407,7 +407,7 @@ async def test_operations(dut):
         await task
     await env.drain()
 
-    # Carries out of a 4-byte ADD stay within its word
+    # Carry out of a 4-byte ADD
     line = env.line(0, 90, 7700)
     env.preload([line])
     value = atomics.latest(line)
@@ -418,7 +418,7 @@ async def test_operations(dut):
         _, value = await atomics.apply(harts[2], line, P.AMO_ADD, 4, offset, 0x8000_0000, before=value)
     log.append(("ADD carry", 4, line, value))
 
-    # Read every line back whole
+    # Read every line back
     for name, size, line, value in log:
         await read_back(env, reader, line, value, f"{name} size {size}")
     env.log.info(f"{atomics.count} Atomics over {len(cases)} operations and sizes, every line read back")
@@ -478,7 +478,7 @@ async def test_invalid_requests(dut):
     harts = env.agents()
     sender, owner = harts[6], harts[0]
 
-    # A dirty line held by a hart, a resident line without holders and a missing line in each slice
+    # Place a held, a resident and a missing line
     lines = []
     for slice_index in range(2):
         held = env.line(slice_index, 10, 7800 + slice_index)
@@ -491,7 +491,7 @@ async def test_invalid_requests(dut):
     snapshot = {line: (states.state(line), atomics.latest(line)) for group in lines for line in group}
     owner_value = {group[0]: owner.data[group[0]] for group in lines}
 
-    # Without atomics in the build, valid Atomics are answered as the invalid ones
+    # Refuse valid Atomics without AMO_EN
     if not atomics.enabled:
         env.log.info("AMO_EN is 0 in this build, so every valid Atomic must get an error Comp as well")
         for held, resident, missing in lines:
@@ -502,11 +502,11 @@ async def test_invalid_requests(dut):
                 if reads_of(env, line) != reads:
                     raise AssertionError(f"an Atomic without atomics in the build read line {line:#x} from memory")
 
-    # Answer each invalid Atomic at once in a quiet slice
+    # Send them to a quiet slice
     for slice_index, group in enumerate(lines):
         await send_invalid(env, atomics, sender, group, f"slice {slice_index}, quiet", 400)
 
-    # Answer them while partition 1 is held at its quota of one
+    # Send them with partition 1 at its quota
     if env.quota_en:
         await env.apb.set_partition(sender.hart, 1)
         await env.apb.set_partition(harts[5].hart, 1)
@@ -518,7 +518,7 @@ async def test_invalid_requests(dut):
         await ack_gate.wait_parked(1)
         await send_invalid(env, atomics, sender, lines[0], "partition 1 at its quota", 400)
 
-        # Owe a refused read, and send them again before its grant
+        # Send them while a refused read is owed
         owed_line = env.line(0, 14, 7831)
         env.preload([owed_line])
         owed = sender.op_load(owed_line)
@@ -534,7 +534,7 @@ async def test_invalid_requests(dut):
     else:
         env.log.info("QUOTA_EN is 0 in this build, so the case of a partition at its quota is left out")
 
-    # Answer them while every request tracker of the slice is held
+    # Send them with every tracker held
     for slice_index, group in enumerate(lines):
         readers = harts[1:6]
         gates, reads = await hold_request_trackers(env, readers, slice_index, 100, 7900 + 64 * slice_index)
@@ -545,7 +545,7 @@ async def test_invalid_requests(dut):
         await env.done(reads)
         await env.drain()
 
-    # Nothing changed: states, values and the owner's dirty copy
+    # Check that nothing changed
     await env.drain()
     for line, (state, value) in snapshot.items():
         if states.state(line) != state or atomics.latest(line) != value:
@@ -587,7 +587,7 @@ async def test_quota_retry(dut):
         await states.make(line, name, harts)
         before = atomics.latest(line)
 
-        # The holder keeps partition 1 at its quota
+        # Hold partition 1 at its quota
         ack_gate = gate_from_hart(env, holder.hart, flits.RSPI, flits.COMP_ACK)
         held = holder.op_load(held_line)
         await ack_gate.wait_parked(1)
@@ -619,7 +619,7 @@ async def late_operand_reuse(env, atomics, requester, line, others_slice, set_ba
     others = [agent for agent in harts if agent is not requester][:7]
     reads = reads_of(env, line)
 
-    # Park the operand, and let the miss fail meanwhile
+    # Park the operand while the miss fails
     first_gate = gate_from_hart(env, requester.hart, flits.DATI, flits.WRITE_DATA)
     txn = atomics.send(requester, line, P.AMO_ADD, 8, 8, 5)
     await first_gate.wait_parked(1)
@@ -627,7 +627,7 @@ async def late_operand_reuse(env, atomics, requester, line, others_slice, set_ba
     if txn.done.is_set():
         raise AssertionError(f"{what}: the Atomic was answered while its operand was held")
 
-    # Take every other tracker with Atomics whose operands are held as well
+    # Take every other tracker
     other_gates = [gate_from_hart(env, agent.hart, flits.DATI, flits.WRITE_DATA) for agent in others]
     count = REQUEST_TRACKERS - 1
     lines = [env.line(others_slice, set_base + index, tag_base + index) for index in range(count)]
@@ -643,7 +643,7 @@ async def late_operand_reuse(env, atomics, requester, line, others_slice, set_ba
     await env.wait_for(lambda: sum(gate.count for gate in other_gates) == count, limit=5000)
     env.log.info(f"{what}: {count} more Atomics hold their trackers with their operands parked")
 
-    # No tracker is free, so a read must wait
+    # Send a read that must wait
     probe_line = env.line(others_slice, set_base + count, tag_base + count)
     env.preload([probe_line])
     probe = others[0].op_load(probe_line)
@@ -652,7 +652,7 @@ async def late_operand_reuse(env, atomics, requester, line, others_slice, set_ba
         raise AssertionError(f"{what}: with every operand held, the first Atomic answered ({txn.done.is_set()}) or "
                              f"a read got a tracker ({probe.done.is_set()})")
 
-    # Release the late operand first, then the others
+    # Release the late operand first
     first_gate.release()
     await env.done(txn)
     atomics.check(txn, "AtomicData", 1, 0, what)
@@ -692,7 +692,7 @@ async def test_operand_late_after_read_error(dut):
         if reads_of(env, line) != reads + 1:
             raise AssertionError(f"{what}: the Atomic made {reads_of(env, line) - reads} memory reads, expected 1")
 
-        # The line was not installed, so a read misses and fills from memory
+        # Miss on the failed line
         await read_back(env, harts[5], line, initial_value(line), f"{what}: read after the failed Atomic")
         if reads_of(env, line) != reads + 2:
             raise AssertionError(f"{what}: the read after the failed Atomic did not miss")
@@ -719,7 +719,7 @@ async def test_operand_late_on_fenced_set(dut):
     missing = env.line(slice_index, set_index, 8302)
     env.preload([damaged, good, missing])
 
-    # Hold a dirty line in way 3 and a good line in way 5, then damage way 3
+    # Damage way 3 beside a good way 5
     await set_masks(env, [owner], 1 << 3)
     await env.done(owner.op_read_unique(damaged, store=True))
     await set_masks(env, [holder], 1 << 5)
@@ -736,16 +736,16 @@ async def test_operand_late_on_fenced_set(dut):
     if list(entries.values()) != [(set_index, 3, 1)]:
         raise AssertionError(f"fence table holds {valid:#x} {entries}, expected set {set_index} way 3")
 
-    # A miss in the fenced set fails without a memory read
+    # Fail a miss in the fenced set
     reads = await late_operand_reuse(env, atomics, requester, missing, slice_index, 150, 8400, "fenced miss")
     if reads_of(env, missing) != reads:
         raise AssertionError("the Atomic that missed in the fenced set read memory")
 
-    # A hit on the good way is still served
+    # Serve a hit on the good way
     _, after = await atomics.apply(requester, good, P.AMO_OR, 8, 0, 0xF0, what="Atomic hit in the fenced set")
     await read_back(env, harts[6], good, after, "good line of the fenced set")
 
-    # Clear the fence and serve the miss
+    # Clear the fence and miss again
     await clear_fence(env, slice_index, next(iter(entries)))
     env.model.regs.unfence(slice_index, set_index, 3)
     await atomics.apply(requester, missing, P.AMO_ADD, 8, 0, 1, what="Atomic after the fence was cleared")
@@ -790,8 +790,7 @@ async def test_double_bit_error_clean_and_dirty(dut):
     await set_masks(env, harts, 0x0001)
     regs = env.model.regs
 
-    # Clean lines: a fill writes beat 0 first, and the injection is armed before it, for the Atomic's own
-    # fill of a line in I
+    # Damage beat 0 of clean lines through their fills
     for index, name in enumerate(("I", "E{B}", "S{}")):
         slice_index = index % 2
         set_index = 50 + index
@@ -819,13 +818,13 @@ async def test_double_bit_error_clean_and_dirty(dut):
         if holders(env, line):
             raise AssertionError(f"clean {name}: harts {holders(env, line)} hold the line after the Atomic")
 
-        # The line was written invalid, so a read fills memory's copy
+        # Miss and read memory's copy
         await read_back(env, reader, line, before, f"clean {name}: read after the failed Atomic")
         if reads_of(env, line) != reads + 1:
             raise AssertionError(f"clean {name}: the read after the failed Atomic did not miss")
         await clear_log(env, slice_index)
 
-    # Dirty lines: M{} from a WriteBack with the damaged beat, and E{B} whose dirty deposit carries it
+    # Damage dirty lines through a WriteBack and a deposit
     for index, name in enumerate(("M{}", "E{B} dirty deposit")):
         slice_index = index % 2
         set_index = 55 + index
@@ -855,7 +854,7 @@ async def test_double_bit_error_clean_and_dirty(dut):
         await env.drain()
         await states.expect(line, "M", set())
 
-        # The dirty line was kept with its damaged beat, so a read hits it and fails
+        # Hit the kept line and fail
         reads = reads_of(env, line)
         read = await env.done(reader.op_load(line))
         if not read.err or reader.state(line) != "I" or reads_of(env, line) != reads:
@@ -864,14 +863,14 @@ async def test_double_bit_error_clean_and_dirty(dut):
         await env.sched.cycles(16)
         await clear_log(env, slice_index)
 
-        # Drop the damaged data, so no eviction writes it
+        # Drop the damaged data
         await env.done(harts[6].op_make_invalid(line))
         regs.data_ue.discard(line)
         await env.drain()
         env.log.info(f"dirty {name}: the failed Atomic kept the line, whose old data {value & 0xFFFF:04x}.. "
                      f"was dropped by MakeInvalid")
 
-    # A single-bit error is corrected and the new value written
+    # Correct a single-bit error
     slice_index, set_index = 1, 58
     line = env.line(slice_index, set_index, 8700)
     other = env.line(slice_index, set_index, 8701)
@@ -926,7 +925,7 @@ async def test_poisoned_line_not_installed(dut):
     if entries != {0: line << 6}:
         raise AssertionError(f"poisoned-line table holds {valid:#x} {entries}, expected line {line:#x}")
 
-    # Fail the Atomic from the buffer entry, then from memory once later writes have taken the entry
+    # Fail from the buffer entry, then from memory
     for round_index in range(2):
         what = "from the writeback buffer" if round_index == 0 else "from memory"
         if round_index:
@@ -945,7 +944,7 @@ async def test_poisoned_line_not_installed(dut):
         await atomics.failed(requester, line, P.AMO_ADD, 8, 0, 1, f"Atomic on a poisoned line {what}")
         env.log.info(f"Atomic {what}: {reads_of(env, line) - reads} memory reads, AtomicData with the error flag")
 
-        # A read after it is not a hit on an installed line, so it still fails
+        # Read the line, which must still fail
         txn = await env.done(reader.op_load(line))
         if not txn.err or reader.state(line) != "I":
             raise AssertionError(f"the read after the Atomic {what} got error flag {txn.err}, so the Atomic "
@@ -953,7 +952,7 @@ async def test_poisoned_line_not_installed(dut):
     if holders(env, line):
         raise AssertionError(f"harts {holders(env, line)} hold the poisoned line")
 
-    # Clear the entry, after which an Atomic succeeds
+    # Clear the entry and succeed
     await clear_poison(env, slice_index, 0)
     env.model.regs.unpoison(line)
     txn = await env.done(atomics.send(requester, line, P.AMO_ADD, 8, 0, 1))
@@ -1013,7 +1012,7 @@ async def test_contended_counter(dut):
                 raise AssertionError(f"hart {agent.hart}: ADD answered {txn.answer} err {txn.err}")
             olds.append(txn.old)
 
-    # Every hart adds until the run is long enough
+    # Add from every hart
     tasks = [cocotb.start_soon(count(agent)) for agent in harts]
     for task in tasks:
         await task
@@ -1028,7 +1027,7 @@ async def test_contended_counter(dut):
     env.log.info(f"{total} ADDs from {len(harts)} harts on one word in {ended - started} cycles, old values 0 to "
                  f"{total - 1} each seen once")
 
-    # Measure the spacing over the run less its first and last 10%
+    # Measure the middle 80% of the run
     length = ended - started
     first, last = started + length // 10, ended - length // 10
     inside = [cycle for cycle in log.cycles if first < cycle <= last]
@@ -1065,7 +1064,7 @@ async def test_reset_mid_atomics(dut):
         env.enter_reset()
         await env.sched.cycles(20)
 
-        # An Atomic leaves in the first cycle with rst_n high
+        # Send an Atomic as reset ends
         fresh = env.line(round_index % 2, 320 + round_index, 9100 + round_index)
         env.preload([fresh])
         dut.rst_n.value = 1
@@ -1082,7 +1081,7 @@ async def test_reset_mid_atomics(dut):
         await read_back(env, env.agents()[7 - round_index], fresh, after, "first Atomic after reset")
         env.log.info(f"round {round_index}: link up again, first Atomic served")
 
-    # Run Atomics on lines that the resets left in any state
+    # Run traffic after the resets
     traffic = RandomTraffic(env, pool, 150, mix=mix)
     for agent in env.agents():
         agent.start_traffic(traffic)
@@ -1102,7 +1101,7 @@ async def test_atomics_beside_stash_and_walk(dut):
     producer, target, requester, reader = harts[0], harts[1], harts[3], harts[4]
 
     if env.stash_en:
-        # The Stash holds the line while its WriteData is parked, and the Atomic arrives behind it
+        # Queue an Atomic behind a Stash
         line = env.line(0, 110, 9200)
         await states.make(line, "E{B}dirty", harts)
         gate = gate_from_hart(env, producer.hart, flits.DATI, flits.WRITE_DATA)
@@ -1121,7 +1120,7 @@ async def test_atomics_beside_stash_and_walk(dut):
         await read_back(env, reader, line, after, "Atomic behind a Stash")
         env.log.info("Atomic behind a Stash saw the stashed data")
 
-        # The Atomic holds the line while its operand is parked, and the Stash arrives behind it
+        # Queue a Stash behind an Atomic
         line = env.line(1, 111, 9201)
         await states.make(line, "O{X}", harts)
         before = atomics.latest(line)
@@ -1143,7 +1142,7 @@ async def test_atomics_beside_stash_and_walk(dut):
     else:
         env.log.info("STASH_EN is 0 in this build, so the Stash cases are left out")
 
-    # Lines of partition 0 in many sets of slice 0, in several home states
+    # Place lines of partition 0 in slice 0
     kinds = ("M{}", "E{B}dirty", "S{}", "O{X}", "I")
     lines = [env.line(0, 8 * index + 3, 9300 + index) for index in range(20)]
     for index, line in enumerate(lines):
@@ -1160,7 +1159,7 @@ async def test_atomics_beside_stash_and_walk(dut):
                                                   what=f"Atomic during the walk on line {line:#x}")
             served[0] += 1
 
-    # Start the walk and keep every line busy with Atomics until it ends
+    # Add to every line during the walk
     await start_walk(env, 0, flush=True, by_part=True, part=0)
     tasks = [cocotb.start_soon(keep_adding(harts[index % 8], line)) for index, line in enumerate(lines)]
     left = await wait_walk(env, 0, limit=60_000)
