@@ -654,9 +654,12 @@ and the hart's copy as they were, and says so in its log.
        offset. The old value must match, no hart may hold the line
        afterwards, the model must have the line in M{}, a read from another
        hart must return the new line, and its eviction must write it to
-       memory. Two more Atomics are sent while the line's dirty eviction
-       write is open, one of them with the write responses held for 300
-       cycles. The hit and miss counters must then match the model.
+       memory. Two more Atomics are sent as soon as the memory write of the
+       line's dirty eviction is seen, one of them with the write responses
+       held for 300 cycles. A third is sent after later dirty evictions have
+       taken the line's writeback buffer entry while its write, answered
+       after 12,000 cycles, is still open, and it must not be answered before
+       that write response. The hit and miss counters must then match the model.
    * - ``test_operations``
      - Each of the nine operations at both sizes, on a line of its own, with
        seven harts at once. For each of 11 pairs of edge values (0, -1, the
@@ -700,15 +703,18 @@ and the hart's copy as they were, and says so in its log.
        fence is cleared the miss is served. Default build only.
    * - ``test_double_bit_error_clean_and_dirty``
      - A double-bit error in the Atomic's beat. The injection is armed before
-       the fill of a clean line in E{B} and in S{}, so it lands in beat 0.
+       the fill of a clean line, the Atomic's own fill of a line in I or the
+       fill of a read that leaves E{B} or, after an EvictClean, S{}, so it
+       lands in beat 0.
        The Atomic must get AtomicData with the error flag, the log must
        record an uncorrectable data error at the line's set and way 0, and a
        later read must miss and return memory's data. For a dirty line the
-       damaged beat is written by a WriteBack (M{}) or by the owner's
-       SnpRespData deposited for the Atomic (E{B} dirty), with the other beat
-       held in the mesh so that the flips land in the chosen beat. The model
-       must keep the line in M{}, and a later read must hit it with the error
-       flag. A single-bit error in a line in M{} must be corrected, logged as
+       damaged beat is beat 0 of a WriteBack (M{}), with the injection armed
+       before it, or beat 1 of the owner's SnpRespData deposited for the
+       Atomic (E{B} dirty), with the injection armed while beat 1 is held in
+       the mesh. Beat 0 is never held, because the mesh keeps the beats of a
+       line in order. The model must keep the line in M{}, and a later read
+       must hit it with the error flag. A single-bit error in a line in M{} must be corrected, logged as
        correctable and the new value written and evicted. Default build
        only.
    * - ``test_poisoned_line_not_installed``
@@ -725,7 +731,7 @@ and the hart's copy as they were, and says so in its log.
        Atomic spacing as the specification measures it (Measured targets):
        the window that leaves out the first and last 10% of the run, which
        must be at least 10,000 cycles, divided by the AtomicData flits sent
-       in it (see the table below).
+       in it (see Atomic spacing).
    * - ``test_reset_mid_atomics``
      - Random traffic with 40% Atomics on 24 lines, with reset asserted in
        mid-traffic three times, as in ``test_reset.py``. In the first cycle
@@ -803,6 +809,79 @@ reason.
        mesh. The Atomic must get an error Comp and the EvictClean its Comp
        within 400 cycles, with no RetryAck and no memory read, while every
        CompAck stays parked. Runs on both builds.
+
+The suite passed with its own seeds (runner seed 1, as in CI) and with runner
+seeds 3, 4 and 5, which ``dv/run_tests.py atomics --seed N`` adds to the seed
+of every test. With runner seed 2, ``test_reset_mid_atomics`` passed its own
+checks, but the FIFO checker of the data array's inbound queue failed during
+its random traffic (see the known issues). ``atomics_reduced`` passed with
+seed 1.
+
+Atomic spacing
+--------------
+
+``test_contended_counter`` reports the Atomic spacing of the specification's
+Measured targets, which has no pass mark. The plan expects about 17 cycles
+from one release to the next.
+
+.. list-table:: Atomic spacing, dv/run_tests.py atomics, seed 1
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Measure
+     - Result
+   * - Cycles per Atomic
+     - 22.34 (457 AtomicData flits in a window of 10,209 cycles)
+   * - Cycles between successive AtomicData flits
+     - 22 at the median, 22 at least and 25 at most
+   * - Cycles per Atomic with runner seeds 3, 4 and 5
+     - 22.44, 22.28 and 22.38
+   * - Run
+     - 570 ADDs from 8 harts in 12,759 cycles, old values 0 to 569 each
+       returned once
+
+The measured spacing is about 5 cycles longer than the plan's figure. The
+test sends every operand within a cycle of its DataPull, so the operands do
+not set the pace.
+
+Atomic cover points
+-------------------
+
+The reference model records the cover points below for Atomics. The counts
+are the tests of one run of ``atomics`` and ``atomics_reduced`` (seed 1) that
+reached each point, taken from the coverage exports of that run, because
+``make coverage`` was not run with these suites.
+
+.. list-table:: Atomic cover points, atomics and atomics_reduced
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cover point
+     - Tests that reach it
+   * - Atomic in I, S{}, S{X}, S{X} with R
+     - 10, 3, 2, 1
+   * - Atomic in E{B}, E{R}, O{X}, O{X} with R, M
+     - 4, 3, 4, 3, 7
+   * - RetryAck of an Atomic
+     - 1
+   * - Operand later than the line, later than a failed fill
+     - 7, 1
+   * - Requester snooped, DataPull while the line is held
+     - 3, 2
+   * - SnpRespData (I, dirty) for an Atomic
+     - 4
+   * - SWAP, ADD, AND, OR, XOR, MIN, MAX, MINU, MAXU of 4 bytes
+     - 3, 3, 2, 3, 2, 2, 3, 3, 2
+   * - The same of 8 bytes
+     - 3, 8, 3, 3, 4, 3, 2, 3, 3
+   * - Reserved operation, reserved size, misaligned offset
+     - 2, 2, 2
+   * - Atomic with ``AMO_EN`` = 0
+     - 11
+   * - Fenced miss, AXI read error, poisoned fill
+     - 1, 1, 1
+   * - Double-bit data error on a clean line, on a dirty line
+     - 1, 1
 
 Throughput
 ==========
