@@ -144,7 +144,7 @@ async def test_registers(dut):
     """Reset values, read-only and unmapped addresses, strobes and quota limits"""
     env = await start(dut, "registers", directed_config(51))
     regs = env.apb
-    options = env.stash_en | env.ecc_en << 1 | env.quota_en << 2
+    options = env.stash_en | env.ecc_en << 1 | env.quota_en << 2 | env.amo_en << 3
     check(await regs.read(apb.ID), apb.ID_VALUE, "ID")
     check(await regs.read(apb.VERSION), apb.VERSION_VALUE, "VERSION")
     check(await regs.read(apb.CONFIG0), 0x10301000 | 2, "CONFIG0")
