@@ -26,6 +26,7 @@ MAX_WAIVERS = 2
 # Units whose rows all have a catching test or a waiver, so they run in CI
 CI_UNITS = (
     "apl_data",
+    "apl_amo",
     "apl_ingress",
     "apl_tagpipe",
     "apl_home",
