@@ -9,7 +9,7 @@ SYN_CONFIG := syn/config.mk
 SYN_PLATFORM_ENV = $(SYN_BUILD)/platform.env
 PNR_PLATFORM_ENV = $(PNR_BUILD)/platform.env
 SYN_UNIT_PARAMS := SETS=256 NUM_SLICES=2
-SYN_UNITS ?= apl_ingress apl_tagpipe apl_home apl_trk apl_data apl_mem apl_evict apl_stash apl_maint apl_regs apl_slice
+SYN_UNITS ?= apl_ingress apl_tagpipe apl_home apl_trk apl_data apl_amo apl_mem apl_evict apl_stash apl_maint apl_regs apl_slice
 LAYPNR ?= /usr/local/bin/laypnr
 
 # Macro models, for lint only, and the macros that they stand for
