@@ -751,11 +751,12 @@ async def test_atomic_late_operand(dut):
         assert row_of(env, line) is None, f"line {line:#x} of a failed fill is installed"
 
 
-# Home state before the atomic, data an E owner deposits, and whether the slice copy was clean
+# Home state before the atomic, data an E owner deposits, and whether the line is written invalid.
+# An E line is kept whatever its owner answers, because an owner granted M may hold no copy.
 DBE_CASES = (
     ("miss", I, False, True),
     ("S", S, False, True),
-    ("E clean", E, False, True),
+    ("E clean", E, False, False),
     ("E dirty", E, True, False),
     ("O", O, False, False),
     ("M", M, False, False),
@@ -764,8 +765,8 @@ DBE_CASES = (
 
 @cocotb.test()
 async def test_atomic_double_bit_error(dut):
-    """A double-bit error in the beat writes the line invalid when the slice copy was clean before
-    the atomic and leaves it M with no sharers when it was dirty"""
+    """A double-bit error in the beat writes the line invalid after a miss or on S, and leaves it M
+    with no sharers on E, O and M"""
     env = await start(dut, 19, generate=False)
     env.p_fence = 0.0
     env.p_fill_err = 0.0
