@@ -17,7 +17,7 @@ and data channels, and its own AXI4 master to memory. One APB4 port serves the
 registers of the whole cache. Everything runs on one clock near 480 MHz with
 one active-low reset.
 
-Two features are specific to this cache:
+Three features are specific to this cache:
 
 * Partitioning. Every hart belongs to one of 8 partitions, set over APB, and
   has a 16-bit way mask in each slice, set by a message from the hart. Hits
@@ -27,6 +27,10 @@ Two features are specific to this cache:
 * Stash. A hart can push a full line to another hart. The home invalidates
   every private copy, writes the line dirty into the target hart's ways and
   offers it to the target's private cache, which may accept or decline.
+* Far atomics. A hart can have the home slice perform a RISC-V AMO of 4 or
+  8 bytes on a line. The slice takes every private copy away, computes in its
+  own copy and returns the old value, so a counter or lock shared by many
+  harts stays in the slice instead of moving between private caches.
 
 This document specifies what you see at the ports and registers of the block
 (``apl_llc``) and of one slice (``apl_slice``). You can write the reference
@@ -58,6 +62,10 @@ Configuration
    * - ``QUOTA_EN``
      - 1
      - Tracker quotas built. At 0 no request is ever refused
+   * - ``AMO_EN``
+     - 1
+     - Atomic unit built. At 0 every Atomic is answered with an error Comp
+       at decode and changes nothing
    * - ``SLICE_ID``
      - (slice only)
      - Slice number of an ``apl_slice``, 0 to ``NUM_SLICES`` - 1
@@ -95,7 +103,8 @@ The default build is 8 slices of 2 MiB (16 MiB in all). Tests run the test
 configuration: 2 slices of 256 KiB (``NUM_SLICES`` = 2, ``SETS`` = 256) and
 8 harts with IDs 0, 5, 9, 14, 18, 23, 27 and 31, so both ends of the sharer
 vector are used. The RTL always has 32 hart IDs. CI also builds and tests
-``STASH_EN`` = ``ECC_EN`` = ``QUOTA_EN`` = 0.
+``STASH_EN`` = ``ECC_EN`` = ``QUOTA_EN`` = ``AMO_EN`` = 0. Bits 0 to 3 of
+``OPTIONS`` show which options a build has (see `Registers`_).
 
 Ports
 =====
@@ -128,7 +137,7 @@ and bits ``[s*W +: W]`` of a port of width ``NUM_SLICES*W``.
      - REQ flit valid
    * - ``req_flit_i``
      - in
-     - ``NUM_SLICES`` x 79
+     - ``NUM_SLICES`` x 91
      - REQ flit
    * - ``req_crd_o``
      - out
@@ -339,10 +348,10 @@ apl_slice
 ---------
 
 ``apl_slice`` has the parameters ``NUM_SLICES``, ``SETS``, ``SLICE_ID``,
-``STASH_EN``, ``ECC_EN`` and ``QUOTA_EN``. Its mesh, ``link_up_o`` and AXI
-ports have the names and per-slice widths of the ``apl_llc`` ports above,
-without the ``NUM_SLICES`` factor. A slice testbench drives the following
-ports besides them.
+``STASH_EN``, ``ECC_EN``, ``QUOTA_EN`` and ``AMO_EN``. Its mesh, ``link_up_o``
+and AXI ports have the names and per-slice widths of the ``apl_llc`` ports
+above, without the ``NUM_SLICES`` factor. A slice testbench drives the
+following ports besides them.
 
 .. list-table:: Other ports of apl_slice
    :header-rows: 1
@@ -564,7 +573,7 @@ is not specified.
      - Messages
    * - REQ
      - in
-     - 79
+     - 91
      - Requests from harts
    * - RSP in
      - in
@@ -573,7 +582,7 @@ is not specified.
    * - DAT in
      - in
      - 272
-     - Snoop responses with data, WriteData
+     - Snoop responses with data, WriteData (a line or an atomic operand)
    * - SNP
      - out
      - 67
@@ -585,7 +594,7 @@ is not specified.
    * - DAT out
      - out
      - 278
-     - CompData
+     - CompData, AtomicData
 
 The slice returns one REQ credit for every request that leaves its REQ
 buffer. Requests leave the buffer one at a time, in arrival order, and a
@@ -615,7 +624,7 @@ outbound flit the receiving hart. A field that a message does not use (see
 `Messages`_) is ignored by the receiver, and the sender may drive any value
 in it.
 
-.. list-table:: REQ flit (79 bits)
+.. list-table:: REQ flit (91 bits)
    :header-rows: 1
    :widths: 16 12 10 62
 
@@ -651,6 +660,18 @@ in it.
      - [78:63]
      - 16
      - Way mask of a MaskUpdate, bit ``w`` allows way ``w``
+   * - amo_op
+     - [82:79]
+     - 4
+     - Operation of an Atomic
+   * - amo_size
+     - [84:83]
+     - 2
+     - Size of an Atomic, log2 of its byte count
+   * - amo_offset
+     - [90:85]
+     - 6
+     - Byte offset of an Atomic's operand within the line
 
 .. list-table:: SNP flit (67 bits)
    :header-rows: 1
@@ -753,7 +774,7 @@ in it.
    * - data
      - [271:16]
      - 256
-     - Data of the beat
+     - Data of the beat, or the operand of an Atomic in its low bits
 
 .. list-table:: RSP out flit (22 bits)
    :header-rows: 1
@@ -811,11 +832,11 @@ in it.
    * - trk
      - [17:12]
      - 6
-     - Home tracker, to be named in the CompAck
+     - Home tracker, to be named in the CompAck of a CompData
    * - beat
      - [18]
      - 1
-     - Beat of the line
+     - Beat of the line (for AtomicData, the beat that holds the operand)
    * - grant
      - [20:19]
      - 2
@@ -827,7 +848,7 @@ in it.
    * - data
      - [277:22]
      - 256
-     - Data of the beat
+     - Data of the beat, or the old value of an Atomic in its low 64 bits
 
 .. list-table:: Opcodes
    :header-rows: 1
@@ -838,7 +859,12 @@ in it.
    * - REQ
      - 0 ReadShared, 1 ReadUnique, 2 CleanUnique, 3 WriteBack, 4 EvictClean,
        5 CleanShared, 6 CleanInvalid, 7 MakeInvalid, 8 Stash, 9 MaskUpdate,
-       10 to 15 not defined
+       10 Atomic, 11 to 15 not defined
+   * - amo_op
+     - 0 SWAP, 1 ADD, 2 AND, 3 OR, 4 XOR, 5 MIN, 6 MAX, 7 MINU, 8 MAXU,
+       9 to 15 reserved
+   * - amo_size
+     - 2 four bytes, 3 eight bytes, 0 and 1 reserved
    * - SNP
      - 0 SnpSharedFwd, 1 SnpUniqueFwd, 2 SnpInvalid, 3 SnpClean,
        4 SnpMakeInvalid, 5 StashOffer, 6 and 7 never sent
@@ -849,7 +875,7 @@ in it.
    * - RSP out
      - 0 Comp, 1 DataPull, 2 RetryAck, 3 CreditGrant
    * - DAT out
-     - 0 CompData
+     - 0 CompData, 1 AtomicData
    * - grant
      - 0 none, 1 S, 2 E, 3 M
 
@@ -902,6 +928,11 @@ transactions at that slice. The slice copies ``txn`` into every response.
      - hart, txn, mask
      - Set the hart's way mask in this slice. Comp, or RetryAck. The hart
        sends one to every slice. Never granted
+   * - Atomic
+     - hart, txn, line, granted, amo_op, amo_size, amo_offset
+     - Read-modify-write of 4 or 8 bytes of the line in the slice (see
+       `Atomics`_). DataPull and one WriteData flit with the operand, then
+       AtomicData with the old value. No CompAck
 
 .. list-table:: Snoops (SNP)
    :header-rows: 1
@@ -957,7 +988,8 @@ transactions at that slice. The slice copies ``txn`` into every response.
    * - WriteData
      - DAT in
      - hart, trk, beat, data
-     - The line of a WriteBack or Stash, after DataPull
+     - The line of a WriteBack or Stash, or the operand of an Atomic in one
+       flit, after DataPull
    * - Comp
      - RSP out
      - hart, txn, trk, grant, err
@@ -966,7 +998,8 @@ transactions at that slice. The slice copies ``txn`` into every response.
    * - DataPull
      - RSP out
      - hart, txn, trk
-     - Send the line of this WriteBack or Stash as WriteData naming ``trk``
+     - Send the line of this WriteBack or Stash, or the operand of this
+       Atomic, as WriteData naming ``trk``
    * - RetryAck
      - RSP out
      - hart, txn
@@ -979,6 +1012,11 @@ transactions at that slice. The slice copies ``txn`` into every response.
      - DAT out
      - hart, txn, trk, beat, grant, err, data
      - Read data with the granted state S, E or M
+   * - AtomicData
+     - DAT out
+     - hart, txn, trk, beat, grant, err, data
+     - Final response of an Atomic, one flit with the old value. grant is
+       none. Nothing follows it
 
 A hart that forwards a line sends the requester CompData in the DAT out
 format, with ``hart`` = ``fwd_hart``, ``txn`` = ``fwd_txn``, ``trk`` taken
@@ -1371,6 +1409,157 @@ cycle in which no other line is dropped.
 With ``STASH_EN`` = 0 a Stash is answered with an error Comp, with no DataPull,
 and changes nothing.
 
+Atomics
+-------
+
+An Atomic from R changes N bytes of a line in the slice, where N is 4 or 8
+(``amo_size`` 2 or 3), and returns their old value. ``amo_offset`` is the byte
+offset of the first of them in the line and must be a multiple of N. A valid
+Atomic takes a request tracker at decode, and it counts against R's partition
+quota and is refused at quota exactly as a read is (see `Trackers, retry and
+credit grants`_). An Atomic with a reserved operation or size, or with a
+misaligned offset, is answered at decode with an error Comp and needs no
+tracker (see `Errors`_), and so is every Atomic when ``AMO_EN`` = 0.
+
+The slice sends DataPull to R at the first pass of the Atomic through the tag
+pipeline, exactly once. It does so whether the Atomic then goes on at once or
+waits behind another transaction on its line, for a way or for a writeback
+buffer entry. R answers with one WriteData flit that holds the operand (see
+`Obligations of a private cache`_), and the slice keeps the operand until the
+Atomic is served.
+
+The line is taken as for a ReadUnique after which R holds nothing, whether or
+not the operand has arrived yet. Every listed hart gets SnpInvalid, R included
+when it is listed, and dirty data returned by an E owner is written into the
+slice. A miss is filled as for a read (from memory, from the writeback buffer
+or after a pending write of the line), allocates a way in R's mask and evicts
+its victim as a read miss does (see `Evictions by the slice`_). The fill is
+written into the slice only, and R receives no line data.
+
+When the line is in the slice, every snoop has been answered and the operand
+has arrived, the slice reads the beat that holds the addressed bytes (beat
+``amo_offset[5]``), computes the new value, writes the beat back and sends R
+AtomicData with the old value. R sends no CompAck. The line ends M{}, so the
+slice copy is dirty and no hart holds it.
+
+.. list-table:: Atomic from R
+   :header-rows: 1
+   :widths: 14 20 34 14 18
+
+   * - State
+     - Snoops
+     - Data used
+     - New state
+     - R gets
+   * - I
+     - None
+     - Memory read into a way of R's mask
+     - M{}
+     - AtomicData
+   * - I, with a write of the line in the writeback buffer or pending
+     - None
+     - The writeback buffer entry with no AXI read, or memory after the
+       write response of the newest write of the line (see `Memory port`_)
+     - M{}
+     - AtomicData
+   * - S{}
+     - None
+     - Slice copy
+     - M{}
+     - AtomicData
+   * - S{X}
+     - SnpInvalid to X
+     - Slice copy, after every answer
+     - M{}
+     - AtomicData
+   * - E{B}
+     - SnpInvalid to B
+     - B's data if B answers dirty (written into the slice), otherwise the
+       slice copy
+     - M{}
+     - AtomicData
+   * - O{X}
+     - SnpInvalid to X
+     - Slice copy, after every answer
+     - M{}
+     - AtomicData
+   * - M{}
+     - None
+     - Slice copy
+     - M{}
+     - AtomicData
+
+In this table X may include R and B may be R.
+
+Byte k of a beat is carried in data bits ``[8k+7:8k]`` of its flit. The old
+value is the little-endian number held in bytes ``amo_offset`` to
+``amo_offset`` + N - 1 of the line, which are data bits ``[8j+8N-1:8j]`` of
+the beat with j = ``amo_offset[4:0]``. The operand is data bits ``[8N-1:0]``
+of the WriteData flit, and its other bits are ignored. With W = 8N, the new
+value is as follows.
+
+.. list-table:: Atomic operations
+   :header-rows: 1
+   :widths: 20 80
+
+   * - ``amo_op``
+     - New value
+   * - SWAP
+     - The operand
+   * - ADD
+     - Old value plus operand, modulo 2\ :sup:`W`
+   * - AND, OR, XOR
+     - Old value AND, OR or XOR operand, bit by bit
+   * - MIN, MAX
+     - The smaller or the larger of the two, both read as W-bit two's
+       complement numbers
+   * - MINU, MAXU
+     - The smaller or the larger of the two, both read as unsigned numbers
+
+Only the N addressed bytes change. AtomicData carries the old value in data
+bits ``[63:0]`` and zero in bits ``[255:64]``. A 4-byte old value is
+sign-extended from its bit 31 to 64 bits, whatever the operation. The beat
+field of AtomicData is ``amo_offset[5]``, its grant is none and its ``trk`` is
+the Atomic's tracker.
+
+.. list-table:: Examples of Atomics (values in hexadecimal)
+   :header-rows: 1
+   :widths: 22 18 20 18 22
+
+   * - Atomic
+     - Old value
+     - Operand flit bits ``[63:0]``
+     - New value
+     - AtomicData bits ``[63:0]``, beat
+   * - ADD, 4 bytes, offset 0x24
+     - 8000_0000
+     - 0000_0001_8000_0001
+     - 0000_0001
+     - FFFF_FFFF_8000_0000, beat 1
+   * - MINU, 4 bytes, offset 0x00
+     - 8000_0000
+     - 0000_0000_7FFF_FFFF
+     - 7FFF_FFFF
+     - FFFF_FFFF_8000_0000, beat 0
+   * - MIN, 8 bytes, offset 0x08
+     - 0000_0000_0000_0005
+     - FFFF_FFFF_FFFF_FFFE
+     - FFFF_FFFF_FFFF_FFFE
+     - 0000_0000_0000_0005, beat 0
+   * - SWAP, 8 bytes, offset 0x38
+     - 0123_4567_89AB_CDEF
+     - 0000_0000_0000_0000
+     - 0000_0000_0000_0000
+     - 0123_4567_89AB_CDEF, beat 1
+
+In the first example the old value is held in bytes 0x24 to 0x27 of the line,
+which are data bits ``[63:32]`` of beat 1, and the operand's bits ``[63:32]``
+are ignored.
+
+The snoops of an Atomic, its DataPull, its AXI read and the traffic of its
+victim come in any order. The error outcomes, each of which still waits for
+the operand, are given in `Errors`_.
+
 Evictions by the slice
 ----------------------
 
@@ -1446,8 +1635,8 @@ choice is as follows:
 #. The lowest-numbered candidate with RRPV 3 is taken.
 
 A newly filled line gets RRPV 2. A line written by a Stash, and a line that a
-ReadShared, ReadUnique or CleanUnique finds in the slice, gets RRPV 0. Other
-requests leave the RRPV as it was.
+ReadShared, ReadUnique, CleanUnique or Atomic finds in the slice, gets RRPV 0.
+Other requests leave the RRPV as it was.
 
 When a miss has no candidate it waits. It gets no response and no error, and
 it chooses again after any line of its set is released. A miss whose victim
@@ -1485,7 +1674,7 @@ The ``trk`` field of a message names a tracker of either class by its index.
      - 0 to 47
      - Snoops and their answers, CompData and CompAck, the Comp of a
        CleanUnique, StashOffer and its answer, the DataPull and WriteData of
-       a Stash, and ``m_axi_arid``
+       a Stash or an Atomic, AtomicData, and ``m_axi_arid``
    * - Eviction trackers
      - 16
      - 48 to 63
@@ -1524,10 +1713,20 @@ The partition is checked in every cycle in which the head request waits, so
 its decode cycle is the cycle of its RetryAck decision or of its tracker
 take. A tracker is held from its decode until its release. The release comes
 after the last inbound message that the transaction waits for (its CompAck,
-its second WriteData beat, its last snoop answer or the write response that a
-clean waits for). It comes no later than 32 cycles after the last message of
-the transaction at the slice ports in either direction, counting the snoops
-and answers of its victim and its AXI traffic.
+its second WriteData beat, an Atomic's operand, its last snoop answer or the
+write response that a clean waits for). It comes no later than 32 cycles after
+the last message of the transaction at the slice ports in either direction,
+counting the snoops and answers of its victim and its AXI traffic.
+
+An Atomic releases its tracker once its beat is written, or, on an error path
+that writes nothing, once its AtomicData with err is sent and any change of
+the line's state that the error calls for is made (see `Errors`_). It takes no
+CompAck, and its AtomicData can leave the slice before or after the release.
+It never releases its tracker before its operand has arrived, on any path, so
+an operand that comes late can never be taken for another request that reuses
+the tracker. An Atomic that has its line and still waits for its operand keeps
+the line and its way busy, so a hart that delays its operand delays every
+later request of that line.
 
 A transaction that completes when the slice decides it (an EvictClean, a
 stale WriteBack, a WriteBack served as an EvictClean, or a clean of a line
@@ -1800,7 +1999,19 @@ rules, because the slice relies on them.
   stays outstanding until its granted resend completes.
 * Requests. A hart sends ReadShared only for a line it does not hold,
   ReadUnique only for a line it does not hold or holds in S, CleanUnique only
-  for a line it holds in S, and WriteBack only for a line it holds in M.
+  for a line it holds in S, and WriteBack only for a line it holds in M. It
+  may send an Atomic for a line in any state of its own copy (I, S, E or M).
+  It keeps that copy until the Atomic's SnpInvalid reaches it and answers the
+  snoop as any holder does, with its dirty data when it holds the line in M.
+* Atomic operand. A hart answers the DataPull of its Atomic with exactly one
+  WriteData flit, with the ``trk`` of the DataPull, beat 0 and the operand in
+  data bits ``[31:0]`` (4 bytes) or ``[63:0]`` (8 bytes). It sends the flit
+  without waiting for any other message of the slice. A second flit for one
+  DataPull is a protocol error, and its outcome is not specified.
+* Atomic response. A hart expects no line data for its Atomic. Its final
+  response is AtomicData, or a Comp with err when the Atomic is answered at
+  decode. It sends no CompAck for either, and it holds no copy of the line
+  after the AtomicData.
 * CompAck. After both beats of its CompData (from the slice or forwarded) or
   after the Comp of a CleanUnique, a hart sends CompAck with the ``trk`` of
   that response. It does so also when the CompData carries the error flag.
@@ -1864,17 +2075,19 @@ Ordering and conflicts
 ======================
 
 The slice serializes requests for one line in their decode order, which is
-their arrival order at the REQ port, a refused request counting at its
-granted resend. This holds across both tracker classes, so an EvictClean or
-WriteBack on an eviction tracker is ordered with requests, snoops, stashes and
-walk operations on its line exactly as a request on a request tracker would
-be, and every row below that names a WriteBack or EvictClean applies to it. A
-request waits until the transaction ahead of it on the line has released its
-tracker, so its first snoop, DataPull, response or AXI read comes after the last inbound message that the one ahead waits for (see
-`Trackers, retry and credit grants`_). Requests for different lines
-are served independently, and their order is free. The table gives the
-outcome wherever two requests, or a request and a snoop, meet on one line,
-set, tracker or buffer.
+their arrival order at the REQ port, a refused request counting at its granted
+resend. This holds across both tracker classes, so an EvictClean or WriteBack
+on an eviction tracker is ordered with requests, snoops, stashes and walk
+operations on its line exactly as a request on a request tracker would be, and
+every row below that names a WriteBack or EvictClean applies to it. A request
+waits until the transaction ahead of it on the line has released its tracker,
+so its first snoop, DataPull, response or AXI read comes after the last inbound
+message that the one ahead waits for (see `Trackers, retry and credit
+grants`_). The DataPull of an Atomic is the one exception, because it is sent
+at the Atomic's first pass through the tag pipeline, also while the Atomic
+waits (see `Atomics`_). Requests for different lines are served independently,
+and their order is free. The table gives the outcome wherever two requests, or
+a request and a snoop, meet on one line, set, tracker or buffer.
 
 .. list-table:: Conflicts
    :header-rows: 1
@@ -1889,7 +2102,8 @@ set, tracker or buffer.
      - The hart answers from its state at the time. When its request is
        served, the home judges it by the sharer vector then: a CleanUnique
        from a hart no longer listed is a ReadUnique, and a WriteBack or
-       EvictClean from a hart no longer listed is stale (Comp alone).
+       EvictClean from a hart no longer listed is stale (Comp alone). An
+       Atomic snoops whichever harts are listed then.
    * - WriteBack from B and ReadShared from R on E{B}, WriteBack first
      - DataPull to B, Comp to B, then R gets CompData S from the slice and
        the line is O{R}.
@@ -1925,6 +2139,64 @@ set, tracker or buffer.
      - C first: A is invalidated and its CleanUnique is served as a ReadUnique
        with data, forwarded by C if C then holds the line in E. A first: A gets
        Comp E, C is invalidated, and C's CleanUnique becomes a ReadUnique.
+   * - Atomics of two harts on one line
+     - Served one after the other in decode order. Each computes on the
+       value that the one before it left and returns that value as its old
+       value. When harts add 1 to a word that holds v, the old values
+       returned are v to v + n - 1, each once, and the word ends at v + n
+       after n Atomics.
+   * - An Atomic of R and a ReadShared, ReadUnique or CleanUnique of A on one
+       line
+     - Read first: A gets the value before the Atomic and sends its CompAck,
+       then the Atomic sends SnpInvalid to A, which returns its dirty data if
+       it wrote the line. Atomic first: the read finds M{} and gets the new
+       value, as CompData S with the line O{A} for a ReadShared, or CompData
+       M with the line E{A} for a ReadUnique. A CleanUnique from A, which the
+       Atomic has invalidated, is served as a ReadUnique.
+   * - WriteBack from B and an Atomic of R on E{B}, WriteBack first
+     - DataPull to B, Comp to B, and the line is M{}. The Atomic then
+       computes on B's data without a snoop.
+   * - The same, Atomic first
+     - The SnpInvalid crosses the WriteBack. B answers SnpRespData (I, dirty)
+       from its writeback buffer, the data is written into the slice, and the
+       Atomic computes on it. B's WriteBack is then stale and gets Comp alone.
+       In both orders the line ends M{} with B's data under the Atomic's
+       change, and memory is not written.
+   * - EvictClean from B and an Atomic of R on E{B} or S{X} with B in X
+     - EvictClean first: B is removed from the holders (E{B} becomes S{}),
+       and the Atomic is served from the new state. Atomic first: B answers
+       SnpResp (I), and its EvictClean is stale and gets Comp alone. In both
+       orders the line ends M{}.
+   * - EvictClean or WriteBack from R and R's own Atomic of the line
+     - R sends the Atomic only after the Comp of its eviction, so the
+       eviction is always served first. R holds no copy after its AtomicData,
+       so no eviction of R follows the Atomic until R has read the line again.
+   * - An Atomic of R and its own SnpInvalid and DataPull
+     - The two reach R in any order, and R answers each without waiting for
+       the other. Its snoop answer and its operand can be in flight together.
+   * - A Stash of the line and an Atomic, Stash first
+     - The Atomic waits until the offer has ended, then finds O{T}
+       (SnpInvalid to T) or M{} and computes on P's data. The line ends M{}.
+   * - The same, Atomic first
+     - The Stash finds M{} with no holder, and P's line replaces the whole
+       line, the Atomic's bytes included. T gets the offer as usual. In both
+       orders memory is not written.
+   * - A MakeInvalid and an Atomic of one line
+     - MakeInvalid first: the Atomic misses and computes on the value in
+       memory. Atomic first: the MakeInvalid discards the slice copy with the
+       Atomic's result, and memory keeps its older value. In both orders the
+       Atomic returns the old value that it found.
+   * - A CleanShared or CleanInvalid, from a hart or a walk operation, and an
+       Atomic of one line
+     - Clean first: the Atomic is served from the state that the clean left.
+       Atomic first: the clean finds M{}, writes the line to memory and leaves
+       S{} (CleanShared) or I (CleanInvalid). A walk operation counts as
+       decoded when the walk issues it, so a line that an Atomic writes after
+       its clean can be dirty when the walk ends.
+   * - A MaskUpdate of R and an Atomic of R
+     - R sends nothing else to the slice while its MaskUpdate is outstanding,
+       so their order is R's. A fill of an Atomic uses the mask taken at the
+       Atomic's decode.
    * - A slice eviction of X and a request for X
      - If X is chosen as a victim first, the request waits until the
        back-invalidation and the dirty data collection are done, then misses.
@@ -2015,13 +2287,13 @@ set, tracker or buffer.
    * - A clean, flush or invalidate of a line whose write is outstanding
      - Comp after that write's response.
    * - Messages to one hart on different channels
-     - No order. Within a transaction, DataPull comes before Comp, and the
-       Comp of a Stash is sent before its StashOffer, but the mesh may deliver
-       them in any order.
+     - No order. Within a transaction, DataPull comes before Comp or
+       AtomicData, and the Comp of a Stash is sent before its StashOffer, but
+       the mesh may deliver them in any order.
 
 No transaction waits forever. A transaction that makes no progress for
-10,000 cycles, while the testbench returns credits and memory answers within
-its latency, is a hang.
+10,000 cycles, while the testbench returns credits, memory answers within its
+latency and every hart answers the DataPull of its Atomic, is a hang.
 
 Rules settled by the model checks
 =================================
@@ -2066,8 +2338,8 @@ bytes, INCR, line aligned, beat 0 first, with all write strobes set. ARID is
 the request tracker, so a slice has at most one read outstanding per ARID,
 and AWID is the writeback buffer entry.
 
-The slice reads memory only for a miss of ReadShared, ReadUnique or
-CleanUnique whose line it cannot take from the writeback buffer. A written
+The slice reads memory only for a miss of ReadShared, ReadUnique, CleanUnique
+or Atomic whose line it cannot take from the writeback buffer. A written
 line can be taken from its entry until a later write takes that entry, which
 shows at the port as an AW with the same AWID, so a miss of the line can be
 filled with no AXI read even after the write's B response. When a write of a
@@ -2075,8 +2347,8 @@ line takes an entry, every other entry that holds the line stops forwarding
 it, so a read is only ever filled from the newest write of its line. It writes
 memory only when it evicts a dirty line, and for a CleanShared or
 CleanInvalid of a line with dirty data, whether a hart sent it or a partition
-flush issued it. A WriteBack, a Stash or a forwarded read never writes memory
-by itself.
+flush issued it. A WriteBack, a Stash, an Atomic or a forwarded read never
+writes memory by itself.
 
 The slice has at most one AXI transaction per line outstanding, read or
 write. A read counts from its AR handshake to its last R beat, and a write
@@ -2107,9 +2379,10 @@ Waits for writes
 ----------------
 
 A read and a clean wait for the pending writes of their line in their own
-trackers. The memory port keeps no shared list of waiting transactions, so a
-transaction that waits for a slow write never holds up, in the memory port, a
-transaction of another line. It still holds its request tracker, and the
+trackers. In this section an Atomic that misses counts as a read. The memory
+port keeps no shared list of waiting transactions, so a transaction that waits
+for a slow write never holds up, in the memory port, a transaction of another
+line. It still holds its request tracker, and the
 write that it waits for holds a pending-write record, so many such waits can
 delay another line through the shared trackers, records and writeback buffer
 entries (see `Trackers, retry and credit grants`_ and `Way masks and way
@@ -2193,6 +2466,11 @@ the flag on either beat as failed. The grant of a CompData with err is none
 (0) when the fence rule below refuses the read, and otherwise the grant that
 the read would have had without the error. Its data is not specified.
 
+An Atomic answered with an error writes nothing into its beat. After decode
+its error response is AtomicData with err, grant none and a data field of
+zero, and it is sent only after the operand has arrived, on every error path.
+An Atomic answered at decode gets no DataPull, so its hart sends no operand.
+
 Every slice keeps an error log (see `Error log and interrupt`_). The kind
 column gives the ``KIND`` value that an event leaves in the log. Kinds 1 to 7
 exist only with ``ECC_EN`` = 1.
@@ -2204,8 +2482,43 @@ exist only with ``ECC_EN`` = 1.
    * - Event
      - Response and action
      - Log kind
-   * - Undefined REQ opcode (10 to 15)
+   * - Undefined REQ opcode (11 to 15)
      - Comp with err at decode, no tracker, nothing changes
+     - not logged
+   * - Atomic with a reserved ``amo_op`` (9 to 15) or ``amo_size`` (0 or
+       1), or with an ``amo_offset`` that is not a multiple of its size, and
+       every Atomic with ``AMO_EN`` = 0
+     - Comp with err, grant none and ``trk`` 0 at decode, as for an
+       undefined opcode. It takes no tracker, is never refused and sends no
+       DataPull, and nothing changes. This holds also when the hart owes a
+       refused request, and the Atomic is not counted as owed
+     - not logged
+   * - Double-bit error in any 64-bit word of the beat that an Atomic reads
+     - AtomicData with err, and the beat is not written. The line is then
+       written invalid if the slice copy was clean before the Atomic (I, S, or
+       E{B} where B returned no dirty data), and stays M{} if it was dirty (O,
+       M, or E{B} where B returned dirty data), so later reads of the damaged
+       word get CompData with err. Logged with set, way and syndrome, as for a
+       read
+     - 2, ``DATA_UE``
+   * - Single-bit error in the beat that an Atomic reads
+     - Corrected. The Atomic computes on the corrected beat and writes it
+       with the new bytes, so the correction reaches the array with that
+       write. AtomicData has no err. Logged with set, way and syndrome, as
+       for a read
+     - 1, ``DATA_CE``
+   * - AXI read error on the fill of an Atomic, or an Atomic's fill of a
+       poisoned line
+     - AtomicData with err, the line is not installed and its way is left
+       invalid. A fill of a poisoned line is one that a read would get with
+       err (see the row of a read of a poisoned line). An Atomic that hits a
+       line of the poisoned-line table in the slice is served normally, as a
+       read is. An AXI read error is logged with the line address, and a
+       poisoned line is not logged again
+     - 8, ``AXI_READ``, or not logged
+   * - Atomic that misses every way of a set with a fenced way
+     - AtomicData with err once the operand has arrived. Nothing changes, and
+       the Atomic counts as a miss
      - not logged
    * - MaskUpdate with a zero mask
      - Comp with err, the mask is unchanged
@@ -2249,14 +2562,14 @@ exist only with ``ECC_EN`` = 1.
        set, way and syndrome
      - 3, ``DIR_CE``
    * - Double-bit error in a directory way
-     - The way is written invalid and entered in the slice's fence table of
-       4 entries, so it is never matched or chosen as a victim until software
-       clears the entry. A request that hits another way of the set is
-       served. A request that misses every way of a set with a fenced way
-       gets its final response with err (CompData for a read, Comp
-       otherwise, with no DataPull) and changes nothing, because its line may
-       be the damaged one. This holds from the request that finds the error.
-       Logged with set, way and syndrome
+     - The way is written invalid and entered in the slice's fence table of 4
+       entries, so it is never matched or chosen as a victim until software
+       clears the entry. A request that hits another way of the set is served.
+       A request that misses every way of a set with a fenced way gets its
+       final response with err (CompData for a read, AtomicData for an Atomic
+       as below, Comp with no DataPull otherwise) and changes nothing, because
+       its line may be the damaged one. This holds from the request that finds
+       the error. Logged with set, way and syndrome
      - 4, ``DIR_UE``
    * - Double-bit error in a directory way while the fence table is full
      - The way is written invalid and is not fenced, so it can be allocated
@@ -2352,14 +2665,14 @@ end with ``DIR_UE_UNFENCED`` for way 2 and the same count. Against an error
 of another source in the same cycle, the row takes part in the rule of
 `Error log and interrupt`_ with the kind of the way it would keep.
 
-A transaction that already holds the damaged line when the error is found
-(a stash waiting for the answer to its offer, or a read waiting for a snoop
-answer) is not stopped by it. It completes as planned and its responses carry
-no error flag, so the target of an accepted offer gets CompData with S and
-the line's data. The change that the transaction would then make to the
-directory entry is dropped and the way stays invalid, whether it was fenced
-or the fence table was full. Its requester can therefore end up holding a
-copy that the slice does not list.
+A transaction that already holds the damaged line when the error is found (a
+stash waiting for the answer to its offer, a read waiting for a snoop answer,
+or an Atomic waiting for its operand) is not stopped by it. It completes as
+planned and its responses carry no error flag, so the target of an accepted
+offer gets CompData with S and the line's data. The change that the transaction
+would then make to the directory entry is dropped and the way stays invalid,
+whether it was fenced or the fence table was full. Its requester can therefore
+end up holding a copy that the slice does not list.
 
 Error injection
 ---------------
@@ -2383,7 +2696,10 @@ chosen structure, after which the injection is disarmed.
   the flips.
 * Data (``TARGET`` = 1). The next 32-byte beat that the slice writes into
   its data array for a fill or for inbound data (WriteData, or snoop data
-  kept by the slice) gets the flips. Positions 0 to 255 are the data bits of
+  kept by the slice) gets the flips. The fill of an Atomic counts as a fill.
+  The operand of an Atomic is never written into the array, and the write of
+  an Atomic's beat never takes the flips, so the injection stays armed for
+  the next write of another kind. Positions 0 to 255 are the data bits of
   the beat (bit ``i`` is bit ``i`` of the data field of its flit), and
   position 256 + 8w + k is check bit ``k`` of 64-bit word ``w`` (data bits
   64w to 64w + 63). A position at or above 288 flips nothing. Two flips give
@@ -2392,8 +2708,9 @@ chosen structure, after which the injection is disarmed.
 
 The error shows when the damaged way or word is next read. A directory way is
 read by the next request or update of its set, and a data word by the next read
-of its beat (a hit, a victim read-out or a clean). The requester whose fill
-wrote the damaged beat receives the clean data from memory.
+of its beat (a hit, a victim read-out, a clean or an Atomic). The requester
+whose fill wrote the damaged beat receives the clean data from memory, but an
+Atomic whose own fill was damaged finds the error when it reads its beat.
 
 .. list-table:: Stored directory way entry
    :header-rows: 1
@@ -2575,7 +2892,8 @@ word, so a write with ``PSTRB`` all zero does nothing.
      - ``OPTIONS``
      - RO
      - build
-     - [0] ``STASH_EN``, [1] ``ECC_EN``, [2] ``QUOTA_EN``, [31:3] reserved
+     - [0] ``STASH_EN``, [1] ``ECC_EN``, [2] ``QUOTA_EN``, [3] ``AMO_EN``,
+       [31:4] reserved
    * - 0x0100 + 4n, n = 0 to 3
      - ``HART_PART_n``
      - RW
@@ -2707,12 +3025,14 @@ word, so a write with ``PSTRB`` all zero does nothing.
      - ``HIT_s_p``
      - RW
      - 0x00000000
-     - [31:0] reads of partition p that hit in slice s, wrapping
+     - [31:0] reads and Atomics of partition p that hit in slice s,
+       wrapping
    * - 0x1004 + 0x200s + 0x40p
      - ``MISS_s_p``
      - RW
      - 0x00000000
-     - [31:0] reads of partition p that missed in slice s, wrapping
+     - [31:0] reads and Atomics of partition p that missed in slice s,
+       wrapping
    * - 0x1008 + 0x200s + 0x40p
      - ``OCC_s_p``
      - RO
@@ -2730,11 +3050,11 @@ word, so a write with ``PSTRB`` all zero does nothing.
    * - Default (8 slices, 2,048 sets, all options)
      - 0x10301008
      - 0x08200800
-     - 0x00000007
+     - 0x0000000F
    * - Test (2 slices, 256 sets, all options)
      - 0x10301002
      - 0x08200100
-     - 0x00000007
+     - 0x0000000F
    * - Test with every option off
      - 0x10301002
      - 0x08200100
@@ -2804,30 +3124,32 @@ start. A write without ``START`` only stores the fields.
 Counters
 --------
 
-``HIT_s_p`` and ``MISS_s_p`` count the ReadShared, ReadUnique and
-CleanUnique requests of partition p (the requester's partition at decode)
-that slice s serves. A request is counted once, when the slice decides it:
-as a hit when its line is resident in the slice then, and as a miss
-otherwise. A miss answered with err because its set holds a fenced way is a
-miss. A request that waits behind another transaction on its line is
-counted when it is decided after the wait. Both counters are 32 bits and
-wrap. A write replaces the value, so you clear a counter by writing zero. An
-event in the cycle of the write is lost.
+``HIT_s_p`` and ``MISS_s_p`` count the ReadShared, ReadUnique, CleanUnique and
+Atomic requests of partition p (the requester's partition at decode) that slice
+s serves. An Atomic answered at decode is not counted. A request is counted
+once, when the slice decides it: as a hit when its line is resident in the
+slice then, and as a miss otherwise. A miss answered with err because its set
+holds a fenced way is a miss. A request that waits behind another transaction
+on its line is counted when it is decided after the wait. Both counters are 32
+bits and wrap. A write replaces the value, so you clear a counter by writing
+zero. An event in the cycle of the write is lost.
 
-``OCC_s_p`` is the number of ways of slice s that hold a line (state other
-than I) whose stored partition is p. A line's stored partition is the
-partition of the request that allocated it (the target's partition for a
-Stash) and does not change while the line stays in its way. The count
-changes on every fill, eviction, invalidation, stash allocation and
-relocation, and partition flush. It is taken when the slice writes the
-line's directory entry, so a fill counts from its decision, and a fill that
-fails with an AXI read error is taken off again when its way is written
-invalid. A way lost to a double-bit directory error is taken off the count
-of the partition in its entry as read, when the state in its entry as read
-is not I. Flips of the state or partition field can therefore make the count
-wrong, so inject into other fields when you need exact counts. Every damaged
-way of a row is counted, so a read that finds double-bit errors in two ways
-takes both lines off at once. The counter stops at 0 and never wraps.
+``OCC_s_p`` is the number of ways of slice s that hold a line (state other than
+I) whose stored partition is p. A line's stored partition is the partition of
+the request that allocated it (the target's partition for a Stash) and does not
+change while the line stays in its way. The count changes on every fill,
+eviction, invalidation, stash allocation and relocation, and partition flush.
+It is taken when the slice writes the line's directory entry, so a fill counts
+from its decision, and a fill that fails with an AXI read error is taken off
+again when its way is written invalid. The fill of an Atomic counts as a fill,
+and a line that an Atomic writes invalid after a double-bit error in its beat
+is taken off the count of its stored partition. A way lost to a double-bit
+directory error is taken off the count of the partition in its entry as read,
+when the state in its entry as read is not I. Flips of the state or partition
+field can therefore make the count wrong, so inject into other fields when you
+need exact counts. Every damaged way of a row is counted, so a read that finds
+double-bit errors in two ways takes both lines off at once. The counter stops
+at 0 and never wraps.
 
 Every counter shows an event no later than 8 cycles after the slice decides
 it. When no transaction is in progress at slice s and 16 cycles have passed,
@@ -2889,7 +3211,20 @@ the result.
      - Fraction of the consumer's reads of grid lines that cause no AXI read
        (reads that hit its own private cache after an accepted stash count)
      - at least 98%
+   * - Atomic spacing
+     - Contended counter: the 8 harts send Atomic ADDs of 8 bytes to one word
+       of one line, which stays resident, each hart sending its next Atomic
+       as soon as the AtomicData of the previous one arrives
+     - Cycles per Atomic on that line: the window's length divided by the
+       number of AtomicData flits sent in it
+     - reported, about 17 expected
 
 A data path beat at the slice ports is either hit data or fill data on DAT
 out, so for the hit workload the DAT out rate is the busy fraction of the
 data array's read path.
+
+The Atomic spacing has no pass mark. The design expects about 17 cycles from
+the release of one Atomic's tracker to the release of the next Atomic on the
+same line, because the next one passes the tag pipeline only after that
+release, and the contended-counter test reports the measured figure. Its
+final value and old values are checked as in `Ordering and conflicts`_.
