@@ -31,6 +31,8 @@
 #define APL_OPTIONS_ECC_MASK        0x1u
 #define APL_OPTIONS_QUOTA_SHIFT     2
 #define APL_OPTIONS_QUOTA_MASK      0x1u
+#define APL_OPTIONS_AMO_SHIFT       3
+#define APL_OPTIONS_AMO_MASK        0x1u
 
 /* Hart-to-partition map, hart h in register h / 8, field h % 8 */
 #define APL_HART_PART               0x0100u
