@@ -19,6 +19,8 @@ was reviewed independently of its design (cases 30 to 42). Same-line requests
 beside a third hart's eviction, a WriteBack crossing a forwarding snoop, a
 read beside cleans that wait for slow writes, a fill that comes before its
 victim's read-out and a reset in mid-flight held.
+The far atomics were reviewed in the plan before their design, and that
+review found cases 43 to 45.
 
 The table gives each case, its severity, the fix now in the design or the fix
 still needed, and the test or run that covers it. Every test named here runs
@@ -558,3 +560,43 @@ in ``make test``, and ``make model`` runs outside CI.
        ``test_apl_trk.test_mem_waits`` (unit benches), and
        ``test_evictions.test_write_response_beside_read_lookup``, which
        checks only the order of the B response and the AR
+   * - 43
+     - An Atomic misses and its DataPull goes out. Its AXI read fails after
+       about 72 cycles while the operand is still in flight. The tracker
+       answered with AtomicData and was released, another hart's Atomic took
+       it, and the late operand landed in the operand entry of the reused
+       tracker, so the second Atomic wrote a wrong value. An Atomic that
+       misses in a set with a fenced way, answered as soon as it is decided,
+       had the same gap.
+     - High
+     - An Atomic's tracker answers and is released only after its operand
+       has arrived, on every path, the error outcomes included (Trackers,
+       retry and credit grants, and Errors).
+     - ``test_atomics.test_operand_late_after_read_error``,
+       ``test_atomics.test_operand_late_on_fenced_set``
+   * - 44
+     - An Atomic on a clean S{X} line wrote M{} at its decision and then
+       found a double-bit error in its beat, so the later eviction of the
+       line would write the damaged data over the good copy in memory. An
+       Atomic that missed on a poisoned line installed the data from memory
+       with fresh check bits, and a later read hit it without the error
+       flag.
+     - High
+     - An Atomic that writes nothing changes the line afterwards: a missed
+       line is not installed, a line whose slice copy was clean before the
+       Atomic is written invalid, and a dirty one stays M{}. No fill of a
+       poisoned line is installed, for an Atomic as for a read (Errors).
+     - ``test_atomics.test_double_bit_error_clean_and_dirty``,
+       ``test_atomics.test_poisoned_line_not_installed``
+   * - 45
+     - Atomics of many harts on one line were planned at about one every 15
+       cycles. The next Atomic of the line passes the tag pipeline only after
+       the release of the one before it, so they follow one another about
+       every 17 cycles. The first operation stage of the atomic unit also had
+       no room left for the selection of the addressed bytes.
+     - Low
+     - The figure is about 17 cycles from one release to the next, reported
+       and not required (Measured targets). The selection of the addressed
+       bytes and their extension are made in the correction stage.
+     - ``test_atomics.test_contended_counter``, which reports the cycles per
+       Atomic, and the unit bench of the atomic unit (``dv/units/amo``)
