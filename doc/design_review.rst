@@ -19,8 +19,8 @@ was reviewed independently of its design (cases 30 to 42). Same-line requests
 beside a third hart's eviction, a WriteBack crossing a forwarding snoop, a
 read beside cleans that wait for slow writes, a fill that comes before its
 victim's read-out and a reset in mid-flight held.
-The far atomics were reviewed in the plan before their design, and that
-review found cases 43 to 45.
+The plan of far atomics was reviewed before their design, and that review
+found cases 43 to 45.
 
 The table gives each case, its severity, the fix now in the design or the fix
 still needed, and the test or run that covers it. Every test named here runs

@@ -1528,9 +1528,9 @@ the Atomic's tracker.
 
    * - Atomic
      - Old value
-     - Operand flit bits ``[63:0]``
+     - WriteData data bits ``[63:0]``
      - New value
-     - AtomicData bits ``[63:0]``, beat
+     - AtomicData data bits ``[63:0]``, beat
    * - ADD, 4 bytes, offset 0x24
      - 8000_0000
      - 0000_0001_8000_0001
@@ -3212,9 +3212,9 @@ the result.
        (reads that hit its own private cache after an accepted stash count)
      - at least 98%
    * - Atomic spacing
-     - Contended counter: the 8 harts send Atomic ADDs of 8 bytes to one word
-       of one line, which stays resident, each hart sending its next Atomic
-       as soon as the AtomicData of the previous one arrives
+     - Contended counter: the 8 harts send Atomic ADDs to one word of one
+       line, which stays resident, each hart sending its next Atomic as soon
+       as the AtomicData of its previous one arrives
      - Cycles per Atomic on that line: the window's length divided by the
        number of AtomicData flits sent in it
      - reported, about 17 expected
