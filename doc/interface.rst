@@ -1436,11 +1436,13 @@ or after a pending write of the line), allocates a way in R's mask and evicts
 its victim as a read miss does (see `Evictions by the slice`_). The fill is
 written into the slice only, and R receives no line data.
 
-When the line is in the slice, every snoop has been answered and the operand
-has arrived, the slice reads the beat that holds the addressed bytes (beat
-``amo_offset[5]``), computes the new value, writes the beat back and sends R
-AtomicData with the old value. R sends no CompAck. The line ends M{}, so the
-slice copy is dirty and no hart holds it.
+When the line is in the slice, every holder of the line has answered its
+snoop and the operand has arrived, the slice reads the beat that holds the
+addressed bytes (beat ``amo_offset[5]``), computes the new value, writes the
+beat back and sends R AtomicData with the old value. The snoops of a victim
+do not hold up this step, but they do hold the tracker (see `Trackers, retry
+and credit grants`_). R sends no CompAck. The line ends M{}, so the slice copy
+is dirty and no hart holds it.
 
 .. list-table:: Atomic from R
    :header-rows: 1
@@ -1698,6 +1700,11 @@ request at the head of the REQ buffer works as follows:
 #. Any other request waits at the head until a request tracker is free and not
    reserved for a grant, and takes it.
 
+A request with an undefined opcode and an Atomic answered with an error at
+decode also wait at the head, as in the last step, until a request tracker is
+free and not reserved for a grant. They are then answered with their error
+Comp and take no tracker.
+
 While the head request waits for a tracker of its class, the REQ buffer is not
 drained, also when trackers of the other class are free, and no further REQ
 credit is earned, but credits already owed are still returned at one a cycle.
@@ -1722,11 +1729,20 @@ An Atomic releases its tracker once its beat is written, or, on an error path
 that writes nothing, once its AtomicData with err is sent and any change of
 the line's state that the error calls for is made (see `Errors`_). It takes no
 CompAck, and its AtomicData can leave the slice before or after the release.
-It never releases its tracker before its operand has arrived, on any path, so
-an operand that comes late can never be taken for another request that reuses
-the tracker. An Atomic that has its line and still waits for its operand keeps
-the line and its way busy, so a hart that delays its operand delays every
-later request of that line.
+On every path, the error paths included, the release also waits until all of
+the following have happened:
+
+* its operand has arrived,
+* the last R beat of its own AXI read has been taken, also when the error is
+  known earlier (an AXI read error on beat 0, or a poisoned line found when
+  the AR leaves), because ``m_axi_arid`` names the tracker,
+* every snoop of its victim has been answered and the victim's dirty data has
+  been collected, as for a read miss.
+
+So an operand, an R beat or a victim's snoop answer that comes late can never
+be taken for another request that reuses the tracker. An Atomic that has its
+line and still waits for its operand keeps the line and its way busy, so a
+hart that delays its operand delays every later request of that line.
 
 A transaction that completes when the slice decides it (an EvictClean, a
 stale WriteBack, a WriteBack served as an EvictClean, or a clean of a line
@@ -2495,11 +2511,12 @@ exist only with ``ECC_EN`` = 1.
      - not logged
    * - Double-bit error in any 64-bit word of the beat that an Atomic reads
      - AtomicData with err, and the beat is not written. The line is then
-       written invalid if the slice copy was clean before the Atomic (I, S, or
-       E{B} where B returned no dirty data), and stays M{} if it was dirty (O,
-       M, or E{B} where B returned dirty data), so later reads of the damaged
-       word get CompData with err. Logged with set, way and syndrome, as for a
-       read
+       written invalid if it was I or S before the Atomic, and stays M{} if it
+       was E, O or M, so later reads of the damaged word get CompData with
+       err. An E line stays M{} whatever its owner answered, because an owner
+       granted M after a double-bit error on its read holds no copy and
+       answers without data while the slice copy is the newest. Logged with
+       set, way and syndrome, as for a read
      - 2, ``DATA_UE``
    * - Single-bit error in the beat that an Atomic reads
      - Corrected. The Atomic computes on the corrected beat and writes it
@@ -2567,7 +2584,7 @@ exist only with ``ECC_EN`` = 1.
        clears the entry. A request that hits another way of the set is served.
        A request that misses every way of a set with a fenced way gets its
        final response with err (CompData for a read, AtomicData for an Atomic
-       as below, Comp with no DataPull otherwise) and changes nothing, because
+       as above, Comp with no DataPull otherwise) and changes nothing, because
        its line may be the damaged one. This holds from the request that finds
        the error. Logged with set, way and syndrome
      - 4, ``DIR_UE``
