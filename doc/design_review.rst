@@ -20,7 +20,11 @@ beside a third hart's eviction, a WriteBack crossing a forwarding snoop, a
 read beside cleans that wait for slow writes, a fill that comes before its
 victim's read-out and a reset in mid-flight held.
 The plan of far atomics was reviewed before their design, and that review
-found cases 43 to 45.
+found cases 43 to 45. The specification of far atomics was then reviewed
+independently of its design (cases 46 to 49). Atomics of two harts on one
+line with a third hart's read between them, an Atomic beside its requester's
+own dirty copy, a Stash, a walk, a mask change, quota refusal and reset, a
+late or early operand and the options register held.
 
 The table gives each case, its severity, the fix now in the design or the fix
 still needed, and the test or run that covers it. Every test named here runs
@@ -600,3 +604,68 @@ in ``make test``, and ``make model`` runs outside CI.
        bytes and their extension are made in the correction stage.
      - ``test_atomics.test_contended_counter``, which reports the cycles per
        Atomic, and the unit bench of the atomic unit (``dv/units/amo``)
+   * - 46
+     - An Atomic misses and its victim is E{B} with dirty data. The fill comes
+       from the writeback buffer within a few cycles and the operand is
+       already there, so the beat is written while B has not yet answered its
+       SnpInvalid. The release rule of an Atomic named only the written beat,
+       or the AtomicData on an error path, so the tracker could be released
+       and taken by another request before B's SnpRespData arrived. B's dirty
+       data then reached the wrong tracker or was dropped as a stray answer,
+       and memory kept the victim's older data.
+     - High
+     - An Atomic's release also waits until every snoop of its victim is
+       answered and the victim's dirty data is collected, as a read's does.
+       The beat may still be written before that (Atomics, and Trackers,
+       retry and credit grants).
+     - ``test_atomics.test_slow_victim_answer_holds_atomic_tracker``
+   * - 47
+     - An Atomic misses on a line in the poisoned-line table, and its operand
+       has already arrived. The error is known when its AR leaves, so the
+       rule let it send AtomicData with err and release its tracker about 70
+       cycles before the R beats of its read. The next miss that took the
+       tracker issued an AR with the same ARID while the first read was
+       outstanding, and could be filled with the other line's data. An AXI
+       read error on beat 0 with beat 1 held back behind other IDs left the
+       same gap.
+     - High
+     - An Atomic's release also waits for the last R beat of its own read,
+       on every path (Trackers, retry and credit grants).
+     - ``test_atomics.test_poisoned_miss_holds_tracker_until_last_beat``,
+       ``test_atomics.test_read_error_on_first_beat_late_last_beat``
+   * - 48
+     - B writes a line back, and a data injection damages one word of beat 0,
+       so the line is M{} with a double-bit error. C's ReadUnique gets
+       CompData M with err and stays listed, so the line is E{C} while C holds
+       no copy and the slice copy holds the newest data. R's Atomic on beat 0
+       snoops C, which answers SnpResp (I), and then finds the error. The
+       text wrote the line invalid because the owner returned no dirty data,
+       and a later read got beat 1 from memory, older than B's write, without
+       err.
+     - Medium
+     - After a double-bit error in its beat an Atomic writes the line invalid
+       only when it was I or S, and leaves every E line M{}, whatever the
+       owner answered (Errors). The plan does not say how the slice tells a
+       dirty E copy from a clean one, and the slice does not record whether
+       it granted E or M, so the rule that needs no new state was chosen. A
+       clean E line is then kept with its damage and is poisoned when it is
+       evicted, which costs the line but never returns stale data. A slice
+       eviction or a CleanInvalid of such an E{C} line still drops the slice
+       copy, because C answers without data. That gap is older than atomics
+       and is not fixed here.
+     - ``test_atomics.test_double_bit_error_on_owner_without_copy``
+   * - 49
+     - Every request tracker is held, and an Atomic with a reserved operation
+       reaches the head of the REQ buffer with an EvictClean behind it. One
+       rule said that such an Atomic needs no tracker, so it would be answered
+       at once and the EvictClean decoded. The decode steps said that every
+       request other than an eviction or a granted resend waits for a free
+       request tracker, so both would wait. An undefined opcode, and every
+       Atomic of the build with ``AMO_EN`` at 0, had the same two readings.
+     - Low
+     - An undefined opcode and an Atomic answered with an error at decode wait
+       at the head for a request tracker that is free and not reserved for a
+       grant, and are then answered without taking it (Trackers, retry and
+       credit grants). The plan answers such an Atomic at S4 with a reserved
+       tracker, which also waits. Neither is ever refused or owed.
+     - ``test_atomics.test_malformed_atomic_with_trackers_full``
