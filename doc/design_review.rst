@@ -645,8 +645,8 @@ in ``make test``, and ``make model`` runs outside CI.
      - Medium
      - After a double-bit error in its beat an Atomic writes the line invalid
        only when it was I or S, and leaves every E line M{}, whatever the
-       owner answered (Errors). The plan does not say how the slice tells a
-       dirty E copy from a clean one, and the slice does not record whether
+       owner answered (Errors). The plan does not decide how the slice tells
+       a dirty E copy from a clean one, and the slice does not record whether
        it granted E or M, so the rule that needs no new state was chosen. A
        clean E line is then kept with its damage and is poisoned when it is
        evicted, which costs the line but never returns stale data. A slice
@@ -666,6 +666,6 @@ in ``make test``, and ``make model`` runs outside CI.
      - An undefined opcode and an Atomic answered with an error at decode wait
        at the head for a request tracker that is free and not reserved for a
        grant, and are then answered without taking it (Trackers, retry and
-       credit grants). The plan answers such an Atomic at S4 with a reserved
-       tracker, which also waits. Neither is ever refused or owed.
+       credit grants), so one decode rule holds for every request that is
+       not an eviction. Neither is ever refused or owed.
      - ``test_atomics.test_malformed_atomic_with_trackers_full``
