@@ -1418,7 +1418,7 @@ offset of the first of them in the line and must be a multiple of N. A valid
 Atomic takes a request tracker at decode, and it counts against R's partition
 quota and is refused at quota exactly as a read is (see `Trackers, retry and
 credit grants`_). An Atomic with a reserved operation or size, or with a
-misaligned offset, is answered at decode with an error Comp and needs no
+misaligned offset, is answered at decode with an error Comp and takes no
 tracker (see `Errors`_), and so is every Atomic when ``AMO_EN`` = 0.
 
 The slice sends DataPull to R at the first pass of the Atomic through the tag
