@@ -663,9 +663,10 @@ in ``make test``, and ``make model`` runs outside CI.
        request tracker, so both would wait. An undefined opcode, and every
        Atomic of the build with ``AMO_EN`` at 0, had the same two readings.
      - Low
-     - An undefined opcode and an Atomic answered with an error at decode wait
-       at the head for a request tracker that is free and not reserved for a
-       grant, and are then answered without taking it (Trackers, retry and
-       credit grants), so one decode rule holds for every request that is
-       not an eviction. Neither is ever refused or owed.
+     - An undefined opcode and an Atomic answered with an error at decode
+       wait for no tracker. They are answered with their error Comp as soon
+       as there is room for the response, take no tracker and are never
+       refused or owed, as the slice has always answered an undefined opcode
+       (Trackers, retry and credit grants), so the EvictClean behind is
+       decoded next.
      - ``test_atomics.test_malformed_atomic_with_trackers_full``

@@ -1701,9 +1701,9 @@ request at the head of the REQ buffer works as follows:
    reserved for a grant, and takes it.
 
 A request with an undefined opcode and an Atomic answered with an error at
-decode also wait at the head, as in the last step, until a request tracker is
-free and not reserved for a grant. They are then answered with their error
-Comp and take no tracker.
+decode wait for no tracker of either class. They are answered with their error
+Comp as soon as the slice has room for its own responses, take no tracker, and
+are never refused or counted as owed.
 
 While the head request waits for a tracker of its class, the REQ buffer is not
 drained, also when trackers of the other class are free, and no further REQ
