@@ -618,7 +618,7 @@ in ``make test``, and ``make model`` runs outside CI.
        answered and the victim's dirty data is collected, as a read's does.
        The beat may still be written before that (Atomics, and Trackers,
        retry and credit grants).
-     - ``test_atomics.test_slow_victim_answer_holds_atomic_tracker``
+     - ``test_atomic_races.test_slow_victim_answer_holds_atomic_tracker``
    * - 47
      - An Atomic misses on a line in the poisoned-line table, and its operand
        has already arrived. The error is known when its AR leaves, so the
@@ -631,8 +631,8 @@ in ``make test``, and ``make model`` runs outside CI.
      - High
      - An Atomic's release also waits for the last R beat of its own read,
        on every path (Trackers, retry and credit grants).
-     - ``test_atomics.test_poisoned_miss_holds_tracker_until_last_beat``,
-       ``test_atomics.test_read_error_on_first_beat_late_last_beat``
+     - ``test_atomic_races.test_poisoned_miss_holds_tracker_until_last_beat``,
+       ``test_atomic_races.test_read_error_on_first_beat_late_last_beat``
    * - 48
      - B writes a line back, and a data injection damages one word of beat 0,
        so the line is M{} with a double-bit error. C's ReadUnique gets
@@ -653,7 +653,7 @@ in ``make test``, and ``make model`` runs outside CI.
        eviction or a CleanInvalid of such an E{C} line still drops the slice
        copy, because C answers without data. That gap is older than atomics
        and is not fixed here.
-     - ``test_atomics.test_double_bit_error_on_owner_without_copy``
+     - ``test_atomic_races.test_double_bit_error_on_owner_without_copy``
    * - 49
      - Every request tracker is held, and an Atomic with a reserved operation
        reaches the head of the REQ buffer with an EvictClean behind it. One
@@ -669,4 +669,4 @@ in ``make test``, and ``make model`` runs outside CI.
        refused or owed, as the slice has always answered an undefined opcode
        (Trackers, retry and credit grants), so the EvictClean behind is
        decoded next.
-     - ``test_atomics.test_malformed_atomic_with_trackers_full``
+     - ``test_atomic_races.test_malformed_atomic_with_trackers_full``
