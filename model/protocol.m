@@ -14,9 +14,12 @@ const
   UPGRADES: true;
   MAINTENANCE: false;
   STASHES: false;
+  ATOMICS: false;
   QUOTA_LOW: 2;
   QUOTA_RAISE: false;
   GRANT_LIMIT: 1;
+  FAULT_APPLY_BEFORE_DEPOSIT: false;
+  FAULT_STALE_ANSWER: false;
 
 type
   Hart: scalarset(HART_COUNT);
@@ -34,7 +37,8 @@ type
   CacheState: enum { C_I, C_S, C_E, C_M };
   HomeState: enum { H_S, H_E, H_O, H_M };
   Op: enum { READ_SHARED, READ_UNIQUE, CLEAN_UNIQUE, WRITE_BACK, EVICT_CLEAN,
-             CLEAN_SHARED, CLEAN_INVALID, MAKE_INVALID, STASH, STASH_FILL };
+             CLEAN_SHARED, CLEAN_INVALID, MAKE_INVALID, STASH, STASH_FILL,
+             ATOMIC };
   HartPhase: enum { P_OUT, P_REFUSED };
 
   HartLine: record
@@ -58,12 +62,13 @@ type
     req: Hart;
   end;
 
-  RspKind: enum { M_COMP, M_DATA_PULL, M_RETRY_ACK, M_COMP_DATA };
+  RspKind: enum { M_COMP, M_DATA_PULL, M_RETRY_ACK, M_COMP_DATA, M_ATOMIC_DATA };
   RspMsg: record
     kind: RspKind;
     trk: Trk;
     grant: CacheState;
     val: Val;
+    expect: Val;
   end;
 
   InKind: enum { I_SNP_RESP, I_SNP_RESP_DATA, I_COMP_ACK, I_WRITE_DATA,
@@ -104,6 +109,8 @@ type
     stash: StashPhase;
     victim: Line;
     vsnoop: array [Hart] of boolean;
+    amo: boolean;
+    deposit: boolean;
   end;
 
   WayRec: record
@@ -112,6 +119,7 @@ type
     state: HomeState;
     sharers: array [Hart] of boolean;
     val: Val;
+    amo_old: Val;
   end;
 
 var
@@ -119,7 +127,8 @@ var
   snp: array [Hart] of array [Line] of SnpMsg;
   rsp: array [Hart] of array [Line] of RspMsg;
   ans: array [Hart] of array [Line] of InMsg;
-  own: array [Hart] of array [Line] of InMsg;
+  acks: array [Hart] of array [Line] of InMsg;
+  wdata: array [Hart] of array [Line] of InMsg;
   grant_msgs: array [Hart] of Small;
   fifo: array [QueueIndex] of ReqEntry;
   fifo_len: QueueLength;
@@ -306,13 +315,24 @@ begin
   rsp[h][l].val := v;
 end;
 
--- Snoop answers and the hart's own CompAck or WriteData travel apart
+procedure SendAtomicData(h: Hart; l: Line; t: Trk; v: Val; e: Val);
+begin
+  SendRsp(h, l, M_ATOMIC_DATA, t);
+  rsp[h][l].val := v;
+  rsp[h][l].expect := e;
+end;
+
+-- Snoop answers, CompAck and WriteData travel apart
 procedure SendIn(h: Hart; l: Line; k: InKind; t: Trk);
 begin
-  if k = I_COMP_ACK | k = I_WRITE_DATA then
-    assert isundefined(own[h][l].kind) "two hart messages in one slot";
-    own[h][l].kind := k;
-    own[h][l].trk := t;
+  if k = I_COMP_ACK then
+    assert isundefined(acks[h][l].kind) "two CompAcks in one slot";
+    acks[h][l].kind := k;
+    acks[h][l].trk := t;
+  elsif k = I_WRITE_DATA then
+    assert isundefined(wdata[h][l].kind) "two WriteData in one slot";
+    wdata[h][l].kind := k;
+    wdata[h][l].trk := t;
   else
     assert isundefined(ans[h][l].kind) "two snoop answers in one slot";
     ans[h][l].kind := k;
@@ -394,7 +414,8 @@ begin
      & isundefined(trk[t].victim)
      & isundefined(trk[t].grant)
      & !trk[t].ack
-     & !trk[t].data then
+     & !trk[t].data
+     & !trk[t].amo then
     if isundefined(trk[t].stash) then
       Finish(t);
     elsif trk[t].stash = SP_DONE then
@@ -500,6 +521,62 @@ begin
   endswitch;
 end;
 
+-- Apply an atomic once its operand is in and no holder is left
+function AtomicReady(t: Trk): boolean;
+begin
+  if trk[t].state != T_ACTIVE | trk[t].op != ATOMIC | !trk[t].amo | trk[t].data then
+    return false;
+  endif;
+  return !AnySnoop(t);
+end;
+
+procedure AtomicStep(t: Trk);
+var l: Line; old: Val; answer: Val;
+begin
+  if !AtomicReady(t) then
+    return;
+  endif;
+  l := trk[t].line;
+  assert Resident(l) & way.state = H_M "atomic applied to a line not held in M";
+
+  -- Add one, as every write does, and answer with the value replaced
+  old := way.val;
+  assert old = latest[l] "atomic updates a stale value";
+  answer := old;
+
+  -- Planted fault: the answer is the old value of the line's previous atomic
+  if FAULT_STALE_ANSWER then
+    if !isundefined(way.amo_old) then
+      answer := way.amo_old;
+    endif;
+    way.amo_old := old;
+  endif;
+
+  way.val := (old + 1) % VALUE_COUNT;
+  SendAtomicData(trk[t].hart, l, t, answer, latest[l]);
+  latest[l] := (latest[l] + 1) % VALUE_COUNT;
+  trk[t].amo := false;
+  TryFinish(t);
+end;
+
+-- Take the line as for a ReadUnique that leaves the requester nothing
+procedure AtomicHit(t: Trk);
+var b: Hart;
+begin
+  if way.state = H_E then
+    b := Owner();
+    SendSnp(b, trk[t].line, SNP_INVALID, t);
+    trk[t].snoop[b] := true;
+    trk[t].deposit := true;
+  else
+    InvalidateHolders(t, SNP_INVALID, trk[t].hart, false);
+  endif;
+  way.state := H_M;
+  ClearSharers();
+  trk[t].amo := true;
+  AtomicStep(t);
+end;
+
 -- Pipeline decision for a tracker that holds its line
 procedure Decide(t: Trk; fresh: boolean);
 var l: Line; a: Hart; v: Line; b: Hart; listed: boolean;
@@ -532,6 +609,11 @@ begin
         trk[t].stash := SP_COLLECT;
         trk[t].data := true;
         SendRsp(a, l, M_DATA_PULL, t);
+      elsif trk[t].op = ATOMIC then
+        way.state := H_M;
+        way.val := mem[l];
+        trk[t].amo := true;
+        AtomicStep(t);
       else
         way.state := H_E;
         way.val := mem[l];
@@ -669,6 +751,9 @@ begin
     trk[t].data := true;
     SendRsp(a, l, M_DATA_PULL, t);
 
+  case ATOMIC:
+    AtomicHit(t);
+
   else
     error "unexpected request";
   endswitch;
@@ -705,6 +790,8 @@ begin
     if !trk[t].data then
       StashWrite(t);
     endif;
+  case ATOMIC:
+    AtomicStep(t);
   else
   endswitch;
 end;
@@ -745,6 +832,20 @@ begin
     switch trk[t].op
     case READ_UNIQUE, CLEAN_UNIQUE, MAKE_INVALID, STASH:
       assert m.kind = I_SNP_RESP & m.state = C_I "unexpected response to an invalidation";
+    case ATOMIC:
+      assert m.state = C_I "copy kept after SnpInvalid";
+      if m.kind = I_SNP_RESP_DATA then
+        assert trk[t].deposit "dirty data from a hart that was not the owner";
+
+        -- Planted fault: the requester's answer starts the atomic ahead of its deposit
+        if FAULT_APPLY_BEFORE_DEPOSIT & h = a & !AnySnoop(t) then
+          AtomicStep(t);
+          way.val := m.val;
+          return;
+        endif;
+
+        way.val := m.val;
+      endif;
     case CLEAN_INVALID:
       assert m.state = C_I "copy kept after SnpInvalid";
       if m.kind = I_SNP_RESP_DATA then
@@ -824,6 +925,15 @@ begin
   endfor;
   trk[t].ack := false;
   trk[t].data := false;
+  trk[t].amo := false;
+  trk[t].deposit := false;
+
+  -- Pull the operand at the first pass, waiting or not
+  if e.op = ATOMIC then
+    SendRsp(e.hart, l, M_DATA_PULL, t);
+    trk[t].data := true;
+  endif;
+
   if LineHeld(l) then
     chain[l][chain_len[l]] := t;
     chain_len[l] := chain_len[l] + 1;
@@ -933,6 +1043,9 @@ begin
   if o = STASH & !STASHES then
     return false;
   endif;
+  if o = ATOMIC & !ATOMICS then
+    return false;
+  endif;
   if o = CLEAN_UNIQUE & !UPGRADES then
     return false;
   endif;
@@ -976,7 +1089,7 @@ begin
          & (forall l: Line do
               Idle(h, l) & isundefined(snp[h][l].kind)
               & isundefined(rsp[h][l].kind) & isundefined(ans[h][l].kind)
-              & isundefined(own[h][l].kind)
+              & isundefined(acks[h][l].kind) & isundefined(wdata[h][l].kind)
             endforall)
        endforall);
 end;
@@ -1039,6 +1152,80 @@ begin
   return false;
 end;
 
+-- Races of an atomic that its check must reach
+
+function BusyWith(t: Trk; o: Op): boolean;
+begin
+  if trk[t].state = T_FREE | trk[t].state = T_GRANT then
+    return false;
+  endif;
+  return trk[t].op = o;
+end;
+
+function OperandWhileWaiting(): boolean;
+begin
+  return exists t: Trk do
+    BusyWith(t, ATOMIC) & trk[t].state != T_ACTIVE & !trk[t].data
+  endexists;
+end;
+
+function OperandAfterLine(): boolean;
+begin
+  return exists t: Trk do
+    BusyWith(t, ATOMIC) & trk[t].state = T_ACTIVE & trk[t].amo & trk[t].data
+    & !AnySnoop(t)
+  endexists;
+end;
+
+function RequesterDepositPending(): boolean;
+var a: Hart; l: Line;
+begin
+  for t: Trk do
+    if BusyWith(t, ATOMIC) & trk[t].state = T_ACTIVE then
+      a := trk[t].hart;
+      l := trk[t].line;
+      if !isundefined(ans[a][l].kind) then
+        if ans[a][l].kind = I_SNP_RESP_DATA & ans[a][l].trk = t then
+          return true;
+        endif;
+      endif;
+    endif;
+  endfor;
+  return false;
+end;
+
+function EvictionCrossesAtomic(o: Op): boolean;
+begin
+  return exists t: Trk do exists h: Hart do
+    BusyWith(t, ATOMIC) & trk[t].state = T_ACTIVE & trk[t].snoop[h]
+    & h != trk[t].hart & !Idle(h, trk[t].line)
+    & harts[h].line[trk[t].line].op = o
+  endexists endexists;
+end;
+
+function AtomicBehind(o: Op): boolean;
+begin
+  return exists t: Trk do exists u: Trk do
+    BusyWith(t, ATOMIC) & trk[t].state = T_CHAINED
+    & BusyWith(u, o) & trk[u].state = T_ACTIVE & trk[u].line = trk[t].line
+  endexists endexists;
+end;
+
+function BehindAtomic(o: Op): boolean;
+begin
+  return exists t: Trk do exists u: Trk do
+    BusyWith(u, o) & trk[u].state = T_CHAINED
+    & BusyWith(t, ATOMIC) & trk[t].state = T_ACTIVE & trk[u].line = trk[t].line
+  endexists endexists;
+end;
+
+function AtomicRefused(): boolean;
+begin
+  return exists h: Hart do exists l: Line do
+    !Idle(h, l) & harts[h].line[l].op = ATOMIC & harts[h].line[l].phase = P_REFUSED
+  endexists endexists;
+end;
+
 startstate
 var n: 0..TRACKER_COUNT+EVICT_TRACKER_COUNT;
 begin
@@ -1049,7 +1236,8 @@ begin
       undefine snp[h][l];
       undefine rsp[h][l];
       undefine ans[h][l];
-      undefine own[h][l];
+      undefine acks[h][l];
+      undefine wdata[h][l];
     endfor;
     harts[h].grants := 0;
     grant_msgs[h] := 0;
@@ -1131,6 +1319,13 @@ ruleset h: Hart; l: Line do
   begin
     SetCopy(h, l, C_I);
     Issue(h, l, EVICT_CLEAN, h);
+  endrule;
+
+  rule "hart sends Atomic"
+    MayIssue(h, l, ATOMIC)
+  ==>
+  begin
+    Issue(h, l, ATOMIC, h);
   endrule;
 
   rule "hart sends CleanShared"
@@ -1269,9 +1464,9 @@ ruleset h: Hart; l: Line do
     case M_DATA_PULL:
       if o = WRITE_BACK then
         SendIn(h, l, I_WRITE_DATA, m.trk);
-        own[h][l].val := harts[h].line[l].wb;
+        wdata[h][l].val := harts[h].line[l].wb;
         undefine harts[h].line[l].wb;
-      elsif o = STASH then
+      elsif o = STASH | o = ATOMIC then
         SendIn(h, l, I_WRITE_DATA, m.trk);
       else
         error "DataPull for a request without data";
@@ -1297,6 +1492,11 @@ ruleset h: Hart; l: Line do
       harts[h].line[l].cs := m.grant;
       harts[h].line[l].val := m.val;
       SendIn(h, l, I_COMP_ACK, m.trk);
+      EndTxn(h, l);
+    case M_ATOMIC_DATA:
+      assert o = ATOMIC "AtomicData for another request";
+      assert harts[h].line[l].cs = C_I "AtomicData to a hart holding a copy";
+      assert m.val = m.expect "atomic returns a stale value";
       EndTxn(h, l);
     endswitch;
   endrule;
@@ -1415,10 +1615,13 @@ begin
     trk[t].ack := false;
     TryFinish(t);
   case I_WRITE_DATA:
-    assert trk[t].state = T_ACTIVE "WriteData to an idle tracker";
+    assert trk[t].state != T_FREE & trk[t].state != T_GRANT "WriteData to an idle tracker";
+    assert trk[t].state = T_ACTIVE | trk[t].op = ATOMIC "WriteData to a waiting tracker";
     assert trk[t].line = l & trk[t].data & trk[t].hart = h "unexpected WriteData";
     trk[t].data := false;
-    if trk[t].op = WRITE_BACK then
+    if trk[t].op = ATOMIC then
+      AtomicStep(t);
+    elsif trk[t].op = WRITE_BACK then
       way.val := m.val;
       SendComp(h, l, t);
     elsif !AnySnoop(t) then
@@ -1451,13 +1654,23 @@ ruleset h: Hart; l: Line do
     TakeHartMessage(h, l, m);
   endrule;
 
-  rule "slice takes a CompAck or WriteData"
-    !isundefined(own[h][l].kind)
+  rule "slice takes a CompAck"
+    !isundefined(acks[h][l].kind)
   ==>
   var m: InMsg;
   begin
-    m := own[h][l];
-    undefine own[h][l];
+    m := acks[h][l];
+    undefine acks[h][l];
+    TakeHartMessage(h, l, m);
+  endrule;
+
+  rule "slice takes WriteData"
+    !isundefined(wdata[h][l].kind)
+  ==>
+  var m: InMsg;
+  begin
+    m := wdata[h][l];
+    undefine wdata[h][l];
     TakeHartMessage(h, l, m);
   endrule;
 endruleset;
@@ -1542,3 +1755,23 @@ invariant "an eviction tracker reads nothing and snoops no hart"
     (trk_class[t] = K_EVICTION & trk[t].state = T_ACTIVE)
       -> (!AnySnoop(t) & isundefined(trk[t].victim) & !trk[t].ack)
   endforall;
+
+cover "an atomic's operand arrives while it waits" !ATOMICS | OperandWhileWaiting();
+
+cover "an atomic has its line before its operand" !ATOMICS | OperandAfterLine();
+
+cover "an atomic waits for its requester's dirty data" !ATOMICS | RequesterDepositPending();
+
+cover "a WriteBack crosses an atomic's SnpInvalid" !ATOMICS | EvictionCrossesAtomic(WRITE_BACK);
+
+cover "an EvictClean crosses an atomic's SnpInvalid" !ATOMICS | EvictionCrossesAtomic(EVICT_CLEAN);
+
+cover "an atomic waits behind a stash" !ATOMICS | !STASHES | AtomicBehind(STASH);
+
+cover "an atomic waits behind a read" !ATOMICS | AtomicBehind(READ_SHARED);
+
+cover "a ReadUnique waits behind an atomic" !ATOMICS | BehindAtomic(READ_UNIQUE);
+
+cover "a CleanUnique waits behind an atomic" !ATOMICS | !UPGRADES | BehindAtomic(CLEAN_UNIQUE);
+
+cover "an atomic is refused at its quota" !ATOMICS | TXN_LIMIT <= QUOTA_LOW | AtomicRefused();
