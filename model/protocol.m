@@ -1272,8 +1272,9 @@ end;
 
 ruleset h: Hart; l: Line do
 
+  -- A hart may also write the copy that it keeps while its Atomic waits
   rule "hart writes"
-    !closed & Idle(h, l)
+    !closed & (Idle(h, l) | harts[h].line[l].op = ATOMIC)
     & (harts[h].line[l].cs = C_E | harts[h].line[l].cs = C_M)
   ==>
   begin
