@@ -89,10 +89,24 @@ in its own slot and is taken in any order. A message that its receiver does
 not expect stops the check. Memory writes of victims and cleans take effect at
 once.
 
+With ``ATOMICS`` set, a hart may also send an Atomic for a line in any state
+of its own copy. The slice sends DataPull when it decodes the Atomic, whether
+the tracker then goes on or waits behind another transaction on the line, and
+the hart sends its operand as WriteData at once. When the tracker holds the
+line, the slice sends SnpInvalid to every listed hart, the requester included,
+writes the dirty data of an E owner into the slice, fills a miss from memory
+and writes M{} with no sharers. The requester keeps its copy until the
+SnpInvalid reaches it, and it may write that copy meanwhile. Once every snoop
+has been answered and the operand is in, the slice applies the atomic, sends
+AtomicData with the old value and releases the tracker in the same step. No
+CompAck follows.
+
 Each line carries a write counter modulo ``VALUE_COUNT`` and a ghost copy of
 the latest value. A hart in E or M may write at any time. A Stash writes a new
-value when its data and every invalidation answer are in. A MakeInvalid sets
-the latest value to memory's once every holder has answered.
+value when its data and every invalidation answer are in. An Atomic adds one
+to the slice copy, so every write, Stash and Atomic of a line advances its
+counter once. A MakeInvalid sets the latest value to memory's once every
+holder has answered.
 
 Properties
 ----------
@@ -107,6 +121,12 @@ Properties
   latest value is in memory (line not resident), in the slice (S, O or M, and
   in memory too for S), or with the E owner (in its copy or its writeback
   buffer).
+* Every Atomic updates the latest value. The slice copy that an Atomic reads,
+  after its snoops and its deposit, holds the line's latest value, so no
+  earlier write is lost under the Atomic.
+* Every AtomicData carries the value that its Atomic replaced, which is the
+  line's latest value at that point of the line's order, and it reaches a
+  hart that holds no copy.
 * No two trackers hold one line, the partition count matches the request
   trackers, and the directory entry is well formed.
 * Every busy tracker holds a request of its own class, and an active eviction
@@ -115,11 +135,46 @@ Properties
   only answer, acknowledge and resend, and every started transaction must
   finish. A state in which nothing can move before that is a deadlock.
 
+With ``ATOMICS`` set, the check must also reach every race in the table
+below at least once. Rumur counts a cover point that is never reached as an
+error, so a configuration that cannot produce one of these races fails.
+
+.. list-table:: Cover points of the atomics check
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - State reached
+   * - Operand while waiting
+     - The operand of an Atomic is in while its tracker still waits behind
+       another transaction on the line
+   * - Operand after the line
+     - An Atomic's tracker holds the line with every snoop answered and waits
+       only for its operand
+   * - Requester's dirty data
+     - The requester's SnpRespData with its dirty copy is on its way to the
+       Atomic's tracker
+   * - WriteBack crossing
+     - Another hart's WriteBack of the line is outstanding while the Atomic's
+       SnpInvalid to that hart is unanswered
+   * - EvictClean crossing
+     - The same for an EvictClean
+   * - Behind a Stash
+     - An Atomic waits behind an active Stash of its line
+   * - Behind a read
+     - An Atomic waits behind an active ReadShared of its line
+   * - ReadUnique behind
+     - A ReadUnique waits behind an active Atomic of its line
+   * - CleanUnique behind
+     - A CleanUnique waits behind an active Atomic of its line
+   * - Refused
+     - An Atomic has been refused at its quota and waits for its grant
+
 Configurations
 --------------
 
 The full model does not finish in five minutes, so ``model/run`` checks it in
-five configurations. All use two request trackers, one eviction tracker and
+six configurations. All use two request trackers, one eviction tracker and
 values modulo 2, and all but the evictions check use three harts. The
 transaction limit counts the requests outstanding over all harts.
 
@@ -159,6 +214,22 @@ transaction limit counts the requests outstanding over all harts.
      - reads, WriteBack, EvictClean, with a quota of one tracker, two
        harts
      - 2,743,449
+   * - atomics
+     - 1
+     - 2, one per hart
+     - reads, CleanUnique, WriteBack, EvictClean, Stash, Atomic, with a quota
+       of one tracker that software may raise to two
+     - 459,738
+
+Two harts and two transactions are the least at which an Atomic meets
+another request. The atomics check has three harts, so that an Atomic can
+invalidate two sharers and a Stash can offer its line to a hart that is
+neither its producer nor the requester of the Atomic.
+
+The constants ``FAULT_APPLY_BEFORE_DEPOSIT`` and ``FAULT_STALE_ANSWER``
+plant two faults in the atomic path. Both are off by default. Set one to
+``true`` in the atomics check to get its counterexample (see
+`Counterexamples`_).
 
 Left out
 --------
@@ -186,6 +257,22 @@ Left out
   requests is not. With two requests of any kind per hart the stash check ran
   past five minutes on a busy machine, and the evictions check ran for 12
   minutes (past 2.4 million states) without a verdict.
+* The operation, size and offset of an Atomic. Every Atomic adds one to its
+  line's counter, and Atomics answered at decode (a reserved field, or
+  ``AMO_EN`` at 0) are not sent.
+* The error outcomes of an Atomic (ECC, an AXI read error, poison, a fenced
+  set). On its one path in the model an Atomic's tracker waits for the
+  operand, but the rule that it does so on every error path is not checked
+  here.
+* The beat read, the beat write and the bank's write slot. An Atomic is
+  applied, answered and released in one step.
+* Atomics on two lines. In the atomics check an Atomic misses only on the
+  first fill of the line, never evicts a victim, and its line is never a
+  victim while it waits. With two lines, two harts and a fixed quota of one
+  tracker the check ran for 4 minutes (past 1.2 million states) without a
+  verdict. With one line, three transactions and a quota of two trackers it
+  passed with 2,795,464 states in 580 s, every cover point reached, which is
+  past the five-minute limit, so ``make model`` uses two transactions.
 * Tracker indices. Trackers are symmetric identities in the model, so the
   index ranges of the two classes in flits (0 to 47 and 48 to 63) are left to
   the reference model.
@@ -387,7 +474,7 @@ come from those runs and are many times those of a quiet machine.
    * - protocol, core, operations, retry and evictions
      - not run
      - none
-     - The protocol model is unchanged since these checks passed (9,557,642,
+     - The protocol model was unchanged since these checks passed (9,557,642,
        4,601,876, 400,388 and 2,743,449 states), so they were not run again
 
 The default, stash and evictions checks of the pipeline ran on the model
@@ -407,6 +494,51 @@ The protocol checks that passed would take about nine minutes in all on a
 quiet machine, at the rates of the release 1.0 run, past the five-minute
 limit of ``make model``, and the stash check was not finished in this run.
 The protocol model therefore still has to be cut down, which was not done.
+
+Atomics
+-------
+
+The Atomic request was added to the protocol model after the runs above. Its
+check and the two planted faults were run from configured copies of the
+model, generated with the same rumur and compiled with the same flags as in
+``model/run``, one or two checks at a time on the shared machine and not
+through ``make model``. The atomics check used every core at a load average
+near 15. The retry and operations checks were run again on three threads, at
+load averages near 25, to show that the other configurations explore the
+same states as before.
+
+.. list-table:: Checks of the Atomic request
+   :header-rows: 1
+   :widths: 30 16 14 40
+
+   * - Check
+     - States
+     - Check time
+     - Result
+   * - protocol, atomics
+     - 459,738
+     - 26 s
+     - passed, all ten cover points reached
+   * - protocol, atomics, ``FAULT_APPLY_BEFORE_DEPOSIT`` on
+     - 14,632
+     - 4 s
+     - counterexample, as expected
+   * - protocol, atomics, ``FAULT_STALE_ANSWER`` on
+     - 10,644
+     - 1 s
+     - counterexample, as expected
+   * - protocol, retry
+     - 400,388
+     - 66 s
+     - passed, the same states as before
+   * - protocol, operations
+     - 4,601,876
+     - 737 s
+     - passed, the same states as before
+
+The core, stash and evictions checks of the protocol model were not run
+again after the change. The atomics check found no counterexample in the
+design as specified.
 
 Decisions
 =========
@@ -465,14 +597,34 @@ The models had to settle these rules, which the architecture leaves open.
 #. A hart that owes a granted resend may send EvictClean and WriteBack for
    lines on which it has no transaction outstanding, and they are served
    before the resend when they reach the slice first.
+#. The DataPull of an Atomic is sent at decode, which stands for its first
+   pass through the tag pipeline, also when its tracker then waits. The operand can therefore reach the slice before the tracker is
+   active and before the CompAck of the requester's previous transaction on
+   the line. CompAck and WriteData have separate slots in the model, as they
+   travel on RSP in and DAT in, and the slice takes the operand in any
+   tracker state.
+#. An Atomic takes SnpRespData only from the owner of E{B}. Dirty data from
+   any other holder stops the check.
+#. An Atomic is applied when its operand is in and every snoop of its line has
+   been answered, a deposit included. Its AtomicData and its release come in
+   the same step, so its tracker is never released before the operand
+   arrives.
+#. A hart that keeps its copy while its Atomic waits may write the copy in E
+   or M. The write reaches the slice with the deposit, so it is ordered
+   before the Atomic.
+#. A hart sends its Atomic only after the Comp of its own EvictClean or
+   WriteBack of the line, so the model has no Atomic whose requester has an
+   eviction of the line queued ahead of it or crossing its SnpInvalid. The
+   evictions of other harts do cross it.
 
 Counterexamples
 ===============
 
 Each counterexample is the case of a top-level test in
 ``dv/tests/test_model_cases.py``, except the Stash case, whose tests are in
-``dv/tests/test_stash.py``, and the two write-wait cases, which have no
-directed test yet.
+``dv/tests/test_stash.py``, and the two write-wait cases and the two planted
+atomic faults, which have no directed test yet. The planted faults are not
+fixes of the design. They show that the atomic properties can fail.
 
 .. list-table:: Counterexamples and fixes
    :header-rows: 1
@@ -561,6 +713,25 @@ directed test yet.
        write is still pending, so its AR would overtake that write
        (``FIX_LOOK_AGAIN`` off, 566 states).
      - A woken job looks up again and waits for the younger write.
+   * - None yet
+     - Hart 1 reads the line alone, gets E and writes it. It sends an Atomic
+       while its CompAck is still on its way, and a ReadShared of hart 2 is
+       refused at the quota. After the CompAck the Atomic finds E{1}, sends
+       hart 1 SnpInvalid and DataPull and writes M{}. Hart 1 answers
+       SnpRespData (I, dirty) and sends its operand. The operand arrives
+       first, and when the snoop answer arrives the slice applies the Atomic
+       before it writes the dirty data, so the Atomic reads the value from
+       before hart 1's write (``FAULT_APPLY_BEFORE_DEPOSIT`` on, 14,632
+       states, "atomic updates a stale value").
+     - Planted. The Atomic is applied only after the deposit is written.
+   * - None yet
+     - Harts 1 and 2 each send an Atomic of the line. Hart 1's Atomic misses,
+       is filled from memory, changes 0 to 1 once its operand is in, and
+       releases its tracker. Hart 2's Atomic takes that tracker, finds M{},
+       changes 1 to 0 once its operand is in, and answers 0, the old value of
+       the Atomic before it (``FAULT_STALE_ANSWER`` on, 10,644 states,
+       "atomic returns a stale value" when hart 2 takes its AtomicData).
+     - Planted. The answer is taken from the beat that the Atomic changes.
 
 The tracker classes gave no counterexample in the checks that finished (see
 Results), so no directed test was added for them. With ``GRANT_LIMIT`` set to
