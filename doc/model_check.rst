@@ -598,9 +598,9 @@ The models had to settle these rules, which the architecture leaves open.
    lines on which it has no transaction outstanding, and they are served
    before the resend when they reach the slice first.
 #. The DataPull of an Atomic is sent at decode, which stands for its first
-   pass through the tag pipeline, also when its tracker then waits. The operand can therefore reach the slice before the tracker is
-   active and before the CompAck of the requester's previous transaction on
-   the line. CompAck and WriteData have separate slots in the model, as they
+   pass through the tag pipeline, also when its tracker then waits. The
+   operand can therefore reach the slice before the tracker is active and
+   before the CompAck of the requester's previous transaction on the line. CompAck and WriteData have separate slots in the model, as they
    travel on RSP in and DAT in, and the slice takes the operand in any
    tracker state.
 #. An Atomic takes SnpRespData only from the owner of E{B}. Dirty data from
@@ -714,8 +714,8 @@ fixes of the design. They show that the atomic properties can fail.
        (``FIX_LOOK_AGAIN`` off, 566 states).
      - A woken job looks up again and waits for the younger write.
    * - None yet
-     - Hart 1 reads the line alone, gets E and writes it. It sends an Atomic
-       while its CompAck is still on its way, and a ReadShared of hart 2 is
+     - Hart 1 sends ReadUnique, gets E from the fill and writes the line. It
+       sends an Atomic while its CompAck is still on its way, and a ReadShared of hart 2 is
        refused at the quota. After the CompAck the Atomic finds E{1}, sends
        hart 1 SnpInvalid and DataPull and writes M{}. Hart 1 answers
        SnpRespData (I, dirty) and sends its operand. The operand arrives
@@ -728,8 +728,8 @@ fixes of the design. They show that the atomic properties can fail.
      - Harts 1 and 2 each send an Atomic of the line. Hart 1's Atomic misses,
        is filled from memory, changes 0 to 1 once its operand is in, and
        releases its tracker. Hart 2's Atomic takes that tracker, finds M{},
-       changes 1 to 0 once its operand is in, and answers 0, the old value of
-       the Atomic before it (``FAULT_STALE_ANSWER`` on, 10,644 states,
+       changes 1 to 0 (values are modulo 2) once its operand is in, and
+       answers 0, the old value of the Atomic before it (``FAULT_STALE_ANSWER`` on, 10,644 states,
        "atomic returns a stale value" when hart 2 takes its AtomicData).
      - Planted. The answer is taken from the beat that the Atomic changes.
 
