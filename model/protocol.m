@@ -544,7 +544,7 @@ begin
   assert old = latest[l] "atomic updates a stale value";
   answer := old;
 
-  -- Planted fault: the answer is the old value of the line's previous atomic
+  -- Answer with the previous atomic's old value when that fault is planted
   if FAULT_STALE_ANSWER then
     if !isundefined(way.amo_old) then
       answer := way.amo_old;
@@ -837,7 +837,7 @@ begin
       if m.kind = I_SNP_RESP_DATA then
         assert trk[t].deposit "dirty data from a hart that was not the owner";
 
-        -- Planted fault: the requester's answer starts the atomic ahead of its deposit
+        -- Apply ahead of the requester's deposit when that fault is planted
         if FAULT_APPLY_BEFORE_DEPOSIT & h = a & !AnySnoop(t) then
           AtomicStep(t);
           way.val := m.val;
