@@ -520,12 +520,12 @@ same states as before.
      - 26 s
      - passed, all ten cover points reached
    * - protocol, atomics, ``FAULT_APPLY_BEFORE_DEPOSIT`` on
-     - 14,632
-     - 4 s
+     - 12,035 to 14,632
+     - 4 s or less
      - counterexample, as expected
    * - protocol, atomics, ``FAULT_STALE_ANSWER`` on
-     - 10,644
-     - 1 s
+     - 10,644 to 12,473
+     - 1 s or less
      - counterexample, as expected
    * - protocol, retry
      - 400,388
@@ -536,8 +536,10 @@ same states as before.
      - 737 s
      - passed, the same states as before
 
-The core, stash and evictions checks of the protocol model were not run
-again after the change. The atomics check found no counterexample in the
+Each fault was run twice on two threads and gave the same trace both times.
+The number of states explored before the first error depends on the timing
+of the threads, so it differs from run to run. The core, stash and evictions
+checks of the protocol model were not run again after the change. The atomics check found no counterexample in the
 design as specified.
 
 Decisions
@@ -721,16 +723,17 @@ fixes of the design. They show that the atomic properties can fail.
        SnpRespData (I, dirty) and sends its operand. The operand arrives
        first, and when the snoop answer arrives the slice applies the Atomic
        before it writes the dirty data, so the Atomic reads the value from
-       before hart 1's write (``FAULT_APPLY_BEFORE_DEPOSIT`` on, 14,632
-       states, "atomic updates a stale value").
+       before hart 1's write (``FAULT_APPLY_BEFORE_DEPOSIT`` on, "atomic
+       updates a stale value").
      - Planted. The Atomic is applied only after the deposit is written.
    * - None yet
      - Harts 1 and 2 each send an Atomic of the line. Hart 1's Atomic misses,
        is filled from memory, changes 0 to 1 once its operand is in, and
        releases its tracker. Hart 2's Atomic takes that tracker, finds M{},
        changes 1 to 0 (values are modulo 2) once its operand is in, and
-       answers 0, the old value of the Atomic before it (``FAULT_STALE_ANSWER`` on, 10,644 states,
-       "atomic returns a stale value" when hart 2 takes its AtomicData).
+       answers 0, the old value of the Atomic before it
+       (``FAULT_STALE_ANSWER`` on, "atomic returns a stale value" when hart 2
+       takes its AtomicData).
      - Planted. The answer is taken from the beat that the Atomic changes.
 
 The tracker classes gave no counterexample in the checks that finished (see
