@@ -520,11 +520,11 @@ same states as before.
      - 26 s
      - passed, all ten cover points reached
    * - protocol, atomics, ``FAULT_APPLY_BEFORE_DEPOSIT`` on
-     - 12,035 to 14,632
+     - 12,035 to 15,904
      - 4 s or less
      - counterexample, as expected
    * - protocol, atomics, ``FAULT_STALE_ANSWER`` on
-     - 10,644 to 12,473
+     - 10,438 to 12,473
      - 1 s or less
      - counterexample, as expected
    * - protocol, retry
@@ -536,7 +536,7 @@ same states as before.
      - 737 s
      - passed, the same states as before
 
-Each fault was run twice on two threads and gave the same trace both times.
+Each fault was run three times on two threads and gave the same trace every time.
 The number of states explored before the first error depends on the timing
 of the threads, so it differs from run to run. The core, stash and evictions
 checks of the protocol model were not run again after the change. The atomics check found no counterexample in the
