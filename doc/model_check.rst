@@ -536,10 +536,10 @@ same states as before.
      - 737 s
      - passed, the same states as before
 
-Each fault was run three times on two threads and gave the same trace every time.
-The number of states explored before the first error depends on the timing
-of the threads, so it differs from run to run. The core, stash and evictions
-checks of the protocol model were not run again after the change. The atomics check found no counterexample in the
+Each fault was run three times on two threads and gave the same trace every
+time. The number of states explored before the first error depends on the
+timing of the threads, so it differs from run to run. The core, stash and
+evictions checks of the protocol model were not run again after the change. The atomics check found no counterexample in the
 design as specified.
 
 Decisions
