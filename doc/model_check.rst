@@ -167,6 +167,12 @@ error, so a configuration that cannot produce one of these races fails.
      - A ReadUnique waits behind an active Atomic of its line
    * - CleanUnique behind
      - A CleanUnique waits behind an active Atomic of its line
+   * - Behind a clean
+     - An Atomic waits behind an active CleanShared, CleanInvalid or
+       MakeInvalid of its line
+   * - Clean behind
+     - A CleanShared, CleanInvalid or MakeInvalid waits behind an active
+       Atomic of its line
    * - Refused
      - An Atomic has been refused at its quota and waits for its grant
 
@@ -217,9 +223,9 @@ transaction limit counts the requests outstanding over all harts.
    * - atomics
      - 1
      - 2, one per hart
-     - reads, CleanUnique, WriteBack, EvictClean, Stash, Atomic, with a quota
-       of one tracker that software may raise to two
-     - 459,738
+     - every request type, Atomic included, with a quota of one tracker that
+       software may raise to two
+     - 2,245,532
 
 Two harts and two transactions are the least at which an Atomic meets
 another request. The atomics check has three harts, so that an Atomic can
@@ -272,7 +278,9 @@ Left out
   tracker the check ran for 4 minutes (past 1.2 million states) without a
   verdict. With one line, three transactions and a quota of two trackers it
   passed with 2,795,464 states in 580 s, every cover point reached, which is
-  past the five-minute limit, so ``make model`` uses two transactions.
+  past the five-minute limit, so ``make model`` uses two transactions. That
+  run and the one with two lines had no CleanShared, CleanInvalid or
+  MakeInvalid.
 * Tracker indices. Trackers are symmetric identities in the model, so the
   index ranges of the two classes in flits (0 to 47 and 48 to 63) are left to
   the reference model.
@@ -503,9 +511,9 @@ check and the two planted faults were run from configured copies of the
 model, generated with the same rumur and compiled with the same flags as in
 ``model/run``, one or two checks at a time on the shared machine and not
 through ``make model``. The atomics check used every core at a load average
-near 15. The retry and operations checks were run again on three threads, at
-load averages near 25, to show that the other configurations explore the
-same states as before.
+near 17. The retry, operations and evictions checks were run again on three
+threads, at load averages between 17 and 25, to show that the other
+configurations explore the same states as before.
 
 .. list-table:: Checks of the Atomic request
    :header-rows: 1
@@ -516,16 +524,20 @@ same states as before.
      - Check time
      - Result
    * - protocol, atomics
+     - 2,245,532
+     - 176 s
+     - passed, all twelve cover points reached
+   * - protocol, atomics without CleanShared, CleanInvalid and MakeInvalid
      - 459,738
      - 26 s
-     - passed, all ten cover points reached
+     - passed, the ten cover points that apply reached
    * - protocol, atomics, ``FAULT_APPLY_BEFORE_DEPOSIT`` on
-     - 12,035 to 15,904
-     - 4 s or less
+     - 15,987 and 24,855
+     - 3 s or less
      - counterexample, as expected
    * - protocol, atomics, ``FAULT_STALE_ANSWER`` on
-     - 10,438 to 12,473
-     - 1 s or less
+     - 3,339 and 16,752
+     - 2 s or less
      - counterexample, as expected
    * - protocol, retry
      - 400,388
@@ -535,12 +547,17 @@ same states as before.
      - 4,601,876
      - 737 s
      - passed, the same states as before
+   * - protocol, evictions
+     - 2,743,449
+     - 289 s
+     - passed, the same states as before
 
-Each fault was run three times on two threads and gave the same trace every
-time. The number of states explored before the first error depends on the
-timing of the threads, so it differs from run to run. The core, stash and
-evictions checks of the protocol model were not run again after the change. The atomics check found no counterexample in the
-design as specified.
+Each fault was run twice on two threads and stopped on the same failed
+property both times. The threads of the verifier can stop at different
+traces of the same length, so the states explored and the requests of other
+harts ahead of the fault differ from run to run. The core and stash checks of
+the protocol model were not run again after the change. The atomics check
+found no counterexample in the design as specified.
 
 Decisions
 =========
@@ -602,9 +619,9 @@ The models had to settle these rules, which the architecture leaves open.
 #. The DataPull of an Atomic is sent at decode, which stands for its first
    pass through the tag pipeline, also when its tracker then waits. The
    operand can therefore reach the slice before the tracker is active and
-   before the CompAck of the requester's previous transaction on the line. CompAck and WriteData have separate slots in the model, as they
-   travel on RSP in and DAT in, and the slice takes the operand in any
-   tracker state.
+   before the CompAck of the requester's previous transaction on the line.
+   CompAck and WriteData have separate slots in the model, as they travel on
+   RSP in and DAT in, and the slice takes the operand in any tracker state.
 #. An Atomic takes SnpRespData only from the owner of E{B}. Dirty data from
    any other holder stops the check.
 #. An Atomic is applied when its operand is in and every snoop of its line has
@@ -716,24 +733,23 @@ fixes of the design. They show that the atomic properties can fail.
        (``FIX_LOOK_AGAIN`` off, 566 states).
      - A woken job looks up again and waits for the younger write.
    * - None yet
-     - Hart 1 sends ReadUnique, gets E from the fill and writes the line. It
-       sends an Atomic while its CompAck is still on its way, and a ReadShared of hart 2 is
-       refused at the quota. After the CompAck the Atomic finds E{1}, sends
-       hart 1 SnpInvalid and DataPull and writes M{}. Hart 1 answers
-       SnpRespData (I, dirty) and sends its operand. The operand arrives
-       first, and when the snoop answer arrives the slice applies the Atomic
-       before it writes the dirty data, so the Atomic reads the value from
-       before hart 1's write (``FAULT_APPLY_BEFORE_DEPOSIT`` on, "atomic
-       updates a stale value").
+     - Hart R reads the line, gets E as its only holder and writes it. It
+       sends an Atomic while its CompAck is still on its way. After the
+       CompAck the Atomic finds E{R}, sends R SnpInvalid and DataPull and
+       writes M{}. R answers SnpRespData (I, dirty) and sends its operand.
+       The operand arrives first, and when the snoop answer arrives the slice
+       applies the Atomic before it writes the dirty data, so the Atomic
+       reads the value from before R's write
+       (``FAULT_APPLY_BEFORE_DEPOSIT`` on, "atomic updates a stale value").
      - Planted. The Atomic is applied only after the deposit is written.
    * - None yet
-     - Harts 1 and 2 each send an Atomic of the line. Hart 1's Atomic misses,
-       is filled from memory, changes 0 to 1 once its operand is in, and
-       releases its tracker. Hart 2's Atomic takes that tracker, finds M{},
-       changes 1 to 0 (values are modulo 2) once its operand is in, and
-       answers 0, the old value of the Atomic before it
-       (``FAULT_STALE_ANSWER`` on, "atomic returns a stale value" when hart 2
-       takes its AtomicData).
+     - Two Atomics of the line follow each other, from one hart or from two.
+       The first finds the line holding v (from memory on the first fill),
+       changes it to v + 1 once its operand is in, and releases its tracker.
+       The second finds M{}, changes v + 1 to v + 2 once its operand is in,
+       and answers v, the old value of the Atomic before it
+       (``FAULT_STALE_ANSWER`` on, "atomic returns a stale value" when its
+       hart takes the AtomicData).
      - Planted. The answer is taken from the beat that the Atomic changes.
 
 The tracker classes gave no counterexample in the checks that finished (see

@@ -1219,6 +1219,18 @@ begin
   endexists endexists;
 end;
 
+function AtomicBehindMaintenance(): boolean;
+begin
+  return AtomicBehind(CLEAN_SHARED) | AtomicBehind(CLEAN_INVALID)
+    | AtomicBehind(MAKE_INVALID);
+end;
+
+function MaintenanceBehindAtomic(): boolean;
+begin
+  return BehindAtomic(CLEAN_SHARED) | BehindAtomic(CLEAN_INVALID)
+    | BehindAtomic(MAKE_INVALID);
+end;
+
 function AtomicRefused(): boolean;
 begin
   return exists h: Hart do exists l: Line do
@@ -1774,5 +1786,9 @@ cover "an atomic waits behind a read" !ATOMICS | AtomicBehind(READ_SHARED);
 cover "a ReadUnique waits behind an atomic" !ATOMICS | BehindAtomic(READ_UNIQUE);
 
 cover "a CleanUnique waits behind an atomic" !ATOMICS | !UPGRADES | BehindAtomic(CLEAN_UNIQUE);
+
+cover "an atomic waits behind a clean or invalidate" !ATOMICS | !MAINTENANCE | AtomicBehindMaintenance();
+
+cover "a clean or invalidate waits behind an atomic" !ATOMICS | !MAINTENANCE | MaintenanceBehindAtomic();
 
 cover "an atomic is refused at its quota" !ATOMICS | TXN_LIMIT <= QUOTA_LOW | AtomicRefused();
