@@ -511,8 +511,8 @@ check and the two planted faults were run from configured copies of the
 model, generated with the same rumur and compiled with the same flags as in
 ``model/run``, one or two checks at a time on the shared machine and not
 through ``make model``. The atomics check used every core at a load average
-near 17. The retry, operations and evictions checks were run again on three
-threads, at load averages between 17 and 25, to show that the other
+near 17. The core, operations, retry and evictions checks were run again on
+three threads, at load averages between 8 and 25, to show that the other
 configurations explore the same states as before.
 
 .. list-table:: Checks of the Atomic request
@@ -539,6 +539,10 @@ configurations explore the same states as before.
      - 3,339 and 16,752
      - 2 s or less
      - counterexample, as expected
+   * - protocol, core
+     - 9,557,642
+     - 1,013 s
+     - passed, the same states as before
    * - protocol, retry
      - 400,388
      - 66 s
@@ -555,8 +559,8 @@ configurations explore the same states as before.
 Each fault was run twice on two threads and stopped on the same failed
 property both times. The threads of the verifier can stop at different
 traces of the same length, so the states explored and the requests of other
-harts ahead of the fault differ from run to run. The core and stash checks of
-the protocol model were not run again after the change. The atomics check
+harts ahead of the fault differ from run to run. The stash check of the
+protocol model was not run again after the change. The atomics check
 found no counterexample in the design as specified.
 
 Decisions

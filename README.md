@@ -161,7 +161,7 @@ Missed targets and checks, with their best figures:
 * A WriteBack from the listed owner releases its eviction tracker through its Comp and the release port, 5 cycles after the data unit reports its second beat written when no other tracker contends (5 to 6 cycles in `test_apl_trk.test_release_cycles`), rather than when the beat is written. A request completed at S4 while the Comp queue has room leaves its state and its line in the decision cycle D and D+1, and its count and free-list bit come back at the end of D+1 through a second release register, so it can be taken by a request decoded in D+3. The specification (Trackers, retry and credit grants) gives these cycles. Returning the count and free-list bit at the end of D was built and taken out again, because two top-level cases (`test_flush.test_walks_stashes_quotas` case `walk_clean`, where a clean walk of partition 2 ended after 3 cycles and left a line in E{5}, and `test_random` case `mixed_g`) failed with it and passed without it. Their cause was not traced.
 * The specification bounds the release of an eviction tracker at 428 cycles with an RSP out credit, counted from port events. The tracker checker (`a_evict_release_bound`) checks the same figure from internal events, counting only the cycles in which RSP out has a credit and the tag pipeline takes an offered re-entry, so it does not check the specification's count exactly. The figure is the worst case of the re-entry, response and release ports, far above the 10 counted cycles measured at most in the unit tests. Holds of the tag pipeline between S1 and S4 are counted in it and have no bound of their own.
 
-* The Murphi models hold both tracker classes, Stashes, the write waits and (in the protocol model) Atomics, and every check that was run passed (see [Model checks](doc/model_check.rst), Results), with the two write-wait faults and the two planted atomic faults shown by their counterexamples. `make model` itself was not run through on the present models: at a load average of 40 to 50 the pipeline checks took 284 s to 2,908 s each, and the protocol stash check was stopped after 2,856 s without a verdict. After the Atomic was added, the atomics, retry and operations checks of the protocol model were run on their own, and its core, stash and evictions checks were not run again. The atomics check has one line, so an Atomic that evicts a victim, or whose line is evicted while it waits, is not model-checked. The limit of `make model` is now an hour of check time for each model. The protocol model has one partition, so it cannot show the hang that the limit of 47 grant reservations prevents. Only `test_trackers.test_grant_limit_quotas_past_48` covers that.
+* The Murphi models hold both tracker classes, Stashes, the write waits and (in the protocol model) Atomics, and every check that was run passed (see [Model checks](doc/model_check.rst), Results), with the two write-wait faults and the two planted atomic faults shown by their counterexamples. `make model` itself was not run through on the present models: at a load average of 40 to 50 the pipeline checks took 284 s to 2,908 s each, and the protocol stash check was stopped after 2,856 s without a verdict. After the Atomic was added, the atomics, core, operations, retry and evictions checks of the protocol model were run on their own, and its stash check was not run again. The atomics check has one line, so an Atomic that evicts a victim, or whose line is evicted while it waits, is not model-checked. The limit of `make model` is now an hour of check time for each model. The protocol model has one partition, so it cannot show the hang that the limit of 47 grant reservations prevents. Only `test_trackers.test_grant_limit_quotas_past_48` covers that.
 
 Weaknesses found and not yet mended:
 
