@@ -6,7 +6,8 @@ import cocotb
 from cocotb.simtime import get_sim_time
 from cocotb.triggers import FallingEdge
 
-from . import flits
+from . import flits, hitprobe
+from .env import NUM_SLICES
 from .params import INCLUDE_FILES, Params, load
 from .sched import read_int
 
@@ -15,6 +16,9 @@ J = Params(load(files=INCLUDE_FILES + ("apl_job.vh",)))
 KINDS = ("hit", "clean", "dirty")
 READS = (flits.RD_SHARED, flits.RD_UNIQUE)
 DIRTY_STATES = (J.HST_M, J.HST_O)
+
+# Offset from the start and length of the window that the hit test of test_perf measures
+HIT_WINDOW = (1_250, 10_000)
 
 DJOB_NAMES = {J.DJK_RD_HART: "read for hart", J.DJK_RD_WBB: "victim read-out", J.DJK_EXP_ARRAY: "expect array",
               J.DJK_EXP_WBB: "expect buffer", J.DJK_EXP_FILL: "expect fill", J.DJK_DROP_WBB: "drop buffer",
@@ -224,9 +228,16 @@ class StepLog:
 
 
 def start(env, kind, slice_index=0):
-    """Start the step log when it is switched on; returns the task or None"""
+    """Start the step log when it is switched on; returns the task or None
+
+    For hit traffic, the cycle use of every slice is also counted over the window that the hit
+    test measures next.
+    """
     if not enabled():
         return None
+    if kind == "hit":
+        first = env.sched.now() + HIT_WINDOW[0]
+        hitprobe.start(env, NUM_SLICES, first, first + HIT_WINDOW[1])
     return StepLog(env, kind, slice_index).start()
 
 

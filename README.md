@@ -103,7 +103,7 @@ The three `test_perf` figures were also measured on two more seeds (`APL_PERF_SE
 | 1 | 91.0%, 90.9% | 92.8%, 92.8% | 87.8%, 87.9% |
 | 2 | 91.7%, 88.0% (missed) | 94.0%, 94.0% | 87.4%, 87.6% |
 
-Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers of both classes held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). A read miss of the clean stream takes 3.0 cycles from S4 to AR and holds its request tracker 91.7 and 95.0 cycles from decode to reservable, in slice 0 and slice 1.
+Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers of both classes held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The hit test also reports, for each slice over its measured window, the S0 cycles by use, the read starts by source, the idle DAT out cycles split by cause, the REQ flits and buffering, and the hart transactions waiting on the slice. A read miss of the clean stream takes 3.0 cycles from S4 to AR and holds its request tracker 91.7 and 95.0 cycles from decode to reservable, in slice 0 and slice 1.
 
 The figures of this section, except where a row or paragraph names another run, come from one run of `.ci/run` on a clean clone of the present tree with an empty HOME on this 8-core machine, which passed in 3,314 s while `make synth-units` and `make pnr` shared the machine. The commits after it change documents and one comment of a test only. Its `make test` passed 376 tests and skipped 15 that do not apply to the reduced build or to the unit bench without ECC (each with its reason), with no known failure listed, and ran the placement check of the reference model on hand-made placements before the suites. `make mutants` killed 28 of its 30 rows and 2 are waived, `make formal` passed 7 of 7, and `make coverage` met or listed every figure, with 73 of 73 cover points hit. The runs of the CI targets share make's job slots, one a core, and their limits count processor time (see [Test plan](doc/test_plan.rst), CI run). On two cores (`taskset -c 0,1`), where `make test` leaves nine long suites to `make test-long`, `.ci/run` took 6,276 s on an earlier tree.
 
