@@ -152,7 +152,7 @@ The list below holds every failing test, missed target, feature not yet built an
 
 Missed targets and checks, with their best figures:
 
-* `test_perf.test_hit_throughput` on seed offset 2 (`APL_PERF_SEED=2`, outside CI): DAT out busy 91.7% and 88.0% against at least 90% per slice. Before the write waits moved into the trackers the same seed gave 92.0% and 89.9%, and on release 1.0 the hit figure of slice 0 ranged from 89.3% to 92.3% across RTL states. Seeds 0 and 1 meet the target in both slices. The cause of the lower figure in slice 1 was not traced.
+* `test_perf.test_hit_throughput` on seed offset 2 (`APL_PERF_SEED=2`, outside CI): DAT out busy 91.7% and 88.0% against at least 90% per slice. Before the write waits moved into the trackers the same seed gave 92.0% and 89.9%, and on release 1.0 the hit figure of slice 0 ranged from 89.3% to 92.3% across RTL states. Seeds 0 and 1 meet the target in both slices. The lower figure of slice 1 comes from the traffic of that seed (measured with `APL_STEPLOG=1`). The harts pick lines at random, and in the measured window slice 1 got 49.2% of the requests (9,259 of the 18,819 new requests taken at S0). Slice 0 therefore runs at the limit of its tag pipeline, which takes a new request in 95.6% of cycles and loses the others to same-set holds (2.3%), tracker operations (1.6%) and a full directory write queue (0.5%). Because a hart holds at most 16 requests, 103.5 of the 130.1 hart transactions wait on slice 0 on average, and slice 1 gets new requests only as fast as slice 0 completes them. S0 of slice 1 finds nothing to take in 396 cycles (4.0%), which is most of its 373 idle DAT out cycles more than slice 0, and 4.8% of its reads need no DAT out beat, most of them because another hart forwards the line, against 4.3% in slice 0. The data array, victim read-outs, fills, DAT out credits, tracker availability and the REQ decode cost slice 1 at most 0.2% of cycles. With the RTL before the write-wait change, slice 1 got 49.7% of the requests of the same seed and S0 found nothing to take in 181 cycles. A run of the same seed with 32 requests a hart, changed in a copy of the testbench only, kept both slices fed (S0 found nothing to take in at most 1 cycle) and gave 90.7% and 89.6%, because slice 1 then forwarded 452 reads and spent 2.3% of its S0 cycles on tracker operations. The margin of a fed slice above 90% therefore also depends on how many reads find their line held by another hart. Slice 1 would reach 90% on this traffic only if slice 0 took a new request in about 98% of cycles, which would need the same-set hold to be nearly removed. The hold stays because forwarding the row of S4 into S3 could not close at 480 MHz. Its rate matches random collisions among the 256 sets of the test size (6 cycles in 256 a request), so it should be eight times lower at 2,048 sets, which was not measured.
 * `make synth` of the full design was not run on the present RTL, so the full design's ideal-clock figure of release 1.0 (-202.9 ps, on the tracker allocation and the writeback buffer's offers, both reworked since) is the last one measured. At the test size the slice meets the clock in that view by 26.5 ps (`make synth-units`, `apl_slice`), where it missed by 308.4 ps before this change. The tag pipeline alone still misses by 43.0 ps (`apl_tagpipe`, from its S3 operation register to the victim's sharers at S4), although it meets the clock inside the slice run. Synthesis trades spare time for area until its layout estimate is met, so the ideal-clock figures of one unit move from run to run by up to about 100 ps on these paths.
 * With the reset quota of 48, a partition whose trackers are all held has its reads refused with RetryAck rather than queued, so some REQ slots in the stream tests carry refused reads and resends, and grant reservations hold trackers for a round trip.
 * Coverage shortfalls of single builds and slices (`make coverage`), against 90% for each. Every merged figure meets the target.
