@@ -103,7 +103,7 @@ The three `test_perf` figures were also measured on two more seeds (`APL_PERF_SE
 | 1 | 91.0%, 90.9% | 92.8%, 92.8% | 87.8%, 87.9% |
 | 2 | 91.7%, 88.0% (missed) | 94.0%, 94.0% | 87.4%, 87.6% |
 
-Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers of both classes held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). A read miss of the clean stream takes 3.0 cycles from S4 to AR and holds its request tracker 91.7 and 95.0 cycles from decode to reservable, in slice 0 and slice 1.
+Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers of both classes held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The hit test also reports, for each slice over its measured window, the S0 cycles by use, the read starts by source, the idle DAT out cycles split by cause, the REQ flits and buffering, and the hart transactions waiting on the slice. A read miss of the clean stream takes 3.0 cycles from S4 to AR and holds its request tracker 91.7 and 95.0 cycles from decode to reservable, in slice 0 and slice 1.
 
 The figures of this section, except where a row or paragraph names another run, come from one run of `.ci/run` on a clean clone of the present tree with an empty HOME on this 8-core machine, which passed in 3,314 s while `make synth-units` and `make pnr` shared the machine. The commits after it change documents and one comment of a test only. Its `make test` passed 376 tests and skipped 15 that do not apply to the reduced build or to the unit bench without ECC (each with its reason), with no known failure listed, and ran the placement check of the reference model on hand-made placements before the suites. `make mutants` killed 28 of its 30 rows and 2 are waived, `make formal` passed 7 of 7, and `make coverage` met or listed every figure, with 73 of 73 cover points hit. The runs of the CI targets share make's job slots, one a core, and their limits count processor time (see [Test plan](doc/test_plan.rst), CI run). On two cores (`taskset -c 0,1`), where `make test` leaves nine long suites to `make test-long`, `.ci/run` took 6,276 s on an earlier tree.
 
@@ -152,8 +152,7 @@ The list below holds every failing test, missed target, feature not yet built an
 
 Missed targets and checks, with their best figures:
 
-* `test_atomic_races.test_double_bit_error_on_owner_without_copy` fails. A WriteBack leaves a line M{} with a double-bit error in beat 0, and a ReadUnique that fails on it leaves its requester C listed in E without a copy. An Atomic on beat 0 then snoops C, which answers SnpResp (I), and gets AtomicData with the error flag as it should, but the slice writes the line invalid. The next read misses and gets memory's copy from before the WriteBack without the error flag. The specification (Errors) keeps every E line M{} after a double-bit error in an Atomic's beat, whatever the owner answered.
-* `test_perf.test_hit_throughput` on seed offset 2 (`APL_PERF_SEED=2`, outside CI): DAT out busy 91.7% and 88.0% against at least 90% per slice. Before the write waits moved into the trackers the same seed gave 92.0% and 89.9%, and on release 1.0 the hit figure of slice 0 ranged from 89.3% to 92.3% across RTL states. Seeds 0 and 1 meet the target in both slices. The cause of the lower figure in slice 1 was not traced.
+* `test_perf.test_hit_throughput` on seed offset 2 (`APL_PERF_SEED=2`, outside CI): DAT out busy 91.7% and 88.0% against at least 90% per slice, where seeds 0 and 1 meet it in both slices. Counted with `APL_STEPLOG=1`, the lost cycles of slice 1 come from the traffic of that seed. In the measured window slice 1 got 49.2% of the new requests, and slice 0 ran at the limit of its tag pipeline (a new request in 95.6% of cycles, the rest lost to same-set holds, tracker operations and a full directory write queue). Because a hart holds at most 16 requests and most of them waited on slice 0, S0 of slice 1 found nothing to take in 396 cycles (4.0%). The data array, victim read-outs, fills, DAT out credits, tracker availability and the REQ decode cost slice 1 at most 0.2% of cycles. A run of the seed with 32 requests a hart, in a copy of the testbench only, kept both slices fed and gave 90.7% and 89.6%. Slice 1 would reach the target on this traffic only if the same-set hold were nearly removed, which stays because forwarding the row of S4 into S3 cannot close at 480 MHz. The hold's rate matches random collisions among the 256 sets of the test size, so it should be about eight times lower at 2,048 sets, which was not measured.
 * `make synth` of the full design was not run on the present RTL, so the full design's ideal-clock figure of release 1.0 (-202.9 ps, on the tracker allocation and the writeback buffer's offers, both reworked since) is the last one measured. At the test size the slice meets the clock in that view by 26.5 ps (`make synth-units`, `apl_slice`), where it missed by 308.4 ps before this change. The tag pipeline alone still misses by 43.0 ps (`apl_tagpipe`, from its S3 operation register to the victim's sharers at S4), although it meets the clock inside the slice run. Synthesis trades spare time for area until its layout estimate is met, so the ideal-clock figures of one unit move from run to run by up to about 100 ps on these paths.
 * With the reset quota of 48, a partition whose trackers are all held has its reads refused with RetryAck rather than queued, so some REQ slots in the stream tests carry refused reads and resends, and grant reservations hold trackers for a round trip.
 * Coverage shortfalls of single builds and slices (`make coverage`), against 90% for each. Every merged figure meets the target.
