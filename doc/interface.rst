@@ -2345,6 +2345,14 @@ Decisions) had to settle the rules below. Each of them holds at the ports.
   a way can therefore be evicted, and the Stash decides again as a Stash of a
   line that is not in the slice. This keeps Stashes whose target masks each
   allow only the way of another one's line from waiting for each other.
+* An Atomic is applied only after every holder's snoop answer has arrived and
+  any dirty data in it has been written into the slice, so a hart may keep
+  writing the copy it holds while its own Atomic waits, and that write is
+  ordered before the Atomic.
+* The DataPull of an Atomic that waits behind its own hart's earlier read of
+  the line goes out before that read's CompAck, so the operand can reach the
+  slice before the CompAck. The slice takes the operand of a waiting Atomic in
+  either order.
 
 Memory port
 ===========
