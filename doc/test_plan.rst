@@ -704,8 +704,8 @@ and the hart's copy as they were, and says so in its log.
    * - ``test_double_bit_error_clean_and_dirty``
      - A double-bit error in the Atomic's beat. The injection is armed before
        the fill of a clean line, the Atomic's own fill of a line in I or the
-       fill of a read that leaves E{B} or, after an EvictClean, S{}, so it
-       lands in beat 0.
+       fill of a read that leaves, after an EvictClean, S{} or, in the last
+       case of the test, E{B}, so it lands in beat 0.
        The Atomic must get AtomicData with the error flag, the log must
        record an uncorrectable data error at the line's set and way 0, and a
        later read must miss and return memory's data. For a dirty line the

@@ -772,6 +772,42 @@ async def damage_beat(env, agent, line, beat, flips, channel_op, start):
     return txn
 
 
+async def clean_line_error(env, atomics, harts, name, index):
+    """Damage beat 0 of a clean line through a fill, fail an Atomic on it and find the line written invalid"""
+    filler, requester, reader = harts[1], harts[3], harts[4]
+    regs = env.model.regs
+    slice_index = index % 2
+    set_index = 50 + index
+    line = env.line(slice_index, set_index, 8500 + index)
+    env.preload([line])
+    await clear_log(env, slice_index)
+    await inject_data(env, slice_index, DOUBLE_FLIPS)
+    if name != "I":
+        await env.done(filler.op_load(line))
+        if filler.state(line) == "I":
+            raise AssertionError(f"clean {name}: the fill that took the damaged beat failed")
+    if name == "S{}":
+        await env.done(filler.op_evict(line))
+    await env.drain()
+    before = atomics.latest(line)
+    reads = reads_of(env, line) + (name == "I")
+    regs.data_ue.add(line)
+    env.log.info(f"clean {name}: Atomic on beat 0 of line {line:#x}, damaged by the fill")
+    await atomics.failed(requester, line, P.AMO_ADD, 8, 16, 7, f"clean {name} with a double-bit error")
+    await env.sched.cycles(16)
+    await expect_log(env, slice_index, DATA_UE, set_index=set_index, way=0, syndrome_value=data_syndrome(DOUBLE_FLIPS))
+    regs.data_ue.discard(line)
+    await env.drain()
+    if holders(env, line):
+        raise AssertionError(f"clean {name}: harts {holders(env, line)} hold the line after the Atomic")
+
+    # Miss and read memory's copy
+    await read_back(env, reader, line, before, f"clean {name}: read after the failed Atomic")
+    if reads_of(env, line) != reads + 1:
+        raise AssertionError(f"clean {name}: the read after the failed Atomic did not miss")
+    await clear_log(env, slice_index)
+
+
 @cocotb.test()
 async def test_double_bit_error_clean_and_dirty(dut):
     """A double-bit error in the Atomic's beat invalidates a clean line and keeps a dirty one; a single-bit error is
@@ -786,43 +822,13 @@ async def test_double_bit_error_clean_and_dirty(dut):
         return
     states = States(env)
     harts = env.agents()
-    filler, requester, reader, evictor = harts[1], harts[3], harts[4], harts[5]
+    requester, reader, evictor = harts[3], harts[4], harts[5]
     await set_masks(env, harts, 0x0001)
     regs = env.model.regs
 
     # Damage beat 0 of clean lines through their fills
-    for index, name in enumerate(("I", "E{B}", "S{}")):
-        slice_index = index % 2
-        set_index = 50 + index
-        line = env.line(slice_index, set_index, 8500 + index)
-        env.preload([line])
-        await clear_log(env, slice_index)
-        await inject_data(env, slice_index, DOUBLE_FLIPS)
-        if name != "I":
-            await env.done(filler.op_load(line))
-            if filler.state(line) == "I":
-                raise AssertionError(f"clean {name}: the fill that took the damaged beat failed")
-        if name == "S{}":
-            await env.done(filler.op_evict(line))
-        await env.drain()
-        before = atomics.latest(line)
-        reads = reads_of(env, line) + (name == "I")
-        regs.data_ue.add(line)
-        env.log.info(f"clean {name}: Atomic on beat 0 of line {line:#x}, damaged by the fill")
-        await atomics.failed(requester, line, P.AMO_ADD, 8, 16, 7, f"clean {name} with a double-bit error")
-        await env.sched.cycles(16)
-        await expect_log(env, slice_index, DATA_UE, set_index=set_index, way=0,
-                         syndrome_value=data_syndrome(DOUBLE_FLIPS))
-        regs.data_ue.discard(line)
-        await env.drain()
-        if holders(env, line):
-            raise AssertionError(f"clean {name}: harts {holders(env, line)} hold the line after the Atomic")
-
-        # Miss and read memory's copy
-        await read_back(env, reader, line, before, f"clean {name}: read after the failed Atomic")
-        if reads_of(env, line) != reads + 1:
-            raise AssertionError(f"clean {name}: the read after the failed Atomic did not miss")
-        await clear_log(env, slice_index)
+    for index, name in enumerate(("I", "S{}")):
+        await clean_line_error(env, atomics, harts, name, index)
 
     # Damage dirty lines through a WriteBack and a deposit
     for index, name in enumerate(("M{}", "E{B} dirty deposit")):
@@ -886,6 +892,9 @@ async def test_double_bit_error_clean_and_dirty(dut):
     await read_back(env, reader, line, after, "single-bit error")
     await evict_and_check(env, evictor, line, other, after, "single-bit error")
     await clear_log(env, slice_index)
+
+    # Damage a clean line in E{B}, whose owner answers without data
+    await clean_line_error(env, atomics, harts, "E{B}", 2)
     await env.finish()
 
 
