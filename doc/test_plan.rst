@@ -748,12 +748,11 @@ and the hart's copy as they were, and says so in its log.
        read back with every ADD applied. The walk must leave no selected
        line that no request touched.
 
-The suite passed with its own seeds (runner seed 1, as in CI) and with runner
-seeds 3, 4 and 5, which ``dv/run_tests.py atomics --seed N`` adds to the seed
-of every test. With runner seed 2, ``test_reset_mid_atomics`` passed its own
-checks, but the FIFO checker of the data array's inbound queue failed during
-its random traffic (see the known issues). ``atomics_reduced`` passed with
-seed 1.
+``dv/run_tests.py atomics --seed N`` adds a runner seed N other than 1 to the
+seed of every test. On an earlier RTL state the suite passed with runner seeds
+1, 3, 4 and 5, and with runner seed 2 ``test_reset_mid_atomics`` passed its
+own checks while the FIFO checker of the data array's inbound queue failed
+during its random traffic (see the known issues).
 
 Atomic spacing
 --------------
