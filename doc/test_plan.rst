@@ -749,10 +749,15 @@ and the hart's copy as they were, and says so in its log.
        line that no request touched.
 
 ``dv/run_tests.py atomics --seed N`` adds a runner seed N other than 1 to the
-seed of every test. On an earlier RTL state the suite passed with runner seeds
-1, 3, 4 and 5, and with runner seed 2 ``test_reset_mid_atomics`` passed its
-own checks while the FIFO checker of the data array's inbound queue failed
-during its random traffic (see the known issues).
+seed of every test. On an earlier RTL state, before the data array queued
+every atomic job and the tracker kept an E line after an Atomic's double-bit
+error, the suite passed with runner seeds 1, 3, 4 and 5, and with runner seed
+2 ``test_reset_mid_atomics`` passed its own checks while the FIFO checker of
+the data array's inbound queue failed during its random traffic. On the
+present RTL ``test_double_bit_error_clean_and_dirty`` fails in its last case
+with every seed, ``test_reset_mid_atomics`` passes with runner seed 2 and
+fails with runner seed 3 on a fault of the reference model, and every other
+test passes with runner seeds 1, 2 and 3 (see the known issues).
 
 Atomic spacing
 --------------
@@ -768,26 +773,29 @@ from one release to the next.
    * - Measure
      - Result
    * - Cycles per Atomic
-     - 22.34 (457 AtomicData flits in a window of 10,209 cycles)
+     - 23.39 (437 AtomicData flits in a window of 10,220 cycles)
    * - Cycles between successive AtomicData flits
-     - 22 at the median, 22 at least and 25 at most
-   * - Cycles per Atomic with runner seeds 3, 4 and 5
-     - 22.44, 22.28 and 22.38
+     - 23 at the median, 23 at least and 26 at most
    * - Run
-     - 570 ADDs from 8 harts in 12,759 cycles, old values 0 to 569 each
+     - 545 ADDs from 8 harts in 12,774 cycles, old values 0 to 544 each
        returned once
 
-The measured spacing is about 5 cycles longer than the plan's figure. The
+The measured spacing is about 6 cycles longer than the plan's figure. The
 test sends every operand within a cycle of its DataPull, so the operands do
-not set the pace.
+not set the pace. On the earlier RTL state named above the spacing was 22.34
+cycles with seed 1 and 22.28 to 22.44 with runner seeds 3, 4 and 5.
 
 Atomic cover points
 -------------------
 
 The reference model records the cover points below for Atomics. The counts
-are the tests of one run of ``atomics`` and ``atomics_reduced`` (seed 1) that
-reached each point, taken from the coverage exports of that run, because
-``make coverage`` was not run with these suites.
+are the tests of one run of ``atomics`` and ``atomics_reduced`` (seed 1, on
+the present RTL) that reached each point, taken from the coverage exports of
+that run, because ``make coverage`` was not run with these suites. A test that
+fails exports nothing, so the two points of double-bit data errors, which only
+``test_double_bit_error_clean_and_dirty`` reaches, show no test while it fails
+in its last case (see the known issues). On the earlier RTL state, where it
+passed, it reached both.
 
 .. list-table:: Atomic cover points, atomics and atomics_reduced
    :header-rows: 1
@@ -796,9 +804,9 @@ reached each point, taken from the coverage exports of that run, because
    * - Cover point
      - Tests that reach it
    * - Atomic in I, S{}, S{X}, S{X} with R
-     - 10, 3, 2, 1
+     - 9, 2, 2, 1
    * - Atomic in E{B}, E{R}, O{X}, O{X} with R, M
-     - 4, 3, 4, 3, 7
+     - 3, 3, 4, 3, 6
    * - RetryAck of an Atomic
      - 1
    * - Operand later than the line, later than a failed fill
@@ -806,9 +814,9 @@ reached each point, taken from the coverage exports of that run, because
    * - Requester snooped, DataPull while the line is held
      - 3, 2
    * - SnpRespData (I, dirty) for an Atomic
-     - 4
+     - 3
    * - SWAP, ADD, AND, OR, XOR, MIN, MAX, MINU, MAXU of 4 bytes
-     - 3, 3, 2, 3, 2, 2, 3, 3, 2
+     - 3, 2, 2, 3, 2, 2, 3, 3, 2
    * - The same of 8 bytes
      - 3, 8, 3, 3, 4, 3, 2, 3, 3
    * - Reserved operation, reserved size, misaligned offset
@@ -818,7 +826,7 @@ reached each point, taken from the coverage exports of that run, because
    * - Fenced miss, AXI read error, poisoned fill
      - 1, 1, 1
    * - Double-bit data error on a clean line, on a dirty line
-     - 1, 1
+     - none in this run (1 and 1 on the earlier RTL state)
 
 Throughput
 ==========

@@ -195,6 +195,7 @@ Weaknesses found and not yet mended:
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
 * After the walk takes the last unreserved tracker by its wait, it cannot take another last unreserved tracker that way until a request other than a granted resend takes a tracker, or the walk takes one while another is free. With the REQ buffer empty and one unreserved tracker free, the walk therefore waits for a second tracker to come free. This follows from the rule and was not probed by a test.
 * `test_atomics.test_double_bit_error_clean_and_dirty` fails in its last case (listed in `dv/known_failures.txt`). After a double-bit error in the beat of an Atomic on a clean line in E{B} whose owner answered SnpResp without data, the slice keeps the line in M{}, so a later ReadShared hits it and gets CompData S with the error flag. The specification (Errors) writes a line that was clean before the Atomic invalid, E{B} without returned dirty data included, so the read should miss and get memory's data. The RTL counts every E line as dirty, because an owner that was granted M after a damaged read holds no copy and answers without data, and the specification's rule would then drop the slice's dirty data. The specification and the RTL must be brought to one rule.
+* With the runner seed 3 (`dv/run_tests.py atomics --seed 3`, outside CI), `test_atomics.test_reset_mid_atomics` (test seed 1413) fails on a fault of the reference model. A CleanInvalid's memory write of line 0x46725c was still open when reset was asserted, so the model took the line's memory value as unknown until the next read. The first request after reset was an Atomic, whose old value the model could not check, and the next read returned the slice copy with the Atomic's change, which the model then took as memory's value. After the second reset the read of the line from memory returned the older value that memory did hold, and the model reported it as stale data and a wrong old value. The slice wrote nothing of the line to memory between the two resets, as the AXI ports show.
 * With the runner seed 2 (`dv/run_tests.py atomics --seed 2`, outside CI), `test_atomics.test_reset_mid_atomics` (test seed 1412) ended with the FIFO checker of the data array's inbound queue failing (`a_in_hold` of `apl_fifo_chk` on `g_slice[0].u_slice.u_data.u_in_q`) at 2,050 ns, cycle 1,025, in the random traffic with Atomics before the first reset. The writer of the queue dropped its valid or changed its entry while the queue was not ready, and the reference model saw no wrong answer. In the cycles before it, slice 0 took snoop data beats of harts 0 and 23 (cycles 1,018 to 1,021) and an Atomic's operand (WriteData of hart 31 for tracker 12, cycle 1,022). This was seen on the RTL from before the data array withdrew inbound writes from an atomic's write slot ahead of its scheduler. On the present RTL the same test and seed pass, but the cause was not traced, so it is not known to be mended.
 * `apl_regs.v` holds about 495 lines of logic, near the split guideline, after `INJ_WAYS` added 16.
 * `test_evictions.test_evict_twice_forward` passed in all 16 rounds on the RTL from before only the newest buffer entry of a line forwarded it, with the entry of the first write still holding the line in 15 of them. A longer run of the test there, with 62 more rounds that read the line 0 to 30 cycles after the fill that evicts it the second time, with and without the write responses held, passed as well. The test has therefore not shown the fault that the change mends. It fails when a read returns the data of an older entry.
