@@ -176,7 +176,7 @@ class HartAgent:
                   granted=txn.granted, target=txn.target, mask=txn.mask)
         if txn.op == flits.ATOMIC:
             msg.amo_op, msg.amo_size, msg.amo_offset = txn.amo_op, txn.amo_size, txn.amo_offset
-            # Target and mask mean nothing to an Atomic
+            # Fill the target and mask, which an Atomic leaves unused
             msg.target = self.filler.randrange(1 << P.HART_W)
             msg.mask = self.filler.randrange(1 << P.MASK_W)
         at = max(self.sched.now() + self._delay(), self.last_send[txn.slice])

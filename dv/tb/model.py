@@ -832,7 +832,7 @@ class HomeModel:
             self._add_snoop(txn, snoop)
             return
 
-        # The first snoop of an Atomic whose DataPull named the tracker
+        # Start a waiting Atomic at its first snoop
         for op in rec.ops:
             if isinstance(op, Txn) and op.atomic and op.status == QUEUED and op.got_pull and op.trk == msg.trk:
                 self._activate(op, msg.trk)
@@ -1412,8 +1412,7 @@ class HomeModel:
         elif op in CLEANS:
             self._plan_clean(txn, op, state, sharers)
         elif op == flits.ATOMIC:
-            # Every holder is invalidated, the requester included, and the line ends M{} unless an error
-            # stops the write
+            # Invalidate every holder, the requester included
             txn.exp_snoops = {h: (flits.SNP_INVALID, 0, 0) for h in sharers}
             txn.expect["atomic"] = True
             txn.branch = "miss" if state == I else "hit"
@@ -1716,7 +1715,7 @@ class HomeModel:
         if any(op is not txn and op.status in (ACTIVE, HELD) and not op.inputs_done() for op in rec.ops):
             self.cover("Atomic", "DataPull while the line is held")
 
-        # Snoops seen ahead of the DataPull wait under its tracker
+        # Start the Atomic whose snoops came ahead of its DataPull
         pending = rec.pending.get(msg.trk)
         if txn.status == QUEUED and pending and self._after_arrival(txn, pending):
             self._activate(txn, msg.trk)
@@ -1796,7 +1795,7 @@ class HomeModel:
             if err == "fenced miss":
                 rec.state, rec.sharers = start, set(holders)
             elif err == "data error":
-                # The slice copy is left as it was: dropped when it was clean, kept M{} when dirty
+                # Drop a clean slice copy and keep a dirty one as M{}
                 dirty = start in (O, M) or (start == E and txn.deposit)
                 rec.state, rec.sharers = (M if dirty else I), set()
                 if not dirty:

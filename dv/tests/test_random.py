@@ -75,7 +75,7 @@ async def test_random(dut, case):
 
 
 def check_atomics(env, name):
-    # Without atomics in the build every Atomic is answered at decode, and with them most write their line
+    # Check the answers that the build allows
     model = env.model
     written = model.checked["atomic"]
     disabled = covered(env, "Atomic error", "AMO_EN = 0")
