@@ -808,10 +808,49 @@ async def clean_line_error(env, atomics, harts, name, index):
     await clear_log(env, slice_index)
 
 
+async def owner_line_error(env, atomics, harts, states, index):
+    """Damage beat 0 of an E{B} line through its fill, fail an Atomic on it while B answers without data, and find
+    the line kept M{}, because an owner granted M may hold no copy while the slice copy is the newest"""
+    filler, requester, reader = harts[1], harts[3], harts[4]
+    regs = env.model.regs
+    slice_index = index % 2
+    set_index = 50 + index
+    line = env.line(slice_index, set_index, 8500 + index)
+    env.preload([line])
+    await clear_log(env, slice_index)
+    await inject_data(env, slice_index, DOUBLE_FLIPS)
+    await env.done(filler.op_load(line))
+    if filler.state(line) == "I":
+        raise AssertionError("E{B}: the fill that took the damaged beat failed")
+    await env.drain()
+    regs.data_ue.add(line)
+    env.log.info(f"E{{B}}: Atomic on beat 0 of line {line:#x}, damaged by the fill, owner answering without data")
+    await atomics.failed(requester, line, P.AMO_ADD, 8, 16, 7, "E{B} with a double-bit error")
+    await env.sched.cycles(16)
+    await expect_log(env, slice_index, DATA_UE, set_index=set_index, way=0, syndrome_value=data_syndrome(DOUBLE_FLIPS))
+    await clear_log(env, slice_index)
+    await env.drain()
+    await states.expect(line, "M", set())
+
+    # Hit the kept line and fail
+    reads = reads_of(env, line)
+    read = await env.done(reader.op_load(line))
+    if not read.err or reader.state(line) != "I" or reads_of(env, line) != reads:
+        raise AssertionError(f"E{{B}}: the read after the failed Atomic got error flag {read.err} with "
+                             f"{reads_of(env, line) - reads} memory reads, expected a hit with the error flag")
+    await env.sched.cycles(16)
+    await clear_log(env, slice_index)
+
+    # Drop the damaged data
+    await env.done(harts[6].op_make_invalid(line))
+    regs.data_ue.discard(line)
+    await env.drain()
+
+
 @cocotb.test()
 async def test_double_bit_error_clean_and_dirty(dut):
-    """A double-bit error in the Atomic's beat invalidates a clean line and keeps a dirty one; a single-bit error is
-    corrected and the new value written"""
+    """A double-bit error in the Atomic's beat invalidates a line that was I or S and keeps one that was E, O or M;
+    a single-bit error is corrected and the new value written"""
     env = await start(dut, "double_bit_error_clean_and_dirty", directed_config(SEEDS["data_errors"]))
     atomics = Atomics(env)
     if await disabled(env, atomics, "double_bit_error_clean_and_dirty"):
@@ -893,8 +932,8 @@ async def test_double_bit_error_clean_and_dirty(dut):
     await evict_and_check(env, evictor, line, other, after, "single-bit error")
     await clear_log(env, slice_index)
 
-    # Damage a clean line in E{B}, whose owner answers without data
-    await clean_line_error(env, atomics, harts, "E{B}", 2)
+    # Damage a line in E{B}, whose owner answers without data
+    await owner_line_error(env, atomics, harts, states, 2)
     await env.finish()
 
 
