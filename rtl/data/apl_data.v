@@ -796,8 +796,10 @@ module apl_data #(
       (dt_in_use_wbb ? DEST_WBB : (dt_in_use_arr ? DEST_ARRAY : DEST_NONE));
   assign dt_in_entry[INF_FLIT_LSB+:DATI_FLIT_W] = ig_dat_i;
   assign dt_in_entry[INF_DEST_LSB+:DEST_W] = dt_in_in_dest;
-  assign dt_in_entry[INF_ADEST_LSB+:ADEST_W] = dt_arr_look;
-  assign dt_in_entry[INF_WBB_LSB+:WBB_W] = dt_wbb_look;
+  // Clear the array and buffer fields of an operand, whose tracker can add a deposit
+  // destination while the flit waits for the queue
+  assign dt_in_entry[INF_ADEST_LSB+:ADEST_W] = dt_in_use_amo ? {ADEST_W{1'b0}} : dt_arr_look;
+  assign dt_in_entry[INF_WBB_LSB+:WBB_W] = dt_in_use_amo ? {WBB_W{1'b0}} : dt_wbb_look;
 
   apl_fifo #(
       .WIDTH(IN_ENTRY_W),
