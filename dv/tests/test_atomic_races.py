@@ -29,6 +29,9 @@ HOLD_CYCLES = 1500
 # Read latency of the Atomic's own AXI read in the poisoned case
 SLOW_READ = 900
 
+# A transaction that makes no progress for this many cycles is a hang
+HANG_CYCLES = 10_000
+
 NO_ATOMICS = "AMO_EN is 0 in this build, so no Atomic is served and the case cannot be reached"
 NO_ECC = "ECC_EN is 0 in this build, so no double-bit data error can be injected"
 
@@ -131,6 +134,34 @@ async def check_tracker_wait(env, agent, probe, released, what):
     if request is None or request.trk is None:
         raise AssertionError(f"{what}: the reference model has no tracker for the read of line {probe.line:#x}")
     return request
+
+
+def atomic_record(env, agent, txn):
+    """The reference model's record of a hart's Atomic, once the Atomic has reached its slice"""
+    request = model_txn(env, agent, txn)
+    if request is None or request.op != flits.ATOMIC or request.line != txn.line or request.arrival < txn.first_sent:
+        return None
+    return request
+
+
+async def operand_in(env, agent, txn, what):
+    """Wait until the Atomic's operand has reached the slice and return the cycle it came in"""
+    def arrived_operand():
+        request = atomic_record(env, agent, txn)
+        return request is not None and request.operand_at is not None
+
+    try:
+        await env.wait_for(arrived_operand, limit=2000)
+    except AssertionError as error:
+        raise AssertionError(f"{what}: the operand of hart {agent.hart}'s Atomic on line {txn.line:#x} did not reach "
+                             f"the slice within 2000 cycles of the Atomic, so no DataPull came at its first pass "
+                             f"through the tag pipeline") from error
+    return atomic_record(env, agent, txn).operand_at
+
+
+def field_of(value, size, offset):
+    count = 4 if size == P.AMO_SIZE_4 else 8
+    return (value >> (8 * offset)) & ((1 << (8 * count)) - 1)
 
 
 def same_tracker(env, requester, txn, request, what):
@@ -453,6 +484,207 @@ async def test_double_bit_error_on_owner_without_copy(dut):
     regs.ue_beats.pop(line, None)
     await env.drain()
     env.log.info("the failed Atomic kept the damaged line M{}, and the read after it got the error flag")
+    await env.finish()
+
+
+# Reads of R before its own Atomic: case, home state, R's read
+OWN_READS = (
+    ("ReadShared on I", "I", "load"),
+    ("ReadShared on S{X}", "S{X}", "load"),
+    ("ReadUnique on M{}", "M{}", "read_unique"),
+)
+
+
+@cocotb.test()
+async def test_operand_before_own_compack(dut):
+    """The operand of R's Atomic reaches the slice before the CompAck of R's read of the line"""
+    # A design that takes WriteData only for an active tracker drops the operand, so the Atomic hangs after the
+    # CompAck. One that takes the waiting Atomic's operand into the read's tracker, or applies the Atomic before
+    # the CompAck, answers during the hold or with an old value that is not the read's data.
+    env = await start(dut, "operand_before_own_compack", race_config("own_compack"))
+    if not env.amo_en:
+        pytest.skip(NO_ATOMICS)
+    states = States(env)
+    harts = env.agents()
+    requester, reader = harts[3], harts[4]
+
+    for index, (case, state, read_kind) in enumerate(OWN_READS):
+        slice_index = index % 2
+        line = env.line(slice_index, 80 + index, 10_600 + index)
+        await states.make(line, state, harts)
+
+        # Read the line and park its CompAck
+        ack_gate = gate_from_hart(env, requester.hart, flits.RSPI, flits.COMP_ACK)
+        if read_kind == "load":
+            read = requester.op_load(line)
+        else:
+            read = requester.op_read_unique(line)
+        await env.done(read)
+        before = latest(env, line)
+        if requester.data.get(line) != before:
+            raise AssertionError(f"{case}: hart {requester.hart} holds other data for line {line:#x} than the "
+                                 f"model's {before:#x}")
+        granted = requester.state(line)
+
+        # Send the Atomic behind the parked CompAck
+        operand = 0x0123_4567_0000_0000 + 0x1111 * (index + 1)
+        offset = 8 * (2 + index)
+        old, after = model_amo.apply(before, P.AMO_ADD, P.AMO_SIZE_8, offset, operand)
+        txn = requester.op_atomic(line, P.AMO_ADD, P.AMO_SIZE_8, offset, operand)
+        await ack_gate.wait_parked(1)
+        operand_at = await operand_in(env, requester, txn, case)
+        env.log.info(f"{case}: hart {requester.hart} holds the line in {granted}, operand in at cycle {operand_at} "
+                     f"with the CompAck parked")
+        await env.sched.cycles(HOLD_CYCLES)
+        if txn.done.is_set():
+            raise AssertionError(f"{case}: the Atomic was answered in cycle {txn.finished} while the CompAck of "
+                                 f"hart {requester.hart}'s read of the line was parked")
+
+        # Release the CompAck
+        released = env.sched.now()
+        ack_gate.release()
+        await env.done(txn, limit=HANG_CYCLES)
+        check_atomic(txn, "AtomicData", 0, old, case)
+        env.log.info(f"{case}: CompAck released in cycle {released}, AtomicData in cycle {txn.finished} with old "
+                     f"value {txn.old:#x}")
+
+        # Check M{} and the new value
+        await states.expect(line, "M", set())
+        await read_line(env, reader, line, after, f"{case}: line after the Atomic")
+    await env.finish()
+
+
+# Exclusive reads of R that it writes before its Atomic: case, home state, CompAck parked
+DIRTY_ROUNDS = (
+    ("granted E", "I", True),
+    ("granted M", "M{}", False),
+)
+
+
+@cocotb.test()
+async def test_atomic_after_own_dirty_write(dut):
+    """R writes its exclusive copy and sends an Atomic; the operand comes before R's dirty snoop answer"""
+    # A design that applies the Atomic once the operand is in, before the dirty data of R's SnpRespData is
+    # written, answers during the hold or with the field of the slice's older copy, and the line then reads back
+    # without R's write (the model's FAULT_APPLY_BEFORE_DEPOSIT).
+    env = await start(dut, "atomic_after_own_dirty_write", race_config("own_dirty_write"))
+    if not env.amo_en:
+        pytest.skip(NO_ATOMICS)
+    states = States(env)
+    harts = env.agents()
+    requester, reader = harts[3], harts[4]
+
+    for index, (case, state, park_ack) in enumerate(DIRTY_ROUNDS):
+        slice_index = index % 2
+        line = env.line(slice_index, 90 + index, 10_700 + index)
+        await states.make(line, state, harts)
+        stale = latest(env, line)
+
+        # Read exclusive and write the copy
+        ack_gate = gate_from_hart(env, requester.hart, flits.RSPI, flits.COMP_ACK) if park_ack else None
+        read = await env.done(requester.op_read_unique(line, store=True))
+        if requester.state(line) != "M":
+            raise AssertionError(f"{case}: hart {requester.hart} holds line {line:#x} in {requester.state(line)} "
+                                 f"after its write")
+        dirty = requester.data[line]
+        size, offset = (P.AMO_SIZE_8, 24) if index == 0 else (P.AMO_SIZE_4, 44)
+        if field_of(dirty, size, offset) == field_of(stale, size, offset):
+            raise AssertionError(f"{case}: the write left the addressed bytes as they were, so the case does not "
+                                 f"tell the outcomes apart")
+        operand = 0x7000_0000_0000_0003 + index
+        old, after = model_amo.apply(dirty, P.AMO_ADD, size, offset, operand)
+        stale_old, _ = model_amo.apply(stale, P.AMO_ADD, size, offset, operand)
+        env.log.info(f"{case}: hart {requester.hart} got grant {flits.GRANT_NAMES.get(read.grant, read.grant)} "
+                     f"and wrote line {line:#x}")
+
+        # Send the Atomic and park R's dirty answer
+        answer_gate = gate_from_hart(env, requester.hart, flits.DATI, flits.SNP_RESP_DATA)
+        txn = requester.op_atomic(line, P.AMO_ADD, size, offset, operand)
+        if ack_gate is not None:
+            await ack_gate.wait_parked(1)
+            operand_at = await operand_in(env, requester, txn, case)
+            env.log.info(f"{case}: operand in at cycle {operand_at} with the CompAck parked")
+            await env.sched.cycles(100)
+            ack_gate.release()
+        await answer_gate.wait_parked(2)
+        operand_at = await operand_in(env, requester, txn, case)
+        env.log.info(f"{case}: cycle {env.sched.now()}: operand in at cycle {operand_at}, dirty answer parked")
+        await env.sched.cycles(HOLD_CYCLES)
+        if txn.done.is_set():
+            raise AssertionError(f"{case}: the Atomic was answered in cycle {txn.finished} while hart "
+                                 f"{requester.hart}'s dirty answer to its SnpInvalid was parked")
+
+        # Release the answer
+        answer_gate.release()
+        await env.done(txn, limit=HANG_CYCLES)
+        if txn.old == stale_old and txn.old != old:
+            raise AssertionError(f"{case}: the Atomic returned {txn.old:#x}, the old value of the slice's copy from "
+                                 f"before hart {requester.hart}'s write, expected {old:#x}")
+        check_atomic(txn, "AtomicData", 0, old, case)
+        env.log.info(f"{case}: AtomicData with the dirty copy's field {txn.old:#x}")
+
+        # Check M{} and the new value
+        await states.expect(line, "M", set())
+        await read_line(env, reader, line, after, f"{case}: line after the Atomic")
+    await env.finish()
+
+
+# Two Atomics on one word: slice, home state, size, offset, then operation and operand of each
+BACK_TO_BACK = (
+    (0, "I", P.AMO_SIZE_8, 16, (P.AMO_ADD, 0x0000_0100_0000_0001), (P.AMO_SWAP, 0x5A5A_5A5A_0F0F_0F0F)),
+    (1, "S{X}", P.AMO_SIZE_4, 36, (P.AMO_SWAP, 0x8000_0005), (P.AMO_ADD, 0x7FFF_FFFF)),
+)
+
+
+@cocotb.test()
+async def test_back_to_back_atomics_two_harts(dut):
+    """The second of two Atomics on one word, sent while the first waits for its operand, sees the first's result"""
+    # A design that answers from the beat as it was before the first Atomic's write returns the first Atomic's old
+    # value again (the model's FAULT_STALE_ANSWER), and one that serves the second ahead of the first answers
+    # during the hold.
+    env = await start(dut, "back_to_back_atomics_two_harts", race_config("back_to_back"))
+    if not env.amo_en:
+        pytest.skip(NO_ATOMICS)
+    states = States(env)
+    harts = env.agents()
+    first_agent, second_agent, reader = harts[3], harts[5], harts[6]
+
+    for index, (slice_index, state, size, offset, first_op, second_op) in enumerate(BACK_TO_BACK):
+        case = f"slice {slice_index}, {state}, {model_amo.op_name(first_op[0])} then {model_amo.op_name(second_op[0])}"
+        line = env.line(slice_index, 100 + index, 10_800 + index)
+        await states.make(line, state, harts)
+        before = latest(env, line)
+        first_old, middle = model_amo.apply(before, first_op[0], size, offset, first_op[1])
+        second_old, after = model_amo.apply(middle, second_op[0], size, offset, second_op[1])
+        if second_old == first_old:
+            raise AssertionError(f"{case}: the first Atomic leaves its word as it was, so the case does not tell the "
+                                 f"outcomes apart")
+
+        # Park the first operand, then send the second Atomic
+        gate = gate_from_hart(env, first_agent.hart, flits.DATI, flits.WRITE_DATA)
+        first = first_agent.op_atomic(line, first_op[0], size, offset, first_op[1])
+        await gate.wait_parked(1)
+        second = second_agent.op_atomic(line, second_op[0], size, offset, second_op[1])
+        operand_at = await operand_in(env, second_agent, second, case)
+        env.log.info(f"{case}: first operand parked, second operand in at cycle {operand_at}")
+        await env.sched.cycles(HOLD_CYCLES)
+        if first.done.is_set() or second.done.is_set():
+            raise AssertionError(f"{case}: with the first operand parked, the first Atomic answered "
+                                 f"({first.done.is_set()}) or the second did ({second.done.is_set()})")
+
+        # Release the first operand
+        gate.release()
+        await env.done([first, second], limit=HANG_CYCLES)
+        check_atomic(first, "AtomicData", 0, first_old, f"{case}: first Atomic")
+        if second.old == first_old and second.old != second_old:
+            raise AssertionError(f"{case}: the second Atomic returned {second.old:#x}, the first one's old value, "
+                                 f"expected the first one's result {second_old:#x}")
+        check_atomic(second, "AtomicData", 0, second_old, f"{case}: second Atomic")
+        env.log.info(f"{case}: old values {first.old:#x} then {second.old:#x}")
+
+        # Check M{} and the second Atomic's result
+        await states.expect(line, "M", set())
+        await read_line(env, reader, line, after, f"{case}: line after both Atomics")
     await env.finish()
 
 
