@@ -645,9 +645,11 @@ Counterexamples
 
 Each counterexample is the case of a top-level test in
 ``dv/tests/test_model_cases.py``, except the Stash case, whose tests are in
-``dv/tests/test_stash.py``, and the two write-wait cases and the two planted
-atomic faults, which have no directed test yet. The planted faults are not
-fixes of the design. They show that the atomic properties can fail.
+``dv/tests/test_stash.py``, the two planted atomic faults, whose tests are in
+``dv/tests/test_atomic_races.py``, and the two write-wait cases, which have no
+directed test yet. The planted faults are not fixes of the design. They show
+that the atomic properties can fail, and their tests check at the ports that
+the slice does not show them.
 
 .. list-table:: Counterexamples and fixes
    :header-rows: 1
@@ -736,7 +738,7 @@ fixes of the design. They show that the atomic properties can fail.
        write is still pending, so its AR would overtake that write
        (``FIX_LOOK_AGAIN`` off, 566 states).
      - A woken job looks up again and waits for the younger write.
-   * - None yet
+   * - ``test_atomic_after_own_dirty_write``
      - Hart R reads the line, gets E as its only holder and writes it. It
        sends an Atomic while its CompAck is still on its way. After the
        CompAck the Atomic finds E{R}, sends R SnpInvalid and DataPull and
@@ -746,7 +748,7 @@ fixes of the design. They show that the atomic properties can fail.
        reads the value from before R's write
        (``FAULT_APPLY_BEFORE_DEPOSIT`` on, "atomic updates a stale value").
      - Planted. The Atomic is applied only after the deposit is written.
-   * - None yet
+   * - ``test_back_to_back_atomics_two_harts``
      - Two Atomics of the line follow each other, from one hart or from two.
        The first finds the line holding v (from memory on the first fill),
        changes it to v + 1 once its operand is in, and releases its tracker.

@@ -752,17 +752,32 @@ Atomic races
 ------------
 
 ``test_atomic_races.py`` holds an Atomic's tracker in the cases where a late
-message could reach the wrong request. To make a reused tracker visible, each
-test first takes the other request trackers of the slice with reads whose
-CompAcks are parked in the mesh, so that a read of another line sent after the
-Atomic (the probe) can only take the Atomic's tracker. The probe must not
-issue its AR before the event that frees that tracker, it must take the
+message could reach the wrong request. To make a reused tracker visible, the
+first three tests take the other request trackers of the slice with reads
+whose CompAcks are parked in the mesh, so that a read of another line sent
+after the Atomic (the probe) can only take the Atomic's tracker. The probe must
+not issue its AR before the event that frees that tracker, it must take the
 Atomic's tracker, and it must return its own line. The memory shim can hold
 back beat 1 of every read of one line until the test releases it
 (``hold_last_read_beat``). The harts send every operand within a few cycles of
-its DataPull. The seeds are in ``dv/tests/cases/atomic_races.txt``. On the
-reduced build (``AMO_EN`` = 0) every test but the last is skipped with its
-reason.
+its DataPull.
+
+The next three tests come from the atomics check of the protocol model: an
+operand that overtakes its own CompAck (see Model checks, Decisions) and the
+two planted atomic faults (see Model checks, Counterexamples). Each parks one
+message in the mesh for 1,500 cycles (a CompAck, a dirty snoop answer or an
+operand) while the messages that the specification lets pass it reach the
+slice. The Atomic must not be answered
+during the hold and must be answered within 10,000 cycles of the release, the
+hang limit of the specification. Expected old values and line values come
+from the arithmetic of the reference model (``model_amo.apply``) on the value
+that the test wrote or the model holds. No planted copy of the RTL has been
+run against these three tests, so what a slice with each fault would show, as
+their comments give it, is reasoned and not observed.
+
+The seeds are in ``dv/tests/cases/atomic_races.txt``. On the reduced build
+(``AMO_EN`` = 0) every test but ``test_malformed_atomic_with_trackers_full``
+is skipped with its reason.
 
 .. list-table:: Atomic race tests
    :header-rows: 1
@@ -801,6 +816,30 @@ reason.
        must stay M{}, so a later read must hit it with the error flag and
        make no memory read. Each step must log ``DATA_UE`` at the line's set
        and way 0.
+   * - ``test_operand_before_own_compack``
+     - Hart R reads a line and sends an ADD of it, while the CompAck of its
+       read is parked. The read is a ReadShared of a line in I (R gets E), a
+       ReadShared of S{X} (R gets S) and a ReadUnique of M{} (R gets M). R's
+       operand must reach the slice during the hold, the Atomic must be
+       answered only after the CompAck is released, with the value that R
+       read as its old value, and the line must end M{} and read back with
+       the ADD applied.
+   * - ``test_atomic_after_own_dirty_write``
+     - R reads a line with ReadUnique, is granted E (from I) or M (from
+       M{}), writes its copy and sends an ADD of it. R's SnpRespData (I,
+       dirty) is parked, and its operand reaches the slice first. In the E
+       round the CompAck is parked as well, until 100 cycles after the
+       operand is in. The Atomic must compute on R's written data, whose
+       addressed bytes differ from the slice copy, and the line must read
+       back with R's data under the ADD.
+   * - ``test_back_to_back_atomics_two_harts``
+     - Two harts send Atomics to one word, the second once the first one's
+       operand is parked: an 8-byte ADD then SWAP on a line in I in slice 0,
+       and a 4-byte SWAP then ADD on S{X} in slice 1. The second operand must
+       reach the slice during the hold and neither Atomic may be answered.
+       After the release the first must return the word's value and the
+       second the first one's result (sign-extended for 4 bytes), and the
+       word must read back with the second's result.
    * - ``test_malformed_atomic_with_trackers_full``
      - In each slice 48 reads with parked CompAcks hold every request
        tracker. An Atomic with a reserved operation, then one with a reserved
@@ -810,12 +849,16 @@ reason.
        within 400 cycles, with no RetryAck and no memory read, while every
        CompAck stays parked. Runs on both builds.
 
-The suite passed with its own seeds (runner seed 1, as in CI) and with runner
-seeds 3, 4 and 5, which ``dv/run_tests.py atomics --seed N`` adds to the seed
-of every test. With runner seed 2, ``test_reset_mid_atomics`` passed its own
-checks, but the FIFO checker of the data array's inbound queue failed during
-its random traffic (see the known issues). ``atomics_reduced`` passed with
-seed 1.
+``atomic_races`` passed with runner seed 1, and its three newest tests also
+passed with runner seeds 2 to 5. ``atomic_races_reduced`` passed with seed 1,
+with the seven tests that need atomics skipped.
+
+The ``atomics`` suite passed with its own seeds (runner seed 1, as in CI)
+and with runner seeds 3, 4 and 5, which ``dv/run_tests.py atomics --seed N``
+adds to the seed of every test. With runner seed 2, ``test_reset_mid_atomics``
+passed its own checks, but the FIFO checker of the data array's inbound queue
+failed during its random traffic (see the known issues). ``atomics_reduced``
+passed with seed 1.
 
 Atomic spacing
 --------------
