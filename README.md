@@ -198,4 +198,6 @@ Weaknesses found and not yet mended:
 * `test_evictions.test_evict_twice_forward` passed in all 16 rounds on the RTL from before only the newest buffer entry of a line forwarded it, with the entry of the first write still holding the line in 15 of them. A longer run of the test there, with 62 more rounds that read the line 0 to 30 cycles after the fill that evicts it the second time, with and without the write responses held, passed as well. The test has therefore not shown the fault that the change mends. It fails when a read returns the data of an older entry.
 * `test_errors.test_poison_clear_during_read` with a double-bit data error gave both beats the same flag at every offset of the clear from 21 cycles before beat 0 to 25 cycles after it, with beat 1 right behind beat 0 and 16 cycles behind it, on the RTL from before both beats were given one flag. A run with reads of other harts hitting the slice during the sweep saw no split either. The split that the earlier RTL was said to make was therefore not reproduced, and the test shows only that the present RTL keeps one flag. The variant with a failed write could not run on that RTL, which did not poison such lines.
 * The reference model requires the error flag only on fills of lines that a failed write surely put in the poisoned-line table. When the table may have been full, or a Stash or MakeInvalid of the line was decoded within 8 cycles of the failed write's response, the flag is allowed but not required. Fills of lines poisoned by double-bit data errors must fail only in the tests that poison them.
+* An Atomic that finds its line in M{} with no AXI read may have been filled from the writeback buffer after an eviction chosen before it, and only that eviction's memory write, which can come later, shows it. The reference model takes the first memory write of the line after such an Atomic as that eviction when it carries the value from before the Atomic, so that write alone cannot show a lost atomic update. A later read of the line still checks the Atomic's value.
+* The ports show no order between an Atomic's DataPull, its snoops and its AXI read, so the reference model checks that the DataPull comes exactly once and before the AtomicData, but not that it comes at the Atomic's first pass. It knows of a double-bit error in an Atomic's beat only from the test that injects it.
 * The CI targets share make's job slots, one a core, and the simulator counts as one job, although it starts a thread for each core and at times uses more than one. On fewer than four cores, `make test` leaves nine suites to `make test-long`, outside CI (see [Test plan](doc/test_plan.rst), CI run).
