@@ -49,13 +49,14 @@ The features below are in the RTL, and `make test` exercises each of them.
 * 48 request trackers and 16 eviction trackers per slice, with per-line serialization in arrival order across both classes, set and writeback-entry waits with race-free wakeups, reservation at decode, per-partition quotas of request trackers set over APB, RetryAck and CreditGrant with at most 47 grant reservations. EvictClean and WriteBack take an eviction tracker, are never refused and count against no quota, and a request that the tag pipeline completes at S4 frees its tracker at once while its Comp waits in a queue of four.
 * Way partitioning: a 16-bit way mask per hart, updated by MaskUpdate in order behind the hart's earlier requests, with fills allocating only within the mask captured at decode.
 * Line stash (`apl_stash`): a Stash pulls the producer's line, invalidates every private copy, writes the line dirty into the target's ways (in place on a hit inside them, moved on a hit outside them, allocated through the normal miss flow on a miss) and offers it to the target, which may accept or decline.
+* Far atomics (`apl_amo`): an Atomic request has the home slice run a RISC-V AMO (SWAP, ADD, AND, OR, XOR, MIN, MAX, MINU, MAXU) of 4 or 8 naturally aligned bytes on its line. It takes a request tracker like a read, pulls its operand with DataPull at its first pass through the tag pipeline, takes every private copy away, reads, computes and writes the one beat in the slice, and returns the old value in AtomicData, leaving the line M with no holder. Malformed Atomics are answered at decode with an error Comp.
 * Eight data banks behind one 32-byte read path and two 32-byte write paths, with SECDED on every 64-bit word.
 * An AXI4 master per slice with ARID per tracker and AWID per writeback entry, out-of-order reads, a 16-entry writeback buffer that forwards to later reads of the line, and a 32-entry pending-write table. A read or clean that finds a pending write of its line waits in its own tracker and is woken by the memory port's announcement of each write response, and a read with nothing pending goes from S4 to AR in 3 cycles.
 * A miss issues its AXI read at its start also when its victim is dirty. Victim read-outs go ahead of hit reads on the data array's read path, and a fill beat for a way whose victim beat has not been read out yet waits at the head of the fill queue.
 * SECDED on directory ways, with a 4-entry fence table that takes every way of a row found with a double-bit error while it has room, and an 8-entry poisoned-line table for double-bit errors in lines written to memory and for lines whose memory write failed.
 * A partition flush walk per slice, started over APB, that cleans or flushes the lines of one partition or of chosen ways alongside requests, using trackers by the same rules as requests.
 * One APB4 register block with identification, configuration, the hart-to-partition map, the tracker quotas, a per-slice error log that drives `irq_o`, error injection into one or several ways of the next directory write or into the next data write, fence and poisoned-line clearing, partition flush controls, and per-slice, per-partition hit, miss and occupancy counters. Software sees the block through the register header `sw/apl_llc_regs.h`, from which the testbench also reads its offsets.
-* Build options `STASH_EN`, `ECC_EN` and `QUOTA_EN` (default 1). CI lints and tests the default build and the build with all three at 0.
+* Build options `STASH_EN`, `ECC_EN`, `QUOTA_EN` and `AMO_EN` (default 1). CI lints and tests the default build and the build with all four at 0, where every Atomic gets an error Comp.
 
 ## Release
 
@@ -165,7 +166,6 @@ Missed targets and checks, with their best figures:
 
 Weaknesses found and not yet mended:
 
-* The clean E{B} case of `test_atomics.test_double_bit_error_clean_and_dirty` expects the line to be dropped after the Atomic's double-bit error and the next read to miss. The specification (Errors) now keeps an E line M{}, so the case passes only because the slice still drops it (see the failing test above). The test forgets the damage before that read, so the reference model does not report it either.
 * A victim read-out waits for a free slot of the data array's read path. When both slots hold hit reads that wait for DAT out credits, the read-out waits for DAT out, and a fill beat held for it keeps RREADY low for every read of the slice until then. The data unit bench shows the wait (`test_apl_data.test_readout_ahead_of_hit_reads`, no read-out beat while DAT out is stalled). It cannot deadlock, because DAT out does not wait for fills.
 * Inbound data for a miss's own way beside a dirty victim (the DataPull of a Stash that misses) is ordered behind the victim's read-out only by the tracker, which sends DataPull once the read-out job is queued in the data array, and by the read-out's place ahead of hit reads. The data array does not hold such a beat, so a read-out held behind stalled hit reads could in principle be overtaken. The checker reports it (`a_in_after_readout`).
 * The one-holder proof (`make formal`, `trk_holder`) is a full proof at 5 request and 2 eviction trackers, but assumes that a victim is never a held line or another tracker's victim. At 8 request trackers its induction step ran past the limit. Its 7 trackers share one group of the issue arbiters, so the arbitration between groups is checked only in simulation. The victim relation is checked on the trackers and the tag pipeline together only to 15 cycles from reset (`trk_victim`), at 6 request trackers, 1 eviction tracker and 8 sets of 4 ways, and without walk operations or ECC. With eviction trackers a 16th cycle did not fit within the limit. An unbounded proof of it by PDR was stopped after 9 minutes without a result, and k-induction would need helper properties that tie the directory, its write queue and the rows and busy ways in flight to the CAM entries, which are not written yet. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`). The tracker proof reads internal state of `apl_trk` through helper properties, which must follow changes to the trackers (see [Test plan](doc/test_plan.rst), Formal).
@@ -195,9 +195,8 @@ Weaknesses found and not yet mended:
 * The line of a Stash that waits for a way can be evicted by another miss or Stash in its set (see [Appleby-LLC interface](doc/interface.rst), Stash). Its holders then get SnpInvalid and dirty data is written to memory, although the Stash will replace the line. In `test_stash.test_stash_relocation_swap` one of the two lines is written each time, and in `test_stash.test_stash_relocation_chain` one or two of the three. Emptying the line's way with SnpMakeInvalid before the Stash waits would save that write, but it needs a tracker step that turns an active tracker back into a waiting one, and it was not built.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
 * After the walk takes the last unreserved tracker by its wait, it cannot take another last unreserved tracker that way until a request other than a granted resend takes a tracker, or the walk takes one while another is free. With the REQ buffer empty and one unreserved tracker free, the walk therefore waits for a second tracker to come free. This follows from the rule and was not probed by a test.
-* `test_atomics.test_double_bit_error_clean_and_dirty` fails in its last case (listed in `dv/known_failures.txt`). After a double-bit error in the beat of an Atomic on a clean line in E{B} whose owner answered SnpResp without data, the slice keeps the line in M{}, so a later ReadShared hits it and gets CompData S with the error flag. The specification (Errors) writes a line that was clean before the Atomic invalid, E{B} without returned dirty data included, so the read should miss and get memory's data. The RTL counts every E line as dirty, because an owner that was granted M after a damaged read holds no copy and answers without data, and the specification's rule would then drop the slice's dirty data. The specification and the RTL must be brought to one rule.
 * With the runner seed 3 (`dv/run_tests.py atomics --seed 3`, outside CI), `test_atomics.test_reset_mid_atomics` (test seed 1413) fails on a fault of the reference model. A CleanInvalid's memory write of line 0x46725c was still open when reset was asserted, so the model took the line's memory value as unknown until the next read. The first request after reset was an Atomic, whose old value the model could not check, and the next read returned the slice copy with the Atomic's change, which the model then took as memory's value. After the second reset the read of the line from memory returned the older value that memory did hold, and the model reported it as stale data and a wrong old value. The slice wrote nothing of the line to memory between the two resets, as the AXI ports show.
-* With the runner seed 2 (`dv/run_tests.py atomics --seed 2`, outside CI), `test_atomics.test_reset_mid_atomics` (test seed 1412) ended with the FIFO checker of the data array's inbound queue failing (`a_in_hold` of `apl_fifo_chk` on `g_slice[0].u_slice.u_data.u_in_q`) at 2,050 ns, cycle 1,025, in the random traffic with Atomics before the first reset. The writer of the queue dropped its valid or changed its entry while the queue was not ready, and the reference model saw no wrong answer. In the cycles before it, slice 0 took snoop data beats of harts 0 and 23 (cycles 1,018 to 1,021) and an Atomic's operand (WriteData of hart 31 for tracker 12, cycle 1,022). This was seen on the RTL from before the data array withdrew inbound writes from an atomic's write slot ahead of its scheduler. On the present RTL the same test and seed pass, but the cause was not traced, so it is not known to be mended.
+* With the runner seed 2 (`dv/run_tests.py atomics --seed 2`, outside CI), `test_atomics.test_reset_mid_atomics` (test seed 1412) once ended with the FIFO checker of the data array's inbound queue failing (`a_in_hold` of `apl_fifo_chk` on `g_slice[0].u_slice.u_data.u_in_q`) in its random traffic with Atomics, while the reference model saw no wrong answer. It was seen on an earlier RTL state, in a cycle in which an Atomic's operand waited at the full queue. The queue entry of an inbound flit carried the array and writeback buffer destinations of its tracker, which an Atomic's tracker can add for its deposit while its operand waits, so the entry could change although its destination, the operand store, did not. The entry of an operand now carries neither field. The test passed with runner seeds 2, 4 and 6 afterwards, but the failure was not reproduced before the change, so the change is not shown to be its cause.
 * `apl_regs.v` holds about 495 lines of logic, near the split guideline, after `INJ_WAYS` added 16.
 * `test_evictions.test_evict_twice_forward` passed in all 16 rounds on the RTL from before only the newest buffer entry of a line forwarded it, with the entry of the first write still holding the line in 15 of them. A longer run of the test there, with 62 more rounds that read the line 0 to 30 cycles after the fill that evicts it the second time, with and without the write responses held, passed as well. The test has therefore not shown the fault that the change mends. It fails when a read returns the data of an older entry.
 * `test_errors.test_poison_clear_during_read` with a double-bit data error gave both beats the same flag at every offset of the clear from 21 cycles before beat 0 to 25 cycles after it, with beat 1 right behind beat 0 and 16 cycles behind it, on the RTL from before both beats were given one flag. A run with reads of other harts hitting the slice during the sweep saw no split either. The split that the earlier RTL was said to make was therefore not reproduced, and the test shows only that the present RTL keeps one flag. The variant with a failed write could not run on that RTL, which did not poison such lines.
