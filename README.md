@@ -165,6 +165,12 @@ Missed targets and checks, with their best figures:
 * The Murphi models hold both tracker classes, Stashes, the write waits and (in the protocol model) Atomics, and every check that was run passed (see [Model checks](doc/model_check.rst), Results), with the two write-wait faults and the two planted atomic faults shown by their counterexamples. `make model` itself was not run through on the present models: at a load average of 40 to 50 the pipeline checks took 284 s to 2,908 s each, and the protocol stash check was stopped after 2,856 s without a verdict. After the Atomic was added, the atomics, core, operations, retry and evictions checks of the protocol model were run on their own, and its stash check was not run again. The atomics check has one line, so an Atomic that evicts a victim, or whose line is evicted while it waits, is not model-checked. The limit of `make model` is now an hour of check time for each model. The protocol model has one partition, so it cannot show the hang that the limit of 47 grant reservations prevents. Only `test_trackers.test_grant_limit_quotas_past_48` covers that.
 
 Weaknesses found and not yet mended:
+* Atomics of many harts on one word follow one another every 23.4 cycles in `test_atomics.test_contended_counter` (gaps of 23 to 26 cycles, measured as the window over the AtomicData flits in it), where the plan's budget expected about 17. The specification reports the figure and sets no pass mark. Each Atomic of the line waits for the release of the one before it, and the release follows the beat write, the completion and the release port, which the cycle count of the budget did not include.
+* The tracker proofs (`trk_holder`, `trk_victim`) pass at their sizes with the Atomic's tracker states in the design, but their harnesses never start an Atomic, so no proof covers one. The tracker checker and the tracker unit bench check the Atomic's steps in simulation (one DataPull, the operand before the atomic job and before the release).
+* The protocol model's atomics check has one line, so an Atomic there never evicts a victim and its line is never evicted while it waits, and it leaves out the Atomic's error paths, its operation and offset and the answers at decode (see [Model checks](doc/model_check.rst)).
+* After a double-bit error in an Atomic's beat, a line that was E stays M{} whatever its owner answered (design review row 48), because an owner granted M after a damaged read holds no copy while the slice copy is the newest. A clean E line whose beat is damaged is therefore kept and later written to memory with the poisoned-line mark, although memory held good data.
+* An older case behind design review row 48 is not mended: after a double-bit data error on a ReadUnique or a read granted M, the requester C stays listed in E{C} without a copy, while the slice copy (dirty, with the damaged beat) is the newest. A slice eviction, CleanInvalid or CleanShared of that line then sends C a snoop, C answers without data, and the slice drops its copy as clean, so memory keeps older data and a later read of the line returns it without the error flag. No test covers it.
+* A DJK_AMO job that carries an error (a fenced miss or a failed fill) holds a read slot of the data array until its bank is free, although it reads nothing.
 
 * A victim read-out waits for a free slot of the data array's read path. When both slots hold hit reads that wait for DAT out credits, the read-out waits for DAT out, and a fill beat held for it keeps RREADY low for every read of the slice until then. The data unit bench shows the wait (`test_apl_data.test_readout_ahead_of_hit_reads`, no read-out beat while DAT out is stalled). It cannot deadlock, because DAT out does not wait for fills.
 * Inbound data for a miss's own way beside a dirty victim (the DataPull of a Stash that misses) is ordered behind the victim's read-out only by the tracker, which sends DataPull once the read-out job is queued in the data array, and by the read-out's place ahead of hit reads. The data array does not hold such a beat, so a read-out held behind stalled hit reads could in principle be overtaken. The checker reports it (`a_in_after_readout`).
