@@ -25,8 +25,8 @@ ROWS = [
 ]
 
 # Operations and sizes of atomics that wrote their line
-ATOMIC_OPS = [("Atomic op", name, count) for name in ("SWAP", "ADD", "AND", "OR", "XOR", "MIN", "MAX", "MINU",
-                                                     "MAXU") for count in (4, 8)]
+ATOMIC_OPS = [("Atomic op", name, f"{count} bytes") for name in ("SWAP", "ADD", "AND", "OR", "XOR", "MIN", "MAX",
+                                                                "MINU", "MAXU") for count in (4, 8)]
 
 # Atomics answered with the error flag, at decode or with AtomicData
 ATOMIC_ERRORS = [("Atomic error", reason) for reason in (

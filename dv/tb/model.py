@@ -1922,7 +1922,7 @@ class HomeModel:
             self.error("AtomicData " + ", ".join(problems), txn)
         self.checked["atomic"] += 1
         if not err:
-            self.cover("Atomic op", model_amo.op_name(txn.amo_op), model_amo.size_bytes(txn.amo_size))
+            self.cover("Atomic op", model_amo.op_name(txn.amo_op), f"{model_amo.size_bytes(txn.amo_size)} bytes")
         if txn.hart in txn.exp_snoops:
             self.cover("Atomic", "requester snooped")
 
