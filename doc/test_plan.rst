@@ -2027,8 +2027,13 @@ Results
 -------
 
 The tables give the figures of ``make coverage`` over the suites above, after
-the exclusions, from the ``make coverage`` run of ``.ci/run`` on the present
-RTL. Every cover point was reached (73 of 73).
+the exclusions, from the ``make coverage`` run of ``.ci/run`` on the RTL before
+far atomics, where every cover point was reached (73 of 73). On the present
+RTL, ``make coverage`` gave 99.7% of lines (2,880 of 2,889) and 99.8% of
+branches (1,060 of 1,062) merged and reached 115 of 115 cover points. In its
+reduced build ``apl_home`` (87.1% of lines, 88.9% of branches) and ``apl_trk``
+(85.8% of branches) miss 90%, because their Atomic logic is built but cannot
+be reached with ``AMO_EN`` at 0. The tables were not redone for that run.
 
 .. list-table:: Line and branch coverage merged over every suite, make coverage
    :header-rows: 1

@@ -60,7 +60,7 @@ The features below are in the RTL, and `make test` exercises each of them.
 
 ## Release
 
-The last release is 1.0. Since then the slice has 16 eviction trackers beside its 48 request trackers, holds the waits for pending writes in the trackers instead of the memory port's eight shared waiters, issues a miss's AXI read at its start beside a dirty victim, and precomputes the quota room and grant picks of the tracker allocation and the writeback buffer's next offers. It also fences every damaged directory way of a row and logs each, puts a line whose memory write failed into the poisoned-line table, gives both beats of a forwarded read one error flag, takes a way mask for error injection (`INJ_WAYS`), and keeps the flush walk from holding the last unreserved tracker against the request at the head of the REQ buffer. Both streaming targets are now met. `make synth` (the full design) has not been run on the present RTL, and `make pnr` was started on it but had not finished when this tree was committed, so this tree is not a release (see Results).
+The last release is 1.0. Since then the slice has gained far atomics (`apl_amo`, build option `AMO_EN`), 16 eviction trackers beside its 48 request trackers, holds the waits for pending writes in the trackers instead of the memory port's eight shared waiters, issues a miss's AXI read at its start beside a dirty victim, and precomputes the quota room and grant picks of the tracker allocation and the writeback buffer's next offers. It also fences every damaged directory way of a row and logs each, puts a line whose memory write failed into the poisoned-line table, gives both beats of a forwarded read one error flag, takes a way mask for error injection (`INJ_WAYS`), and keeps the flush walk from holding the last unreserved tracker against the request at the head of the REQ buffer. Both streaming targets are met. This tree is not a release, because its known issues include a case that can lose data after a double-bit data error (see the known issues) and the hit target is missed on one seed outside CI.
 
 ## Using it
 
@@ -106,46 +106,47 @@ The three `test_perf` figures were also measured on two more seeds (`APL_PERF_SE
 
 Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers of both classes held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The hit test also reports, for each slice over its measured window, the S0 cycles by use, the read starts by source, the idle DAT out cycles split by cause, the REQ flits and buffering, and the hart transactions waiting on the slice. A read miss of the clean stream takes 3.0 cycles from S4 to AR and holds its request tracker 91.7 and 95.0 cycles from decode to reservable, in slice 0 and slice 1.
 
-The figures of this section, except where a row or paragraph names another run, come from one run of `.ci/run` on a clean clone of the present tree with an empty HOME on this 8-core machine, which passed in 3,314 s while `make synth-units` and `make pnr` shared the machine. The commits after it change documents and one comment of a test only. Its `make test` passed 376 tests and skipped 15 that do not apply to the reduced build or to the unit bench without ECC (each with its reason), with no known failure listed, and ran the placement check of the reference model on hand-made placements before the suites. `make mutants` killed 28 of its 30 rows and 2 are waived, `make formal` passed 7 of 7, and `make coverage` met or listed every figure, with 73 of 73 cover points hit. The runs of the CI targets share make's job slots, one a core, and their limits count processor time (see [Test plan](doc/test_plan.rst), CI run). On two cores (`taskset -c 0,1`), where `make test` leaves nine long suites to `make test-long`, `.ci/run` took 6,276 s on an earlier tree.
+The figures of this section, except where a row or paragraph names another run, come from one run of `.ci/run` on a clean clone of the present RTL with an empty HOME on this 8-core machine, which took 3,606 s while `make synth-units`, `make synth` and `make pnr` shared the machine, and from the reruns named here. `make lint`, `make elab`, `make mutants` (30 of its 32 rows killed, 2 waived) and `make formal` (7 of 7) passed in it. Its `make test` passed 432 tests, skipped 23 that do not apply to the reduced build or to the unit benches without ECC (each with its reason), and failed 2: `test_registers.test_register_header` on both builds, whose table of the specification's header names lacked the new options field. The table was mended and both `registers` suites passed afterwards (6 of 6). Its `make coverage` stopped in its report on a cover point key with a number in it, which the reference model now names in words. `make coverage` was then run again in the same clone with those two changes, and with three coverage shortfalls of the reduced build listed (see the known issues), it met or listed every figure, with 115 of 115 cover points hit. The runs of the CI targets share make's job slots, one a core, and their limits count processor time (see [Test plan](doc/test_plan.rst), CI run). On two cores (`taskset -c 0,1`), where `make test` leaves nine long suites to `make test-long`, `.ci/run` took 6,276 s on an earlier tree.
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
-| Line coverage of the RTL, at least 90% | 99.7% merged (2,656 of 2,665), 99.5% in the default build, 96.8% in the reduced build, every unit at 90% or more in each build and slice | `make coverage` |
-| Branch coverage of the RTL, at least 90% | 99.7% merged (967 of 970), 99.6% in the default build, 94.3% in the reduced build. `apl_regs` in the reduced build (81.0%) misses 90% (see the known issues). The shared pieces met it in every build and slice in this run (95.2% in the reduced build) | `make coverage` |
-| Cover points of the test plan | 73 of 73 hit | `make coverage` |
+| Line coverage of the RTL, at least 90% | 99.7% merged (2,880 of 2,889), 99.6% in the default build, 95.0% in the reduced build. `apl_home` in the reduced build (87.1%) misses 90% (see the known issues) | `make coverage` |
+| Branch coverage of the RTL, at least 90% | 99.8% merged (1,060 of 1,062), 99.7% in the default build, 92.0% in the reduced build. `apl_regs` (81.0%), `apl_home` (88.9%) and `apl_trk` (85.8%) in the reduced build miss 90% (see the known issues). The shared pieces met it in every build and slice in this run (95.2% in the reduced build) | `make coverage` |
+| Cover points of the test plan | 115 of 115 hit | `make coverage` |
 | No two trackers hold one line | full proof, 5 request and 2 eviction trackers, 4 sets, 115 s of processor time, assuming the victim relation of the next row, which it takes from the same check (`trk_lines`) that `trk_victim` asserts | `make formal` (`trk_holder`) |
 | A victim is never a held line or another tracker's victim, on the trackers and the tag pipeline together | bounded proof, 15 cycles, 6 request trackers and 1 eviction tracker, 8 sets of 4 ways, without walk operations or ECC, 136 s of processor time | `make formal` (`trk_victim`) |
 | Every snoop gets exactly one response | full proof, 2 trackers, 2 harts | `make formal` (`home_snoop`) |
 | No fill or stash writes a way outside the mask or a way busy with another tracker | full proof, 8 sets of 16 ways, with and without ECC | `make formal` (`tagpipe_mask`, `tagpipe_mask_ecc`) |
-| Mutation rows caught | 28 of 30 killed, 2 waived (see the known issues) | `make mutants` |
+| Mutation rows caught | 30 of 32 killed, 2 waived (see the known issues) | `make mutants` |
 
-Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). The full design row of the table below was measured on the RTL of release 1.0 and was not repeated on the present RTL. The layout rows come from release 1.0 as well: `make pnr` on the present RTL was started, had passed its synthesis of the slice and was in placement when this tree was committed, and its figures are not given.
+Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). Every row of the table below was measured on the present RTL. The full design's corner timing in `make synth` was stopped once by the machine's memory limit while the CI run shared the machine, and was run again on the same netlist with the same script.
 
 | Run | Figure | Measured by |
 | --- | --- | --- |
-| Full default design, 8 slices of 2 MiB | 3.24 million cells (536,356 registers), no latch, setup met with 19 ps to spare by the layout estimate at the slow corner, and by +333.6 ps (slow) and +891.5 ps (fast) in the corner timing of the netlist, hold +31.7 ps (slow) and -21.0 ps (fast, left to layout to repair); -202.9 ps with ideal clocks and wires by fan-out alone (see the known issues) | `make synth` |
-| One slice at 256 KiB, routed | every net routed (438,929), 0 router DRC violations, setup slack +125.5 ps (slow) and +756.4 ps (fast), hold slack +26.5 ps (slow) and +4.6 ps (fast) | `make pnr` |
+| Full default design, 8 slices of 2 MiB | 3.62 million cells (612,328 registers), no latch, setup met with 14 ps to spare by the layout estimate at the slow corner, and by +353.3 ps (slow) and +941.7 ps (fast) in the corner timing of the netlist, hold +31.7 ps (slow) and -21.0 ps (fast, left to layout to repair); -190.7 ps with ideal clocks and wires by fan-out alone (see the known issues) | `make synth` |
+| One slice at 256 KiB, routed | every net routed (476,658), 0 router DRC violations, setup slack +118.4 ps (slow) and +746.7 ps (fast), hold slack +40.3 ps (slow) and +6.7 ps (fast) | `make pnr` |
 | Routed slice against its RTL | equivalent, through the synthesized netlist, with the 100 RAM macros compared at their pins | `make pnr` (`pnr-equiv`) |
 | Gate-level test on `apl_llc` at the test size | `test_transitions.test_read_unique_rows` passed on the netlist | `make pnr` (`pnr-gates`) |
 | Reset from an unknown state, every register starting unknown | every control output known in the 1,200 cycles after reset, on the routed slice and on the `apl_llc` netlist | `make pnr` (`pnr-reset-x`) |
 
-Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLICES=2`) by `make synth-units` on the present RTL. Every one of them meets the clock by the layout estimate and by the corner timing of its netlist. With ideal clocks and wires by fan-out alone, every unit and the slice meet it except `apl_tagpipe` alone. Slack is in ps, and hold at the fast corner is left to layout.
+Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLICES=2`) by `make synth-units` on the present RTL. Every one of them meets the clock by the layout estimate and by the corner timing of its netlist. With ideal clocks and wires by fan-out alone, `apl_tagpipe`, `apl_data` and the slice miss it (see the known issues). Slack is in ps, and hold at the fast corner is left to layout.
 
 | Unit | Cells | Registers | Layout estimate | Ideal clocks | Hold, slow | Hold, fast |
 | --- | --- | --- | --- | --- | --- | --- |
-| `apl_ingress` | 11,371 | 3,091 | +41.0 | +133.3 | +34.2 | +11.3 |
-| `apl_tagpipe` | 95,530 | 15,127 | +5.0 | -43.0 | +42.6 | +8.2 |
+| `apl_ingress` | 12,104 | 3,296 | +130.0 | +225.3 | +34.2 | +11.3 |
+| `apl_tagpipe` | 95,903 | 15,127 | +6.0 | -15.7 | +42.6 | +8.2 |
 | `apl_home` | 19,052 | 4,305 | +2.0 | +131.3 | +55.3 | +14.5 |
-| `apl_trk` | 119,225 | 21,827 | +19.0 | +95.6 | +52.6 | +12.8 |
-| `apl_data` | 35,924 | 6,544 | +55.0 | +34.2 | +52.6 | +7.6 |
+| `apl_trk` | 124,691 | 22,348 | +17.0 | +134.7 | +52.5 | +13.0 |
+| `apl_data` | 55,378 | 11,785 | +41.0 | -87.6 | +51.9 | +8.2 |
+| `apl_amo` | 19,710 | 5,020 | +2.0 | +160.5 | +54.5 | +14.1 |
 | `apl_mem` | 54,504 | 10,904 | 0.0 | +22.9 | +34.2 | +12.8 |
-| `apl_evict` | 23,188 | 4,761 | +58.0 | +162.1 | +54.2 | +14.0 |
+| `apl_evict` | 23,211 | 4,761 | +39.0 | +142.8 | +53.7 | +13.9 |
 | `apl_stash` | 12,846 | 3,168 | +291.0 | +328.3 | +57.7 | +16.0 |
 | `apl_maint` | 2,791 | 671 | +176.0 | +379.2 | +53.0 | +13.2 |
-| `apl_regs` | 9,828 | 1,756 | +24.0 | +39.5 | +58.5 | +16.6 |
-| `apl_slice` | 373,662 | 70,003 | +16.0 | +26.5 | +31.7 | -21.0 |
+| `apl_regs` | 9,798 | 1,756 | +25.0 | +30.9 | +58.3 | +16.5 |
+| `apl_slice` | 394,989 | 75,965 | +12.0 | -114.8 | +31.7 | -21.0 |
 
-`make pnr` took about 42 minutes on release 1.0. `make synth` took about 9 minutes on release 1.0, and `make synth-units` took about 16 minutes on the present RTL beside the CI run. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
+`make pnr` took about 2 hours on the present RTL beside the CI run (layout 51 minutes, the gate-level test 82 minutes with its synthesis), and about 42 minutes on release 1.0 on a quiet machine. `make synth` took about 29 minutes of processor time for its synthesis on the present RTL, and `make synth-units` about 30 minutes beside the CI run. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
 
 ## Known issues
 
@@ -154,11 +155,12 @@ The list below holds every failing test, missed target, feature not yet built an
 Missed targets and checks, with their best figures:
 
 * `test_perf.test_hit_throughput` on seed offset 2 (`APL_PERF_SEED=2`, outside CI): DAT out busy 91.7% and 88.0% against at least 90% per slice, where seeds 0 and 1 meet it in both slices. Counted with `APL_STEPLOG=1`, the lost cycles of slice 1 come from the traffic of that seed. In the measured window slice 1 got 49.2% of the new requests, and slice 0 ran at the limit of its tag pipeline (a new request in 95.6% of cycles, the rest lost to same-set holds, tracker operations and a full directory write queue). Because a hart holds at most 16 requests and most of them waited on slice 0, S0 of slice 1 found nothing to take in 396 cycles (4.0%). The data array, victim read-outs, fills, DAT out credits, tracker availability and the REQ decode cost slice 1 at most 0.2% of cycles. A run of the seed with 32 requests a hart, in a copy of the testbench only, kept both slices fed and gave 90.7% and 89.6%. Slice 1 would reach the target on this traffic only if the same-set hold were nearly removed, which stays because forwarding the row of S4 into S3 cannot close at 480 MHz. The hold's rate matches random collisions among the 256 sets of the test size, so it should be about eight times lower at 2,048 sets, which was not measured.
-* `make synth` of the full design was not run on the present RTL, so the full design's ideal-clock figure of release 1.0 (-202.9 ps, on the tracker allocation and the writeback buffer's offers, both reworked since) is the last one measured. At the test size the slice meets the clock in that view by 26.5 ps (`make synth-units`, `apl_slice`), where it missed by 308.4 ps before this change. The tag pipeline alone still misses by 43.0 ps (`apl_tagpipe`, from its S3 operation register to the victim's sharers at S4), although it meets the clock inside the slice run. Synthesis trades spare time for area until its layout estimate is met, so the ideal-clock figures of one unit move from run to run by up to about 100 ps on these paths.
+* With ideal clocks and wires by fan-out alone, the full design misses the clock by 190.7 ps (`make synth`), on the write enables of the atomic operand store from the data array's atomic stage register (`dt_amo_valid_s3_q`), and by up to 178.6 ps on the writeback buffer's free list from its claim stage, 122.2 ps on the directory write queue, 118.8 ps on the DAT out register of the ingress and about 100 ps on tracker entries from the S4 operation register. At the test size (`make synth-units`) `apl_data` misses by 87.6 ps (the AtomicData into the DAT out queue, from the same register), the slice by 114.8 ps (the tracker allocation's unreserved count from the walk wait, whose RTL did not change since the run that gave +26.5 ps) and `apl_tagpipe` by 15.7 ps. Every run meets the clock by the layout estimate and by the corner timing of its netlist, and the routed slice meets it (`make pnr`). Synthesis trades spare time for area until its layout estimate is met, so these figures move from run to run by up to about 100 ps on the same RTL. This is the second attempt at the ideal-clock view since release 1.0 (-202.9 ps then), and its best figures stand as given.
 * With the reset quota of 48, a partition whose trackers are all held has its reads refused with RetryAck rather than queued, so some REQ slots in the stream tests carry refused reads and resends, and grant reservations hold trackers for a round trip.
 * Coverage shortfalls of single builds and slices (`make coverage`), against 90% for each. Every merged figure meets the target.
   * Branches of the shared pieces in `rtl/common`: 85.7% in the reduced build in earlier runs. The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, seldom holds more than two flits, so its RAM path in `apl_fifo` is often not taken in a single build or slice. In the latest run of `make coverage` every build and slice met the target (95.2% in the reduced build), and the four lines stay in `dv/known_failures.txt` until more runs show that the path is taken every time. The FIFO unit suite takes the path, which brings the merged figure to 100%.
   * Branches of `apl_regs` in the reduced build: 81.0%. Error injection, fence clearing, the read-out of fenced ways and poisoned lines and the ECC error records are built without ECC but cannot be reached, which accounts for 15 of the 16 missed branches, and no reduced suite clears a poisoned-line entry in the way that the last one needs.
+  * Lines (87.1%) and branches (88.9%) of `apl_home` and branches (85.8%) of `apl_trk` in the reduced build. The Atomic plan of the transition function and the Atomic steps of the tracker entries are built in every build, but with `AMO_EN` at 0 the ingress answers every Atomic at decode, so they cannot be reached there. Building them only with `AMO_EN` would remove them from that build, and was not done.
 * A WriteBack from the listed owner releases its eviction tracker through its Comp and the release port, 5 cycles after the data unit reports its second beat written when no other tracker contends (5 to 6 cycles in `test_apl_trk.test_release_cycles`), rather than when the beat is written. A request completed at S4 while the Comp queue has room leaves its state and its line in the decision cycle D and D+1, and its count and free-list bit come back at the end of D+1 through a second release register, so it can be taken by a request decoded in D+3. The specification (Trackers, retry and credit grants) gives these cycles. Returning the count and free-list bit at the end of D was built and taken out again, because two top-level cases (`test_flush.test_walks_stashes_quotas` case `walk_clean`, where a clean walk of partition 2 ended after 3 cycles and left a line in E{5}, and `test_random` case `mixed_g`) failed with it and passed without it. Their cause was not traced.
 * The specification bounds the release of an eviction tracker at 428 cycles with an RSP out credit, counted from port events. The tracker checker (`a_evict_release_bound`) checks the same figure from internal events, counting only the cycles in which RSP out has a credit and the tag pipeline takes an offered re-entry, so it does not check the specification's count exactly. The figure is the worst case of the re-entry, response and release ports, far above the 10 counted cycles measured at most in the unit tests. Holds of the tag pipeline between S1 and S4 are counted in it and have no bound of their own.
 
