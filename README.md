@@ -96,7 +96,7 @@ Each figure below names the make target that measured it. Tests run two slices o
 | Hart 0 mean read latency with the streams over without them, at most 1.2 | 15.06 / 15.01 cycles = 1.003 | `make test` (`test_isolation.test_isolation`) |
 | Consumer reads needing no memory read in the ping-pong stash workload, at least 98% | 100.00% of 14,336 reads over 8 grids | `make test` (`test_stash_grid.test_stash_grid`) |
 
-The three `test_perf` figures were also measured on two more seeds (`APL_PERF_SEED=1` and `2`), each from one run of `dv/run_tests.py perf` on the present RTL outside CI, slice 0 then slice 1. The hit target is missed on seed offset 2 in slice 1 (see the known issues). The isolation and grid tests were not repeated on other seeds. Each `test_perf` test logs its figures as a row of this table (`README row:` in the log), and `--seed N` of `dv/run_tests.py` with N above 1 sets the offset when `APL_PERF_SEED` is not set.
+The three `test_perf` figures were also measured on two more seeds (`APL_PERF_SEED=1` and `2`), each from one run of `dv/run_tests.py perf` outside CI on the RTL before far atomics, slice 0 then slice 1. They were not repeated on the present RTL, where seed offset 0 gave the same three figures as before. The hit target is missed on seed offset 2 in slice 1 (see the known issues). The isolation and grid tests were not repeated on other seeds. Each `test_perf` test logs its figures as a row of this table (`README row:` in the log), and `--seed N` of `dv/run_tests.py` with N above 1 sets the offset when `APL_PERF_SEED` is not set.
 
 | Seed offset | Data path busy (hits) | AXI R busy, clean | AXI R busy, dirty |
 | --- | --- | --- | --- |
