@@ -808,6 +808,25 @@ async def clean_line_error(env, atomics, harts, name, index):
     await clear_log(env, slice_index)
 
 
+async def kept_line_error(env, states, reader, dropper, line, slice_index, what):
+    """Find a line kept M{} after a failed Atomic, hit it with a read that fails, and drop its damaged data"""
+    await states.expect(line, "M", set())
+
+    # Hit the kept line and fail
+    reads = reads_of(env, line)
+    read = await env.done(reader.op_load(line))
+    if not read.err or reader.state(line) != "I" or reads_of(env, line) != reads:
+        raise AssertionError(f"{what}: the read after the failed Atomic got error flag {read.err} with "
+                             f"{reads_of(env, line) - reads} memory reads, expected a hit with the error flag")
+    await env.sched.cycles(16)
+    await clear_log(env, slice_index)
+
+    # Drop the damaged data
+    await env.done(dropper.op_make_invalid(line))
+    env.model.regs.data_ue.discard(line)
+    await env.drain()
+
+
 async def owner_line_error(env, atomics, harts, states, index):
     """Damage beat 0 of an E{B} line through its fill, fail an Atomic on it while B answers without data, and find
     the line kept M{}, because an owner granted M may hold no copy while the slice copy is the newest"""
@@ -830,21 +849,7 @@ async def owner_line_error(env, atomics, harts, states, index):
     await expect_log(env, slice_index, DATA_UE, set_index=set_index, way=0, syndrome_value=data_syndrome(DOUBLE_FLIPS))
     await clear_log(env, slice_index)
     await env.drain()
-    await states.expect(line, "M", set())
-
-    # Hit the kept line and fail
-    reads = reads_of(env, line)
-    read = await env.done(reader.op_load(line))
-    if not read.err or reader.state(line) != "I" or reads_of(env, line) != reads:
-        raise AssertionError(f"E{{B}}: the read after the failed Atomic got error flag {read.err} with "
-                             f"{reads_of(env, line) - reads} memory reads, expected a hit with the error flag")
-    await env.sched.cycles(16)
-    await clear_log(env, slice_index)
-
-    # Drop the damaged data
-    await env.done(harts[6].op_make_invalid(line))
-    regs.data_ue.discard(line)
-    await env.drain()
+    await kept_line_error(env, states, reader, harts[6], line, slice_index, "E{B}")
 
 
 @cocotb.test()
@@ -897,21 +902,7 @@ async def test_double_bit_error_clean_and_dirty(dut):
                          syndrome_value=data_syndrome(DOUBLE_FLIPS))
         await clear_log(env, slice_index)
         await env.drain()
-        await states.expect(line, "M", set())
-
-        # Hit the kept line and fail
-        reads = reads_of(env, line)
-        read = await env.done(reader.op_load(line))
-        if not read.err or reader.state(line) != "I" or reads_of(env, line) != reads:
-            raise AssertionError(f"dirty {name}: the read after the failed Atomic got error flag {read.err} with "
-                                 f"{reads_of(env, line) - reads} memory reads, expected a hit with the error flag")
-        await env.sched.cycles(16)
-        await clear_log(env, slice_index)
-
-        # Drop the damaged data
-        await env.done(harts[6].op_make_invalid(line))
-        regs.data_ue.discard(line)
-        await env.drain()
+        await kept_line_error(env, states, reader, harts[6], line, slice_index, f"dirty {name}")
         env.log.info(f"dirty {name}: the failed Atomic kept the line, whose old data {value & 0xFFFF:04x}.. "
                      f"was dropped by MakeInvalid")
 
