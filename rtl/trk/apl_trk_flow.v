@@ -152,6 +152,10 @@ module apl_trk_flow #(
   wire fl_fill_err;
   wire fl_amo_done;
   wire fl_amo_failed;
+  wire fl_read_failed;
+  wire [NUM_HARTS-1:0] fl_reader;
+  reg [HST_W-1:0] fl_fail_state;
+  reg [NUM_HARTS-1:0] fl_fail_sharers;
   wire fl_sdone_fwd;
   wire fl_sdone_data;
   wire [NUM_HARTS-1:0] fl_sdone_imask;
@@ -188,6 +192,28 @@ module apl_trk_flow #(
   // the error flag, which stays clear in an atomic flow once the fill is in.
   assign fl_amo_done = trk_ddone_i && (fl_ddone_kind == DJK_AMO) && fl_load_q[LOAD_AMO];
   assign fl_amo_failed = fl_amo_done && fl_ddone_err && !fl_err_q;
+
+  // A read of the slice copy that found a double-bit error installs nothing, so its requester
+  // leaves the row. A job sent with the error flag (a fenced miss, grant none) changes nothing.
+  assign fl_read_failed = trk_ddone_i && (fl_ddone_kind == DJK_RD_HART) && fl_load_q[LOAD_RD_HART] &&
+      fl_ddone_err && !fl_err_q && (fl_grant_q != GRANT_NONE);
+  assign fl_reader = {{(NUM_HARTS - 1) {1'b0}}, 1'b1} << (fl_seen_q[SEEN_ACCEPT] ? fl_target_q : trk_hart_i);
+
+  // Drop the reader from the row. A line granted E equals memory and goes, one granted M stays
+  // M{} with the damaged copy, and an O line left without sharers is M{}.
+  always @* begin
+    fl_fail_state   = fl_nstate_q;
+    fl_fail_sharers = fl_nsharers_q & ~fl_reader;
+    if (fl_grant_q == GRANT_E) begin
+      fl_fail_state   = HST_I;
+      fl_fail_sharers = {NUM_HARTS{1'b0}};
+    end else if (fl_grant_q == GRANT_M) begin
+      fl_fail_state   = HST_M;
+      fl_fail_sharers = {NUM_HARTS{1'b0}};
+    end else if ((fl_nstate_q == HST_O) && (fl_fail_sharers == {NUM_HARTS{1'b0}})) begin
+      fl_fail_state = HST_M;
+    end
+  end
 
 
   // Work out the row when snoop answers differ from the plan. A forward that found no copy
@@ -283,6 +309,9 @@ module apl_trk_flow #(
       end else if (fl_amo_failed && fl_amo_clean_q) begin
         fl_nstate_q   <= HST_I;
         fl_nsharers_q <= {NUM_HARTS{1'b0}};
+      end else if (fl_read_failed) begin
+        fl_nstate_q   <= fl_fail_state;
+        fl_nsharers_q <= fl_fail_sharers;
       end
       if ((trk_mdone_i && fl_load_q[LOAD_FLUSH] && mem_mdone_i[MDF_ERR_LSB]) ||
           (fl_woken && fl_wait_flush_q && mem_ret_err_i) ||
@@ -340,6 +369,9 @@ module apl_trk_flow #(
     end
     // Write the line invalid after a failed atomic when memory still holds its data
     if (fl_amo_failed && fl_amo_clean_q) begin
+      fl_need_more[NEED_DIRUPD] = 1'b1;
+    end
+    if (fl_read_failed) begin
       fl_need_more[NEED_DIRUPD] = 1'b1;
     end
   end
@@ -437,8 +469,10 @@ module apl_trk_flow #(
   );
 
 
-  // Directory update once the outcome is known
-  assign trk_dirupd_req_o = trk_active_i && fl_need_q[NEED_DIRUPD] && !fl_load_q[LOAD_DIRUPD];
+  // Directory update once the outcome is known. A read of the slice copy can still fail, so the
+  // update waits for its completion.
+  assign trk_dirupd_req_o = trk_active_i && fl_need_q[NEED_DIRUPD] && !fl_load_q[LOAD_DIRUPD] &&
+      (!fl_need_q[NEED_RD_HART] || fl_seen_q[SEEN_RD_HART]);
   assign trk_way_o = fl_way_q;
   assign trk_dstate_o = fl_nstate_q;
   assign trk_dsharers_o = fl_nsharers_q;
