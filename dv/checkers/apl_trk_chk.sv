@@ -256,6 +256,19 @@ module apl_trk_chk #(
   logic [TRK_W-1:0] operand_trk;
   logic snoop_answered;
   logic [TRK_W-1:0] snoop_trk;
+  logic [NUM_TRK_ALL-1:0] read_armed;
+  logic [NUM_TRK_ALL-1:0] read_failed;
+  logic [GRANT_W-1:0] read_grant[NUM_TRK_ALL];
+  logic [HART_W-1:0] read_hart[NUM_TRK_ALL];
+  logic read_job_sent;
+  logic [TRK_W-1:0] read_job_trk;
+  logic read_done_now;
+  logic read_fail_now;
+  logic [TRK_W-1:0] read_done_trk;
+  logic pass_taken;
+  logic [TRK_W-1:0] pass_trk;
+  logic [HST_W-1:0] pass_state;
+  logic [NUM_HARTS-1:0] pass_sharers;
 
   assign start_trk  = tp_start_i[STF_TRK_LSB+:TRK_W];
   assign start_mode = tp_start_i[STF_MODE_LSB+:STM_W];
@@ -572,6 +585,54 @@ module apl_trk_chk #(
     end
   end
 
+  // Follow every read of the slice copy sent without the error flag and with a grant. A double-bit
+  // error in its data leaves the read failed until its tracker's next directory pass.
+  assign read_job_sent = trk_djob_valid_o && dt_trk_djob_ready_i &&
+      (trk_djob_o[DJF_KIND_LSB+:DJK_W] == DJK_RD_HART);
+  assign read_job_trk = trk_djob_o[DJF_TRK_LSB+:TRK_W];
+  assign read_done_trk = dt_ddone_i[DDF_TRK_LSB+:TRK_W];
+  assign read_done_now = dt_ddone_valid_i && (dt_ddone_i[DDF_KIND_LSB+:DJK_W] == DJK_RD_HART);
+  assign read_fail_now = read_done_now && dt_ddone_i[DDF_ERR_LSB] && read_armed[read_done_trk];
+  assign pass_taken = trk_op_valid_o && tp_trk_op_ready_i && (trk_op_o[OPF_KIND_LSB+:OPK_W] == OPK_DIRUPD);
+  assign pass_trk = trk_op_o[OPF_TRK_LSB+:TRK_W];
+  assign pass_state = trk_op_o[OPF_DSTATE_LSB+:HST_W];
+  assign pass_sharers = trk_op_o[OPF_DSHARERS_LSB+:NUM_HARTS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_armed  <= '0;
+      read_failed <= '0;
+      for (int t = 0; t < NUM_TRK_ALL; t++) begin
+        read_grant[t] <= GRANT_NONE;
+        read_hart[t]  <= '0;
+      end
+    end else begin
+      if (pass_taken) begin
+        read_failed[pass_trk] <= 1'b0;
+      end
+      if (read_done_now) begin
+        read_armed[read_done_trk] <= 1'b0;
+      end
+      if (read_fail_now) begin
+        read_failed[read_done_trk] <= 1'b1;
+      end
+      if (read_job_sent) begin
+        read_armed[read_job_trk] <= !trk_djob_o[DJF_ERR_LSB] &&
+            (trk_djob_o[DJF_GRANT_LSB+:GRANT_W] != GRANT_NONE);
+        read_grant[read_job_trk] <= trk_djob_o[DJF_GRANT_LSB+:GRANT_W];
+        read_hart[read_job_trk] <= trk_djob_o[DJF_HART_LSB+:HART_W];
+      end
+      if (trk_rel_valid) begin
+        read_armed[trk_rel_id]  <= 1'b0;
+        read_failed[trk_rel_id] <= 1'b0;
+      end
+      if (trk_drel_valid_q) begin
+        read_armed[trk_drel_id_q]  <= 1'b0;
+        read_failed[trk_drel_id_q] <= 1'b0;
+      end
+    end
+  end
+
   assign rel_set  = trk_rel_data[REL_SET_LSB+:SET_W];
   assign rel_part = trk_rel_data[REL_PART_LSB+:PART_W];
 
@@ -748,6 +809,30 @@ module apl_trk_chk #(
       amo_job_sent |-> amo_held[amo_job_trk] && amo_stored[amo_job_trk] && amo_jobs[amo_job_trk] == 0 &&
       !amo_snooping[amo_job_trk])
   else $error("an atomic job before the operand, with a holder left, for no Atomic, or twice");
+
+  // Reads of the slice copy with a double-bit error
+  a_read_error_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_rel_valid |-> !read_failed[trk_rel_id] && !(read_fail_now && read_done_trk == trk_rel_id))
+  else $error("a read tracker whose data completion had err released before its directory pass");
+
+  a_read_error_direct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_drel_valid_q |-> !read_failed[trk_drel_id_q] && !read_armed[trk_drel_id_q])
+  else $error("a tracker with a read of the slice copy freed at S4");
+
+  a_read_error_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_taken && read_failed[pass_trk] |-> !pass_sharers[read_hart[pass_trk]] && (pass_state != HST_E) &&
+      !((pass_state == HST_O) && (pass_sharers == '0)) &&
+      ((read_grant[pass_trk] != GRANT_E) || (pass_state == HST_I)) &&
+      ((read_grant[pass_trk] != GRANT_M) || ((pass_state == HST_M) && (pass_sharers == '0))))
+  else $error("the directory pass after a failed read keeps the reader listed or leaves a wrong state");
+
+  a_read_error_pass_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_taken |-> !read_armed[pass_trk])
+  else $error("a directory pass before the read of the slice copy completed");
 
   // Memory waits: a tracker told to wait holds its job from the next cycle, and a retirement of
   // its line while it waits sends the job again in the next cycle
