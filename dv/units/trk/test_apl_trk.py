@@ -3,7 +3,7 @@
 import cocotb
 
 from trk_env import HARTS, TrkEnv
-from trk_model import AT, CI, CS, CU, E, EC, I, M, MI, O, RS, RU, S, WB, P
+from trk_model import AT, CI, CS, CU, E, EC, I, M, MI, O, OP_NAMES, RS, RU, S, STATE_NAMES, WB, P
 
 SEED_BASE = 0x7C4
 
@@ -792,3 +792,74 @@ async def test_atomic_double_bit_error(dut):
     stats = env.model.stats
     assert stats["amo_failed_clean"] == sum(1 for case in DBE_CASES if case[3]), "clean failures miscounted"
     assert stats["amo_failed_dirty"] == sum(1 for case in DBE_CASES if not case[3]), "dirty failures miscounted"
+
+
+# Double-bit errors in reads of the slice copy
+
+# Request, home state before it, whether the owner B and the sharer X are listed, and the row
+# expected after the failed read (None for invalid). B answers a forward without a copy.
+READ_DBE_CASES = (
+    (RS, S, "", None),
+    (RS, S, "X", (S, "X")),
+    (RS, O, "X", (O, "X")),
+    (RS, M, "", (M, "")),
+    (RS, E, "B", None),
+    (RU, S, "", None),
+    (RU, S, "X", None),
+    (RU, O, "X", (M, "")),
+    (RU, M, "", (M, "")),
+    (RU, E, "B", None),
+    (CU, M, "", (M, "")),
+)
+
+
+@cocotb.test()
+async def test_read_double_bit_error(dut):
+    """A double-bit error in the slice copy read for a requester drops it from the row before the
+    release: the line goes invalid after grant E, stays M{} after grant M, and loses the reader
+    after grant S, with the CompAck before and after the error report"""
+    env = await start(dut, 20, generate=False)
+    env.p_fence = 0.0
+    env.p_fill_err = 0.0
+    env.p_look = 0.0
+    env.p_read_dbe = 1.0
+    env.fwd_choice = (0.0, 0.0, 1.0)
+    owner, sharer, hart = HARTS[3], HARTS[5], HARTS[4]
+    names = {"B": owner, "X": sharer}
+    for order, delays in (("error first", ((1, 3), (20, 30))), ("CompAck first", ((15, 20), (1, 1)))):
+        env.delays["data"], env.delays["ack"] = delays
+        for index, (op, state, listed, after) in enumerate(READ_DBE_CASES):
+            tag = 100 + index + (20 if order == "CompAck first" else 0)
+            line = env.amap.line_of(0, (3 * index) % env.sets, tag)
+            sharers = sum(1 << names[name] for name in listed)
+            seed_row(env, line, state, sharers, index % P.NUM_WAYS)
+            env.log.info("%s, %s from hart %d on line %#x in %s{%#x}", order, OP_NAMES[op], hart, line,
+                         STATE_NAMES[state], sharers)
+            env.request(hart, op, line)
+            await env.drain()
+            row = row_of(env, line)
+            if after is None:
+                assert row is None or row["state"] == I, f"line {line:#x} left {row}, expected invalid"
+            else:
+                expected = (after[0], sum(1 << names[name] for name in after[1]))
+                assert row is not None and (row["state"], row["sharers"]) == expected, \
+                    f"line {line:#x} left {row}, expected {STATE_NAMES[expected[0]]}{{{expected[1]:#x}}}"
+    report(env, "read_dbe", "read_failed_E", "read_failed_M", "read_failed_S", "read_failed_ack_first", "dirupds")
+    stats = env.model.stats
+    assert stats["read_failed_E"] == 2 * sum(1 for case in READ_DBE_CASES if case[3] is None), \
+        "failed reads granted E miscounted"
+
+
+@cocotb.test()
+async def test_read_errors_random(dut):
+    """Random traffic in which reads of the slice copy find double-bit errors, with later requests
+    queued on the same lines"""
+    env = await start(dut, 21)
+    env.sets_used = [2, 5]
+    env.tags = list(range(1, 7))
+    env.p_read_dbe = 0.3
+    env.max_cycles = 16000
+    await env.run(8000)
+    await env.drain()
+    report(env, "read_dbe", "read_failed_E", "read_failed_M", "read_failed_S", "read_failed_ack_first",
+           "WAIT_LINE", "replays", "dirupds")

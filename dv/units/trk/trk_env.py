@@ -120,6 +120,8 @@ class TrkEnv:
         self.p_dirty_data = 0.5
         # Double-bit errors found by atomic jobs that went without the error flag
         self.p_amo_dbe = 0.1
+        # Double-bit errors found by reads of the slice copy for a requester
+        self.p_read_dbe = 0.0
         self.fwd_choice = (0.5, 0.25, 0.25)
         self.p_wbb_slow = 0.0
         self.p_freed = 0.05
@@ -831,7 +833,11 @@ class TrkEnv:
             del self.exp_array[ident]
         elif kind == P.DJK_RD_HART:
             due = self._delay("data")
-            self.ports["ddone"].push(due, dict(kind=P.DJK_RD_HART, trk=ident, err=job["err"]))
+            err = job["err"]
+            if not err and self.p_read_dbe and self.rng.random() < self.p_read_dbe:
+                err = 1
+                self.stats.add("read_dbe")
+            self.ports["ddone"].push(due, dict(kind=P.DJK_RD_HART, trk=ident, err=err))
             if self.starts[ident]["ack"]:
                 self._ack(ident, self.cycle + self.rng.randint(2, self.delays["ack"][1] + 8))
         elif kind == P.DJK_RD_WBB:

@@ -18,6 +18,7 @@ DONE_DEPTH = 4
 OP_NAMES = {RS: "ReadShared", RU: "ReadUnique", CU: "CleanUnique", WB: "WriteBack", EC: "EvictClean",
             CS: "CleanShared", CI: "CleanInvalid", MI: "MakeInvalid", AT: "Atomic"}
 STATE_NAMES = {I: "I", S: "S", E: "E", O: "O", M: "M"}
+GRANT_NAMES = {P.GRANT_S: "S", P.GRANT_E: "E", P.GRANT_M: "M"}
 
 MODE_NAMES = {
     P.STM_ACTIVE: "ACTIVE",
@@ -251,6 +252,7 @@ class Flow:
         self.wakes = []
         self.dirupd_fields = None
         self.dirupd_known = False
+        self.read_failed = None
         self.log = []
 
         self.vic = bool(rec["vic_valid"])
@@ -419,8 +421,21 @@ class Flow:
                 sharers &= ~answer["imask"]
                 if state == O and not sharers:
                     state = M
+        if self.read_failed:
+            job = self.needs["rd_hart"].fields
+            grant = job["grant"]
+            if grant == P.GRANT_E:
+                # The slice copy equals memory
+                state, sharers = I, 0
+            elif grant == P.GRANT_M:
+                state, sharers = M, 0
+            else:
+                sharers &= ~(1 << job["hart"])
+                if state == O and not sharers:
+                    state = M
         known = ("snoop" not in self.needs or self.snoop_answer is not None) and \
-            ("exp_fill" not in self.needs or self.fill_err is not None)
+            ("exp_fill" not in self.needs or self.fill_err is not None) and \
+            ("rd_hart" not in self.needs or self.read_failed is not None)
         if not known:
             return
         self.dirupd_known = True
@@ -445,7 +460,11 @@ class Flow:
             self._plan_dirupd()
         elif kind == P.DJK_RD_HART:
             check(self.sent("rd_hart"), f"tracker {ident}: read completion without a read")
-            self.needs["rd_hart"].done = cycle
+            job = self.needs["rd_hart"]
+            job.done = cycle
+            # A double-bit error in the slice copy leaves the reader without a copy
+            self.read_failed = bool(err) and not job.fields["err"] and job.fields["grant"] != P.GRANT_NONE
+            self._plan_dirupd()
         elif kind == P.DJK_RD_WBB:
             check(self.sent("rd_wbb"), f"tracker {ident}: writeback read completion without a read")
             self.needs["rd_wbb"].done = cycle
@@ -949,6 +968,11 @@ class TrackerModel:
                     self.add("amo_late_after_fill_err")
             if tracker.flow.amo_failed:
                 self.add("amo_failed_dirty" if "dirupd" not in tracker.flow.needs else "amo_failed_clean")
+        if tracker.state == "active" and tracker.flow.read_failed:
+            flow = tracker.flow
+            self.add(f"read_failed_{GRANT_NAMES[flow.needs['rd_hart'].fields['grant']]}")
+            if flow.acked is not None and flow.acked < flow.needs["rd_hart"].done:
+                self.add("read_failed_ack_first")
         # A Comp may still wait in the RSP out queue, and leaves before any later one
         if tracker.state == "done" and tracker.comp is not None:
             self.orphans.append((ident, tracker.comp, None, False))
