@@ -1536,7 +1536,7 @@ class HomeModel:
             if mode is None:
                 self.error("CompData with the error flag where no error was expected", txn)
             else:
-                if len(txn.data_beats) == 2 and not txn.read_failed and mode != "listed":
+                if len(txn.data_beats) == 2 and not txn.read_failed and mode != "data error":
                     self.error("CompData error flag on the second beat only", txn)
                 txn.read_failed = True
                 txn.err_mode = mode
@@ -1556,8 +1556,8 @@ class HomeModel:
                 self.placement.not_installed(txn.line)
             if txn.err_mode == "fenced":
                 txn.rec.state, txn.rec.sharers = txn.start_state[0], set(txn.start_state[1])
-            elif txn.err_mode == "listed":
-                self.cover("CompData", "data error, requester listed")
+            elif txn.err_mode == "data error":
+                self._read_data_error(txn, beat0.grant)
             else:
                 txn.rec.state, txn.rec.sharers = I, set()
             self.cover("CompData", "read error")
@@ -1571,6 +1571,26 @@ class HomeModel:
                 txn.proves = True
         self.checked["compdata"] += 1
         self._try_finish(txn)
+
+    def _read_data_error(self, txn, grant):
+        """The requester of a read that found a double-bit error in the slice copy installs nothing
+
+        It leaves the line before the next request of the line is served. After grant E the slice
+        copy equals memory and the line goes, after grant M the line stays M{} with the damaged
+        copy, and after grant S only the requester leaves, an O line without sharers becoming M{}.
+        """
+        rec = txn.rec
+        if grant == flits.GRANT_E:
+            rec.state, rec.sharers = I, set()
+            self.placement.not_installed(txn.line)
+        elif grant == flits.GRANT_M:
+            rec.state, rec.sharers = M, set()
+        else:
+            rec.sharers = set(rec.sharers) - {txn.hart}
+            if rec.state == O and not rec.sharers:
+                rec.state = M
+        txn.note(f"data error, line left {fmt_state(rec.state, rec.sharers)}")
+        self.cover("CompData", f"data error, grant {flits.GRANT_NAMES.get(grant)}")
 
     def buffered(self, line):
         """The line's data may still be in a writeback buffer entry, which a miss can be filled from"""
