@@ -670,3 +670,23 @@ in ``make test``, and ``make model`` runs outside CI.
        (Trackers, retry and credit grants), so the EvictClean behind is
        decoded next.
      - ``test_atomic_races.test_malformed_atomic_with_trackers_full``
+   * - 50
+     - B writes a line back and a data injection damages beat 0, so the line
+       is M{} with a double-bit error. C's ReadUnique gets CompData M with
+       err, installs nothing and stays listed, so the line is E{C}. A
+       CleanInvalid of the line snoops C, which answers SnpResp (I) without
+       data, and the slice drops its copy as clean. Memory keeps the data
+       from before B's write, and a later read returns it without err. A
+       slice eviction or a CleanShared does the same.
+     - High
+     - A read whose data from the slice has a double-bit error takes a
+       directory pass before its tracker is released, and the pass takes the
+       requester off the line by its grant. Grant E writes the line invalid,
+       grant M leaves it M{} with its damaged copy, which is written to memory
+       poisoned when evicted, and grant S removes the requester from the
+       sharers, an O line left without sharers becoming M{} (Errors, and
+       Trackers, retry and credit grants).
+     - ``test_errors.test_read_error_followups``,
+       ``test_apl_trk.test_read_double_bit_error`` and
+       ``test_apl_trk.test_read_errors_random`` (``dv/units/trk``), and the
+       tracker checker (``a_read_error_holds``, ``a_read_error_row``)

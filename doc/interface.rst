@@ -1723,7 +1723,10 @@ after the last inbound message that the transaction waits for (its CompAck,
 its second WriteData beat, an Atomic's operand, its last snoop answer or the
 write response that a clean waits for). It comes no later than 32 cycles after
 the last message of the transaction at the slice ports in either direction,
-counting the snoops and answers of its victim and its AXI traffic.
+counting the snoops and answers of its victim and its AXI traffic. A read
+whose data from the slice had a double-bit error is released only after its
+line has been written without its requester (see `Errors`_), whether its
+CompAck came before or after that write.
 
 An Atomic releases its tracker once its beat is written, or, on an error path
 that writes nothing, once its AtomicData with err is sent and any change of
@@ -2481,8 +2484,7 @@ Errors
 
 The error flag (``err``) of a response marks a request that could not be
 served. A read answered with an error leaves its requester without a copy
-and, except after a double-bit error in data (see the table), unlisted. The
-requester still sends CompAck. For a CompData the flag is set on both beats,
+and unlisted. The requester still sends CompAck. For a CompData the flag is set on both beats,
 except after an AXI read error or a double-bit error in the data read from
 the slice, when it is set from the first beat with the error on (beat 0 may
 have gone out clean when only beat 1 failed). A requester treats a line with
@@ -2521,10 +2523,11 @@ exist only with ``ECC_EN`` = 1.
      - AtomicData with err, and the beat is not written. The line is then
        written invalid if it was I or S before the Atomic, and stays M{} if it
        was E, O or M, so later reads of the damaged word get CompData with
-       err. An E line stays M{} whatever its owner answered, because an owner
-       granted M after a double-bit error on its read holds no copy and
-       answers without data while the slice copy is the newest. Logged with
-       set, way and syndrome, as for a read
+       err. An E line stays M{} whatever its owner answered, because the
+       slice keeps no record of whether it granted the owner E or M. A clean
+       E line is therefore kept with its damage and is written to memory with
+       the poisoned-line mark when it is evicted. Logged with set, way and
+       syndrome, as for a read
      - 2, ``DATA_UE``
    * - Single-bit error in the beat that an Atomic reads
      - Corrected. The Atomic computes on the corrected beat and writes it
@@ -2577,10 +2580,17 @@ exist only with ``ECC_EN`` = 1.
        syndrome
      - 1, ``DATA_CE``
    * - Double-bit error in data on a read
-     - CompData with err from the damaged beat on (as above). The directory
-       entry is written as for a read that succeeded, so the requester stays
-       listed although it holds no copy, and it answers later snoops of the
-       line as a hart without a copy. Logged with set, way and syndrome
+     - CompData with err from the damaged beat on (as above). The requester
+       installs nothing, and the slice takes it off the line by the grant
+       that the CompData carries. After grant E the line is written invalid,
+       because its slice copy equals memory. After grant M the line becomes
+       M{} and keeps its damaged copy, which a later eviction writes to memory
+       as a double-bit error in a dirty victim (see below). After grant S the
+       requester leaves the sharers, and an O line left without sharers
+       becomes M{}. This holds for the target of an accepted StashOffer too.
+       The read keeps its tracker, and so its line, until the line is
+       written this way, so every later request of the line is served from
+       the new state. Logged with set, way and syndrome
      - 2, ``DATA_UE``
    * - Single-bit error in a directory way
      - Corrected. The corrected way is used and written back. Logged with
@@ -3167,8 +3177,9 @@ eviction, invalidation, stash allocation and relocation, and partition flush.
 It is taken when the slice writes the line's directory entry, so a fill counts
 from its decision, and a fill that fails with an AXI read error is taken off
 again when its way is written invalid. The fill of an Atomic counts as a fill,
-and a line that an Atomic writes invalid after a double-bit error in its beat
-is taken off the count of its stored partition. A way lost to a double-bit
+and a line that an Atomic writes invalid after a double-bit error in its beat,
+or a read granted E after a double-bit error in its data, is taken off the
+count of its stored partition. A way lost to a double-bit
 directory error is taken off the count of the partition in its entry as read,
 when the state in its entry as read is not I. Flips of the state or partition
 field can therefore make the count wrong, so inject into other fields when you

@@ -821,9 +821,9 @@ is skipped with its reason.
    * - ``test_double_bit_error_on_owner_without_copy``
      - B's WriteBack carries a double-bit error in beat 0 (both beats are
        parked while the injection is armed), so the line is M{}. C's
-       ReadUnique must get CompData with the error flag and leave C listed
-       in E without a copy. An ADD on beat 0 then snoops C, which answers
-       SnpResp (I), and must get AtomicData with the error flag. The line
+       ReadUnique must get CompData M with the error flag and leave the line
+       M{} without C. An ADD on beat 0 then must get AtomicData with the
+       error flag. The line
        must stay M{}, so a later read must hit it with the error flag and
        make no memory read. Each step must log ``DATA_UE`` at the line's set
        and way 0.
