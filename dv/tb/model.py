@@ -1815,8 +1815,8 @@ class HomeModel:
             if err == "fenced miss":
                 rec.state, rec.sharers = start, set(holders)
             elif err == "data error":
-                # Dropped from I or S, kept M{} from E, O or M. An E owner that got M with a damaged read answers
-                # without data while the slice copy is the newest, so E counts as dirty whatever it answered.
+                # Dropped from I or S, kept M{} from E, O or M. The slice does not record whether an E owner got
+                # E or M, so E counts as dirty whatever it answered.
                 dirty = start in (E, O, M)
                 rec.state, rec.sharers = (M if dirty else I), set()
                 if not dirty:

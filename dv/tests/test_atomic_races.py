@@ -410,9 +410,10 @@ async def test_read_error_on_first_beat_late_last_beat(dut):
 
 @cocotb.test()
 async def test_double_bit_error_on_owner_without_copy(dut):
-    """An Atomic on E{C}, where C holds no copy after a damaged read, keeps the damaged line M{}"""
-    # A design that writes the line invalid because C answered without data drops B's write from the slice:
-    # the read after the Atomic misses and gets memory's copy from before B's write without the error flag.
+    """A ReadUnique that fails on a damaged M{} line leaves it M{}, and an Atomic on it keeps it M{}"""
+    # A design that leaves C listed in E{C}, or writes the line invalid when the Atomic finds the error, drops
+    # B's write from the slice: the read after the Atomic misses and gets memory's copy from before B's write
+    # without the error flag.
     env = await start(dut, "double_bit_error_on_owner_without_copy", race_config("owner_without_copy"))
     if not env.amo_en:
         pytest.skip(NO_ATOMICS)
@@ -446,18 +447,18 @@ async def test_double_bit_error_on_owner_without_copy(dut):
     regs.ue_beats[line] = (0,)
     env.log.info(f"line {line:#x} is M{{}} with a double-bit error in beat 0")
 
-    # The owner's ReadUnique fails and leaves it listed without a copy
+    # The ReadUnique, granted M, fails and leaves the line M{} with its damaged copy
     read = await env.done(owner.op_read_unique(line))
     if not read.err or owner.state(line) != "I":
         raise AssertionError(f"the ReadUnique of the damaged line got error flag {read.err}, state "
                              f"{owner.state(line)}, expected the flag and no copy")
-    await states.expect(line, "E", {owner.hart})
+    await states.expect(line, "M", set())
     await env.sched.cycles(16)
     await expect_log(env, slice_index, DATA_UE, set_index=set_index, way=0, syndrome_value=syndrome)
     await clear_log(env, slice_index)
-    env.log.info(f"hart {owner.hart} is listed in E without a copy")
+    env.log.info(f"hart {owner.hart} is not listed after its failed read, and the line is M{{}}")
 
-    # The Atomic on beat 0 snoops the owner, which answers without data, and finds the error
+    # The Atomic on beat 0 finds the error
     reads = reads_of(env, line)
     txn = await env.done(requester.op_atomic(line, P.AMO_ADD, P.AMO_SIZE_8, 8, 1))
     check_atomic(txn, "AtomicData", 1, 0, "Atomic on the damaged E line")

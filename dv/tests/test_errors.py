@@ -310,7 +310,7 @@ async def test_split_read_error(dut):
         await env.done(writeback)
         await env.drain()
 
-        # A hit reads beat 1 damaged: the requester fails and stays listed
+        # A hit reads beat 1 damaged: the requester fails and leaves the line M{}
         env.model.regs.data_ue.add(line)
         txn = await env.done(hitter.op_read_unique(line) if index else hitter.op_load(line))
         flags = beat_flags(txn)

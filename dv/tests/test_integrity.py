@@ -489,7 +489,7 @@ async def test_error_log(dut, slice_index):
                      count_at_least=True)
     await clear_log(env, slice_index)
 
-    # Uncorrectable data error on a hit: error flag, no change for the line
+    # Uncorrectable data error on a hit: error flag, and the clean line goes invalid
     line = env.line(slice_index, 77, 7700)
     env.preload([line])
     flips = [256 + 8 * 2 + 1, 130]
