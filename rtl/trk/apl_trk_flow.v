@@ -294,7 +294,7 @@ module apl_trk_flow #(
            (tp_start_i[STF_VIC_STATE_LSB+:HST_W] == HST_O));
       fl_target_q <= tp_start_i[STF_TARGET_LSB+:HART_W];
       fl_amo_q <= (tp_start_i[STF_RESP_LSB+:RK_W] == RK_ATOMIC);
-      // Only an I or S copy is known clean, because an owner granted M may hold no copy
+      // Only an I or S copy is known clean, because the row does not record whether an E owner got M
       fl_amo_clean_q <= !tp_start_i[STF_HIT_LSB] || (tp_start_i[STF_OSTATE_LSB+:HST_W] == HST_S);
     end else if (trk_active_i) begin
       if (fl_snp_answered) begin

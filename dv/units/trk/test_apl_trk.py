@@ -752,7 +752,7 @@ async def test_atomic_late_operand(dut):
 
 
 # Home state before the atomic, data an E owner deposits, and whether the line is written invalid.
-# An E line is kept whatever its owner answers, because an owner granted M may hold no copy.
+# An E line is kept whatever its owner answers, because the row does not record whether it got E or M.
 DBE_CASES = (
     ("miss", I, False, True),
     ("S", S, False, True),

@@ -294,7 +294,7 @@ class Flow:
 
     def clean_before(self):
         """The slice copy is known to match memory: a miss, or a hit on S. An E line counts as dirty,
-        because an owner granted M after a damaged read holds no copy and answers without data."""
+        because the row does not record whether its owner was granted E or M."""
         rec = self.rec
         return not rec["hit"] or rec["ostate"] == S
 
