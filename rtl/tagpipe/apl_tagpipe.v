@@ -4,7 +4,8 @@ module apl_tagpipe #(
     parameter integer NUM_SLICES = 8,
     parameter integer SETS       = 2048,
     parameter integer SLICE_ID   = 0,
-    parameter integer ECC_EN     = 1
+    parameter integer ECC_EN     = 1,
+    parameter integer AMO_EN     = 1
 ) (
     clk,
     rst_n,
@@ -484,7 +485,8 @@ module apl_tagpipe #(
       .NUM_SLICES(NUM_SLICES),
       .SETS      (SETS),
       .SLICE_ID  (SLICE_ID),
-      .ECC_EN    (ECC_EN)
+      .ECC_EN    (ECC_EN),
+      .AMO_EN    (AMO_EN)
   ) u_decide (
       .tp_valid_s4_i        (tp_valid_s4_q),
       .tp_op_s4_i           (tp_op_s4_q),

@@ -4,7 +4,8 @@ module apl_tagpipe_decide #(
     parameter integer NUM_SLICES = 8,
     parameter integer SETS       = 2048,
     parameter integer SLICE_ID   = 0,
-    parameter integer ECC_EN     = 1
+    parameter integer ECC_EN     = 1,
+    parameter integer AMO_EN     = 1
 ) (
     tp_valid_s4_i,
     tp_op_s4_i,
@@ -261,7 +262,9 @@ module apl_tagpipe_decide #(
   assign tp_fence_miss = !tp_hit_s4_i && tp_fenced_set;
   assign tp_in_mask = |(tp_hit_oh_s4_i & tp_op_s4_i[OPF_MASK_LSB+:MASK_W]);
 
-  apl_home_xfn u_xfn (
+  apl_home_xfn #(
+      .AMO_EN(AMO_EN)
+  ) u_xfn (
       .xf_op_i        (tp_req_op),
       .xf_hart_i      (tp_op_s4_i[OPF_HART_LSB+:HART_W]),
       .xf_hit_i       (tp_hit_s4_i),
