@@ -482,7 +482,8 @@ module apl_slice #(
       .NUM_SLICES(NUM_SLICES),
       .SETS      (SETS),
       .SLICE_ID  (SLICE_ID),
-      .ECC_EN    (ECC_EN)
+      .ECC_EN    (ECC_EN),
+      .AMO_EN    (AMO_EN)
   ) u_tagpipe (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -580,7 +581,8 @@ module apl_slice #(
   apl_trk #(
       .NUM_SLICES(NUM_SLICES),
       .SETS      (SETS),
-      .QUOTA_EN  (QUOTA_EN)
+      .QUOTA_EN  (QUOTA_EN),
+      .AMO_EN    (AMO_EN)
   ) u_trk (
       .clk                 (clk),
       .rst_n               (rst_n),

@@ -3,7 +3,8 @@
 module apl_trk #(
     parameter integer NUM_SLICES = 8,
     parameter integer SETS = 2048,
-    parameter integer QUOTA_EN = 1
+    parameter integer QUOTA_EN = 1,
+    parameter integer AMO_EN = 1
 ) (
     clk,
     rst_n,
@@ -591,7 +592,8 @@ module apl_trk #(
   generate
     for (entry = 0; entry < NUM_TRK_ALL; entry = entry + 1) begin : g_entry
       apl_trk_entry #(
-          .ENTRY(entry)
+          .ENTRY (entry),
+          .AMO_EN(AMO_EN)
       ) u_entry (
           .clk             (clk),
           .rst_n           (rst_n),

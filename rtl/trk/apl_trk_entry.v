@@ -1,7 +1,8 @@
 // One tracker
 
 module apl_trk_entry #(
-    parameter integer ENTRY = 0
+    parameter integer ENTRY  = 0,
+    parameter integer AMO_EN = 1
 ) (
     clk,
     rst_n,
@@ -75,15 +76,6 @@ module apl_trk_entry #(
   localparam [EST_W-1:0] EST_REL = 4'd9;
   localparam [EST_W-1:0] EST_REL_SENT = 4'd10;
   localparam [EST_W-1:0] EST_FREEING = 4'd11;
-
-  // Operand of an atomic, from the first start until the tracker is taken again
-  localparam integer OPS_W = 3;
-  localparam [OPS_W-1:0] OPS_NONE = 3'd0;
-  localparam [OPS_W-1:0] OPS_EXPECT = 3'd1;
-  localparam [OPS_W-1:0] OPS_EXPECT_SENT = 3'd2;
-  localparam [OPS_W-1:0] OPS_PULL = 3'd3;
-  localparam [OPS_W-1:0] OPS_WAIT = 3'd4;
-  localparam [OPS_W-1:0] OPS_STORED = 3'd5;
 
   input wire clk;
   input wire rst_n;
@@ -176,8 +168,7 @@ module apl_trk_entry #(
   wire en_clean;
   wire en_wfail;
 
-  reg [OPS_W-1:0] en_opnd_q;
-  wire en_opnd_arrived;
+  wire en_opnd_stored;
   wire en_opnd_ok;
   wire en_expect_req;
   wire en_expect_busy;
@@ -309,49 +300,72 @@ module apl_trk_entry #(
 
   // Pull the operand of an atomic once from its first start, active or waiting. The expectation
   // goes to the data array ahead of every job of the flow, and DataPull follows once it is there.
-  assign en_opnd_arrived = trk_ddone_i && (dt_ddone_i[DDF_KIND_LSB+:DJK_W] == DJK_EXP_AMO);
+  generate
+    if (AMO_EN != 0) begin : g_operand
+      // Operand states, from the first start until the tracker is taken again
+      localparam integer OPS_W = 3;
+      localparam [OPS_W-1:0] OPS_NONE = 3'd0;
+      localparam [OPS_W-1:0] OPS_EXPECT = 3'd1;
+      localparam [OPS_W-1:0] OPS_EXPECT_SENT = 3'd2;
+      localparam [OPS_W-1:0] OPS_PULL = 3'd3;
+      localparam [OPS_W-1:0] OPS_WAIT = 3'd4;
+      localparam [OPS_W-1:0] OPS_STORED = 3'd5;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      en_opnd_q <= OPS_NONE;
-    end else if (trk_taken_i) begin
-      en_opnd_q <= OPS_NONE;
-    end else if (en_start_plan && en_start_first) begin
-      en_opnd_q <= ((en_start_op == REQ_ATOMIC) && (en_start_mode != STM_DONE)) ? OPS_EXPECT :
-          OPS_NONE;
-    end else begin
-      case (en_opnd_q)
-        OPS_EXPECT: begin
-          if (trk_djob_load_i) begin
-            en_opnd_q <= OPS_EXPECT_SENT;
-          end
+      reg [OPS_W-1:0] en_opnd_q;
+      wire en_opnd_arrived;
+
+      assign en_opnd_arrived = trk_ddone_i && (dt_ddone_i[DDF_KIND_LSB+:DJK_W] == DJK_EXP_AMO);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          en_opnd_q <= OPS_NONE;
+        end else if (trk_taken_i) begin
+          en_opnd_q <= OPS_NONE;
+        end else if (en_start_plan && en_start_first) begin
+          en_opnd_q <= ((en_start_op == REQ_ATOMIC) && (en_start_mode != STM_DONE)) ? OPS_EXPECT :
+              OPS_NONE;
+        end else begin
+          case (en_opnd_q)
+            OPS_EXPECT: begin
+              if (trk_djob_load_i) begin
+                en_opnd_q <= OPS_EXPECT_SENT;
+              end
+            end
+            OPS_EXPECT_SENT: begin
+              if (trk_djob_sent_i) begin
+                en_opnd_q <= OPS_PULL;
+              end
+            end
+            OPS_PULL: begin
+              if (trk_rspo_load_i) begin
+                en_opnd_q <= OPS_WAIT;
+              end
+            end
+            OPS_WAIT: begin
+              if (en_opnd_arrived) begin
+                en_opnd_q <= OPS_STORED;
+              end
+            end
+            default: begin
+              en_opnd_q <= en_opnd_q;
+            end
+          endcase
         end
-        OPS_EXPECT_SENT: begin
-          if (trk_djob_sent_i) begin
-            en_opnd_q <= OPS_PULL;
-          end
-        end
-        OPS_PULL: begin
-          if (trk_rspo_load_i) begin
-            en_opnd_q <= OPS_WAIT;
-          end
-        end
-        OPS_WAIT: begin
-          if (en_opnd_arrived) begin
-            en_opnd_q <= OPS_STORED;
-          end
-        end
-        default: begin
-          en_opnd_q <= en_opnd_q;
-        end
-      endcase
+      end
+
+      assign en_opnd_stored = (en_opnd_q == OPS_STORED);
+      assign en_opnd_ok = (en_opnd_q == OPS_NONE) || en_opnd_stored;
+      assign en_expect_req = (en_opnd_q == OPS_EXPECT);
+      assign en_expect_busy = en_expect_req || (en_opnd_q == OPS_EXPECT_SENT);
+      assign en_pull_req = (en_opnd_q == OPS_PULL);
+    end else begin : g_no_operand
+      assign en_opnd_stored = 1'b0;
+      assign en_opnd_ok = 1'b1;
+      assign en_expect_req = 1'b0;
+      assign en_expect_busy = 1'b0;
+      assign en_pull_req = 1'b0;
     end
-  end
-
-  assign en_opnd_ok = (en_opnd_q == OPS_NONE) || (en_opnd_q == OPS_STORED);
-  assign en_expect_req = (en_opnd_q == OPS_EXPECT);
-  assign en_expect_busy = en_expect_req || (en_opnd_q == OPS_EXPECT_SENT);
-  assign en_pull_req = (en_opnd_q == OPS_PULL);
+  endgenerate
 
   always @* begin
     en_expect_job = {DJOB_W{1'b0}};
@@ -371,7 +385,8 @@ module apl_trk_entry #(
 
   // Steps of the active flow
   apl_trk_flow #(
-      .ENTRY(ENTRY)
+      .ENTRY (ENTRY),
+      .AMO_EN(AMO_EN)
   ) u_flow (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -384,7 +399,7 @@ module apl_trk_entry #(
       .trk_hart_i       (en_hart_q),
       .trk_txn_i        (en_txn_q),
       .trk_line_i       (trk_line_i),
-      .trk_operand_i    (en_opnd_q == OPS_STORED),
+      .trk_operand_i    (en_opnd_stored),
       .trk_ack_i        (trk_ack_i),
       .trk_sdone_i      (trk_sdone_i),
       .hm_sdone_i       (hm_sdone_i),

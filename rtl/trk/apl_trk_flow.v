@@ -1,7 +1,8 @@
 // Steps of an active tracker
 
 module apl_trk_flow #(
-    parameter integer ENTRY = 0
+    parameter integer ENTRY  = 0,
+    parameter integer AMO_EN = 1
 ) (
     clk,
     rst_n,
@@ -125,8 +126,8 @@ module apl_trk_flow #(
   reg fl_wb_q;
   reg fl_vic_dirty_q;
   reg [HART_W-1:0] fl_target_q;
-  reg fl_amo_q;
-  reg fl_amo_clean_q;
+  wire fl_amo_q;
+  wire fl_amo_plan;
 
   // Memory job held until a write of the line retires
   reg fl_wait_read_q;
@@ -151,7 +152,10 @@ module apl_trk_flow #(
   wire fl_ddone_err;
   wire fl_fill_err;
   wire fl_amo_done;
-  wire fl_amo_failed;
+  wire fl_amo_wipe;
+  wire fl_row_failed;
+  wire [HST_W-1:0] fl_row_state;
+  wire [NUM_HARTS-1:0] fl_row_sharers;
   wire fl_read_failed;
   wire [NUM_HARTS-1:0] fl_reader;
   reg [HST_W-1:0] fl_fail_state;
@@ -188,10 +192,6 @@ module apl_trk_flow #(
       fl_need_q[NEED_OFFER];
   assign fl_offer_accept = fl_offer_event && hm_sdone_i[XDF_ACCEPT_LSB];
 
-  // An atomic that found a double-bit error in its beat wrote nothing. Its job went without
-  // the error flag, which stays clear in an atomic flow once the fill is in.
-  assign fl_amo_done = trk_ddone_i && (fl_ddone_kind == DJK_AMO) && fl_load_q[LOAD_AMO];
-  assign fl_amo_failed = fl_amo_done && fl_ddone_err && !fl_err_q;
 
   // A read of the slice copy that found a double-bit error installs nothing, so its requester
   // leaves the row. A job sent with the error flag (a fenced miss, grant none) changes nothing.
@@ -215,6 +215,45 @@ module apl_trk_flow #(
     end
   end
 
+
+  // Atomic steps. An atomic that found a double-bit error in its beat wrote nothing, and its row
+  // goes invalid when memory still holds the line. Its job went without the error flag, which
+  // stays clear in an atomic flow once the fill is in.
+  generate
+    if (AMO_EN != 0) begin : g_atomic
+      reg fl_atomic_q;
+      reg fl_amo_clean_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fl_atomic_q <= 1'b0;
+          fl_amo_clean_q <= 1'b0;
+        end else if (trk_plan_i) begin
+          fl_atomic_q <= fl_amo_plan;
+          // Only an I or S copy is known clean, because the row does not record whether an E
+          // owner got M
+          fl_amo_clean_q <= !tp_start_i[STF_HIT_LSB] ||
+              (tp_start_i[STF_OSTATE_LSB+:HST_W] == HST_S);
+        end
+      end
+
+      assign fl_amo_plan = (tp_start_i[STF_RESP_LSB+:RK_W] == RK_ATOMIC);
+      assign fl_amo_q = fl_atomic_q;
+      assign fl_amo_done = trk_ddone_i && (fl_ddone_kind == DJK_AMO) && fl_load_q[LOAD_AMO];
+      assign fl_amo_wipe = fl_amo_done && fl_ddone_err && !fl_err_q && fl_amo_clean_q;
+      assign fl_row_state = fl_amo_wipe ? HST_I : fl_fail_state;
+      assign fl_row_sharers = fl_amo_wipe ? {NUM_HARTS{1'b0}} : fl_fail_sharers;
+    end else begin : g_no_atomic
+      assign fl_amo_plan = 1'b0;
+      assign fl_amo_q = 1'b0;
+      assign fl_amo_done = 1'b0;
+      assign fl_amo_wipe = 1'b0;
+      assign fl_row_state = fl_fail_state;
+      assign fl_row_sharers = fl_fail_sharers;
+    end
+  endgenerate
+
+  assign fl_row_failed = fl_read_failed || fl_amo_wipe;
 
   // Work out the row when snoop answers differ from the plan. A forward that found no copy
   // leaves the requester alone in E, and a hart that answered I leaves the sharers.
@@ -276,8 +315,6 @@ module apl_trk_flow #(
       fl_wb_q <= 1'b0;
       fl_vic_dirty_q <= 1'b0;
       fl_target_q <= {HART_W{1'b0}};
-      fl_amo_q <= 1'b0;
-      fl_amo_clean_q <= 1'b0;
     end else if (trk_plan_i) begin
       fl_way_q <= tp_start_i[STF_WAY_LSB+:WAY_W];
       fl_nstate_q <= tp_start_i[STF_NSTATE_LSB+:HST_W];
@@ -293,9 +330,6 @@ module apl_trk_flow #(
           ((tp_start_i[STF_VIC_STATE_LSB+:HST_W] == HST_M) ||
            (tp_start_i[STF_VIC_STATE_LSB+:HST_W] == HST_O));
       fl_target_q <= tp_start_i[STF_TARGET_LSB+:HART_W];
-      fl_amo_q <= (tp_start_i[STF_RESP_LSB+:RK_W] == RK_ATOMIC);
-      // Only an I or S copy is known clean, because the row does not record whether an E owner got M
-      fl_amo_clean_q <= !tp_start_i[STF_HIT_LSB] || (tp_start_i[STF_OSTATE_LSB+:HST_W] == HST_S);
     end else if (trk_active_i) begin
       if (fl_snp_answered) begin
         fl_nstate_q   <= fl_out_state;
@@ -306,12 +340,9 @@ module apl_trk_flow #(
       end else if (fl_fill_err) begin
         fl_nstate_q   <= HST_I;
         fl_nsharers_q <= {NUM_HARTS{1'b0}};
-      end else if (fl_amo_failed && fl_amo_clean_q) begin
-        fl_nstate_q   <= HST_I;
-        fl_nsharers_q <= {NUM_HARTS{1'b0}};
-      end else if (fl_read_failed) begin
-        fl_nstate_q   <= fl_fail_state;
-        fl_nsharers_q <= fl_fail_sharers;
+      end else if (fl_row_failed) begin
+        fl_nstate_q   <= fl_row_state;
+        fl_nsharers_q <= fl_row_sharers;
       end
       if ((trk_mdone_i && fl_load_q[LOAD_FLUSH] && mem_mdone_i[MDF_ERR_LSB]) ||
           (fl_woken && fl_wait_flush_q && mem_ret_err_i) ||
@@ -347,7 +378,7 @@ module apl_trk_flow #(
   assign fl_need_plan[NEED_VIC] = tp_start_i[STF_VIC_VALID_LSB];
   assign fl_need_plan[NEED_OFFER] = (tp_start_i[STF_OP_LSB+:REQ_OP_W] == REQ_STASH) &&
       !tp_start_i[STF_ERR_LSB];
-  assign fl_need_plan[NEED_AMO] = (tp_start_i[STF_RESP_LSB+:RK_W] == RK_ATOMIC);
+  assign fl_need_plan[NEED_AMO] = fl_amo_plan;
 
   // Steps that outcomes add. A deposit decides between reading the entry out and cancelling
   // it, and an accepted offer sends data, waits for its CompAck and updates the row.
@@ -367,11 +398,7 @@ module apl_trk_flow #(
       fl_need_more[NEED_ACK] = 1'b1;
       fl_need_more[NEED_DIRUPD] = 1'b1;
     end
-    // Write the line invalid after a failed atomic when memory still holds its data
-    if (fl_amo_failed && fl_amo_clean_q) begin
-      fl_need_more[NEED_DIRUPD] = 1'b1;
-    end
-    if (fl_read_failed) begin
+    if (fl_row_failed) begin
       fl_need_more[NEED_DIRUPD] = 1'b1;
     end
   end
@@ -431,7 +458,8 @@ module apl_trk_flow #(
 
   // Jobs onto the issue ports
   apl_trk_flow_jobs #(
-      .ENTRY(ENTRY)
+      .ENTRY (ENTRY),
+      .AMO_EN(AMO_EN)
   ) u_jobs (
       .trk_active_i   (trk_active_i),
       .fl_need_i      (fl_need_q),

@@ -1,7 +1,8 @@
 // Jobs of an active tracker
 
 module apl_trk_flow_jobs #(
-    parameter integer ENTRY = 0
+    parameter integer ENTRY  = 0,
+    parameter integer AMO_EN = 1
 ) (
     trk_active_i,
     fl_need_i,
@@ -139,7 +140,16 @@ module apl_trk_flow_jobs #(
       (!fl_need_i[NEED_EXP_ARRAY] || fl_seen_i[SEEN_EXP_ARRAY]) &&
       (!(fl_deposit_i && fl_seen_i[SEEN_SNP_DATA]) || fl_seen_i[SEEN_LANDED]) &&
       (!fl_need_drop_i || fl_seen_i[SEEN_DROP]);
-  assign fl_want_amo = fl_need_i[NEED_AMO] && !fl_load_i[LOAD_AMO] && trk_operand_i && fl_line_in;
+  generate
+    if (AMO_EN != 0) begin : g_atomic
+      assign fl_want_amo = fl_need_i[NEED_AMO] && !fl_load_i[LOAD_AMO] && trk_operand_i && fl_line_in;
+    end else begin : g_no_atomic
+      // Without atomics, the operand and the line's arrival go unread
+      wire atomic_unused;
+      assign atomic_unused = ^{trk_operand_i, fl_line_in};
+      assign fl_want_amo = 1'b0;
+    end
+  endgenerate
 
   always @* begin
     if (fl_want_exp_array) begin
