@@ -142,7 +142,7 @@ module apl_home_xfn #(
       xf_base_err = 1'b1;
       if (xf_read) begin
         xf_base_resp = RK_COMP_DATA;
-        xf_ack_o  = 1'b1;
+        xf_ack_o = 1'b1;
       end
     end else if (xf_read && xf_in_i) begin
       // Miss of a read allocates and fills from memory
@@ -236,7 +236,7 @@ module apl_home_xfn #(
         end
       end
     end else if (xf_op_i == REQ_CLEAN_SHARED) begin
-      xf_base_update = !xf_in_i;
+      xf_base_update  = !xf_in_i;
       xf_flush_wait_o = xf_look_hit_i;
       if (xf_in_e) begin
         xf_base_snp_valid = 1'b1;

@@ -195,9 +195,10 @@ module apl_trk_flow #(
 
   // A read of the slice copy that found a double-bit error installs nothing, so its requester
   // leaves the row. A job sent with the error flag (a fenced miss, grant none) changes nothing.
-  assign fl_read_failed = trk_ddone_i && (fl_ddone_kind == DJK_RD_HART) && fl_load_q[LOAD_RD_HART] &&
-      fl_ddone_err && !fl_err_q && (fl_grant_q != GRANT_NONE);
-  assign fl_reader = {{(NUM_HARTS - 1) {1'b0}}, 1'b1} << (fl_seen_q[SEEN_ACCEPT] ? fl_target_q : trk_hart_i);
+  assign fl_read_failed = trk_ddone_i && (fl_ddone_kind == DJK_RD_HART) &&
+      fl_load_q[LOAD_RD_HART] && fl_ddone_err && !fl_err_q && (fl_grant_q != GRANT_NONE);
+  assign fl_reader = {{(NUM_HARTS - 1) {1'b0}}, 1'b1} <<
+      (fl_seen_q[SEEN_ACCEPT] ? fl_target_q : trk_hart_i);
 
   // Drop the reader from the row. A line granted E equals memory and goes, one granted M stays
   // M{} with the damaged copy, and an O line left without sharers is M{}.

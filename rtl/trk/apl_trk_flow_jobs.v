@@ -147,7 +147,7 @@ module apl_trk_flow_jobs #(
       // Without atomics, the operand and the line's arrival go unread
       wire atomic_unused;
       assign atomic_unused = ^{trk_operand_i, fl_line_in};
-      assign fl_want_amo = 1'b0;
+      assign fl_want_amo   = 1'b0;
     end
   endgenerate
 
