@@ -2584,10 +2584,12 @@ exist only with ``ECC_EN`` = 1.
        installs nothing, and the slice takes it off the line by the grant
        that the CompData carries. After grant E the line is written invalid,
        because its slice copy equals memory. After grant M the line becomes
-       M{} and keeps its damaged copy, which a later eviction writes to memory
-       as a double-bit error in a dirty victim (see below). After grant S the
-       requester leaves the sharers, and an O line left without sharers
-       becomes M{}. This holds for the target of an accepted StashOffer too.
+       M{} and keeps its damaged copy, which a later slice eviction,
+       CleanShared or CleanInvalid writes to memory with the poisoned-line
+       mark (see the row of a line read out for a memory write). After grant
+       S the requester leaves the sharers, an S line left without sharers
+       stays S{}, and an O line left without sharers becomes M{}. This holds
+       for the target of an accepted StashOffer too.
        The read keeps its tracker, and so its line, until the line is
        written this way, so every later request of the line is served from
        the new state. Logged with set, way and syndrome
