@@ -670,3 +670,17 @@ in ``make test``, and ``make model`` runs outside CI.
        (Trackers, retry and credit grants), so the EvictClean behind is
        decoded next.
      - ``test_atomic_races.test_malformed_atomic_with_trackers_full``
+   * - 50
+     - A Stash misses with an M victim. Two hit reads fill both read slots
+       and wait for DAT out credits, so the victim's read-out job waits in
+       the data array behind them, while the DataPull data for the victim's
+       way arrives and is written at once. The read-out then carries the new
+       data to memory and the dirty victim is lost.
+     - High
+     - The data array holds an inbound beat (WriteData, kept snoop data or
+       Stash data) aimed at the way of a dirty victim at the head of its DAT
+       in queue until the victim's read-out has read that beat, as it holds
+       fill beats. The read-out never waits for DAT in, so the hold always
+       ends (Evictions by the slice).
+     - ``test_stash.test_stash_victim_readout_held``,
+       ``test_apl_data.test_inbound_waits_for_readout`` (data unit suite)

@@ -1591,13 +1591,19 @@ slice reads a dirty victim out of the data array into the writeback buffer
 while the miss's AXI read is in flight, and the data array holds every fill
 beat for the way until the same beat of the victim has been read out. This
 holds for a fill from memory and for a fill from the writeback buffer, which
-can come within a few cycles. It holds for every other write into the way as
-well, so a Stash that evicts a dirty victim sends its DataPull only once the
-victim's read-out can no longer be overtaken. The memory write of the victim
-therefore always carries the victim's data from before the new line, never the
-data of the line that replaces it. While a fill beat is held, ``RREADY`` can
-stay low. The back-invalidation runs at the same time as the memory read, and
-an E owner's dirty data goes to the writeback buffer and then to memory.
+can come within a few cycles. Inbound data for the way is held in the same
+way: a beat of WriteData, of snoop data that the slice keeps or of a Stash
+waits at the head of the data array's DAT in queue until the victim's
+read-out has read that beat, and the DAT in flits behind it wait as well. A
+Stash that evicts a dirty victim sends its DataPull only once the victim's
+read-out job is in the data array, and the read-out never waits for DAT in, so
+the hold ends once the read-out has passed the reads ahead of it, which can
+take as long as those reads wait for DAT out credits. The memory write of the
+victim therefore always carries the victim's data from before the new line,
+never the data of the line that replaces it. While a fill beat is held,
+``RREADY`` can stay low. The back-invalidation runs at the same time as the
+memory read, and an E owner's dirty data goes to the writeback buffer and then
+to memory.
 
 At the ports, the AR of the miss can come before the AW and W beats of its
 victim's write, and so can its R beats and the requester's CompData. The

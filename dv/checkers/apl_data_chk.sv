@@ -56,6 +56,7 @@ module apl_data_chk #(
     dt_i_set,
     dt_i_way,
     dt_i_last,
+    dt_i_held,
     dt_rd_issue,
     dt_rd_job,
     dt_rd_last,
@@ -144,6 +145,7 @@ module apl_data_chk #(
   input logic [SET_W-1:0] dt_i_set;
   input logic [WAY_W-1:0] dt_i_way;
   input logic dt_i_last;
+  input logic dt_i_held;
   input logic dt_rd_issue;
   input logic [DJOB_W-1:0] dt_rd_job;
   input logic dt_rd_last;
@@ -371,15 +373,43 @@ module apl_data_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !in_early)
   else $error("inbound beat written into a victim's way before its read-out read the beat");
 
+  // An inbound beat is held only while its tracker's victim beat is unread, give or take the
+  // two cycles that the flags and the head's registered look-up take to fall
+  logic in_hold_due;
+  int in_hold_late;
+
+  assign in_hold_due = int'(dt_i_trk) < NUM_TRK && vic_active[dt_i_trk] && vic_unread[dt_i_trk][dt_i_last];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !dt_i_held || in_hold_due) begin
+      in_hold_late <= 0;
+    end else if (in_hold_late < 3) begin
+      in_hold_late <= in_hold_late + 1;
+    end
+  end
+
+  a_in_hold_reason :
+  assert property (@(posedge clk) disable iff (!rst_n) in_hold_late <= 2);
+
   // A read-out never reads a beat that a later write has reached
   a_readout_before_fill :
   assert property (@(posedge clk) disable iff (!rst_n) !readout_late)
   else $error("victim read-out read a beat of a later write");
 
-  // Inbound data is taken within a bound
+  // Inbound data is taken within a bound. Cycles in which the head beat waits for its victim's
+  // read-out are not counted, because the read-out can wait for DAT out without limit.
+  int in_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !ig_dat_valid_i || dt_dat_ready_o) begin
+      in_wait <= 0;
+    end else if (!dt_i_held && in_wait <= IN_WAIT_MAX) begin
+      in_wait <= in_wait + 1;
+    end
+  end
+
   a_dat_in_progress :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ig_dat_valid_i |-> ##[0:IN_WAIT_MAX] dt_dat_ready_o);
+  assert property (@(posedge clk) disable iff (!rst_n) in_wait <= IN_WAIT_MAX);
 
   // Count accepted jobs per kind and tracker so that every completion matches one, for request
   // and eviction trackers alike. A drop is not counted itself, it retires the tracker's

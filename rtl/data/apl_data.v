@@ -118,7 +118,8 @@ module apl_data #(
   localparam integer INF_DEST_LSB = INF_FLIT_LSB + DATI_FLIT_W;
   localparam integer INF_ADEST_LSB = INF_DEST_LSB + DEST_W;
   localparam integer INF_WBB_LSB = INF_ADEST_LSB + ADEST_W;
-  localparam integer IN_ENTRY_W = INF_WBB_LSB + WBB_W;
+  localparam integer INF_HOLD_LSB = INF_WBB_LSB + WBB_W;
+  localparam integer IN_ENTRY_W = INF_HOLD_LSB + 1;
 
   // Fill queue entry
   localparam integer FIF_FILL_LSB = 0;
@@ -247,6 +248,9 @@ module apl_data #(
   reg [TRK_W-1:0] dt_head_trk_q;
   reg [FDEST_W-1:0] dt_head_dest_q;
   reg [BEATS_PER_LINE-1:0] dt_head_unread_q;
+  reg dt_ihead_valid_q;
+  reg [TRK_W-1:0] dt_ihead_trk_q;
+  reg [BEATS_PER_LINE-1:0] dt_ihead_unread_q;
 
   // Reservations
   wire [OUT_COUNT_W-1:0] dt_out_count;
@@ -357,6 +361,9 @@ module apl_data #(
   wire [TRK_W-1:0] dt_i_trk;
   wire dt_i_last;
   wire dt_i_amo;
+  wire dt_i_hold;
+  wire dt_i_release;
+  wire dt_i_held;
   wire dt_i_needs_bank;
   wire dt_i_needs_wbb;
   wire dt_i_done_ok;
@@ -800,6 +807,7 @@ module apl_data #(
   // destination while the flit waits for the queue
   assign dt_in_entry[INF_ADEST_LSB+:ADEST_W] = dt_in_use_amo ? {ADEST_W{1'b0}} : dt_arr_look;
   assign dt_in_entry[INF_WBB_LSB+:WBB_W] = dt_in_use_amo ? {WBB_W{1'b0}} : dt_wbb_look;
+  assign dt_in_entry[INF_HOLD_LSB] = dt_vic_unread_pad[{dt_in_in_trk, dt_in_in_last}];
 
   apl_fifo #(
       .WIDTH(IN_ENTRY_W),
@@ -834,15 +842,37 @@ module apl_data #(
       .dt_row_o (dt_i_row)
   );
 
+  // Hold an array beat of a tracker whose dirty victim beat is unread, as for fills. The held
+  // beat blocks the queue behind it, which is safe because its tracker asks for the data only
+  // once the read-out job is in the array, and no read waits for the inbound queue.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_ihead_valid_q  <= 1'b0;
+      dt_ihead_unread_q <= {BEATS_PER_LINE{1'b1}};
+    end else begin
+      dt_ihead_valid_q  <= dt_i_valid;
+      dt_ihead_unread_q <= dt_vic_unread_pad[dt_i_trk*BEATS_PER_LINE+:BEATS_PER_LINE];
+    end
+  end
+
+  always @(posedge clk) begin
+    dt_ihead_trk_q <= dt_i_trk;
+  end
+
+  assign dt_i_hold = dt_i_entry[INF_HOLD_LSB];
+  assign dt_i_release = dt_ihead_valid_q && !dt_ihead_unread_q[dt_i_last] &&
+      (dt_ihead_trk_q == dt_i_trk);
+
   // An inbound beat needs its bank or the writeback port, and completion space. An atomic's
   // operand is one beat and goes to the operand store.
   assign dt_i_needs_bank = (dt_i_dest == DEST_ARRAY) && dt_i_adest[ADF_TO_ARRAY_LSB];
+  assign dt_i_held = dt_i_valid && dt_i_needs_bank && dt_i_hold && !dt_i_release;
   assign dt_i_needs_wbb = (dt_i_dest == DEST_WBB);
   assign dt_i_done_ok = !(dt_i_last || dt_i_amo) || (dt_i_dest == DEST_NONE) || dt_in_done_ready;
   assign dt_i_wbb_ok = !dt_i_needs_wbb || !dt_rd_wbb_write;
   assign dt_i_other_ok = dt_i_done_ok && dt_i_wbb_ok;
-  assign dt_i_want = dt_i_valid && dt_i_needs_bank && dt_i_other_ok && !dt_amo_write;
-  assign dt_i_go = dt_i_valid && dt_i_other_ok && (!dt_i_needs_bank || dt_in_grant);
+  assign dt_i_want = dt_i_valid && dt_i_needs_bank && !dt_i_held && dt_i_other_ok && !dt_amo_write;
+  assign dt_i_go = dt_i_valid && !dt_i_held && dt_i_other_ok && (!dt_i_needs_bank || dt_in_grant);
   assign dt_i_write = dt_i_go && dt_i_needs_bank;
 
   assign dt_in_done_push = dt_i_go && (dt_i_last || dt_i_amo) && (dt_i_dest != DEST_NONE);

@@ -135,6 +135,68 @@ async def test_readout_ahead_of_hit_reads(dut):
     env.log.info("cycle %d: %d read beats issued", env.cycle, len(env.read_issues))
 
 
+@cocotb.test()
+async def test_inbound_waits_for_readout(dut):
+    """Stash data into a dirty victim's way waits for a read-out that hit reads hold back on a stalled DAT out"""
+    env = await setup(dut)
+    set_index, way, wbb = 7, 9, 3
+    hit_set, hit_way = 8, 2
+    old = [pattern(0x50), pattern(0x51)]
+    new = [pattern(0x58), pattern(0x59)]
+    hit_line = [pattern(0x5A), pattern(0x5B)]
+    await env.write_line(1, set_index, way, old)
+    await env.write_line(4, hit_set, hit_way, hit_line)
+    vic_line = env.line(set_index, tag=1)
+    env.start(2, vic_line, way, P.HST_M)
+    await env.cycles(1)
+
+    # Stall DAT out so that hit reads fill its queue and both read slots
+    env.dato_ready = 0
+    hits = list(range(10, 16))
+    for trk in hits:
+        env.trk_jobs.append(env.djob(P.DJK_RD_HART, trk, env.line(hit_set), hit_way, hart=2, txn=trk, to_hart=1))
+    await env.until(lambda: not env.trk_jobs, 40, "hit read jobs taken")
+    await env.cycles(4)
+
+    # Queue the read-out, then the expectation and both data beats at once, and a later write behind them
+    env.ev_jobs.append(env.djob(P.DJK_RD_WBB, 2, vic_line, way, wbb=wbb))
+    env.trk_jobs.append(env.djob(P.DJK_EXP_ARRAY, 2, env.line(set_index, tag=2), way, to_array=1))
+    env.trk_jobs.append(env.djob(P.DJK_EXP_ARRAY, 3, env.line(11), 1, to_array=1))
+    await env.cycles(1)
+    for beat in range(BEATS):
+        env.dats.append(env.write_data(2, beat, new[beat], hart=6))
+    for beat in range(BEATS):
+        env.dats.append(env.write_data(3, beat, pattern(0x5C + beat), hart=7))
+    await env.cycles(40)
+    env.log.info("cycle %d: DAT out stalled for 40 cycles with the data queued, %d inbound writes, %d read-out "
+                 "beats", env.cycle, len(env.second_writes), len(env.wbb_writes))
+    assert not env.wbb_writes, "the read-out went ahead of hit reads that held both slots"
+    assert not env.second_writes, "inbound data was written while its victim's read-out waited"
+    assert not env.done(P.DJK_EXP_ARRAY, 2), "the data completed before its victim was read out"
+
+    # Let DAT out drain, then everything must finish
+    env.dato_ready = 1
+    await env.until(lambda: env.done(P.DJK_RD_WBB, 2) and env.done(P.DJK_EXP_ARRAY, 2)
+                    and env.done(P.DJK_EXP_ARRAY, 3) and all(env.done(P.DJK_RD_HART, t) for t in hits), 300,
+                    "read-out, inbound data and hit reads")
+    env.log.info("cycle %d: read-out, inbound data and hit reads done", env.cycle)
+
+    # The buffer got the old line, each beat read before the inbound beat was written
+    written = {beat: data for _, entry, beat, data in env.wbb_writes if entry == wbb}
+    assert written == {0: old[0], 1: old[1]}, "the read-out did not return the victim's data"
+    writes = [c for c, amo, _, _ in env.second_writes if not amo]
+    for beat in range(BEATS):
+        read_at = [c for c, kind, trk, last in env.read_issues if kind == P.DJK_RD_WBB and trk == 2 and
+                   last == beat]
+        assert read_at and read_at[0] < min(writes), f"beat {beat} was overwritten before the read-out read it"
+    got = {(t, beat): data for _, t, beat, data, _ in env.dato_flits}
+    for trk in hits:
+        assert [got[(trk, 0)], got[(trk, 1)]] == hit_line, f"hit read of tracker {trk}"
+    assert await env.read_line(20, set_index, way) == new, "the array does not hold the inbound data"
+    assert await env.read_line(21, 11, 1) == [pattern(0x5C), pattern(0x5D)], "the later write was lost"
+    env.log.info("cycle %d: victim went to entry %d, the array holds the inbound line", env.cycle, wbb)
+
+
 # Atomics
 
 AMO_OPS = {
