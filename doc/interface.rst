@@ -2579,8 +2579,9 @@ exist only with ``ECC_EN`` = 1.
      - Corrected. The corrected data is used, and it is written back to the
        array only if that row of the array has not been written since the
        read that found the error, so a correction read from a dirty victim
-       never lands over the line that replaces it. Logged with set, way and
-       syndrome
+       never lands over the line that replaces it. A beat with a double-bit
+       error in another word is not written back, by the correction or by
+       an Atomic. Logged with set, way and syndrome
      - 1, ``DATA_CE``
    * - Double-bit error in data on a read
      - CompData with err from the damaged beat on (as above). The directory
@@ -2709,8 +2710,9 @@ Error injection
 ---------------
 
 Error injection lets you reach every ECC row of the table through the ports.
-You write the bit positions to ``INJ_BITS``, the extra ways of a directory
-injection to ``INJ_WAYS``, and then write ``INJ_CTRL`` with ``ARM`` set. The
+You write the bit positions to ``INJ_BITS`` and ``INJ_BIT2``, the extra ways
+of a directory injection to ``INJ_WAYS``, and then write ``INJ_CTRL`` with
+``ARM`` set. The
 slice named by ``SLICE`` then flips the chosen bits in the next write of the
 chosen structure, after which the injection is disarmed.
 
@@ -2721,7 +2723,8 @@ chosen structure, after which the injection is disarmed.
   ``INJ_WAYS`` changes nothing, and with ``INJ_WAYS`` zero only way ``WAY``
   is damaged. ``BIT0`` and ``BIT1`` are bit positions within the stored way
   entry (see the table below). With ``TWO`` = 0 only ``BIT0`` is flipped. A
-  position at or above the entry width flips nothing. Note that a row is
+  position at or above the entry width flips nothing. A way entry is one
+  protected word. Note that a row is
   written to the RAM a few cycles after the request that changes it, and
   that a read of a set whose row is still waiting to be written does not see
   the flips.
@@ -2736,6 +2739,14 @@ chosen structure, after which the injection is disarmed.
   64w to 64w + 63). A position at or above 288 flips nothing. Two flips give
   a double-bit error only when both are in one word, and otherwise give two
   single-bit errors.
+
+For both structures, ``THREE`` = 1 flips ``BIT2`` as well, with or without
+``TWO``. ``BIT2`` is a position like ``BIT0``. A position that is named twice
+is flipped once. A third flip lets you damage two words of one data beat
+differently: with ``BIT0`` and ``BIT1`` in word 0 and ``BIT2`` in word 1, the
+beat holds a double-bit error in word 0 and a single-bit error in word 1.
+Three flips within one protected word are beyond SECDED, and their outcome is
+not specified.
 
 The error shows when the damaged way or word is next read. A directory way is
 read by the next request or update of its set, and a data word by the next read
@@ -2779,10 +2790,10 @@ syndrome of a read is the XOR of the columns of every flipped bit, so a
 single flip gives that bit's column and two flips give a non-zero even-weight
 value.
 
-The slice takes ``INJ_BITS``, ``INJ_WAYS`` and the fields of ``INJ_CTRL`` when
-``INJ_CTRL`` is written with ``ARM`` set, so a later write of ``INJ_BITS`` or
-``INJ_WAYS`` does not change an armed injection. Both keep their values after
-an injection, so clear ``INJ_WAYS`` before you inject into one way again. If you arm a structure of
+The slice takes ``INJ_BITS``, ``INJ_BIT2``, ``INJ_WAYS`` and the fields of
+``INJ_CTRL`` when ``INJ_CTRL`` is written with ``ARM`` set, so a later write of
+``INJ_BITS``, ``INJ_BIT2`` or ``INJ_WAYS`` does not change an armed injection.
+All three keep their values after an injection, so clear ``INJ_WAYS`` before you inject into one way again. If you arm a structure of
 a slice again before its earlier injection has written, the outcome of both
 is not specified. With ``ECC_EN`` = 0 the injection registers read as zero,
 a write to them completes without error and changes nothing, and the ECC log
@@ -2992,8 +3003,9 @@ word, so a write with ``PSTRB`` all zero does nothing.
      - RW
      - 0x00000000
      - [2:0] ``SLICE``, [4] ``TARGET`` (0 = directory, 1 = data), [5]
-       ``TWO`` (flip ``BIT1`` as well), [11:8] ``WAY`` (directory only),
-       [16] ``ARM``, write 1 to arm, reads as zero
+       ``TWO`` (flip ``BIT1`` as well), [6] ``THREE`` (flip ``BIT2`` as
+       well), [11:8] ``WAY`` (directory only), [16] ``ARM``, write 1 to arm,
+       reads as zero
    * - 0x0804
      - ``INJ_BITS``
      - RW
@@ -3004,6 +3016,11 @@ word, so a write with ``PSTRB`` all zero does nothing.
      - RW
      - 0x00000000
      - [15:0] ``WAYS``, ways damaged besides ``WAY`` (directory only)
+   * - 0x080C
+     - ``INJ_BIT2``
+     - RW
+     - 0x00000000
+     - [8:0] ``BIT2``
    * - 0x0900 + 0x20s
      - ``FENCE_VALID_s``
      - RO

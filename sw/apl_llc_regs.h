@@ -106,6 +106,8 @@
 #define APL_INJ_CTRL_TARGET_MASK    0x1u
 #define APL_INJ_CTRL_TWO_SHIFT      5
 #define APL_INJ_CTRL_TWO_MASK       0x1u
+#define APL_INJ_CTRL_THREE_SHIFT    6
+#define APL_INJ_CTRL_THREE_MASK     0x1u
 #define APL_INJ_CTRL_WAY_SHIFT      8
 #define APL_INJ_CTRL_WAY_MASK       0xFu
 #define APL_INJ_CTRL_ARM_SHIFT      16
@@ -120,6 +122,9 @@
 #define APL_INJ_WAYS                0x0808u
 #define APL_INJ_WAYS_WAYS_SHIFT     0
 #define APL_INJ_WAYS_WAYS_MASK      0xFFFFu
+#define APL_INJ_BIT2                0x080Cu
+#define APL_INJ_BIT2_BIT2_SHIFT     0
+#define APL_INJ_BIT2_BIT2_MASK      0x1FFu
 
 /* Fence table, one block per slice */
 #define APL_FENCE_BASE              0x0900u

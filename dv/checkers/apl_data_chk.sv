@@ -35,6 +35,8 @@ module apl_data_chk #(
     rg_inject_pos0_i,
     rg_inject_pos1_i,
     rg_inject_two_i,
+    rg_inject_pos2_i,
+    rg_inject_three_i,
     dt_rd_claim,
     dt_fill_claim,
     dt_in_claim,
@@ -124,6 +126,8 @@ module apl_data_chk #(
   input logic [INJ_POS_W-1:0] rg_inject_pos0_i;
   input logic [INJ_POS_W-1:0] rg_inject_pos1_i;
   input logic rg_inject_two_i;
+  input logic [INJ_POS_W-1:0] rg_inject_pos2_i;
+  input logic rg_inject_three_i;
   input logic [NUM_BANKS-1:0] dt_rd_claim;
   input logic [NUM_BANKS-1:0] dt_fill_claim;
   input logic [NUM_BANKS-1:0] dt_in_claim;
@@ -197,7 +201,7 @@ module apl_data_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rg_inject_valid_i && !dt_inject_ready_o |=> rg_inject_valid_i &&
       $stable(
-      {rg_inject_two_i, rg_inject_pos1_i, rg_inject_pos0_i}
+      {rg_inject_three_i, rg_inject_pos2_i, rg_inject_two_i, rg_inject_pos1_i, rg_inject_pos0_i}
   ));
 
   a_dat_out_hold :

@@ -44,7 +44,9 @@ module apl_data #(
     dt_inject_ready_o,
     rg_inject_pos0_i,
     rg_inject_pos1_i,
-    rg_inject_two_i
+    rg_inject_two_i,
+    rg_inject_pos2_i,
+    rg_inject_three_i
 );
 
   `include "apl_cfg.vh"
@@ -180,6 +182,8 @@ module apl_data #(
   input wire [INJ_POS_W-1:0] rg_inject_pos0_i;
   input wire [INJ_POS_W-1:0] rg_inject_pos1_i;
   input wire rg_inject_two_i;
+  input wire [INJ_POS_W-1:0] rg_inject_pos2_i;
+  input wire rg_inject_three_i;
 
   // Job ports
   wire [DJK_W-1:0] dt_trk_kind;
@@ -1010,7 +1014,9 @@ module apl_data #(
       .dt_inject_ready_o  (dt_inject_ready_o),
       .rg_inject_pos0_i   (rg_inject_pos0_i),
       .rg_inject_pos1_i   (rg_inject_pos1_i),
-      .rg_inject_two_i    (rg_inject_two_i)
+      .rg_inject_two_i    (rg_inject_two_i),
+      .rg_inject_pos2_i   (rg_inject_pos2_i),
+      .rg_inject_three_i  (rg_inject_three_i)
   );
 
   // A double error on beat 0 also marks beat 1 and the completion

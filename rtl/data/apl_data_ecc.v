@@ -39,7 +39,9 @@ module apl_data_ecc #(
     dt_inject_ready_o,
     rg_inject_pos0_i,
     rg_inject_pos1_i,
-    rg_inject_two_i
+    rg_inject_two_i,
+    rg_inject_pos2_i,
+    rg_inject_three_i
 );
 
   `include "apl_cfg.vh"
@@ -87,6 +89,8 @@ module apl_data_ecc #(
   input wire [INJ_POS_W-1:0] rg_inject_pos0_i;
   input wire [INJ_POS_W-1:0] rg_inject_pos1_i;
   input wire rg_inject_two_i;
+  input wire [INJ_POS_W-1:0] rg_inject_pos2_i;
+  input wire rg_inject_three_i;
 
   genvar word;
   genvar bit_index;
@@ -116,6 +120,8 @@ module apl_data_ecc #(
       reg     [            INJ_POS_W-1:0] dt_inject_pos0_q;
       reg     [            INJ_POS_W-1:0] dt_inject_pos1_q;
       reg                                 dt_inject_two_q;
+      reg     [            INJ_POS_W-1:0] dt_inject_pos2_q;
+      reg                                 dt_inject_three_q;
       reg                                 dt_ecc_valid_q;
       reg                                 dt_ecc_double_q;
       reg     [                SET_W-1:0] dt_ecc_set_q;
@@ -241,9 +247,11 @@ module apl_data_ecc #(
 
       always @(posedge clk) begin
         if (rg_inject_valid_i && dt_inject_ready_o) begin
-          dt_inject_pos0_q <= rg_inject_pos0_i;
-          dt_inject_pos1_q <= rg_inject_pos1_i;
-          dt_inject_two_q  <= rg_inject_two_i;
+          dt_inject_pos0_q  <= rg_inject_pos0_i;
+          dt_inject_pos1_q  <= rg_inject_pos1_i;
+          dt_inject_two_q   <= rg_inject_two_i;
+          dt_inject_pos2_q  <= rg_inject_pos2_i;
+          dt_inject_three_q <= rg_inject_three_i;
         end
       end
 
@@ -251,7 +259,8 @@ module apl_data_ecc #(
         localparam integer POSITION = bit_index;
 
         assign dt_inject_mask[bit_index] = (dt_inject_pos0_q == POSITION[INJ_POS_W-1:0]) ||
-            (dt_inject_two_q && (dt_inject_pos1_q == POSITION[INJ_POS_W-1:0]));
+            (dt_inject_two_q && (dt_inject_pos1_q == POSITION[INJ_POS_W-1:0])) ||
+            (dt_inject_three_q && (dt_inject_pos2_q == POSITION[INJ_POS_W-1:0]));
       end
 
       assign dt_in_flip_o   = dt_inject_in ? dt_inject_mask : {ROW_W{1'b0}};
@@ -282,6 +291,8 @@ module apl_data_ecc #(
         rg_inject_pos0_i,
         rg_inject_pos1_i,
         rg_inject_two_i,
+        rg_inject_pos2_i,
+        rg_inject_three_i,
         clk,
         rst_n
       };

@@ -50,7 +50,9 @@ localparam integer IJF_WAYS_LSB = 0;
 localparam integer IJF_BIT0_LSB = IJF_WAYS_LSB + NUM_WAYS;
 localparam integer IJF_BIT1_LSB = IJF_BIT0_LSB + INJ_SEL_W;
 localparam integer IJF_TWO_LSB = IJF_BIT1_LSB + INJ_SEL_W;
-localparam integer INJ_REQ_W = IJF_TWO_LSB + 1;
+localparam integer IJF_BIT2_LSB = IJF_TWO_LSB + 1;
+localparam integer IJF_THREE_LSB = IJF_BIT2_LSB + INJ_SEL_W;
+localparam integer INJ_REQ_W = IJF_THREE_LSB + 1;
 
 // Software clears of the fence and poisoned-line tables
 localparam integer FENCE_IDX_W = 2;

@@ -126,6 +126,7 @@ module apl_regs #(
   localparam [APB_ADDR_W-1:0] RG_ADDR_INJ_CTRL = 16'h0800;
   localparam [APB_ADDR_W-1:0] RG_ADDR_INJ_BITS = 16'h0804;
   localparam [APB_ADDR_W-1:0] RG_ADDR_INJ_WAYS = 16'h0808;
+  localparam [APB_ADDR_W-1:0] RG_ADDR_INJ_BIT2 = 16'h080C;
 
   // Per-slice block ranges, matched by the address bits above each block. The bits below
   // a block select the slice and the register.
@@ -169,6 +170,7 @@ module apl_regs #(
   localparam integer ADDR_HI_W = ADDR_W - APB_DATA_W;
   localparam integer INJ_TARGET_POS = 4;
   localparam integer INJ_TWO_POS = 5;
+  localparam integer INJ_THREE_POS = 6;
   localparam integer INJ_WAY_POS = 8;
   localparam integer INJ_ARM_POS = 16;
   localparam integer INJ_BIT1_POS = 16;
@@ -201,9 +203,10 @@ module apl_regs #(
   localparam [APB_DATA_W-1:0] QUOTA_MAX = NUM_TRK;
 
   // Writable fields
-  localparam [APB_DATA_W-1:0] INJ_CTRL_MASK = 32'h00000F37;
+  localparam [APB_DATA_W-1:0] INJ_CTRL_MASK = 32'h00000F77;
   localparam [APB_DATA_W-1:0] INJ_BITS_MASK = 32'h01FF01FF;
   localparam [APB_DATA_W-1:0] INJ_WAYS_MASK = 32'h0000FFFF;
+  localparam [APB_DATA_W-1:0] INJ_BIT2_MASK = 32'h000001FF;
   localparam [APB_DATA_W-1:0] FLUSH_CTRL_MASK = 32'h0037FFFF;
 
   reg rg_ready_q;
@@ -216,6 +219,7 @@ module apl_regs #(
   reg [APB_DATA_W-1:0] rg_inj_ctrl_q;
   reg [APB_DATA_W-1:0] rg_inj_bits_q;
   reg [APB_DATA_W-1:0] rg_inj_ways_q;
+  reg [APB_DATA_W-1:0] rg_inj_bit2_q;
   reg [NUM_SLICES*APB_DATA_W-1:0] rg_flush_ctrl_q;
   reg [NUM_SLICES-1:0] rg_flush_busy_q;
   reg [NUM_SLICES-1:0] rg_flush_done_q;
@@ -298,6 +302,7 @@ module apl_regs #(
   wire [APB_DATA_W-1:0] rg_inj_ctrl_merged;
   wire [APB_DATA_W-1:0] rg_inj_bits_merged;
   wire [APB_DATA_W-1:0] rg_inj_ways_merged;
+  wire [APB_DATA_W-1:0] rg_inj_bit2_merged;
   wire [NUM_WAYS-1:0] rg_inj_ways;
   wire [APB_DATA_W-1:0] rg_flush_ctrl_merged;
   wire [NUM_SLICES-1:0] rg_irq_enable_merged;
@@ -401,6 +406,7 @@ module apl_regs #(
   assign rg_inj_ctrl_merged = ((rg_inj_ctrl_q & ~rg_strb_mask) | rg_w_merged);
   assign rg_inj_bits_merged = ((rg_inj_bits_q & ~rg_strb_mask) | rg_w_merged) & INJ_BITS_MASK;
   assign rg_inj_ways_merged = ((rg_inj_ways_q & ~rg_strb_mask) | rg_w_merged) & INJ_WAYS_MASK;
+  assign rg_inj_bit2_merged = ((rg_inj_bit2_q & ~rg_strb_mask) | rg_w_merged) & INJ_BIT2_MASK;
   assign rg_flush_ctrl_merged = ((rg_sel_flush_ctrl & ~rg_strb_mask) | rg_w_merged);
   assign rg_cnt_merged = (((rg_cnt_word == RG_CNT_HIT) ?
       rg_hit[rg_cnt_index*CNT_W+:CNT_W] :
@@ -525,6 +531,10 @@ module apl_regs #(
           rg_write_ok  = 1'b1;
           rg_read_data = rg_inj_ways_q;
         end
+        RG_ADDR_INJ_BIT2: begin
+          rg_write_ok  = 1'b1;
+          rg_read_data = rg_inj_bit2_q;
+        end
         default:            rg_read_ok = 1'b0;
       endcase
     end
@@ -646,6 +656,7 @@ module apl_regs #(
       rg_inj_ctrl_q <= {APB_DATA_W{1'b0}};
       rg_inj_bits_q <= {APB_DATA_W{1'b0}};
       rg_inj_ways_q <= {APB_DATA_W{1'b0}};
+      rg_inj_bit2_q <= {APB_DATA_W{1'b0}};
       rg_inj_dir_o  <= {NUM_SLICES{1'b0}};
       rg_inj_data_o <= {NUM_SLICES{1'b0}};
       rg_inj_req_o  <= {INJ_REQ_W{1'b0}};
@@ -658,6 +669,9 @@ module apl_regs #(
       if ((ECC_EN != 0) && rg_write_commit && (s_apb_paddr == RG_ADDR_INJ_WAYS)) begin
         rg_inj_ways_q <= rg_inj_ways_merged;
       end
+      if ((ECC_EN != 0) && rg_write_commit && (s_apb_paddr == RG_ADDR_INJ_BIT2)) begin
+        rg_inj_bit2_q <= rg_inj_bit2_merged;
+      end
       if ((ECC_EN != 0) && rg_write_commit && (s_apb_paddr == RG_ADDR_INJ_CTRL)) begin
         rg_inj_ctrl_q <= rg_inj_ctrl_merged & INJ_CTRL_MASK;
         if (rg_inj_arm) begin
@@ -667,6 +681,8 @@ module apl_regs #(
           rg_inj_req_o[IJF_BIT0_LSB+:INJ_SEL_W] <= rg_inj_bits_q[0+:INJ_SEL_W];
           rg_inj_req_o[IJF_BIT1_LSB+:INJ_SEL_W] <= rg_inj_bits_q[INJ_BIT1_POS+:INJ_SEL_W];
           rg_inj_req_o[IJF_TWO_LSB] <= rg_inj_ctrl_merged[INJ_TWO_POS];
+          rg_inj_req_o[IJF_BIT2_LSB+:INJ_SEL_W] <= rg_inj_bit2_q[0+:INJ_SEL_W];
+          rg_inj_req_o[IJF_THREE_LSB] <= rg_inj_ctrl_merged[INJ_THREE_POS];
         end
       end
     end

@@ -376,6 +376,10 @@ module apl_slice #(
   // Injection fields for each structure
   wire [INJ_SEL_W-1:0] rg_inj_bit0;
   wire [INJ_SEL_W-1:0] rg_inj_bit1;
+  wire [INJ_SEL_W-1:0] rg_inj_bit2;
+  wire rg_inj_three;
+  wire [INJ_SEL_W-1:0] tp_inject_pos_a;
+  wire [INJ_SEL_W-1:0] tp_inject_pos_b;
   wire [INJ_BIT_W-1:0] tp_inject_bit_a;
   wire [INJ_BIT_W-1:0] tp_inject_bit_b;
 
@@ -386,13 +390,22 @@ module apl_slice #(
 
   // Directory positions past the way entry flip nothing, so a large one maps to the top index
   localparam [INJ_SEL_W-1:0] INJ_DIR_LIMIT = (1 << INJ_BIT_W) - 1;
+  localparam [INJ_SEL_W-1:0] INJ_DIR_ENTRY = WAY_STORE_W[INJ_SEL_W-1:0];
 
   assign rg_inj_bit0 = inj_req_i[IJF_BIT0_LSB+:INJ_SEL_W];
   assign rg_inj_bit1 = inj_req_i[IJF_TWO_LSB] ? inj_req_i[IJF_BIT1_LSB+:INJ_SEL_W] : rg_inj_bit0;
-  assign tp_inject_bit_a = (rg_inj_bit0 > INJ_DIR_LIMIT) ? INJ_DIR_LIMIT[INJ_BIT_W-1:0] :
-      rg_inj_bit0[INJ_BIT_W-1:0];
-  assign tp_inject_bit_b = (rg_inj_bit1 > INJ_DIR_LIMIT) ? INJ_DIR_LIMIT[INJ_BIT_W-1:0] :
-      rg_inj_bit1[INJ_BIT_W-1:0];
+  assign rg_inj_bit2 = inj_req_i[IJF_BIT2_LSB+:INJ_SEL_W];
+  assign rg_inj_three = inj_req_i[IJF_THREE_LSB];
+
+  // Flip BIT2 in the directory in place of a position that flips nothing or repeats BIT0. The
+  // directory takes two positions, and three distinct flips in one way entry are beyond SECDED.
+  assign tp_inject_pos_a = (rg_inj_three && (rg_inj_bit0 >= INJ_DIR_ENTRY)) ? rg_inj_bit2 : rg_inj_bit0;
+  assign tp_inject_pos_b = (rg_inj_three && ((rg_inj_bit1 >= INJ_DIR_ENTRY) ||
+      (rg_inj_bit1 == rg_inj_bit0))) ? rg_inj_bit2 : rg_inj_bit1;
+  assign tp_inject_bit_a = (tp_inject_pos_a > INJ_DIR_LIMIT) ? INJ_DIR_LIMIT[INJ_BIT_W-1:0] :
+      tp_inject_pos_a[INJ_BIT_W-1:0];
+  assign tp_inject_bit_b = (tp_inject_pos_b > INJ_DIR_LIMIT) ? INJ_DIR_LIMIT[INJ_BIT_W-1:0] :
+      tp_inject_pos_b[INJ_BIT_W-1:0];
 
   assign tp_start_mode = tp_start[STF_MODE_LSB+:STM_W];
   assign tp_start_op = tp_start[STF_OP_LSB+:REQ_OP_W];
@@ -692,7 +705,9 @@ module apl_slice #(
       .dt_inject_ready_o  (dt_inject_ready),
       .rg_inject_pos0_i   (inj_req_i[IJF_BIT0_LSB+:INJ_POS_W]),
       .rg_inject_pos1_i   (inj_req_i[IJF_BIT1_LSB+:INJ_POS_W]),
-      .rg_inject_two_i    (inj_req_i[IJF_TWO_LSB])
+      .rg_inject_two_i    (inj_req_i[IJF_TWO_LSB]),
+      .rg_inject_pos2_i   (inj_req_i[IJF_BIT2_LSB+:INJ_POS_W]),
+      .rg_inject_three_i  (inj_req_i[IJF_THREE_LSB])
   );
 
   // Memory port

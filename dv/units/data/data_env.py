@@ -61,6 +61,7 @@ class DataEnv:
         self.second_writes = []
         self.read_claims = []
         self.ecc_events = []
+        self.scrub_writes = []
         self._took = {"trk": False, "ev": False, "fill": False, "dat": False}
 
     def line(self, set_index, tag=1):
@@ -95,7 +96,8 @@ class DataEnv:
         for name in ("tp_start_valid_i", "tp_start_i", "ig_amo_attr_valid_i", "ig_amo_attr_trk_i", "ig_amo_attr_i",
                      "trk_djob_valid_i", "trk_djob_i", "ev_djob_valid_i",
                      "ev_djob_i", "ig_dat_valid_i", "ig_dat_i", "mem_fill_valid_i", "mem_fill_i",
-                     "rg_inject_valid_i", "rg_inject_pos0_i", "rg_inject_pos1_i", "rg_inject_two_i"):
+                     "rg_inject_valid_i", "rg_inject_pos0_i", "rg_inject_pos1_i", "rg_inject_two_i",
+                     "rg_inject_pos2_i", "rg_inject_three_i"):
             getattr(dut, name).value = 0
         dut.ig_dato_ready_i.value = 1
         for _ in range(5):
@@ -156,6 +158,8 @@ class DataEnv:
             if int(dut.dt_i_write.value) or int(dut.dt_amo_write.value):
                 self.second_writes.append((self.cycle, int(dut.dt_amo_write.value), int(dut.dt_in_claim.value),
                                            int(dut.dt_second_row.value)))
+            if int(dut.dt_scrub_claim.value):
+                self.scrub_writes.append((self.cycle, int(dut.dt_scrub_claim.value)))
             if int(dut.dt_ecc_valid_o.value):
                 self.ecc_events.append((self.cycle, int(dut.dt_ecc_double_o.value), int(dut.dt_ecc_set_o.value),
                                         int(dut.dt_ecc_way_o.value)))

@@ -384,8 +384,10 @@ async def test_atomic_error_job(dut):
 async def inject(env, positions):
     dut = env.dut
     dut.rg_inject_pos0_i.value = positions[0]
-    dut.rg_inject_pos1_i.value = positions[-1]
-    dut.rg_inject_two_i.value = int(len(positions) == 2)
+    dut.rg_inject_pos1_i.value = positions[1] if len(positions) > 1 else positions[0]
+    dut.rg_inject_two_i.value = int(len(positions) > 1)
+    dut.rg_inject_pos2_i.value = positions[2] if len(positions) > 2 else 0
+    dut.rg_inject_three_i.value = int(len(positions) > 2)
     dut.rg_inject_valid_i.value = 1
     await env.cycles(1)
     dut.rg_inject_valid_i.value = 0
@@ -481,3 +483,63 @@ async def test_atomics_beside_reads(dut):
     for index, trk in enumerate(victims):
         written = {beat: data for _, entry, beat, data in env.wbb_writes if entry == index}
         assert written == {0: lines[4 + index][0], 1: lines[4 + index][1]}, f"read-out of tracker {trk}"
+
+
+async def read_beats(env, readers, set_index, way):
+    """A hit read, returning its flits by beat as (data, error flag) and the error events it caused"""
+    trk = readers.take()
+    first = len(env.dato_flits)
+    started = env.cycle
+    env.trk_jobs.append(env.djob(P.DJK_RD_HART, trk, env.line(set_index), way, hart=1, txn=2, to_hart=1))
+    await env.until(lambda: env.done_since(P.DJK_RD_HART, trk, started), 100, f"read of tracker {trk}")
+    await env.cycles(6)
+    flits = {beat: (data, err) for _, t, beat, data, err in env.dato_flits[first:] if t == trk}
+    events = [e for e in env.ecc_events if e[0] >= started]
+    return flits, events
+
+
+@cocotb.test()
+async def test_double_beside_single_not_written_back(dut):
+    """A beat with a double-bit error in one word and a single-bit error in another is never written back"""
+    env = await setup(dut)
+    readers = Readers()
+    set_index, way = 9, 11
+    beats = [pattern(0x90), pattern(0x91)]
+
+    # BIT0 and BIT1 in word 0 and BIT2 in word 1 of beat 0
+    await inject(env, [5, 60, 64 * 1 + 33])
+    await env.write_line(readers.take(), set_index, way, beats)
+    for attempt in range(2):
+        flits, events = await read_beats(env, readers, set_index, way)
+        env.log.info("cycle %d: read %d of the damaged line, flags %s, events %s", env.cycle, attempt,
+                     {beat: err for beat, (_, err) in flits.items()}, events)
+        assert sorted(flits) == [0, 1], f"read returned beats {sorted(flits)}"
+        assert flits[0][1] == 1, "the uncorrectable beat went out without the error flag"
+        assert events and all(e[1:] == (1, set_index, way) for e in events), f"error events {events}"
+        assert not env.scrub_writes, f"the beat was written back at {env.scrub_writes}"
+
+    # An Atomic on the word with the single-bit error fails and leaves the beat alone
+    atomic = Atomic(24, set_index, way, "add", 8, 8, 0x55, beats)
+    await send_operand(env, atomic)
+    start_atomic(env, atomic)
+    await finish_atomic(env, atomic)
+    check_atomic(env, atomic, err=True, write=False)
+    assert not env.scrub_writes, f"the beat was written back at {env.scrub_writes}"
+    flits, events = await read_beats(env, readers, set_index, way)
+    assert flits[0][1] == 1 and events and all(e[1] == 1 for e in events), "the damage changed after the Atomic"
+    env.log.info("cycle %d: the Atomic answered with the error flag, no write-back in %d cycles", env.cycle,
+                 env.cycle)
+
+    # Three single-bit errors in three words of one beat are corrected and written back at once
+    set_index, way = 10, 12
+    beats = [pattern(0x92), pattern(0x93)]
+    await inject(env, [64 * 0 + 9, 64 * 2 + 50, P.DATA_W + 8 * 3 + 2])
+    await env.write_line(readers.take(), set_index, way, beats)
+    flits, events = await read_beats(env, readers, set_index, way)
+    assert {beat: flit for beat, flit in flits.items()} == {0: (beats[0], 0), 1: (beats[1], 0)}, \
+        "three single-bit errors were not corrected"
+    assert events and all(e[1:] == (0, set_index, way) for e in events), f"error events {events}"
+    await env.until(lambda: env.scrub_writes, 20, "write-back of the corrected beat")
+    flits, events = await read_beats(env, readers, set_index, way)
+    assert flits == {0: (beats[0], 0), 1: (beats[1], 0)} and not events, f"after the write-back: events {events}"
+    env.log.info("cycle %d: three single-bit errors corrected and written back", env.cycle)
