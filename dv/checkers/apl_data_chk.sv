@@ -69,7 +69,7 @@ module apl_data_chk #(
     dt_rd_amo_s2_q,
     dt_amo_opnd_valid,
     dt_i_trk,
-    dt_amo_valid_s5_q,
+    dt_amo_valid_s5,
     dt_amo_fail_s5,
     dt_amo_write,
     dt_amo_done_ready,
@@ -78,7 +78,7 @@ module apl_data_chk #(
     dt_rd_hart_s1_q,
     dt_rd_hart_s2_q,
     dt_rd_amo_s1_q,
-    dt_amo_valid_s3_q,
+    dt_amo_valid_s3,
     dt_out_pend_q
 );
 
@@ -160,7 +160,7 @@ module apl_data_chk #(
   input logic dt_rd_amo_s2_q;
   input logic dt_amo_opnd_valid;
   input logic [TRK_W-1:0] dt_i_trk;
-  input logic dt_amo_valid_s5_q;
+  input logic dt_amo_valid_s5;
   input logic dt_amo_fail_s5;
   input logic dt_amo_write;
   input logic dt_amo_done_ready;
@@ -169,7 +169,7 @@ module apl_data_chk #(
   input logic dt_rd_hart_s1_q;
   input logic dt_rd_hart_s2_q;
   input logic dt_rd_amo_s1_q;
-  input logic dt_amo_valid_s3_q;
+  input logic dt_amo_valid_s3;
   input logic [1:0] dt_out_pend_q;
 
   // Writers hold valid and payload until taken
@@ -266,10 +266,10 @@ module apl_data_chk #(
   a_out_pend_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(dt_out_pend_q) == int'(dt_rd_valid_s1_q && (dt_rd_hart_s1_q || dt_rd_amo_s1_q)) +
-      int'(dt_rd_valid_s2_q && (dt_rd_hart_s2_q || dt_rd_amo_s2_q)) + int'(dt_amo_valid_s3_q));
+      int'(dt_rd_valid_s2_q && (dt_rd_hart_s2_q || dt_rd_amo_s2_q)) + int'(dt_amo_valid_s3));
 
   a_amo_done_space :
-  assert property (@(posedge clk) disable iff (!rst_n) dt_amo_valid_s5_q |-> dt_amo_done_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) dt_amo_valid_s5 |-> dt_amo_done_ready);
 
   // Inbound data always has a registered destination, and a fill beat moves only with one
   a_dat_in_expected :
@@ -581,7 +581,7 @@ module apl_data_chk #(
   // The reserved slot is used unless the beat could not be corrected
   a_amo_slot_used :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_valid[AMO_WRITE_DELAY-1] |-> dt_amo_valid_s5_q && (dt_amo_write || dt_amo_fail_s5))
+      slot_valid[AMO_WRITE_DELAY-1] |-> dt_amo_valid_s5 && (dt_amo_write || dt_amo_fail_s5))
   else $error("reserved atomic write slot left unused");
 
   // Every atomic job sends exactly one AtomicData

@@ -390,36 +390,16 @@ module apl_data #(
   wire dt_amo_opnd_valid;
   wire dt_amo_s1;
   wire dt_amo_s2;
-  reg dt_amo_valid_s3_q;
-  reg dt_amo_err_s3_q;
-  reg [HART_W-1:0] dt_amo_hart_s3_q;
-  reg [TXN_W-1:0] dt_amo_txn_s3_q;
-  reg [TRK_W-1:0] dt_amo_trk_s3_q;
-  reg dt_amo_beat_s3_q;
-  reg [BANK_W-1:0] dt_amo_bank_s3_q;
-  reg [ROW_ADDR_W-1:0] dt_amo_row_s3_q;
-  reg dt_amo_valid_s4_q;
-  reg dt_amo_err_s4_q;
-  reg [TRK_W-1:0] dt_amo_trk_s4_q;
-  reg [BANK_W-1:0] dt_amo_bank_s4_q;
-  reg [ROW_ADDR_W-1:0] dt_amo_row_s4_q;
-  reg dt_amo_valid_s5_q;
-  reg dt_amo_err_s5_q;
-  reg [TRK_W-1:0] dt_amo_trk_s5_q;
-  reg [BANK_W-1:0] dt_amo_bank_s5_q;
-  reg [ROW_ADDR_W-1:0] dt_amo_row_s5_q;
-  wire am_valid_s3;
-  wire am_double_s3;
-  wire [AMO_DATA_W-1:0] am_old_s3;
-  wire am_valid_s5;
-  wire am_double_s5;
-  wire [ROW_W-1:0] am_row_s5;
-  wire dt_amo_fail_s3;
+  wire dt_amo_valid_s3;
+  wire dt_amo_valid_s4;
+  wire dt_amo_valid_s5;
   wire dt_amo_push;
   wire [DATO_FLIT_W-1:0] dt_amo_flit_s3;
   wire dt_amo_fail_s5;
   wire dt_amo_write;
-  wire [DDONE_W-1:0] dt_amo_done_s5;
+  wire [BANK_W-1:0] dt_amo_bank_s5;
+  wire [ROW_ADDR_W-1:0] dt_amo_row_s5;
+  wire [ROW_W-1:0] dt_amo_row_data_s5;
   wire [AMO_DONE_COUNT_W-1:0] dt_amo_done_count;
   wire [AMO_DONE_COUNT_W:0] dt_amo_done_resv;
   wire dt_amo_done_ok;
@@ -594,7 +574,8 @@ module apl_data #(
   // Hold read jobs in two slots, so that one bank conflict does not stall the path
   apl_data_rdq #(
       .NUM_SLICES(NUM_SLICES),
-      .SETS      (SETS)
+      .SETS      (SETS),
+      .AMO_EN    (AMO_EN)
   ) u_rdq (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -634,8 +615,8 @@ module apl_data #(
       {{RD_DONE_COUNT_W{1'b0}}, dt_rd_valid_s1_q && dt_rd_last_s1_q && !dt_rd_amo_s1_q} +
       {{RD_DONE_COUNT_W{1'b0}}, dt_rd_valid_s2_q && dt_rd_last_s2_q && !dt_rd_amo_s2_q};
   assign dt_amo_done_resv = {1'b0, dt_amo_done_count} + {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_s1} +
-      {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_s2} + {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_valid_s3_q} +
-      {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_valid_s4_q} + {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_valid_s5_q};
+      {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_s2} + {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_valid_s3} +
+      {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_valid_s4} + {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_valid_s5};
   assign dt_out_ok = !dt_fill_starved && (dt_out_resv < OUT_LIMIT);
 
   // Count the flits of issued reads until they reach DAT out, which is at most one a cycle
@@ -895,7 +876,7 @@ module apl_data #(
       .dt_rd_first_i    (dt_slot_first),
       .dt_rd_nobank_i   (dt_slot_nobank),
       .dt_amo_want_i    (dt_amo_write),
-      .dt_amo_bank_i    (dt_amo_bank_s5_q),
+      .dt_amo_bank_i    (dt_amo_bank_s5),
       .dt_in_want_i     (dt_i_want),
       .dt_in_bank_i     (dt_i_bank),
       .dt_fill_want_i   (dt_f_want),
@@ -933,7 +914,7 @@ module apl_data #(
       .dt_in_data_i     (dt_i_flit[DATIF_DATA_LSB+:DATA_W]),
       .dt_in_flip_i     (dt_in_flip),
       .dt_amo_write_i   (dt_amo_write),
-      .dt_amo_row_data_i(am_row_s5),
+      .dt_amo_row_data_i(dt_amo_row_data_s5),
       .dt_scrub_claim_i (dt_scrub_claim),
       .dt_scrub_row_i   (dt_scrub_row),
       .dt_scrub_data_i  (dt_scrub_data),
@@ -1052,50 +1033,38 @@ module apl_data #(
   assign dt_rd_done_s2[DDF_TRK_LSB+:TRK_W] = dt_rd_job_s2_q[DJF_TRK_LSB+:TRK_W];
   assign dt_rd_done_s2[DDF_ERR_LSB] = dt_rd_err_s2;
 
-  // Carry an atomic past the read pipeline to its old value and its write
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dt_amo_valid_s3_q <= 1'b0;
-      dt_amo_valid_s4_q <= 1'b0;
-      dt_amo_valid_s5_q <= 1'b0;
-    end else begin
-      dt_amo_valid_s3_q <= dt_amo_s2;
-      dt_amo_valid_s4_q <= dt_amo_valid_s3_q;
-      dt_amo_valid_s5_q <= dt_amo_valid_s4_q;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dt_amo_s2) begin
-      dt_amo_err_s3_q  <= dt_rd_job_err_s2;
-      dt_amo_hart_s3_q <= dt_rd_job_s2_q[DJF_HART_LSB+:HART_W];
-      dt_amo_txn_s3_q  <= dt_rd_job_s2_q[DJF_TXN_LSB+:TXN_W];
-      dt_amo_trk_s3_q  <= dt_rd_job_s2_q[DJF_TRK_LSB+:TRK_W];
-      dt_amo_beat_s3_q <= dt_rd_last_s2_q;
-      dt_amo_bank_s3_q <= dt_rd_bank_s2_q;
-      dt_amo_row_s3_q  <= dt_rd_row_s2_q;
-    end
-    if (dt_amo_valid_s3_q) begin
-      dt_amo_err_s4_q  <= dt_amo_fail_s3;
-      dt_amo_trk_s4_q  <= dt_amo_trk_s3_q;
-      dt_amo_bank_s4_q <= dt_amo_bank_s3_q;
-      dt_amo_row_s4_q  <= dt_amo_row_s3_q;
-    end
-    if (dt_amo_valid_s4_q) begin
-      dt_amo_err_s5_q  <= dt_amo_err_s4_q;
-      dt_amo_trk_s5_q  <= dt_amo_trk_s4_q;
-      dt_amo_bank_s5_q <= dt_amo_bank_s4_q;
-      dt_amo_row_s5_q  <= dt_amo_row_s4_q;
-    end
-  end
-
-  // Expect operands and run the atomic unit
+  // Expect operands, run the atomic unit and carry each job to its old value and its write
   generate
     if (AMO_EN != 0) begin : g_amo
       reg  [   NUM_TRK-1:0] dt_amo_exp_q;
       wire [(1<<TRK_W)-1:0] dt_amo_exp_pad;
       wire [   NUM_TRK-1:0] dt_amo_exp_set_oh;
       wire [   NUM_TRK-1:0] dt_amo_exp_clear_oh;
+      wire                  am_valid_s3;
+      wire                  am_double_s3;
+      wire [AMO_DATA_W-1:0] am_old_s3;
+      wire                  am_valid_s5;
+      wire                  am_double_s5;
+      reg                   dt_amo_valid_s3_q;
+      reg                   dt_amo_err_s3_q;
+      reg  [    HART_W-1:0] dt_amo_hart_s3_q;
+      reg  [     TXN_W-1:0] dt_amo_txn_s3_q;
+      reg  [     TRK_W-1:0] dt_amo_trk_s3_q;
+      reg                   dt_amo_beat_s3_q;
+      reg  [    BANK_W-1:0] dt_amo_bank_s3_q;
+      reg  [ROW_ADDR_W-1:0] dt_amo_row_s3_q;
+      reg                   dt_amo_valid_s4_q;
+      reg                   dt_amo_err_s4_q;
+      reg  [     TRK_W-1:0] dt_amo_trk_s4_q;
+      reg  [    BANK_W-1:0] dt_amo_bank_s4_q;
+      reg  [ROW_ADDR_W-1:0] dt_amo_row_s4_q;
+      reg                   dt_amo_valid_s5_q;
+      reg                   dt_amo_err_s5_q;
+      reg  [     TRK_W-1:0] dt_amo_trk_s5_q;
+      reg  [    BANK_W-1:0] dt_amo_bank_s5_q;
+      reg  [ROW_ADDR_W-1:0] dt_amo_row_s5_q;
+      wire                  dt_amo_fail_s3;
+      wire [   DDONE_W-1:0] dt_amo_done_s5;
 
       assign dt_amo_exp_set_oh = trk_one_hot(dt_amo_exp_set, trk_djob_i[DJF_TRK_LSB+:TRK_W]);
       assign dt_amo_exp_clear_oh = trk_one_hot(dt_in_accept && dt_in_use_amo, dt_in_in_trk);
@@ -1131,7 +1100,88 @@ module apl_data #(
           .am_old_s3_o        (am_old_s3),
           .am_valid_s5_o      (am_valid_s5),
           .am_double_s5_o     (am_double_s5),
-          .am_row_s5_o        (am_row_s5)
+          .am_row_s5_o        (dt_amo_row_data_s5)
+      );
+
+      // Carry the job past the read pipeline
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dt_amo_valid_s3_q <= 1'b0;
+          dt_amo_valid_s4_q <= 1'b0;
+          dt_amo_valid_s5_q <= 1'b0;
+        end else begin
+          dt_amo_valid_s3_q <= dt_amo_s2;
+          dt_amo_valid_s4_q <= dt_amo_valid_s3_q;
+          dt_amo_valid_s5_q <= dt_amo_valid_s4_q;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (dt_amo_s2) begin
+          dt_amo_err_s3_q  <= dt_rd_job_err_s2;
+          dt_amo_hart_s3_q <= dt_rd_job_s2_q[DJF_HART_LSB+:HART_W];
+          dt_amo_txn_s3_q  <= dt_rd_job_s2_q[DJF_TXN_LSB+:TXN_W];
+          dt_amo_trk_s3_q  <= dt_rd_job_s2_q[DJF_TRK_LSB+:TRK_W];
+          dt_amo_beat_s3_q <= dt_rd_last_s2_q;
+          dt_amo_bank_s3_q <= dt_rd_bank_s2_q;
+          dt_amo_row_s3_q  <= dt_rd_row_s2_q;
+        end
+        if (dt_amo_valid_s3_q) begin
+          dt_amo_err_s4_q  <= dt_amo_fail_s3;
+          dt_amo_trk_s4_q  <= dt_amo_trk_s3_q;
+          dt_amo_bank_s4_q <= dt_amo_bank_s3_q;
+          dt_amo_row_s4_q  <= dt_amo_row_s3_q;
+        end
+        if (dt_amo_valid_s4_q) begin
+          dt_amo_err_s5_q  <= dt_amo_err_s4_q;
+          dt_amo_trk_s5_q  <= dt_amo_trk_s4_q;
+          dt_amo_bank_s5_q <= dt_amo_bank_s4_q;
+          dt_amo_row_s5_q  <= dt_amo_row_s4_q;
+        end
+      end
+
+      assign dt_amo_valid_s3 = dt_amo_valid_s3_q;
+      assign dt_amo_valid_s4 = dt_amo_valid_s4_q;
+      assign dt_amo_valid_s5 = dt_amo_valid_s5_q;
+
+      // Send the old value as AtomicData, zero with the error flag when the job came with an
+      // error or the beat was uncorrectable
+      assign dt_amo_fail_s3 = dt_amo_err_s3_q || (am_valid_s3 && am_double_s3);
+      assign dt_amo_push = dt_amo_valid_s3_q;
+      assign dt_amo_flit_s3[DATOF_OP_LSB+:DATO_OP_W] = DATO_ATOMIC_DATA;
+      assign dt_amo_flit_s3[DATOF_HART_LSB+:HART_W] = dt_amo_hart_s3_q;
+      assign dt_amo_flit_s3[DATOF_TXN_LSB+:TXN_W] = dt_amo_txn_s3_q;
+      assign dt_amo_flit_s3[DATOF_TRK_LSB+:TRK_W] = dt_amo_trk_s3_q;
+      assign dt_amo_flit_s3[DATOF_BEAT_LSB+:BEAT_W] = dt_amo_beat_s3_q;
+      assign dt_amo_flit_s3[DATOF_GRANT_LSB+:GRANT_W] = GRANT_NONE;
+      assign dt_amo_flit_s3[DATOF_ERR_LSB] = dt_amo_fail_s3;
+      assign dt_amo_flit_s3[DATOF_DATA_LSB+:DATA_W] = {
+        {(DATA_W - AMO_DATA_W) {1'b0}}, dt_amo_fail_s3 ? {AMO_DATA_W{1'b0}} : am_old_s3
+      };
+
+      // Write the new beat in the slot reserved with the read, and complete after it. An
+      // injected error waits for the next fill or inbound write, which keeps the injection off
+      // the slot.
+      assign dt_amo_fail_s5 = dt_amo_err_s5_q || (am_valid_s5 && am_double_s5);
+      assign dt_amo_bank_s5 = dt_amo_bank_s5_q;
+      assign dt_amo_row_s5 = dt_amo_row_s5_q;
+      assign dt_amo_done_s5[DDF_KIND_LSB+:DJK_W] = DJK_AMO;
+      assign dt_amo_done_s5[DDF_TRK_LSB+:TRK_W] = dt_amo_trk_s5_q;
+      assign dt_amo_done_s5[DDF_ERR_LSB] = dt_amo_fail_s5;
+
+      apl_fifo #(
+          .WIDTH(DDONE_W),
+          .DEPTH(AMO_DONE_DEPTH)
+      ) u_amo_done_q (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .in_valid_i (dt_amo_valid_s5_q),
+          .in_ready_o (dt_amo_done_ready),
+          .in_data_i  (dt_amo_done_s5),
+          .out_valid_o(dt_done_valid[3]),
+          .out_ready_i(dt_done_grant[3]),
+          .out_data_o (dt_done_data[3*DDONE_W+:DDONE_W]),
+          .count_o    (dt_amo_done_count)
       );
     end else begin : g_no_amo
       wire dt_amo_unused;
@@ -1142,42 +1192,30 @@ module apl_data #(
         ig_amo_attr_i,
         dt_amo_exp_set,
         dt_amo_look_trk,
-        dt_amo_opnd_valid
+        dt_amo_opnd_valid,
+        dt_amo_s2,
+        dt_done_grant[3]
       };
       assign dt_amo_look_valid = 1'b0;
       assign am_look_beat = 1'b0;
-      assign am_valid_s3 = 1'b0;
-      assign am_double_s3 = 1'b0;
-      assign am_old_s3 = {AMO_DATA_W{1'b0}};
-      assign am_valid_s5 = 1'b0;
-      assign am_double_s5 = 1'b0;
-      assign am_row_s5 = {ROW_W{1'b0}};
+      assign dt_amo_valid_s3 = 1'b0;
+      assign dt_amo_valid_s4 = 1'b0;
+      assign dt_amo_valid_s5 = 1'b0;
+      assign dt_amo_push = 1'b0;
+      assign dt_amo_flit_s3 = {DATO_FLIT_W{1'b0}};
+      assign dt_amo_fail_s5 = 1'b0;
+      assign dt_amo_bank_s5 = {BANK_W{1'b0}};
+      assign dt_amo_row_s5 = {ROW_ADDR_W{1'b0}};
+      assign dt_amo_row_data_s5 = {ROW_W{1'b0}};
+      assign dt_amo_done_ready = 1'b1;
+      assign dt_done_valid[3] = 1'b0;
+      assign dt_done_data[3*DDONE_W+:DDONE_W] = {DDONE_W{1'b0}};
+      assign dt_amo_done_count = {AMO_DONE_COUNT_W{1'b0}};
     end
   endgenerate
 
-  // Send the old value as AtomicData, zero with the error flag when the job came with an error
-  // or the beat was uncorrectable
-  assign dt_amo_fail_s3 = dt_amo_err_s3_q || (am_valid_s3 && am_double_s3);
-  assign dt_amo_push = dt_amo_valid_s3_q;
-  assign dt_amo_flit_s3[DATOF_OP_LSB+:DATO_OP_W] = DATO_ATOMIC_DATA;
-  assign dt_amo_flit_s3[DATOF_HART_LSB+:HART_W] = dt_amo_hart_s3_q;
-  assign dt_amo_flit_s3[DATOF_TXN_LSB+:TXN_W] = dt_amo_txn_s3_q;
-  assign dt_amo_flit_s3[DATOF_TRK_LSB+:TRK_W] = dt_amo_trk_s3_q;
-  assign dt_amo_flit_s3[DATOF_BEAT_LSB+:BEAT_W] = dt_amo_beat_s3_q;
-  assign dt_amo_flit_s3[DATOF_GRANT_LSB+:GRANT_W] = GRANT_NONE;
-  assign dt_amo_flit_s3[DATOF_ERR_LSB] = dt_amo_fail_s3;
-  assign dt_amo_flit_s3[DATOF_DATA_LSB+:DATA_W] = {
-    {(DATA_W - AMO_DATA_W) {1'b0}}, dt_amo_fail_s3 ? {AMO_DATA_W{1'b0}} : am_old_s3
-  };
-
-  // Write the new beat in the slot reserved with the read, and complete after it. An injected
-  // error waits for the next fill or inbound write, which keeps the injection off the slot.
-  assign dt_amo_fail_s5 = dt_amo_err_s5_q || (am_valid_s5 && am_double_s5);
-  assign dt_amo_write = dt_amo_valid_s5_q && !dt_amo_fail_s5;
-  assign dt_second_row = dt_amo_write ? dt_amo_row_s5_q : dt_i_row;
-  assign dt_amo_done_s5[DDF_KIND_LSB+:DJK_W] = DJK_AMO;
-  assign dt_amo_done_s5[DDF_TRK_LSB+:TRK_W] = dt_amo_trk_s5_q;
-  assign dt_amo_done_s5[DDF_ERR_LSB] = dt_amo_fail_s5;
+  assign dt_amo_write = dt_amo_valid_s5 && !dt_amo_fail_s5;
+  assign dt_second_row = dt_amo_write ? dt_amo_row_s5 : dt_i_row;
 
   // Send hit data, old values and fill data out, hits first
   assign dt_out_push = dt_rd_hart_push || dt_amo_push || dt_f_out_push;
@@ -1297,21 +1335,6 @@ module apl_data #(
       .out_ready_i(dt_done_grant[2]),
       .out_data_o (dt_done_data[2*DDONE_W+:DDONE_W]),
       .count_o    (dt_in_done_count)
-  );
-
-  apl_fifo #(
-      .WIDTH(DDONE_W),
-      .DEPTH(AMO_DONE_DEPTH)
-  ) u_amo_done_q (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid_i (dt_amo_valid_s5_q),
-      .in_ready_o (dt_amo_done_ready),
-      .in_data_i  (dt_amo_done_s5),
-      .out_valid_o(dt_done_valid[3]),
-      .out_ready_i(dt_done_grant[3]),
-      .out_data_o (dt_done_data[3*DDONE_W+:DDONE_W]),
-      .count_o    (dt_amo_done_count)
   );
 
   apl_rr_arb #(

@@ -2,7 +2,8 @@
 
 module apl_data_rdq #(
     parameter integer NUM_SLICES = 8,
-    parameter integer SETS       = 2048
+    parameter integer SETS       = 2048,
+    parameter integer AMO_EN     = 1
 ) (
     clk,
     rst_n,
@@ -125,7 +126,7 @@ module apl_data_rdq #(
 
   // Offer a job to the slots as it arrives when its queue is empty, and queue it if not taken
   // An atomic always goes through the queue, which takes its beat from the operand store
-  assign dt_trk_in_amo = (trk_djob_i[DJF_KIND_LSB+:DJK_W] == DJK_AMO);
+  assign dt_trk_in_amo = (AMO_EN != 0) && (trk_djob_i[DJF_KIND_LSB+:DJK_W] == DJK_AMO);
   assign dt_amo_look_trk_o = trk_djob_i[DJF_TRK_LSB+:TRK_W];
   assign dt_trk_direct = dt_trk_rd_valid_i && (dt_trk_rdq_count == {RDQ_COUNT_W{1'b0}}) && !dt_trk_in_amo;
   assign dt_ev_direct = dt_ev_rd_valid_i && (dt_ev_rdq_count == {RDQ_COUNT_W{1'b0}});
@@ -208,7 +209,7 @@ module apl_data_rdq #(
       );
 
       assign dt_slot_hart[slot] = (dt_slot_job_q[slot][DJF_KIND_LSB+:DJK_W] == DJK_RD_HART);
-      assign dt_slot_amo[slot] = (dt_slot_job_q[slot][DJF_KIND_LSB+:DJK_W] == DJK_AMO);
+      assign dt_slot_amo[slot] = (AMO_EN != 0) && (dt_slot_job_q[slot][DJF_KIND_LSB+:DJK_W] == DJK_AMO);
       assign dt_slot_ready_o[slot] = dt_slot_valid_q[slot] &&
           ((dt_slot_hart[slot] || dt_slot_amo[slot]) ? dt_out_ok_i : dt_wbb_ok_i) &&
           (dt_slot_amo[slot] ? dt_amo_ok_i : ((!dt_slot_hart[slot] || dt_hart_ok_i) &&
