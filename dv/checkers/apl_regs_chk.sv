@@ -26,6 +26,7 @@ module apl_regs_chk #(
     rp_cnt_evt_i,
     rg_inj_dir_o,
     rg_inj_data_o,
+    rg_inj_bit2_q,
     rg_fence_clear_o,
     rg_pz_clear_o,
     rg_flush_start_o,
@@ -73,6 +74,7 @@ module apl_regs_chk #(
   input wire [NUM_SLICES*CNT_EVT_W-1:0] rp_cnt_evt_i;
   input wire [NUM_SLICES-1:0] rg_inj_dir_o;
   input wire [NUM_SLICES-1:0] rg_inj_data_o;
+  input wire [APB_DATA_W-1:0] rg_inj_bit2_q;
   input wire [NUM_SLICES-1:0] rg_fence_clear_o;
   input wire [NUM_SLICES-1:0] rg_pz_clear_o;
   input wire [NUM_SLICES-1:0] rg_flush_start_o;
@@ -195,6 +197,20 @@ module apl_regs_chk #(
   a_inj_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({rg_inj_dir_o, rg_inj_data_o}))
   else $error("injection requested of two structures or slices at once");
+
+  // Without ECC nothing is injected, and INJ_BIT2 keeps its reset value like the other
+  // injection registers
+  if (ECC_EN == 0) begin : g_no_inject
+    a_no_inject :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(|{rg_inj_dir_o, rg_inj_data_o}) && rg_inj_bit2_q == '0)
+    else $error("injection state changed in a build without ECC");
+  end
+
+  // INJ_BIT2 holds nothing above its position field
+  a_inj_bit2_field :
+  assert property (@(posedge clk) disable iff (!rst_n) rg_inj_bit2_q[APB_DATA_W-1:INJ_SEL_W] == '0)
+  else $error("INJ_BIT2 holds bits above BIT2");
   a_fence_clear_one :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rg_fence_clear_o))
   else $error("fence clears sent to two slices at once");
