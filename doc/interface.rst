@@ -1591,19 +1591,18 @@ slice reads a dirty victim out of the data array into the writeback buffer
 while the miss's AXI read is in flight, and the data array holds every fill
 beat for the way until the same beat of the victim has been read out. This
 holds for a fill from memory and for a fill from the writeback buffer, which
-can come within a few cycles. Inbound data for the way is held in the same
-way: a beat of WriteData, of snoop data that the slice keeps or of a Stash
-waits at the head of the data array's DAT in queue until the victim's
-read-out has read that beat, and the DAT in flits behind it wait as well. A
-Stash that evicts a dirty victim sends its DataPull only once the victim's
-read-out job is in the data array, and the read-out never waits for DAT in, so
-the hold ends once the read-out has passed the reads ahead of it, which can
-take as long as those reads wait for DAT out credits. The memory write of the
-victim therefore always carries the victim's data from before the new line,
-never the data of the line that replaces it. While a fill beat is held,
-``RREADY`` can stay low. The back-invalidation runs at the same time as the
-memory read, and an E owner's dirty data goes to the writeback buffer and then
-to memory.
+can come within a few cycles. Inbound data for the way waits likewise: a beat
+of WriteData, of snoop data that the slice keeps or of a Stash waits at the
+head of the data array's DAT in queue until the victim's read-out has read
+that beat, and the DAT in flits behind it wait as well. A Stash that evicts a
+dirty victim sends its DataPull only once the victim's read-out job is in the
+data array, and the read-out never waits for DAT in, so the hold ends once the
+read-out has passed the reads ahead of it, which can take as long as those
+reads wait for DAT out credits. The memory write of the victim therefore
+always carries the victim's data from before the new line, never the data of
+the line that replaces it. While a fill beat is held, ``RREADY`` can stay low.
+The back-invalidation runs at the same time as the memory read, and an E
+owner's dirty data goes to the writeback buffer and then to memory.
 
 At the ports, the AR of the miss can come before the AW and W beats of its
 victim's write, and so can its R beats and the requester's CompData. The
@@ -2712,22 +2711,20 @@ Error injection
 Error injection lets you reach every ECC row of the table through the ports.
 You write the bit positions to ``INJ_BITS`` and ``INJ_BIT2``, the extra ways
 of a directory injection to ``INJ_WAYS``, and then write ``INJ_CTRL`` with
-``ARM`` set. The
-slice named by ``SLICE`` then flips the chosen bits in the next write of the
-chosen structure, after which the injection is disarmed.
+``ARM`` set. The slice named by ``SLICE`` then flips the chosen bits in the
+next write of the chosen structure, after which the injection is disarmed.
 
-* Directory (``TARGET`` = 0). The next directory row that the slice writes
-  into its RAM, whatever its set, gets the flips in the entry of way ``WAY``
-  and in the entry of every way whose bit is set in ``INJ_WAYS`` (bit w for
-  way w). Every chosen way gets the same flips, so setting bit ``WAY`` of
-  ``INJ_WAYS`` changes nothing, and with ``INJ_WAYS`` zero only way ``WAY``
-  is damaged. ``BIT0`` and ``BIT1`` are bit positions within the stored way
-  entry (see the table below). With ``TWO`` = 0 only ``BIT0`` is flipped. A
-  position at or above the entry width flips nothing. A way entry is one
-  protected word. Note that a row is
-  written to the RAM a few cycles after the request that changes it, and
-  that a read of a set whose row is still waiting to be written does not see
-  the flips.
+* Directory (``TARGET`` = 0). The next directory row that the slice writes into
+  its RAM, whatever its set, gets the flips in the entry of way ``WAY`` and in
+  the entry of every way whose bit is set in ``INJ_WAYS`` (bit w for way w).
+  Every chosen way gets the same flips, so setting bit ``WAY`` of ``INJ_WAYS``
+  changes nothing, and with ``INJ_WAYS`` zero only way ``WAY`` is damaged.
+  ``BIT0`` and ``BIT1`` are bit positions within the stored way entry (see the
+  table below). With ``TWO`` = 0 only ``BIT0`` is flipped. A position at or
+  above the entry width flips nothing. A way entry is one protected word. Note
+  that a row is written to the RAM a few cycles after the request that changes
+  it, and that a read of a set whose row is still waiting to be written does
+  not see the flips.
 * Data (``TARGET`` = 1). The next 32-byte beat that the slice writes into
   its data array for a fill or for inbound data (WriteData, or snoop data
   kept by the slice) gets the flips. The fill of an Atomic counts as a fill.
@@ -2791,12 +2788,13 @@ single flip gives that bit's column and two flips give a non-zero even-weight
 value.
 
 The slice takes ``INJ_BITS``, ``INJ_BIT2``, ``INJ_WAYS`` and the fields of
-``INJ_CTRL`` when ``INJ_CTRL`` is written with ``ARM`` set, so a later write of
-``INJ_BITS``, ``INJ_BIT2`` or ``INJ_WAYS`` does not change an armed injection.
-All three keep their values after an injection, so clear ``INJ_WAYS`` before you inject into one way again. If you arm a structure of
-a slice again before its earlier injection has written, the outcome of both
-is not specified. With ``ECC_EN`` = 0 the injection registers read as zero,
-a write to them completes without error and changes nothing, and the ECC log
+``INJ_CTRL`` when ``INJ_CTRL`` is written with ``ARM`` set, so a later write
+of ``INJ_BITS``, ``INJ_BIT2`` or ``INJ_WAYS`` does not change an armed
+injection. All three keep their values after an injection, so clear
+``INJ_WAYS`` before you inject into one way again. If you arm a structure of a
+slice again before its earlier injection has written, the outcome of both is
+not specified. With ``ECC_EN`` = 0 the injection registers read as zero, a
+write to them completes without error and changes nothing, and the ECC log
 kinds never occur.
 
 Error log and interrupt
