@@ -35,6 +35,8 @@ module apl_data_chk #(
     rg_inject_pos0_i,
     rg_inject_pos1_i,
     rg_inject_two_i,
+    rg_inject_pos2_i,
+    rg_inject_three_i,
     dt_rd_claim,
     dt_fill_claim,
     dt_in_claim,
@@ -56,6 +58,7 @@ module apl_data_chk #(
     dt_i_set,
     dt_i_way,
     dt_i_last,
+    dt_i_held,
     dt_rd_issue,
     dt_rd_job,
     dt_rd_last,
@@ -66,7 +69,7 @@ module apl_data_chk #(
     dt_rd_amo_s2_q,
     dt_amo_opnd_valid,
     dt_i_trk,
-    dt_amo_valid_s5_q,
+    dt_amo_valid_s5,
     dt_amo_fail_s5,
     dt_amo_write,
     dt_amo_done_ready,
@@ -75,7 +78,7 @@ module apl_data_chk #(
     dt_rd_hart_s1_q,
     dt_rd_hart_s2_q,
     dt_rd_amo_s1_q,
-    dt_amo_valid_s3_q,
+    dt_amo_valid_s3,
     dt_out_pend_q
 );
 
@@ -123,6 +126,8 @@ module apl_data_chk #(
   input logic [INJ_POS_W-1:0] rg_inject_pos0_i;
   input logic [INJ_POS_W-1:0] rg_inject_pos1_i;
   input logic rg_inject_two_i;
+  input logic [INJ_POS_W-1:0] rg_inject_pos2_i;
+  input logic rg_inject_three_i;
   input logic [NUM_BANKS-1:0] dt_rd_claim;
   input logic [NUM_BANKS-1:0] dt_fill_claim;
   input logic [NUM_BANKS-1:0] dt_in_claim;
@@ -144,6 +149,7 @@ module apl_data_chk #(
   input logic [SET_W-1:0] dt_i_set;
   input logic [WAY_W-1:0] dt_i_way;
   input logic dt_i_last;
+  input logic dt_i_held;
   input logic dt_rd_issue;
   input logic [DJOB_W-1:0] dt_rd_job;
   input logic dt_rd_last;
@@ -154,7 +160,7 @@ module apl_data_chk #(
   input logic dt_rd_amo_s2_q;
   input logic dt_amo_opnd_valid;
   input logic [TRK_W-1:0] dt_i_trk;
-  input logic dt_amo_valid_s5_q;
+  input logic dt_amo_valid_s5;
   input logic dt_amo_fail_s5;
   input logic dt_amo_write;
   input logic dt_amo_done_ready;
@@ -163,7 +169,7 @@ module apl_data_chk #(
   input logic dt_rd_hart_s1_q;
   input logic dt_rd_hart_s2_q;
   input logic dt_rd_amo_s1_q;
-  input logic dt_amo_valid_s3_q;
+  input logic dt_amo_valid_s3;
   input logic [1:0] dt_out_pend_q;
 
   // Writers hold valid and payload until taken
@@ -195,7 +201,7 @@ module apl_data_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       rg_inject_valid_i && !dt_inject_ready_o |=> rg_inject_valid_i &&
       $stable(
-      {rg_inject_two_i, rg_inject_pos1_i, rg_inject_pos0_i}
+      {rg_inject_three_i, rg_inject_pos2_i, rg_inject_two_i, rg_inject_pos1_i, rg_inject_pos0_i}
   ));
 
   a_dat_out_hold :
@@ -260,10 +266,10 @@ module apl_data_chk #(
   a_out_pend_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(dt_out_pend_q) == int'(dt_rd_valid_s1_q && (dt_rd_hart_s1_q || dt_rd_amo_s1_q)) +
-      int'(dt_rd_valid_s2_q && (dt_rd_hart_s2_q || dt_rd_amo_s2_q)) + int'(dt_amo_valid_s3_q));
+      int'(dt_rd_valid_s2_q && (dt_rd_hart_s2_q || dt_rd_amo_s2_q)) + int'(dt_amo_valid_s3));
 
   a_amo_done_space :
-  assert property (@(posedge clk) disable iff (!rst_n) dt_amo_valid_s5_q |-> dt_amo_done_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) dt_amo_valid_s5 |-> dt_amo_done_ready);
 
   // Inbound data always has a registered destination, and a fill beat moves only with one
   a_dat_in_expected :
@@ -371,15 +377,43 @@ module apl_data_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !in_early)
   else $error("inbound beat written into a victim's way before its read-out read the beat");
 
+  // An inbound beat is held only while its tracker's victim beat is unread, give or take the
+  // two cycles that the flags and the head's registered look-up take to fall
+  logic in_hold_due;
+  int in_hold_late;
+
+  assign in_hold_due = int'(dt_i_trk) < NUM_TRK && vic_active[dt_i_trk] && vic_unread[dt_i_trk][dt_i_last];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !dt_i_held || in_hold_due) begin
+      in_hold_late <= 0;
+    end else if (in_hold_late < 3) begin
+      in_hold_late <= in_hold_late + 1;
+    end
+  end
+
+  a_in_hold_reason :
+  assert property (@(posedge clk) disable iff (!rst_n) in_hold_late <= 2);
+
   // A read-out never reads a beat that a later write has reached
   a_readout_before_fill :
   assert property (@(posedge clk) disable iff (!rst_n) !readout_late)
   else $error("victim read-out read a beat of a later write");
 
-  // Inbound data is taken within a bound
+  // Inbound data is taken within a bound. Cycles in which the head beat waits for its victim's
+  // read-out are not counted, because the read-out can wait for DAT out without limit.
+  int in_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !ig_dat_valid_i || dt_dat_ready_o) begin
+      in_wait <= 0;
+    end else if (!dt_i_held && in_wait <= IN_WAIT_MAX) begin
+      in_wait <= in_wait + 1;
+    end
+  end
+
   a_dat_in_progress :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ig_dat_valid_i |-> ##[0:IN_WAIT_MAX] dt_dat_ready_o);
+  assert property (@(posedge clk) disable iff (!rst_n) in_wait <= IN_WAIT_MAX);
 
   // Count accepted jobs per kind and tracker so that every completion matches one, for request
   // and eviction trackers alike. A drop is not counted itself, it retires the tracker's
@@ -547,7 +581,7 @@ module apl_data_chk #(
   // The reserved slot is used unless the beat could not be corrected
   a_amo_slot_used :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_valid[AMO_WRITE_DELAY-1] |-> dt_amo_valid_s5_q && (dt_amo_write || dt_amo_fail_s5))
+      slot_valid[AMO_WRITE_DELAY-1] |-> dt_amo_valid_s5 && (dt_amo_write || dt_amo_fail_s5))
   else $error("reserved atomic write slot left unused");
 
   // Every atomic job sends exactly one AtomicData
