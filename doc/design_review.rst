@@ -670,3 +670,20 @@ in ``make test``, and ``make model`` runs outside CI.
        (Trackers, retry and credit grants), so the EvictClean behind is
        decoded next.
      - ``test_atomic_races.test_malformed_atomic_with_trackers_full``
+   * - 50
+     - A victim's memory write fails and its line enters the poisoned-line
+       table. The line is read again, written by its hart and evicted, and
+       that write is answered OKAY, so memory holds the newest data. The
+       line stayed in the table, and every later read of it got CompData
+       with err until software cleared the entry.
+     - Medium
+     - An OKAY response of a write of sound data removes its line from the
+       table, in the cycle in which a failed write would enter it, and the
+       table lookup at the AR leaves out the line leaving. A write that
+       carried a line read with a double-bit error never removes it, and
+       neither does an older write of the line answered after such a write
+       was decided (Errors, and Conflicts).
+     - ``test_errors.test_poison_cleared_by_good_write``, and
+       ``test_apl_mem.test_good_write_clears_poison``,
+       ``test_apl_mem.test_read_around_good_write`` and
+       ``test_apl_mem.test_removal_beside_good_write`` (unit bench)

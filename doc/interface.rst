@@ -2302,6 +2302,21 @@ a request and a snoop, meet on one line, set, tracker or buffer.
        after the older write, as for any line.
    * - A clean, flush or invalidate of a line whose write is outstanding
      - Comp after that write's response.
+   * - A write of a line fails, and a later write of the line is answered
+       OKAY
+     - Reads of the line decoded between the two responses get err, from
+       memory or from the buffer. The later write takes the line out of the
+       poisoned-line table when it carried sound data, and reads decoded after
+       its response, or whose AR comes after it, get no err (see `Errors`_).
+   * - A write of sound data of a poisoned line waits for its response, and a
+       later eviction of the line carries a double-bit error
+     - The line stays in the poisoned-line table after both responses, and
+       reads of it get err until a Stash, a MakeInvalid or ``POISON_CLEAR``
+       removes it.
+   * - A Stash, a MakeInvalid or ``POISON_CLEAR`` of a poisoned line and an
+       OKAY response of a write of sound data of the line
+     - Either removes the line, in either order or in the same cycle. Reads
+       decoded after both are served normally.
    * - Messages to one hart on different channels
      - No order. Within a transaction, DataPull comes before Comp or
        AtomicData, and the Comp of a Stash is sent before its StashOffer, but
@@ -2435,7 +2450,10 @@ no later than 7 cycles after its B response, and a read from memory checks
 its line against the table, and against the line entering it in that cycle,
 when its AR leaves. A read whose AR comes after a failed B response of its
 line therefore gets err, whether it waited for the write or found it retired
-at its lookup. A clean that waits for a failed write keeps the error, still
+at its lookup. A write of sound data answered OKAY takes its line out of the
+table in the cycle in which a failed write would put it in, and the check at
+the AR leaves out the line leaving in that cycle, so a read whose AR comes
+after such a response gets no err. A clean that waits for a failed write keeps the error, still
 waits for every younger write of its line, its own included, and then gets
 Comp with err.
 
@@ -2623,6 +2641,13 @@ exist only with ``ECC_EN`` = 1.
        line from a poisoned buffer entry, gets CompData with err on both
        beats, and the line is not installed. Not logged again
      - not logged
+   * - OKAY write response of a line in the poisoned-line table
+     - The line leaves the table when the write carried sound data, because
+       memory then holds the newest data. A write that carried a line read
+       with a double-bit error (``POISON`` and ``POISON_FULL``) leaves it
+       there, and so does a write of sound data answered while a later write
+       of the line with such a line was already decided (see the text below)
+     - not logged
    * - A snoop answer (SnpResp or SnpRespData) that no snoop of the slice
        waits for
      - Dropped. Logged with the hart and the tracker named in the answer.
@@ -2652,10 +2677,41 @@ response of a failed write of its line, or in the 8 cycles after it, can
 therefore leave the line in the table. A MakeInvalid that waited for the
 failed write always leaves it there, and gets Comp with err.
 
-A later memory write of a poisoned line does not remove it from the table,
-even when the write is a new eviction whose B response is OKAY. Memory then
-holds the newest data, but reads of the line still get err until the entry
-is removed as described above.
+A memory write of a line answered OKAY also removes the line from the
+table, whichever error put it there, when the write carried sound data. A
+write carries damaged data when the slice read its line with a double-bit
+error (``POISON`` and ``POISON_FULL``), and such a write never removes its
+line, even after a Stash, a MakeInvalid or ``POISON_CLEAR`` has cleared the
+mark of its buffer entry. A write of sound data never removes its line when a
+later write of the line with damaged data was decided before its response,
+because memory will then hold the damaged data. The line then stays in the
+table, and reads of it wait for the later write or are filled from its
+poisoned buffer entry.
+
+The removal takes effect in the cycle in which a failed write answered at the
+same time would enter the table, no later than 7 cycles after the B response
+is taken at the port. The slice takes at most one write response a cycle, so
+a removal by a good write never falls in the cycle in which a failed write's
+line enters. A read from memory does not match the line leaving the table in
+the cycle in which its AR leaves. At the ports this gives the following rules
+for a line whose newest answered write carried sound data and got OKAY.
+
+* A read from memory whose AR comes after that B response gets no err. Every
+  read from memory of the line waits for every earlier write of it (see
+  `Waits for writes`_), so the newest write answered before the AR is the one
+  that decides the flag.
+* A read of the line decoded after that B response gets no err, whether it is
+  filled from memory or from the buffer.
+* A read decoded before that B response and filled from a buffer entry of the
+  line may get either flag, because its flag is taken from the table when the
+  slice takes the line from the entry.
+
+A later write of the line that fails, or that carries damaged data, then
+applies the rules above for those errors. A Stash, a MakeInvalid or
+``POISON_CLEAR`` that removes the line in the same cycle as a good write
+removes it once, with the same outcome. A line that enters the table in the
+cycle of a removal finds the table as it was before the removal, so a full
+table refuses it even when the removal frees an entry.
 
 A read filled from a writeback buffer entry takes its error flag once, before
 the first beat is sent, so both beats of its CompData carry the same flag.
@@ -3123,8 +3179,9 @@ Poisoned-line table
 
 ``POISON_ADDR_LO_s_e`` and ``POISON_ADDR_HI_s_e`` hold the byte address of
 the line in entry e, and read as zero while the entry is not in use. A write
-to ``POISON_CLEAR_s`` with ``CLEAR`` set frees entry ``INDEX``. A line
-enters the lowest free entry. When a damaged line and a write error enter in
+to ``POISON_CLEAR_s`` with ``CLEAR`` set frees entry ``INDEX``, and a write
+of the line's sound data answered OKAY frees its entry too (see `Errors`_). A
+line enters the lowest free entry. When a damaged line and a write error enter in
 the same cycle, the order of their two entries is not specified. With
 ``ECC_EN`` = 0 only AXI write errors enter the table.
 

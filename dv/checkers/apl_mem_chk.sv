@@ -82,7 +82,12 @@ module apl_mem_chk (
     mem_pz_evt_valid_o,
     mem_pz_evt_full_o,
     pz_ins,
+    pz_ins_line,
     pz_full,
+    pz_okay,
+    pz_okay_line,
+    pwt_b2_move,
+    pwt_b2_err,
     mem_wfail_valid_q,
     mem_berr_line_q,
     mem_rd_poison_q,
@@ -187,7 +192,12 @@ module apl_mem_chk (
   input wire mem_pz_evt_valid_o;
   input wire mem_pz_evt_full_o;
   input wire pz_ins;
+  input wire [LINE_W-1:0] pz_ins_line;
   input wire pz_full;
+  input wire pz_okay;
+  input wire [LINE_W-1:0] pz_okay_line;
+  input wire pwt_b2_move;
+  input wire pwt_b2_err;
   input wire mem_wfail_valid_q;
   input wire [LINE_W-1:0] mem_berr_line_q;
   input wire [(1<<AXI_RID_W)-1:0] mem_rd_poison_q;
@@ -730,8 +740,9 @@ module apl_mem_chk (
       !pz_holds(mem_pz_valid_o, mem_pz_line_o, mem_berr_line_q);
   wire [LINE_W-1:0] cleared_line = mem_pz_line_o[rg_pz_clear_index_i*LINE_W+:LINE_W];
   wire clear_named = mem_en_q && rg_pz_clear_i && mem_pz_valid_o[rg_pz_clear_index_i];
-  wire ar_after_fail = ar_take && (pz_holds(failed_valid, failed_line, ar_line) ||
-      (fail_enters && mem_berr_line_q == ar_line));
+  wire okay_leaves = pz_okay && !(pz_ins && pz_ins_line == pz_okay_line);
+  wire ar_after_fail = ar_take && !(okay_leaves && pz_okay_line == ar_line) &&
+      (pz_holds(failed_valid, failed_line, ar_line) || (fail_enters && mem_berr_line_q == ar_line));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -740,7 +751,8 @@ module apl_mem_chk (
       for (int entry = 0; entry < NUM_POISON; entry++) begin
         if (failed_valid[entry] &&
             ((mem_en_q && tp_pz_kill_i && tp_pz_kill_line_i == failed_line[entry*LINE_W+:LINE_W]) ||
-             (clear_named && cleared_line == failed_line[entry*LINE_W+:LINE_W])) &&
+             (clear_named && cleared_line == failed_line[entry*LINE_W+:LINE_W]) ||
+             (okay_leaves && pz_okay_line == failed_line[entry*LINE_W+:LINE_W])) &&
             !(fail_enters && mem_berr_line_q == failed_line[entry*LINE_W+:LINE_W])) begin
           failed_valid[entry] <= 1'b0;
         end
@@ -777,7 +789,8 @@ module apl_mem_chk (
       a_pz_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
           mem_pz_valid_o[entry] && !(rg_pz_clear_i && rg_pz_clear_index_i == entry) &&
-          !(tp_pz_kill_i && tp_pz_kill_line_i == mem_pz_line_o[entry*LINE_W+:LINE_W]) |=>
+          !(tp_pz_kill_i && tp_pz_kill_line_i == mem_pz_line_o[entry*LINE_W+:LINE_W]) &&
+          !(pz_okay && pz_okay_line == mem_pz_line_o[entry*LINE_W+:LINE_W]) |=>
           mem_pz_valid_o[entry] && $stable(
           mem_pz_line_o[entry*LINE_W+:LINE_W]
       ))
@@ -798,5 +811,94 @@ module apl_mem_chk (
 
   c_pz_full :
   cover property (@(posedge clk) disable iff (!rst_n) pz_ins && pz_full);
+
+  // Pending writes of a line that a poisoned buffer line has entered since their claim. They
+  // must not clear the line, because the poisoned write is theirs or younger.
+  logic [NUM_PWT-1:0] keep_marked;
+  logic [NUM_PWT-1:0] keep_now;
+
+  always_comb begin
+    for (int entry = 0; entry < NUM_PWT; entry++) begin
+      keep_now[entry] = pz_ins && pwt_valid[entry] && pwt_line[entry*LINE_W+:LINE_W] == pz_ins_line;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_marked <= '0;
+    end else begin
+      keep_marked <= (keep_marked | keep_now) & pwt_valid;
+    end
+  end
+
+  wire b_sound = pwt_b2_move && !pwt_b2_err && ((pwt_b2_match & (keep_marked | keep_now)) == '0);
+
+  a_pz_okay_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pwt_b2_move |=> pz_okay == $past(
+      b_sound
+  ) && (!pz_okay || pz_okay_line == $past(
+      pwt_pick(pwt_b2_match, pwt_line)
+  )))
+  else $error("write response of line %h reported wrongly for the poisoned-line table",
+              $past(pwt_pick(pwt_b2_match, pwt_line)));
+
+  a_pz_okay_after_b :
+  assert property (@(posedge clk) disable iff (!rst_n) !pwt_b2_move |=> !pz_okay)
+  else $error("good write reported without a write response");
+
+  a_pz_okay_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      okay_leaves |=> !pz_holds(mem_pz_valid_o, mem_pz_line_o, $past(pz_okay_line)))
+  else $error("line %h stayed in the poisoned-line table after a good write", $past(pz_okay_line));
+
+  a_pz_okay_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pz_okay && mem_wfail_valid_q))
+  else $error("good write and failed write reported in one cycle");
+
+  c_pz_okay_removes :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      okay_leaves && pz_holds(mem_pz_valid_o, mem_pz_line_o, pz_okay_line));
+
+  c_pz_okay_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pwt_b2_move && !pwt_b2_err && !b_sound);
+
+  // Lines whose newest write was answered OKAY with sound data and that have not entered the
+  // table since. Their reads from memory, from the cycle of the report on, are not poisoned.
+  localparam integer CLEAN_SLOTS = 8;
+  logic [CLEAN_SLOTS-1:0] clean_valid;
+  logic [CLEAN_SLOTS*LINE_W-1:0] clean_line;
+  int unsigned clean_next;
+  wire clean_ar = ar_take && !(mem_wfail_valid_q && mem_berr_line_q == ar_line) &&
+      (pz_holds(clean_valid, clean_line, ar_line) || (okay_leaves && pz_okay_line == ar_line));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_valid <= '0;
+      clean_next  <= 0;
+    end else begin
+      for (int slot = 0; slot < CLEAN_SLOTS; slot++) begin
+        if ((mem_wfail_valid_q && mem_berr_line_q == clean_line[slot*LINE_W+:LINE_W]) ||
+            (pz_ins && pz_ins_line == clean_line[slot*LINE_W+:LINE_W])) begin
+          clean_valid[slot] <= 1'b0;
+        end
+      end
+      if (okay_leaves && !pz_holds(clean_valid, clean_line, pz_okay_line)) begin
+        clean_valid[clean_next%CLEAN_SLOTS] <= 1'b1;
+        clean_line[(clean_next%CLEAN_SLOTS)*LINE_W+:LINE_W] <= pz_okay_line;
+        clean_next <= clean_next + 1;
+      end
+    end
+  end
+
+  a_ar_after_good_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clean_ar |=> !mem_rd_poison_q[$past(m_axi_arid)])
+  else $error("AR of line %h after a good write of it was marked poisoned", $past(ar_line));
+
+  c_ar_in_okay_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ar_take && okay_leaves && pz_okay_line == ar_line);
 
 endmodule

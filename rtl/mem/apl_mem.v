@@ -261,6 +261,8 @@ module apl_mem #(
   reg [LINE_W-1:0] mem_pz_ins_line_q;
   wire mem_pz_ins;
   wire mem_pz_full;
+  wire mem_pz_okay;
+  wire [LINE_W-1:0] mem_pz_okay_line;
   wire [LINE_W-1:0] mem_pz_clear_line;
   wire mem_pz_look_hit;
   wire [LINE_W-1:0] mem_fwd_line;
@@ -342,6 +344,10 @@ module apl_mem #(
       .mem_ret_valid_o  (mem_ret_valid_o),
       .mem_ret_line_o   (mem_ret_line_o),
       .mem_ret_err_o    (mem_ret_err_o),
+      .mem_keep_i       (mem_pz_ins),
+      .mem_keep_line_i  (mem_pz_ins_line_q),
+      .mem_okay_valid_o (mem_pz_okay),
+      .mem_okay_line_o  (mem_pz_okay_line),
       .mem_look_line_i  (tp_wbb_look_line_s1_i),
       .mem_look_eq_o    (mem_pwt_look_eq),
       .mem_job_line_i   (mem_job_line),
@@ -513,6 +519,8 @@ module apl_mem #(
       .mem_pz_fail_line_i  (mem_berr_line_q),
       .mem_pz_kill_i       (tp_pz_kill_i && mem_en_q),
       .mem_pz_kill_line_i  (tp_pz_kill_line_i),
+      .mem_pz_okay_i       (mem_pz_okay),
+      .mem_pz_okay_line_i  (mem_pz_okay_line),
       .mem_pz_clear_i      (rg_pz_clear_i && mem_en_q),
       .mem_pz_clear_index_i(rg_pz_clear_index_i),
       .mem_pz_clear_line_o (mem_pz_clear_line),

@@ -10,6 +10,8 @@ module apl_mem_poison (
     mem_pz_fail_line_i,
     mem_pz_kill_i,
     mem_pz_kill_line_i,
+    mem_pz_okay_i,
+    mem_pz_okay_line_i,
     mem_pz_clear_i,
     mem_pz_clear_index_i,
     mem_pz_clear_line_o,
@@ -41,6 +43,10 @@ module apl_mem_poison (
   input wire mem_pz_kill_i;
   input wire [LINE_W-1:0] mem_pz_kill_line_i;
 
+  // Removal by line, for a write of sound data answered OKAY
+  input wire mem_pz_okay_i;
+  input wire [LINE_W-1:0] mem_pz_okay_line_i;
+
   // Removal by index, for software
   input wire mem_pz_clear_i;
   input wire [POISON_W-1:0] mem_pz_clear_index_i;
@@ -64,6 +70,7 @@ module apl_mem_poison (
   wire [NUM_POISON-1:0] mem_pz_ins_eq;
   wire [NUM_POISON-1:0] mem_pz_fail_eq;
   wire [NUM_POISON-1:0] mem_pz_kill_eq;
+  wire [NUM_POISON-1:0] mem_pz_okay_eq;
   wire [NUM_POISON-1:0] mem_pz_look_eq;
   wire [NUM_POISON-1:0] mem_pz_fwd_eq;
   wire [NUM_POISON-1:0] mem_pz_clear_oh;
@@ -81,11 +88,13 @@ module apl_mem_poison (
   wire mem_pz_present;
   wire mem_pz_ins_killed;
   wire mem_pz_look_fail;
+  wire mem_pz_okay_take;
+  wire [NUM_POISON-1:0] mem_pz_okay_oh;
 
   genvar entry;
   integer index;
 
-  // Compare every entry with the five lines
+  // Compare every entry with the six lines
   generate
     for (entry = 0; entry < NUM_POISON; entry = entry + 1) begin : g_eq
       wire [LINE_W-1:0] entry_line;
@@ -94,6 +103,7 @@ module apl_mem_poison (
       assign mem_pz_ins_eq[entry] = mem_pz_valid_q[entry] && (entry_line == mem_pz_ins_line_i);
       assign mem_pz_fail_eq[entry] = mem_pz_valid_q[entry] && (entry_line == mem_pz_fail_line_i);
       assign mem_pz_kill_eq[entry] = mem_pz_valid_q[entry] && (entry_line == mem_pz_kill_line_i);
+      assign mem_pz_okay_eq[entry] = mem_pz_valid_q[entry] && (entry_line == mem_pz_okay_line_i);
       assign mem_pz_look_eq[entry] = mem_pz_valid_q[entry] && (entry_line == mem_pz_look_line_i);
       assign mem_pz_fwd_eq[entry] = mem_pz_valid_q[entry] && (entry_line == mem_pz_fwd_line_i);
     end
@@ -127,11 +137,17 @@ module apl_mem_poison (
   assign mem_pz_fail_take = mem_pz_fail_i && !(|mem_pz_fail_eq) && mem_pz_free_found;
   assign mem_pz_fail_oh = mem_pz_free_oh & {NUM_POISON{mem_pz_fail_take}};
 
-  // Match a read against the failed line entering in this cycle
-  // A read that found the write retiring at its lookup can issue in the cycle of the insert,
-  // before the entry is valid, so the lookup also takes the line being entered.
+  // Remove the line of a good write unless a poisoned buffer line of it enters now
+  // That insert comes from a younger write of the line, whose damaged data memory will hold,
+  // and it finds the old entry present, so the entry must stay.
+  assign mem_pz_okay_take = mem_pz_okay_i && !(mem_pz_ins_i && (mem_pz_ins_line_i == mem_pz_okay_line_i));
+  assign mem_pz_okay_oh = mem_pz_okay_take ? mem_pz_okay_eq : {NUM_POISON{1'b0}};
+
+  // Match a read against the failed line entering in this cycle, and not the line leaving
+  // A read that found the write retiring at its lookup can issue in the cycle of the insert or
+  // the removal, before the table shows it, so the lookup takes both into account.
   assign mem_pz_look_fail = mem_pz_fail_take && (mem_pz_fail_line_i == mem_pz_look_line_i);
-  assign mem_pz_look_hit_o = (|mem_pz_look_eq) || mem_pz_look_fail;
+  assign mem_pz_look_hit_o = (|(mem_pz_look_eq & ~mem_pz_okay_oh)) || mem_pz_look_fail;
 
   // Enter a poisoned buffer line into the next free entry unless the line is already there
   // The insert comes a cycle after its buffer write, so a removal of the same line in this
@@ -151,7 +167,7 @@ module apl_mem_poison (
     if (!rst_n) begin
       mem_pz_valid_q <= {NUM_POISON{1'b0}};
     end else begin
-      mem_pz_valid_q <= (mem_pz_valid_q & ~mem_pz_clear_oh &
+      mem_pz_valid_q <= (mem_pz_valid_q & ~mem_pz_clear_oh & ~mem_pz_okay_oh &
           ~(mem_pz_kill_i ? mem_pz_kill_eq : {NUM_POISON{1'b0}})) |
           mem_pz_fail_oh | mem_pz_ins_oh;
     end

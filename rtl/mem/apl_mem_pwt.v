@@ -22,6 +22,10 @@ module apl_mem_pwt (
     mem_ret_valid_o,
     mem_ret_line_o,
     mem_ret_err_o,
+    mem_keep_i,
+    mem_keep_line_i,
+    mem_okay_valid_o,
+    mem_okay_line_o,
     mem_look_line_i,
     mem_look_eq_o,
     mem_job_line_i,
@@ -77,6 +81,14 @@ module apl_mem_pwt (
   output wire [LINE_W-1:0] mem_ret_line_o;
   output wire mem_ret_err_o;
 
+  // Poisoned buffer line, which keeps every pending write of the line from clearing it
+  input wire mem_keep_i;
+  input wire [LINE_W-1:0] mem_keep_line_i;
+
+  // Write of sound data answered OKAY, a cycle after it leaves the table
+  output wire mem_okay_valid_o;
+  output wire [LINE_W-1:0] mem_okay_line_o;
+
   // Line compares
   input wire [LINE_W-1:0] mem_look_line_i;
   output wire [NUM_PWT-1:0] mem_look_eq_o;
@@ -101,6 +113,7 @@ module apl_mem_pwt (
   reg [NUM_PWT*LINE_W-1:0] mem_line_q;
   reg [NUM_PWT*WBB_W-1:0] mem_wbb_q;
   reg [NUM_PWT*SEQ_W-1:0] mem_seq_q;
+  reg [NUM_PWT-1:0] mem_keep_q;
 
   // Issue and response order per write ID
   reg [NUM_WBB*SEQ_W-1:0] mem_aw_seq_q;
@@ -129,6 +142,7 @@ module apl_mem_pwt (
   reg mem_ret_valid_q;
   reg [LINE_W-1:0] mem_ret_line_q;
   reg mem_ret_err_q;
+  reg mem_okay_valid_q;
 
   wire [NUM_PWT-1:0] mem_alloc;
   wire [NUM_PWT-1:0] mem_issue;
@@ -155,6 +169,8 @@ module apl_mem_pwt (
 
   wire mem_claim_look_eq;
   wire mem_claim_job_eq;
+  wire [NUM_PWT-1:0] mem_keep_set;
+  wire mem_b2_keep;
 
   genvar entry;
   genvar id;
@@ -200,6 +216,9 @@ module apl_mem_pwt (
       // The entry taken by this claim is not an older write of the line
       assign mem_claim_eq_o[entry] = !mem_alloc[entry] && (entry_line == mem_claim_line_i);
 
+      // Mark a write of the line pending when a poisoned buffer line enters
+      assign mem_keep_set[entry] = mem_keep_i && mem_valid_q[entry] && (entry_line == mem_keep_line_i);
+
       assign mem_b1_match[entry] = mem_valid_q[entry] && mem_issued_q[entry] &&
           (mem_wbb_q[entry*WBB_W+:WBB_W] == mem_b1_id_q) &&
           (mem_seq_q[entry*SEQ_W+:SEQ_W] == mem_b1_seq_q);
@@ -209,12 +228,18 @@ module apl_mem_pwt (
         if (!rst_n) begin
           mem_valid_q[entry]  <= 1'b0;
           mem_issued_q[entry] <= 1'b0;
+          mem_keep_q[entry]   <= 1'b0;
         end else begin
           mem_valid_q[entry] <= mem_valid_d[entry];
           if (mem_alloc[entry]) begin
             mem_issued_q[entry] <= 1'b0;
           end else if (mem_issue[entry]) begin
             mem_issued_q[entry] <= 1'b1;
+          end
+          if (mem_alloc[entry]) begin
+            mem_keep_q[entry] <= 1'b0;
+          end else if (mem_keep_set[entry]) begin
+            mem_keep_q[entry] <= 1'b1;
           end
         end
       end
@@ -366,6 +391,18 @@ module apl_mem_pwt (
     end
   end
 
+  // Report a write of sound data answered OKAY, for the poisoned-line table
+  // A mark made in this cycle counts, because its poisoned line enters the table only now.
+  assign mem_b2_keep = |(mem_b2_match_q & (mem_keep_q | mem_keep_set));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_okay_valid_q <= 1'b0;
+    end else begin
+      mem_okay_valid_q <= mem_b2_move && !mem_b2_err_q && !mem_b2_keep;
+    end
+  end
+
   always @(posedge clk) begin
     if (mem_cancel_valid_q || mem_b2_move) begin
       mem_ret_line_q <= mem_ret_line_or;
@@ -375,6 +412,8 @@ module apl_mem_pwt (
   assign mem_ret_valid_o = mem_ret_valid_q;
   assign mem_ret_line_o = mem_ret_line_q;
   assign mem_ret_err_o = mem_ret_err_q;
+  assign mem_okay_valid_o = mem_okay_valid_q;
+  assign mem_okay_line_o = mem_ret_line_q;
 
   assign mem_pwt_free_id_o = mem_free_id_q;
   assign mem_pwt_free_o = mem_free_q;

@@ -181,6 +181,11 @@ class MemModel:
         self.poison_kills = {}
         # Failed lines entering the table, which an AR of the same cycle matches
         self.poison_entering = {}
+        self.poison_marks = defaultdict(list)
+        # Lines leaving the table after a good write, which an AR of the same cycle no longer
+        # matches, and the writes answered OKAY in response order
+        self.poison_leaving = {}
+        self.answered = []
 
     def fail(self, cycle, text):
         message = f"cycle {cycle}: {text}"
@@ -363,7 +368,9 @@ class MemModel:
         job = self.reads.get(trk)
         if job is not None:
             job.ar_resp = list(responses)
-            job.poisoned = self.poison_valid(cycle, job.line) or job.line in self.poison_entering.get(cycle, ())
+            leaving = job.line in self.poison_leaving.get(cycle, ())
+            job.poisoned = (self.poison_valid(cycle, job.line) and not leaving) or \
+                job.line in self.poison_entering.get(cycle, ())
             if job.poisoned:
                 self.stats["poisoned_reads"] += 1
 
@@ -380,8 +387,10 @@ class MemModel:
         return line in self.poison_table(cycle)
 
     def poison_insert(self, cycle, line):
-        # The insert reaches the table in the cycle after the buffer write
+        # The insert reaches the table in the cycle after the buffer write, and from then on no
+        # write of the line that is still pending clears it
         self.poison_pending.append({"cycle": cycle + 1, "line": line})
+        self.poison_marks[line].append(cycle + 1)
 
     def _free_slots(self, cycle):
         # Entries free before this cycle's removals and not taken by an insert of this cycle
@@ -549,6 +558,36 @@ class MemModel:
     def retired(self, cycle, line, err):
         self.retirements.append((cycle, line, int(err)))
         self.stats["retirements"] += 1
+        # A cancel retires two cycles after it takes effect, and write responses retire in the
+        # order they were taken
+        if any(write.cancelled and write.cancel_cycle + 2 == cycle for write in self.history.get(line, [])):
+            return
+        if not self.answered or self.answered[0].line != line:
+            self.fail(cycle, f"retirement of line {line:#x} announced, but no response of it is due")
+            return
+        write = self.answered.pop(0)
+        if bool(err) != is_error(write.b_resp):
+            self.fail(cycle, f"retirement of {write} announced with err {err}, but it was answered {write.b_resp}")
+        elif not err:
+            self._poison_okay(cycle, write)
+
+    def _poison_okay(self, cycle, write):
+        # A write of sound data answered OKAY takes its line out of the table in the cycle of
+        # its announcement. A poisoned beat of the line written while it waited keeps it, and
+        # so does a poisoned buffer line of it entering in this cycle.
+        retire = cycle - 1
+        if any(write.claim_cycle < mark <= retire for mark in self.poison_marks[write.line]):
+            self.stats["poison_okay_kept"] += 1
+            return
+        if any(insert["cycle"] == cycle and insert["line"] == write.line for insert in self.poison_pending):
+            self.stats["poison_okay_beside_insert"] += 1
+            return
+        self.poison_leaving = {cycle: self.poison_leaving.get(cycle, set()) | {write.line}}
+        for slot in self.poison_slots:
+            if self._slot_valid(slot, cycle) and slot["line"] == write.line:
+                slot["until"] = cycle + 1
+                self.stats["poison_okay_removals"] += 1
+        self.stats["poison_okay"] += 1
 
     def mem_wait(self, cycle, trk, is_read, err):
         """A job told to wait for a write of its line, which must still be pending"""
@@ -652,6 +691,7 @@ class MemModel:
         write.b_cycle = cycle
         write.b_resp = resp
         self._changed(cycle, write.line)
+        self.answered.append(write)
         if is_error(resp):
             self.expected_errors.append(
                 {"write": True, "addr": write.line << LINE_SHIFT, "from": cycle, "until": cycle + ERROR_LATENCY}
@@ -700,4 +740,4 @@ class MemModel:
 
     def idle(self):
         return (not self.reads and not self.flushes and not self.held and not self.poison_pending and not self.poison_events
-                and not self.poison_failed)
+                and not self.poison_failed and not self.answered)

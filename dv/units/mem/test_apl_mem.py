@@ -954,21 +954,30 @@ async def test_write_error_poisons(dut):
         job = await env.read(line)
         assert job.path == "ar" and job.poisoned, "a memory read after the write error must fail"
 
-        # A new eviction whose write succeeds leaves the line poisoned
+        # A new eviction whose write succeeds takes the line out of the table
         env.log.info("step: rewrite line %#x with an OKAY response", line)
         second = await env.write_line(line)
         await env.wait_b(second)
+        await env.cycles(8)
         assert second.b_resp == AXI_RESP_OKAY
+        assert not poisoned(line), "a later good write did not clear the poison"
         job = await env.read(line)
-        assert job.path == "fwd" and job.first_err, "a later good write must not clear the poison"
+        assert job.path == "fwd" and not job.first_err, "a forward after the good write must succeed"
         await reuse_entry(env, second)
         job = await env.read(line)
-        assert job.path == "ar" and job.poisoned
+        assert job.path == "ar" and not job.poisoned
 
         # A Stash or MakeInvalid removes it as for any poisoned line
-        env.log.info("step: remove line %#x by line", line)
+        env.log.info("step: fail line %#x again and remove it by line", line)
+        forced[line] = [AXI_RESP_SLVERR]
+        third = await env.write_line(line)
+        await wait_failed_write(env, third)
+        assert poisoned(line), "the failed write's line is not in the table"
         await env.kill_poison(line)
         assert not poisoned(line)
+        job = await env.read(line)
+        assert job.path == "fwd" and not job.first_err
+        await reuse_entry(env, third)
         job = await env.read(line)
         assert job.path == "ar" and not job.poisoned
 
@@ -1317,3 +1326,224 @@ async def test_read_around_failed_write(dut):
             assert offset in offsets, f"no case answered the write {offset:+d} cycles after the read was taken"
 
     await env.run(body(), 40000)
+
+
+async def poison_by_failed_write(env, line, resp=AXI_RESP_SLVERR):
+    """Write a line with a failing response and wait until the table holds it"""
+    env.shim.write_resp[line] = [resp]
+    write = await env.write_line(line)
+    await wait_failed_write(env, write)
+    assert env.model.poison_valid(env.cycle, line), f"line {line:#x} did not enter the table"
+    return write
+
+
+@cocotb.test()
+async def test_good_write_clears_poison(dut):
+    """A write of sound data answered OKAY takes its line out of the table, and a poisoned one does not"""
+    env = await start_env(dut, 97, Knobs(b_latency=(10, 30)))
+    held = env.shim.hold_lines
+    stats = env.model.stats
+
+    def poisoned(line):
+        return env.model.poison_valid(env.cycle, line)
+
+    async def body():
+        lines = env.new_lines(NUM_POISON + 6)
+
+        # Failed write, then a good write of the line, then reads from the buffer and memory
+        line = lines[0]
+        env.log.info("step: SLVERR then OKAY on line %#x", line)
+        await poison_by_failed_write(env, line)
+        job = await env.read(line)
+        assert job.path == "fwd" and job.first_err, "a forward of the failed line must fail"
+        good = await env.write_line(line)
+        await env.wait_b(good)
+        await env.cycles(8)
+        assert good.b_resp == AXI_RESP_OKAY and not poisoned(line), "the good write left the line poisoned"
+        job = await env.read(line)
+        assert job.path == "fwd" and not job.first_err, "a forward after the good write failed"
+        await reuse_entry(env, good)
+        job = await env.read(line)
+        assert job.path == "ar" and not job.poisoned, "a memory read after the good write failed"
+
+        # A poisoned write answered OKAY keeps the line, and a later sound write clears it
+        line = lines[1]
+        env.log.info("step: DECERR, then a poisoned write answered OKAY, then a sound one, on line %#x", line)
+        await poison_by_failed_write(env, line, AXI_RESP_DECERR)
+        damaged = await env.write_line(line, poison=(True, False))
+        await env.wait_b(damaged)
+        await env.settle()
+        assert damaged.b_resp == AXI_RESP_OKAY and poisoned(line), "a poisoned write cleared its line"
+        await reuse_entry(env, damaged)
+        job = await env.read(line)
+        assert job.path == "ar" and job.poisoned, "a memory read after the poisoned write succeeded"
+        sound = await env.write_line(line)
+        await env.wait_b(sound)
+        await env.cycles(8)
+        assert not poisoned(line), "the sound write after the poisoned one left the line poisoned"
+
+        # A sound write answered while a younger poisoned write of the line waits keeps the line
+        line = lines[2]
+        env.log.info("step: sound write of line %#x answered while a poisoned one waits behind it", line)
+        await poison_by_failed_write(env, line)
+        kept = stats["poison_okay_kept"]
+        held.add(line)
+        older = await env.write_line(line)
+        await wait_write_data_taken(env, older)
+        younger = await env.write_line(line, poison=(False, True))
+        await env.cycles(4)
+        held.discard(line)
+        await env.wait_b(younger)
+        await env.settle()
+        assert older.b_resp == AXI_RESP_OKAY and younger.b_resp == AXI_RESP_OKAY
+        assert stats["poison_okay_kept"] == kept + 2, "the two writes were not both kept from clearing"
+        assert poisoned(line), "the older sound write cleared the line of the younger poisoned one"
+        job = await env.read(line)
+        assert job.path == "fwd" and job.first_err
+        await env.kill_poison(line)
+
+        # A good write frees an entry of a full table, which the next failed line takes
+        env.log.info("step: good write of a line in the full table")
+        table_lines = lines[3 : NUM_POISON + 3]
+        for filler in table_lines:
+            await poison_by_failed_write(env, filler)
+        assert all(entry is not None for entry in env.model.poison_table(env.cycle)), "the table is not full"
+        index = env.model.poison_table(env.cycle).index(table_lines[5])
+        good = await env.write_line(table_lines[5])
+        await env.wait_b(good)
+        await env.cycles(8)
+        assert env.model.poison_table(env.cycle)[index] is None, "the good write did not free its entry"
+        late = lines[NUM_POISON + 3]
+        await poison_by_failed_write(env, late)
+        assert env.model.poison_table(env.cycle)[index] == late, "the next failed line did not take the freed entry"
+        for filler in table_lines:
+            if poisoned(filler):
+                await env.kill_poison(filler)
+        await env.kill_poison(late)
+        await env.settle()
+        env.log.info("good writes %d, removals %d, kept %d, beside an insert %d", stats["poison_okay"],
+                     stats["poison_okay_removals"], stats["poison_okay_kept"], stats["poison_okay_beside_insert"])
+
+    await env.run(body(), 40000)
+
+
+@cocotb.test()
+async def test_read_around_good_write(dut):
+    """Reads around the OKAY response of a sound write of a poisoned line, from memory and from the buffer"""
+    env = await start_env(dut, 101, Knobs(b_latency=(4, 4)))
+    held = env.shim.hold_lines
+    wrong = []
+
+    async def one_case(path, delay):
+        (line,) = env.new_lines(1)
+        await poison_by_failed_write(env, line)
+        held.add(line)
+        write = await env.write_line(line)
+        await wait_write_data_taken(env, write)
+        if path == "ar":
+            await reuse_entry(env, write)
+        await env.cycles(8)
+
+        # Queue the read, and release the response a few cycles around it
+        steps = {}
+        start = env.cycle + 4
+        env.at(start, lambda steps=steps, line=line: steps.update(job=env.push_job(P.MJK_READ, line)))
+        env.at(start + delay, lambda line=line: held.discard(line))
+        await env.until(lambda steps=steps: "job" in steps, 50, "the read job to be sent")
+        job = await env._wait_for(("job", steps["job"]["trk"]))
+        await env.wait_b(write)
+        await env.settle()
+        assert job.path == path, f"read of line {line:#x} took path {job.path}, not {path}"
+        offset = write.b_cycle - steps["job"]["accept"]
+        if path == "ar":
+            # Every AR comes after the response, so none may be poisoned
+            distance = job.ar_cycle - write.b_cycle
+            env.log.info("release %+d: OKAY response %+d cycles after the read was taken, AR %+d cycles after "
+                         "it, fill err %s", delay, offset, distance, job.errs)
+            if distance <= 0 or any(job.errs):
+                wrong.append(f"response {offset:+d}, AR {distance:+d}: fill err {job.errs}")
+        else:
+            env.log.info("release %+d: OKAY response %+d cycles after the forward was taken, fill err %s", delay,
+                         offset, job.errs)
+        return offset, job.errs
+
+    async def body():
+        for path in ("ar", "fwd"):
+            offsets = {}
+            for delay in range(-4, 9):
+                offset, flags = await one_case(path, delay)
+                offsets[offset] = flags
+            env.log.info("%s reads: response offset from the read's acceptance and fill err flags: %s", path,
+                         dict(sorted(offsets.items())))
+            if path == "ar":
+                for offset in range(-2, 5):
+                    assert offset in offsets, f"no read was answered {offset:+d} cycles around the response"
+            else:
+                seen = {tuple(flags) for flags in offsets.values()}
+                assert (True, True) in seen and (False, False) in seen, \
+                    f"the forwards did not cross the removal: flags {seen}"
+        assert not wrong, "reads from memory with the error flag after a good write: " + "; ".join(wrong)
+
+    await env.run(body(), 60000)
+
+
+@cocotb.test()
+async def test_removal_beside_good_write(dut):
+    """A removal by line or by index, or a failed write, in the cycles around a good write's removal"""
+    env = await start_env(dut, 103, Knobs(b_latency=(4, 4)))
+    held = env.shim.hold_lines
+    forced = env.shim.write_resp
+    together = {"kill": 0, "clear": 0, "fail": 0}
+
+    async def one_case(kind, offset):
+        (line, other) = env.new_lines(2)
+        await poison_by_failed_write(env, line)
+        held.add(line)
+        write = await env.write_line(line)
+        await wait_write_data_taken(env, write)
+        if kind == "fail":
+            forced[other] = [AXI_RESP_SLVERR]
+            held.add(other)
+            failing = await env.write_line(other)
+            await wait_write_data_taken(env, failing)
+        await env.cycles(4)
+        index = env.model.poison_table(env.cycle).index(line)
+
+        # Release the good response, and bring the other event in at a chosen distance
+        marks = {}
+        start = env.cycle + 4
+        env.at(start, lambda: held.discard(line))
+        if kind == "kill":
+            env.at(start + offset, lambda: (marks.update(cycle=env.cycle + 1), env.pz_q.append(("kill", line))))
+        elif kind == "clear":
+            env.at(start + offset, lambda: (marks.update(cycle=env.cycle + 1), env.pz_q.append(("clear", index))))
+        else:
+            env.at(start + offset, lambda: held.discard(other))
+        await env.wait_b(write)
+        if kind == "fail":
+            await wait_failed_write(env, failing)
+        await env.settle()
+        await env.cycles(2)
+        assert not env.model.poison_valid(env.cycle, line), f"line {line:#x} stayed in the table"
+
+        # Compare the cycle of the good write's removal with the other event's
+        done = [cycle for cycle, retired, err in env.model.retirements if retired == line and not err]
+        if kind == "fail":
+            failed = [cycle for cycle, retired, err in env.model.retirements if retired == other and err]
+            near = failed[-1] - done[-1]
+            await env.kill_poison(other)
+        else:
+            near = marks["cycle"] - done[-1]
+        env.log.info("%s released %+d cycles from the good response: %+d cycles from its removal", kind, offset,
+                     near)
+        if near == 0 or (kind == "fail" and abs(near) == 1):
+            together[kind] += 1
+
+    async def body():
+        for kind in ("kill", "clear", "fail"):
+            for offset in range(-3, 7):
+                await one_case(kind, offset)
+        env.log.info("cases in the cycle of the removal, or next to it for a failed write: %s", together)
+        assert all(together.values()), f"some event never met the removal: {together}"
+
+    await env.run(body(), 60000)
