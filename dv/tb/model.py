@@ -338,7 +338,7 @@ class LineRec:
 
 
 class AxiWrite:
-    __slots__ = ("line", "awid", "beats", "cycle", "done", "value", "seen", "owner", "error", "done_at")
+    __slots__ = ("line", "awid", "beats", "cycle", "done", "value", "seen", "owner", "error", "done_at", "poisoned")
 
     def __init__(self, line, awid, cycle):
         self.line = line
@@ -351,6 +351,8 @@ class AxiWrite:
         self.owner = None
         self.error = False
         self.done_at = None
+        # A damaged dirty copy written as read, which leaves the poisoned-line table as it was
+        self.poisoned = False
 
 
 class SliceState:
@@ -427,6 +429,10 @@ class HomeModel:
         self.pending_by_trk = collections.defaultdict(set)
         self.snp_data = {}
         self.read_errors = {}
+        # Values that a slice copy with an injected double-bit error may hold, as the test names them
+        self.copy_damage = {}
+        # Lines whose damaged slice copy is dirty, so the slice writes it to memory as read and poisons it
+        self.dirty_damage = {}
         self.slices = [SliceState(index) for index in range(self.amap.num_slices)]
         self.hart_part = [0] * P.NUM_HARTS
         self.quota_log = [[(-1, 48)] for _ in range(P.NUM_PARTS)]
@@ -1536,7 +1542,7 @@ class HomeModel:
             if mode is None:
                 self.error("CompData with the error flag where no error was expected", txn)
             else:
-                if len(txn.data_beats) == 2 and not txn.read_failed and mode != "listed":
+                if len(txn.data_beats) == 2 and not txn.read_failed and mode != "damaged":
                     self.error("CompData error flag on the second beat only", txn)
                 txn.read_failed = True
                 txn.err_mode = mode
@@ -1556,8 +1562,8 @@ class HomeModel:
                 self.placement.not_installed(txn.line)
             if txn.err_mode == "fenced":
                 txn.rec.state, txn.rec.sharers = txn.start_state[0], set(txn.start_state[1])
-            elif txn.err_mode == "listed":
-                self.cover("CompData", "data error, requester listed")
+            elif txn.err_mode == "damaged":
+                self._damaged_hit(txn, beat0.grant)
             else:
                 txn.rec.state, txn.rec.sharers = I, set()
             self.cover("CompData", "read error")
@@ -1571,6 +1577,34 @@ class HomeModel:
                 txn.proves = True
         self.checked["compdata"] += 1
         self._try_finish(txn)
+
+    def _damaged_hit(self, txn, grant):
+        """The later pass of a hit that read a double-bit error removes the requester
+
+        An E grant leaves the line invalid, because the slice copy equals
+        memory. An M grant leaves M{} with the damaged copy, and an S grant
+        leaves the other sharers (O with none left becomes M{}). A damaged copy
+        that stays dirty is written to memory as read when it leaves the slice.
+        """
+        rec = txn.rec
+        if grant == flits.GRANT_E:
+            rec.state, rec.sharers = I, set()
+            self.placement.not_installed(txn.line)
+        elif grant == flits.GRANT_M:
+            rec.state, rec.sharers = M, set()
+        else:
+            rec.sharers.discard(txn.hart)
+            if rec.state == O and not rec.sharers:
+                rec.state = M
+        if rec.state in (O, M):
+            self.dirty_damage[txn.line] = self.copy_damage.get(txn.line)
+        txn.note(f"damaged data, the later pass leaves {fmt_state(rec.state, rec.sharers)}")
+        self.cover("CompData", "data error", flits.GRANT_NAMES.get(grant), fmt_state(rec.state, set()))
+
+    def damage_copy(self, line, values):
+        """The test put a double-bit error into the slice copy of the line, which may now hold one of values"""
+        self.regs.data_ue.add(line)
+        self.copy_damage[line] = list(values)
 
     def buffered(self, line):
         """The line's data may still be in a writeback buffer entry, which a miss can be filled from"""
@@ -2474,6 +2508,10 @@ class HomeModel:
             write = rec.unmatched_writes.pop(0)
             entry[2] = write
             write.owner = entry[1]
+            if rec.line in self.dirty_damage:
+                self.regs.poison(rec.line, self.dirty_damage.pop(rec.line))
+                write.poisoned = True
+            write.poisoned = write.poisoned or rec.line in self.regs.corrupt
             entry[0] = self.regs.expected_write(rec, entry[0], write.value)
             if write.value != entry[0] and self.latest.get(rec.line) is not UNKNOWN:
                 self.error(f"memory write of line {rec.line:#x} (AWID {write.awid}, cycle {write.cycle}) carries "

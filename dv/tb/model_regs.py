@@ -390,16 +390,15 @@ class RegModel:
         """How a CompData error flag that no AXI error explains is taken
 
         'fenced' for a miss refused in a set with a fenced way leaves the line
-        as it was, 'listed' for a hit on a damaged word leaves the directory as
-        for a good read (the requester listed without a copy), 'uninstall' for
-        a fill of a poisoned line leaves it out of the slice, and None means
-        the flag is not allowed.
+        as it was, 'damaged' for a hit on a damaged word removes the requester
+        by the later pass, 'uninstall' for a fill of a poisoned line leaves it
+        out of the slice, and None means the flag is not allowed.
         """
         start = txn.start_state[0] if txn.start_state else I
         if start == I and self.in_fenced_set(txn):
             return "fenced"
         if txn.line in self.data_ue and start != I:
-            return "listed"
+            return "damaged"
         if self.filled(txn) and self.poisoned_during(txn):
             return "uninstall"
         return None
