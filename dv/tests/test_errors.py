@@ -32,6 +32,9 @@ DATA_FLIPS = (3, 17)
 # Cycles that beat 0 of the swept read is held in the mesh, which keeps beat 1 back as long
 BEAT_GAP = 12
 
+# What follows a hit on a damaged line, by the short names of the test cases
+FOLLOWUPS = {"eviction": "eviction", "flush": "CleanInvalid", "clean": "CleanShared"}
+
 
 @cocotb.test()
 async def test_axi_errors(dut):
@@ -642,6 +645,168 @@ async def test_poison_clear_during_read(dut, cause, gap):
         raise AssertionError(f"the sweep skipped offsets from beat 0: reached {sorted(offsets)}")
     await expect_poison_table(env, slice_index, [])
     await env.finish()
+
+class SnoopLog:
+    """Snoops that the slices send for one line"""
+
+    def __init__(self, env, line):
+        self.line = line
+        self.seen = []
+        env.mesh.listeners.append(self)
+
+    def on_slice_out(self, slice_index, msg):
+        if msg.ch == flits.SNP and msg.line == self.line:
+            self.seen.append((flits.OP_NAMES[flits.SNP].get(msg.op, msg.op), msg.hart))
+
+    def on_slice_in(self, slice_index, msg):
+        pass
+
+    def on_forward(self, src, dst, msg):
+        pass
+
+    def on_error(self, message):
+        pass
+
+    def on_credit(self, slice_index, ch):
+        pass
+
+
+def table_lines(env, slice_index):
+    """Lines that the model has surely in the poisoned-line table of a slice, in the order they entered"""
+    spans = [span for spans in env.model.regs.spans.values() for span in spans
+             if span.slice == slice_index and span.left is None and span.certain]
+    return [span.line for span in sorted(spans, key=lambda span: span.entered)]
+
+
+def expected_snoops(state, sharers, followup):
+    """Snoops that an eviction or a clean sends from a home state"""
+    if followup == "CleanShared":
+        return {("SnpClean", hart) for hart in sharers} if state == "E" else set()
+    return {("SnpInvalid", hart) for hart in sharers}
+
+
+async def damaged_hit_state(env, states, harts, line, grant):
+    """Put the line in the home state that gives the grant to a hit, with a double-bit error in its slice copy"""
+    owner, cleaner = harts[0], harts[2]
+    slice_index = env.amap.slice_of(line)
+    if grant == "M":
+        # The WriteBack writes the damaged beat, and the line is M{}
+        await env.done(owner.op_read_unique(line, store=True))
+        value = owner.data[line]
+        await inject_data(env, slice_index, DATA_FLIPS)
+        await env.done(owner.op_evict(line))
+        await states.expect(line, "M", set())
+    else:
+        # The fill writes the damaged beat, and its requester gets memory's data
+        await inject_data(env, slice_index, DATA_FLIPS)
+        await env.done(owner.op_load(line))
+        value = owner.data[line]
+        if grant == "E":
+            await env.done(owner.op_evict(line))
+            await states.expect(line, "S", set())
+        else:
+            await env.done(cleaner.op_clean_shared(line))
+            await states.expect(line, "S", {owner.hart})
+    env.model.damage_copy(line, [flip_beat(value, beat, DATA_FLIPS) for beat in (0, 1)])
+
+
+@cocotb.test()
+@cocotb.parametrize(grant=("E", "M", "S"), followup=tuple(FOLLOWUPS))
+async def test_read_error_followups(dut, grant, followup):
+    """After a hit on a double-bit data error the failed requester is never snooped, and a dirty copy is poisoned"""
+    index = "EMS".index(grant) * 3 + list(FOLLOWUPS).index(followup)
+    followup = FOLLOWUPS[followup]
+    env = await start(dut, f"read_error_followups_{grant}_{followup}",
+                      directed_config(SEEDS["read_followup"] + index))
+    if not env.ecc_en:
+        pytest.skip("ECC_EN is 0 in this build, so no double-bit data error can be injected")
+    states = States(env)
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    requester, cleaner, evictor, reader = harts[3], harts[4], harts[5], harts[6]
+    slice_index = index % 2
+    set_index = 140 + index
+    line = env.line(slice_index, set_index, 9700 + index)
+    other = env.line(slice_index, set_index, 9800 + index)
+    env.preload([line, other])
+    model = env.model
+    lines = model.lines
+    await damaged_hit_state(env, states, harts, line, grant)
+    await clear_log(env, slice_index)
+
+    # A hit reads the damaged beat
+    txn = requester.op_read_unique(line) if grant == "M" else requester.op_load(line)
+    await env.done(txn)
+    await env.drain()
+    flags = beat_flags(txn)
+    granted = flits.GRANT_NAMES.get(txn.grant)
+    state, sharers = states.state(line)
+    env.log.info(f"{txn.name} hit on line {line:#x}: grant {granted}, error flags {flags}, the model leaves "
+                 f"{state}{sorted(sharers)}")
+    if flags[1] != 1 or granted != grant or requester.state(line) != "I":
+        raise AssertionError(f"{txn.name} of a line with a damaged beat got grant {granted} and error flags "
+                             f"{flags}, and left hart {requester.hart} in {requester.state(line)}, expected grant "
+                             f"{grant}, the flag from the damaged beat on and no copy")
+    await expect_log(env, slice_index, DATA_UE, set_index=set_index, way=0, syndrome_value=data_syndrome(DATA_FLIPS))
+    await clear_log(env, slice_index)
+
+    # The eviction or the clean, after which every write of the line has its response
+    snoops = SnoopLog(env, line)
+    writes = len(lines[line].axi_writes)
+    expected = expected_snoops(state, sharers, followup)
+    dirty = state in ("O", "M")
+    if followup == "eviction":
+        clean = None
+        await env.done(evictor.op_load(other))
+    elif followup == "CleanInvalid":
+        clean = await env.done(cleaner.op_clean_invalid(line))
+    else:
+        clean = await env.done(cleaner.op_clean_shared(line))
+    await env.drain()
+    await env.wait_for(lambda: lines[line].open_writes == 0, limit=4000, step=8)
+    new_writes = lines[line].axi_writes[writes:]
+    env.log.info(f"{followup}: snoops {sorted(snoops.seen)}, {len(new_writes)} memory write(s)"
+                 + "".join(f", {write.value & 0xFFFF_FFFF:08x}.. poisoned {int(write.poisoned)}"
+                           for write in new_writes))
+    wrong = []
+    if set(snoops.seen) != expected or len(snoops.seen) != len(expected):
+        wrong.append(f"{followup} of line {line:#x} from {state}{sorted(sharers)} sent {snoops.seen}, expected "
+                     f"{sorted(expected)}")
+    if any(hart == requester.hart for _, hart in snoops.seen):
+        wrong.append(f"hart {requester.hart}, whose read failed, was snooped for line {line:#x}")
+    if len(new_writes) != int(dirty):
+        wrong.append(f"{followup} of line {line:#x} from {state}{sorted(sharers)} made {len(new_writes)} memory "
+                     f"write(s), expected {int(dirty)}")
+    elif dirty and not new_writes[0].poisoned:
+        wrong.append(f"the memory write of line {line:#x} did not carry the damaged copy")
+    if clean is not None and clean.err:
+        wrong.append(f"{followup} of line {line:#x} got Comp with the error flag")
+
+    # The poisoned-line table holds a dirty copy that was written
+    await env.sched.cycles(16)
+    table = table_lines(env, slice_index)
+    valid, entries = await poison_entries(env, slice_index)
+    env.log.info(f"poisoned-line table of slice {slice_index}: {valid:#x} {entries}")
+    if entries != {entry: address(held) for entry, held in enumerate(table)} or valid != (1 << len(table)) - 1:
+        wrong.append(f"the poisoned-line table holds {valid:#x} {entries}, expected "
+                     f"{[hex(address(held)) for held in table]}")
+
+    # A fill of a poisoned line fails, and so does a hit on the damaged copy kept by a CleanShared
+    state, _ = states.state(line)
+    fails = line in model.regs.poisoned if state == "I" else line in model.regs.data_ue
+    reads = reads_of(env, line)
+    txn = await env.done(reader.op_load(line))
+    flags = beat_flags(txn)
+    source = "memory" if reads_of(env, line) != reads else "the slice or the writeback buffer"
+    env.log.info(f"next read of line {line:#x} from {state}: filled from {source}, error flags {flags}, expected "
+                 f"{int(fails)}, data {flits.join_beats(txn.beats[0].data, txn.beats[1].data) & 0xFFFF_FFFF:08x}..")
+    if bool(txn.err) != fails or (reader.state(line) == "I") != fails:
+        wrong.append(f"the read of line {line:#x} after the {followup} got error flags {flags} and left hart "
+                     f"{reader.hart} in {reader.state(line)}, expected error flag {int(fails)}")
+    if wrong:
+        raise AssertionError("\n".join(wrong))
+    await env.finish()
+
 
 async def send_strays(env, slice_index, agents, count):
     """Send snoop answers that no snoop waits for, spread over harts and trackers, and wait until all are logged"""
