@@ -36,6 +36,9 @@ WALK_SLACK = 64
 # Pending-write records of a slice, each held by one write from its AW to its B response
 WRITE_RECORDS = 32
 
+# Cycles after the OKAY response of a write in which a fill of its line may still find it poisoned
+GOOD_WRITE_SLACK = 8
+
 ALL_WAYS = 0xFFFF
 
 # Transaction status
@@ -2488,7 +2491,21 @@ class HomeModel:
                 rec.writes.remove(entry)
                 if isinstance(entry[1], Eviction) and entry[1].status == HELD:
                     self._evict_settle(entry[1])
+        if resp == 0 and not write.poisoned and write.line not in self.regs.corrupt:
+            self._good_write_clears(write.line)
         self.regs.on_write_response(slice_index, write, resp)
+
+    def _good_write_clears(self, line):
+        # Memory now holds the newest data, so the line leaves the poisoned-line table. A fill in the next
+        # few cycles may still find it there, so the flag is allowed but no longer required.
+        regs = self.regs
+        spans = [span for span in regs.spans.get(line, ()) if span.left is None]
+        if not spans:
+            return
+        for span in spans:
+            span.closing = True
+        regs.unpoison(line, self.now() + GOOD_WRITE_SLACK)
+        self.cover("poison", "cleared by a good write", spans[0].source)
 
     def _write_seen(self, write):
         write.seen = self.now()
