@@ -808,6 +808,97 @@ async def test_read_error_followups(dut, grant, followup):
     await env.finish()
 
 
+@cocotb.test()
+@cocotb.parametrize(rewrite=("eviction", "flush", "clean", "poisoned"))
+async def test_poison_cleared_by_good_write(dut, rewrite):
+    """A line poisoned by a failed write leaves the table when a later write of it succeeds, unless that write is poisoned"""
+    index = ("eviction", "flush", "clean", "poisoned").index(rewrite)
+    config = directed_config(SEEDS["good_write"] + index, memory=MemoryConfig(wr_lat=400, backpressure="reorder"))
+    env = await start(dut, f"poison_cleared_by_good_write_{rewrite}", config)
+    if rewrite == "poisoned" and not env.ecc_en:
+        pytest.skip("ECC_EN is 0 in this build, so no dirty copy can be damaged to make a poisoned write")
+    states = States(env)
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    writer, early, late, cleaner, evictor = harts[1], harts[2], harts[3], harts[4], harts[5]
+    model = env.model
+    regs = model.regs
+    slice_index = index % 2
+    set_index = 160 + index
+    line = env.line(slice_index, set_index, 9900 + index)
+    others = [env.line(slice_index, set_index, 9950 + 10 * index + k) for k in range(2)]
+    env.preload([line] + others)
+    memory = env.memories[slice_index]
+
+    # A CleanShared whose write fails puts the line in the table and keeps its copy in the slice
+    await states.make(line, "M{}", harts)
+    memory.set_write_error(line)
+    txn = await env.done(cleaner.op_clean_shared(line))
+    memory.set_write_error(line, False)
+    await env.sched.cycles(16)
+    if not txn.err:
+        raise AssertionError(f"CleanShared of line {line:#x}, whose own write failed, got Comp without the error flag")
+    await expect_poison_table(env, slice_index, table_lines(env, slice_index))
+    env.log.info(f"line {line:#x} entered the poisoned-line table of slice {slice_index} by a failed write")
+
+    # The kept copy is served normally, and the writer makes it dirty again
+    txn = await env.done(writer.op_read_unique(line, store=True))
+    if txn.err or writer.state(line) != "M":
+        raise AssertionError(f"the hit on the copy kept by the CleanShared got error flags {beat_flags(txn)} and "
+                             f"left hart {writer.hart} in {writer.state(line)}")
+
+    # Write the line again, and read it while an eviction's write waits for its response. A clean holds the
+    # line until its write is answered, so no read can come between.
+    writes = len(model.lines[line].axi_writes)
+    if rewrite == "poisoned":
+        value = writer.data[line]
+        await inject_data(env, slice_index, DATA_FLIPS)
+        await env.done(writer.op_evict(line))
+        await env.drain()
+        regs.poison(line, [flip_beat(value, beat, DATA_FLIPS) for beat in (0, 1)])
+    elif rewrite == "eviction":
+        await env.done(writer.op_evict(line))
+    if rewrite in ("eviction", "poisoned"):
+        rewriting = evictor.op_load(others[0])
+    elif rewrite == "flush":
+        rewriting = cleaner.op_clean_invalid(line)
+    else:
+        rewriting = cleaner.op_clean_shared(line)
+    await env.wait_for(lambda: len(model.lines[line].axi_writes) > writes and
+                       model.lines[line].axi_writes[-1].seen is not None, limit=4000)
+    write = model.lines[line].axi_writes[-1]
+    if rewrite in ("eviction", "poisoned"):
+        state, _ = states.state(line)
+        fails = state == "I" and line in regs.poisoned
+        txn = await env.done(early.op_load(line))
+        if write.done:
+            raise AssertionError(f"the write of line {line:#x} was answered before the read that was to come first")
+        env.log.info(f"read of line {line:#x} in {state} while its {rewrite} write waits: error flags "
+                     f"{beat_flags(txn)}, expected {int(fails)}")
+        if bool(txn.err) != fails:
+            raise AssertionError(f"the read of line {line:#x} before the response of its {rewrite} write got error "
+                                 f"flags {beat_flags(txn)}, expected {int(fails)}")
+
+    # After the response the table holds the line only if the write was poisoned
+    await env.done(rewriting, limit=4000)
+    await env.wait_for(lambda: model.lines[line].open_writes == 0, limit=4000, step=8)
+    await env.sched.cycles(16)
+    table = table_lines(env, slice_index)
+    env.log.info(f"{rewrite} write of line {line:#x} answered OKAY, poisoned {int(write.poisoned)}, the model's "
+                 f"table {[hex(held) for held in table]}")
+    await expect_poison_table(env, slice_index, table)
+
+    # A fill of the line from memory then fails only after a poisoned write
+    if states.state(line)[0] != "I":
+        await env.done(evictor.op_load(others[1]))
+        await env.drain()
+    if rewrite == "poisoned":
+        await read_poisoned(env, late, line, "read after the poisoned write")
+    else:
+        await good_line(env, late, line, f"read after the {rewrite} write")
+    await env.finish()
+
+
 async def send_strays(env, slice_index, agents, count):
     """Send snoop answers that no snoop waits for, spread over harts and trackers, and wait until all are logged"""
     regs = env.model.regs
