@@ -509,6 +509,30 @@ placement is not reached or when the offsets of the clears from beat 0 are
 not contiguous, because then the cycles of the two buffer reads may have been
 missed.
 
+``test_errors.test_poison_cleared_by_good_write`` fails the write of a
+CleanShared of a line in M{} with SLVERR, so the line enters the poisoned-line
+table and its copy stays in the slice. A hart then takes the copy with a
+ReadUnique, which must be served normally, and stores to it. The line is
+written again in one of four ways, each a test case of its own: the hart
+writes it back and a fill of another line of the set evicts it
+(``rewrite=eviction``), a CleanInvalid takes the hart's dirty data
+(``flush``), a CleanShared does the same (``clean``), or the hart writes it
+back with a double-bit error injected into its first beat before the eviction
+(``poisoned``, default build only). A read sent after the eviction's memory
+write and before its response must carry the error flag, because the line is
+still in the table. A clean holds the line until its write is answered, so no
+read is sent then in the ``flush`` and ``clean`` cases. Once the write has
+its OKAY response, the table must hold the line only after the poisoned write,
+and a read filled from memory must then fail only after the poisoned write. The
+expected table and flags come from the reference model. Memory writes take 400
+cycles, and the seed is ``good_write`` in ``dv/tests/cases/error_log.txt``
+plus the case number 0 to 3.
+
+On the RTL before a good write cleared the table, the same command failed
+the ``eviction``, ``flush`` and ``clean`` cases (seeds 120 to 122), whose
+lines stayed in the table after the OKAY response, and passed the
+``poisoned`` case (seed 123).
+
 ``test_evictions.test_evict_twice_forward`` reads, writes and evicts one line
 dirty, does the same again, and reads the line once more, which must return
 the second write's data. Its 16 rounds add dirty evictions of other sets beside
@@ -517,6 +541,123 @@ the line the second time, or hold the write responses until after the read.
 The test counts the rounds in which the line was read from the buffer while
 the entry of its first write was still unused by a later write, and fails
 when there is none. Its seed is in ``dv/tests/cases/evict_twice.txt``.
+
+Double-bit data errors on reads
+-------------------------------
+
+``test_errors.test_read_error_followups`` injects a double-bit error (bits 3
+and 17 of a beat) into the slice copy of a line and lets a hit read it. Every
+hart has the way mask 0x0001. Three home states give the three grants, and
+the injection goes into the write that brings the copy into the slice.
+
+.. list-table:: Damaged hits
+   :header-rows: 1
+   :widths: 12 20 40 28
+
+   * - Grant
+     - Home state
+     - How the copy is damaged
+     - Failed read
+   * - E
+     - S{}
+     - The fill of a ReadShared, then EvictClean
+     - ReadShared
+   * - M
+     - M{}
+     - The WriteBack of a hart that stored to the line
+     - ReadUnique
+   * - S
+     - S{X}
+     - The fill of a ReadShared, then a CleanShared that leaves the owner
+       as sharer
+     - ReadShared
+
+The failed read must get CompData with the flag from the damaged beat on, the
+grant of the table and no copy, and the error log must keep ``DATA_UE`` with
+the set, way 0 and the syndrome. One of three follow-ups then acts on the
+line: a fill of another line of the set, which evicts it (``eviction``), a
+CleanInvalid (``flush``) or a CleanShared (``clean``). The test compares the
+snoops of the follow-up, its memory writes, the poisoned-line table read over
+APB and the error flag of the next read, from another hart, with the
+reference model, and the failed requester must never be snooped. Each grant
+and follow-up is a test case of its own (for example
+``test_read_error_followups/grant=M/followup=eviction``). The seed is
+``read_followup`` in ``dv/tests/cases/error_log.txt`` plus the case number 0
+to 8, in the order E, M, S and eviction, flush, clean. The reduced build skips
+the test, because with ``ECC_EN`` = 0 no error can be injected.
+
+.. list-table:: Outcomes by the reference model
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Grant
+     - After the read
+     - Follow-up
+   * - E
+     - I
+     - No snoop and no memory write. The next read is filled from memory
+       without the flag.
+   * - M
+     - M{}, damaged
+     - No snoop. The damaged copy is written to memory as read and its line
+       enters the poisoned-line table, and the next read fails. After a
+       CleanShared the damaged copy stays in S{} and the next read fails on
+       it.
+   * - S
+     - S{X}
+     - SnpInvalid to X for an eviction or a CleanInvalid, after which the
+       next read is filled from memory without the flag. A CleanShared sends
+       nothing, and the next read fails on the damaged copy.
+
+The nine cases were run on the RTL before the later pass, which wrote the
+directory entry of a damaged hit as for a good read, with ``python
+dv/run_tests.py --build build/test errors --filter
+'read_error_followups|poison_cleared_by_good_write'`` (runner seed 1). Eight
+of them failed, the M case with every follow-up among them, and only S with a
+CleanShared passed. Hart 14 made the failed read and hart 0 was X. The first
+check that failed was the snoop to hart 14, and a run with the model's checks
+reported at the end showed the rest.
+
+.. list-table:: Damaged hits on the RTL before the later pass
+   :header-rows: 1
+   :widths: 16 8 76
+
+   * - Case
+     - Seed
+     - Seen, against the outcome of the model above
+   * - E, eviction
+     - 110
+     - SnpInvalid to hart 14 for a line that should be invalid
+   * - E, flush
+     - 111
+     - SnpInvalid to hart 14
+   * - E, clean
+     - 112
+     - SnpClean to hart 14. The line stayed S{} with the damaged copy, so the
+       next read failed
+   * - M, eviction
+     - 113
+     - SnpInvalid to hart 14, answered without data. No memory write and an
+       empty poisoned-line table, and the next read got memory's older data
+       (0xf2b1a235 in its first word, where the latest store wrote
+       0x9a5dee24) without the flag
+   * - M, flush
+     - 114
+     - The same with a CleanInvalid. No memory write, and the next read got
+       older data without the flag
+   * - M, clean
+     - 115
+     - SnpClean to hart 14, no memory write and an empty table. The damaged
+       copy stayed, so the next read failed
+   * - S, eviction
+     - 116
+     - SnpInvalid to hart 0 and to hart 14
+   * - S, flush
+     - 117
+     - SnpInvalid to hart 0 and to hart 14
+   * - S, clean
+     - 118
+     - Passed
 
 Write waits and dirty victims
 -----------------------------
