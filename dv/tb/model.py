@@ -1545,7 +1545,7 @@ class HomeModel:
             if mode is None:
                 self.error("CompData with the error flag where no error was expected", txn)
             else:
-                if len(txn.data_beats) == 2 and not txn.read_failed and mode != "damaged":
+                if len(txn.data_beats) == 2 and not txn.read_failed and mode != "data error":
                     self.error("CompData error flag on the second beat only", txn)
                 txn.read_failed = True
                 txn.err_mode = mode
@@ -1565,8 +1565,8 @@ class HomeModel:
                 self.placement.not_installed(txn.line)
             if txn.err_mode == "fenced":
                 txn.rec.state, txn.rec.sharers = txn.start_state[0], set(txn.start_state[1])
-            elif txn.err_mode == "damaged":
-                self._damaged_hit(txn, beat0.grant)
+            elif txn.err_mode == "data error":
+                self._read_data_error(txn, beat0.grant)
             else:
                 txn.rec.state, txn.rec.sharers = I, set()
             self.cover("CompData", "read error")
@@ -1581,13 +1581,12 @@ class HomeModel:
         self.checked["compdata"] += 1
         self._try_finish(txn)
 
-    def _damaged_hit(self, txn, grant):
-        """The later pass of a hit that read a double-bit error removes the requester
+    def _read_data_error(self, txn, grant):
+        """The requester of a read that found a double-bit error in the slice copy installs nothing
 
-        An E grant leaves the line invalid, because the slice copy equals
-        memory. An M grant leaves M{} with the damaged copy, and an S grant
-        leaves the other sharers (O with none left becomes M{}). A damaged copy
-        that stays dirty is written to memory as read when it leaves the slice.
+        It leaves the line before the next request of the line is served. After grant E the slice
+        copy equals memory and the line goes, after grant M the line stays M{} with the damaged
+        copy, and after grant S only the requester leaves, an O line without sharers becoming M{}.
         """
         rec = txn.rec
         if grant == flits.GRANT_E:
@@ -1596,13 +1595,14 @@ class HomeModel:
         elif grant == flits.GRANT_M:
             rec.state, rec.sharers = M, set()
         else:
-            rec.sharers.discard(txn.hart)
+            rec.sharers = set(rec.sharers) - {txn.hart}
             if rec.state == O and not rec.sharers:
                 rec.state = M
         if rec.state in (O, M):
+            # The damaged copy stays dirty, so the slice writes it to memory as read and poisons it
             self.dirty_damage[txn.line] = self.copy_damage.get(txn.line)
-        txn.note(f"damaged data, the later pass leaves {fmt_state(rec.state, rec.sharers)}")
-        self.cover("CompData", "data error", flits.GRANT_NAMES.get(grant), fmt_state(rec.state, set()))
+        txn.note(f"data error, line left {fmt_state(rec.state, rec.sharers)}")
+        self.cover("CompData", f"data error, grant {flits.GRANT_NAMES.get(grant)}")
 
     def damage_copy(self, line, values):
         """The test put a double-bit error into the slice copy of the line, which may now hold one of values"""
@@ -1832,8 +1832,8 @@ class HomeModel:
             if err == "fenced miss":
                 rec.state, rec.sharers = start, set(holders)
             elif err == "data error":
-                # Dropped from I or S, kept M{} from E, O or M. An E owner that got M with a damaged read answers
-                # without data while the slice copy is the newest, so E counts as dirty whatever it answered.
+                # Dropped from I or S, kept M{} from E, O or M. The slice does not record whether an E owner got
+                # E or M, so E counts as dirty whatever it answered.
                 dirty = start in (E, O, M)
                 rec.state, rec.sharers = (M if dirty else I), set()
                 if not dirty:
