@@ -2057,6 +2057,7 @@ class HomeModel:
     def _discard(self, txn):
         # The dirty data is dropped, so the line now reads as memory after its writes
         rec = txn.rec
+        self.dirty_damage.pop(txn.line, None)
         if self.latest.get(txn.line) is UNKNOWN and rec.last_write is None:
             return
         if rec.last_write is not None:
@@ -2071,6 +2072,7 @@ class HomeModel:
         if txn.offer_state != "writing" or txn.value is None or not txn.snoops_answered():
             return
         self.latest[txn.line] = txn.value
+        self.dirty_damage.pop(txn.line, None)
         self._set_line(txn, M, set())
         self._place(txn, txn.ways)
         txn.expect["comp"] = (flits.GRANT_NONE, 0)
