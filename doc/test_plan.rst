@@ -659,6 +659,11 @@ reported at the end showed the rest.
      - 118
      - Passed
 
+With the later pass in the RTL, the same command passed all nine cases. In
+the M cases the damaged copy was written to memory as read, the line took
+entry 0 of the poisoned-line table and the next read failed, and no case
+snooped hart 14.
+
 Write waits and dirty victims
 -----------------------------
 
