@@ -36,9 +36,6 @@ WALK_SLACK = 64
 # Pending-write records of a slice, each held by one write from its AW to its B response
 WRITE_RECORDS = 32
 
-# Cycles after the OKAY response of a write in which a fill of its line may still find it poisoned
-GOOD_WRITE_SLACK = 8
-
 ALL_WAYS = 0xFFFF
 
 # Transaction status
@@ -2493,20 +2490,25 @@ class HomeModel:
                 rec.writes.remove(entry)
                 if isinstance(entry[1], Eviction) and entry[1].status == HELD:
                     self._evict_settle(entry[1])
-        if resp == 0 and not write.poisoned and write.line not in self.regs.corrupt:
-            self._good_write_clears(write.line)
+        if resp == 0 and not write.poisoned:
+            self._good_write_clears(rec, write)
         self.regs.on_write_response(slice_index, write, resp)
 
-    def _good_write_clears(self, line):
-        # Memory now holds the newest data, so the line leaves the poisoned-line table. A fill in the next
-        # few cycles may still find it there, so the flag is allowed but no longer required.
+    def _good_write_clears(self, rec, write):
+        # Memory now holds the newest data, so the line leaves the poisoned-line table, unless a younger write of
+        # the line with a damaged copy is already decided. Reads decoded after the response get no err, and one
+        # decoded before it that fills after it may get either flag.
         regs = self.regs
-        spans = [span for span in regs.spans.get(line, ()) if span.left is None]
+        spans = [span for span in regs.spans.get(rec.line, ()) if span.left is None]
         if not spans:
+            return
+        younger = any(other.poisoned and not other.done for other in rec.axi_writes if other is not write)
+        if younger or rec.line in regs.corrupt or rec.line in self.dirty_damage:
+            self.cover("poison", "kept by a younger poisoned write")
             return
         for span in spans:
             span.closing = True
-        regs.unpoison(line, self.now() + GOOD_WRITE_SLACK)
+        regs.unpoison(rec.line, self.now())
         self.cover("poison", "cleared by a good write", spans[0].source)
 
     def _write_seen(self, write):
