@@ -528,10 +528,21 @@ expected table and flags come from the reference model. Memory writes take 400
 cycles, and the seed is ``good_write`` in ``dv/tests/cases/error_log.txt``
 plus the case number 0 to 3.
 
-On the RTL before a good write cleared the table, the same command failed
+A second read is sent as soon as the test sees the write's response. It must
+fail only after the poisoned write, as the specification gives no err to a
+read decoded after the OKAY response of a write of sound data. These reads
+were decoded 5 to 11 cycles after the response, so they do not sweep the
+cycles in which the line leaves the table, which the memory port unit bench
+does (``test_apl_mem.test_read_around_good_write``).
+
+On the RTL before a good write cleared the table, the command below failed
 the ``eviction``, ``flush`` and ``clean`` cases (seeds 120 to 122), whose
 lines stayed in the table after the OKAY response, and passed the
-``poisoned`` case (seed 123).
+``poisoned`` case (seed 123). With the change in the RTL all four passed.
+
+.. code-block:: none
+
+   python dv/run_tests.py --build build/test errors --filter poison_cleared_by_good_write
 
 ``test_evictions.test_evict_twice_forward`` reads, writes and evicts one line
 dirty, does the same again, and reads the line once more, which must return

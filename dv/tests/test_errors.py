@@ -879,6 +879,18 @@ async def test_poison_cleared_by_good_write(dut, rewrite):
             raise AssertionError(f"the read of line {line:#x} before the response of its {rewrite} write got error "
                                  f"flags {beat_flags(txn)}, expected {int(fails)}")
 
+    # Send a read as soon as the response is seen, so it is decoded within the cycles in which the line leaves
+    # the table. It must fail only after the poisoned write.
+    await env.wait_for(lambda: write.done, limit=4000)
+    state, _ = states.state(line)
+    txn = await env.done(early.op_load(line))
+    request = model.txns[(slice_index, early.hart, txn.txn)]
+    env.log.info(f"read of line {line:#x} in {state} decoded {request.decode - write.done_at} cycles after the "
+                 f"response of its {rewrite} write: error flags {beat_flags(txn)}")
+    if bool(txn.err) != (rewrite == "poisoned" and state == "I"):
+        raise AssertionError(f"the read of line {line:#x} decoded after the response of its {rewrite} write got "
+                             f"error flags {beat_flags(txn)}")
+
     # After the response the table holds the line only if the write was poisoned
     await env.done(rewriting, limit=4000)
     await env.wait_for(lambda: model.lines[line].open_writes == 0, limit=4000, step=8)
