@@ -289,6 +289,7 @@ async def test_split_read_error(dut):
     env.log.info(f"{split} of {2 * len(cases)} failed fills sent beat 0 without the error flag")
 
     if not env.ecc_en:
+        env.log.info("ECC_EN is 0 in this build, so the hits on a beat with a double-bit error are left out")
         await env.finish()
         return
 
