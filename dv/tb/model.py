@@ -2103,12 +2103,19 @@ class HomeModel:
         if msg.beat in txn.offer_beats:
             self.error(f"stash CompData beat {msg.beat} sent twice", txn)
         txn.offer_beats[msg.beat] = msg
-        if msg.grant != flits.GRANT_S or msg.err:
+        if msg.grant != flits.GRANT_S or (msg.err and txn.line not in self.regs.data_ue):
             self.error(f"stash CompData {msg} is not S without error", txn)
         if len(txn.offer_beats) == 2:
             value = flits.join_beats(txn.offer_beats[0].data, txn.offer_beats[1].data)
-            self.check_value(txn.line, value, "stash CompData", txn)
-            self._set_line(txn, O, {txn.target})
+            if txn.offer_beats[0].err or txn.offer_beats[1].err:
+                # The target installs nothing, and the later pass leaves the damaged copy M{}
+                self._set_line(txn, M, set())
+                self.dirty_damage[txn.line] = self.copy_damage.get(txn.line)
+                txn.note("stash CompData read a double-bit error, line left M{}")
+                self.cover("stash CompData", "data error")
+            else:
+                self.check_value(txn.line, value, "stash CompData", txn)
+                self._set_line(txn, O, {txn.target})
             txn.offer_state = "data"
 
     # Refusal and decode-time answers
