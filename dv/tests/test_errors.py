@@ -810,6 +810,53 @@ async def test_read_error_followups(dut, grant, followup):
 
 
 @cocotb.test()
+async def test_stash_offer_read_error(dut):
+    """The target of a stash offer that read a double-bit error installs nothing, and the dirty copy is poisoned"""
+    env = await start(dut, "stash_offer_read_error", directed_config(SEEDS["stash_offer_error"]))
+    if not env.ecc_en or not env.stash_en:
+        pytest.skip("ECC_EN or STASH_EN is 0 in this build, so no stash offer can read an injected error")
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    producer, evictor, reader, target = harts[0], harts[5], harts[6], harts[7]
+    model = env.model
+    slice_index, set_index = 1, 150
+    line = env.line(slice_index, set_index, 9600)
+    other = env.line(slice_index, set_index, 9650)
+    env.preload([line, other])
+
+    # The Stash's WriteData writes the damaged beat, and the offer reads it
+    await env.done(producer.op_read_unique(line, store=True))
+    await inject_data(env, slice_index, DATA_FLIPS)
+    stash = producer.op_stash(line, target.hart)
+    model.damage_copy(line, [flip_beat(stash.value, beat, DATA_FLIPS) for beat in (0, 1)])
+    await env.done(stash)
+    await env.drain()
+    offer = model.txns[(slice_index, producer.hart, stash.txn)].offer_beats
+    flags = tuple(offer[beat].err for beat in range(2)) if len(offer) == 2 else None
+    state = States(env).state(line)
+    env.log.info(f"stash offer of line {line:#x} to hart {target.hart}: CompData error flags {flags}, hart "
+                 f"{target.hart} in {target.state(line)}, the model leaves {state[0]}{sorted(state[1])}")
+    if flags is None or flags[1] != 1 or target.state(line) != "I":
+        raise AssertionError(f"the stash offer that read a damaged beat got CompData error flags {flags} and left "
+                             f"hart {target.hart} in {target.state(line)}")
+
+    # The eviction writes the damaged copy without snooping the target, and a read then fails
+    snoops = SnoopLog(env, line)
+    await env.done(evictor.op_load(other))
+    await env.drain()
+    await env.wait_for(lambda: model.lines[line].open_writes == 0, limit=4000, step=8)
+    writes = [write for write in model.lines[line].axi_writes if write.poisoned]
+    env.log.info(f"eviction: snoops {snoops.seen}, {len(writes)} poisoned memory write(s)")
+    if snoops.seen or len(writes) != 1:
+        raise AssertionError(f"the eviction of line {line:#x} sent {snoops.seen} and made {len(writes)} poisoned "
+                             f"memory write(s), expected no snoop and one")
+    await env.sched.cycles(16)
+    await expect_poison_table(env, slice_index, table_lines(env, slice_index))
+    await read_poisoned(env, reader, line, "read after the eviction of the damaged stashed line")
+    await env.finish()
+
+
+@cocotb.test()
 @cocotb.parametrize(rewrite=("eviction", "flush", "clean", "poisoned"))
 async def test_poison_cleared_by_good_write(dut, rewrite):
     """A line poisoned by a failed write leaves the table when a later write of it succeeds, unless that write is poisoned"""
