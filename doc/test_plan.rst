@@ -675,6 +675,18 @@ the M cases the damaged copy was written to memory as read, the line took
 entry 0 of the poisoned-line table and the next read failed, and no case
 snooped hart 14.
 
+``test_errors.test_stash_offer_read_error`` arms a double-bit error before a
+Stash whose WriteData therefore writes a damaged beat, and the accepted
+StashOffer then reads it. The target must get CompData with the error flag and
+install nothing, and the reference model leaves the line M{} with its damaged
+copy. A fill of another line of the set must then evict it with no snoop and
+one poisoned memory write, the poisoned-line table must hold it, and a read
+must fail. Its seed is ``stash_offer_error`` in
+``dv/tests/cases/error_log.txt``, and the reduced build skips it. On the RTL
+before the later pass it failed on a SnpInvalid to the target, and it passed
+with the later pass in the RTL (``python dv/run_tests.py --build build/test
+errors --filter stash_offer_read_error``).
+
 Write waits and dirty victims
 -----------------------------
 
