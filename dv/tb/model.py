@@ -338,7 +338,7 @@ class LineRec:
 
 
 class AxiWrite:
-    __slots__ = ("line", "awid", "beats", "cycle", "done", "value", "seen", "owner", "error", "done_at")
+    __slots__ = ("line", "awid", "beats", "cycle", "done", "value", "seen", "owner", "error", "done_at", "poisoned")
 
     def __init__(self, line, awid, cycle):
         self.line = line
@@ -351,6 +351,8 @@ class AxiWrite:
         self.owner = None
         self.error = False
         self.done_at = None
+        # A damaged dirty copy written as read, which leaves the poisoned-line table as it was
+        self.poisoned = False
 
 
 class SliceState:
@@ -427,6 +429,10 @@ class HomeModel:
         self.pending_by_trk = collections.defaultdict(set)
         self.snp_data = {}
         self.read_errors = {}
+        # Values that a slice copy with an injected double-bit error may hold, as the test names them
+        self.copy_damage = {}
+        # Lines whose damaged slice copy is dirty, so the slice writes it to memory as read and poisons it
+        self.dirty_damage = {}
         self.slices = [SliceState(index) for index in range(self.amap.num_slices)]
         self.hart_part = [0] * P.NUM_HARTS
         self.quota_log = [[(-1, 48)] for _ in range(P.NUM_PARTS)]
@@ -1589,8 +1595,16 @@ class HomeModel:
             rec.sharers = set(rec.sharers) - {txn.hart}
             if rec.state == O and not rec.sharers:
                 rec.state = M
+        if rec.state in (O, M):
+            # The damaged copy stays dirty, so the slice writes it to memory as read and poisons it
+            self.dirty_damage[txn.line] = self.copy_damage.get(txn.line)
         txn.note(f"data error, line left {fmt_state(rec.state, rec.sharers)}")
         self.cover("CompData", f"data error, grant {flits.GRANT_NAMES.get(grant)}")
+
+    def damage_copy(self, line, values):
+        """The test put a double-bit error into the slice copy of the line, which may now hold one of values"""
+        self.regs.data_ue.add(line)
+        self.copy_damage[line] = list(values)
 
     def buffered(self, line):
         """The line's data may still be in a writeback buffer entry, which a miss can be filled from"""
@@ -2040,6 +2054,7 @@ class HomeModel:
     def _discard(self, txn):
         # The dirty data is dropped, so the line now reads as memory after its writes
         rec = txn.rec
+        self.dirty_damage.pop(txn.line, None)
         if self.latest.get(txn.line) is UNKNOWN and rec.last_write is None:
             return
         if rec.last_write is not None:
@@ -2054,6 +2069,7 @@ class HomeModel:
         if txn.offer_state != "writing" or txn.value is None or not txn.snoops_answered():
             return
         self.latest[txn.line] = txn.value
+        self.dirty_damage.pop(txn.line, None)
         self._set_line(txn, M, set())
         self._place(txn, txn.ways)
         txn.expect["comp"] = (flits.GRANT_NONE, 0)
@@ -2087,12 +2103,19 @@ class HomeModel:
         if msg.beat in txn.offer_beats:
             self.error(f"stash CompData beat {msg.beat} sent twice", txn)
         txn.offer_beats[msg.beat] = msg
-        if msg.grant != flits.GRANT_S or msg.err:
+        if msg.grant != flits.GRANT_S or (msg.err and txn.line not in self.regs.data_ue):
             self.error(f"stash CompData {msg} is not S without error", txn)
         if len(txn.offer_beats) == 2:
             value = flits.join_beats(txn.offer_beats[0].data, txn.offer_beats[1].data)
-            self.check_value(txn.line, value, "stash CompData", txn)
-            self._set_line(txn, O, {txn.target})
+            if txn.offer_beats[0].err or txn.offer_beats[1].err:
+                # The target installs nothing, and the later pass leaves the damaged copy M{}
+                self._set_line(txn, M, set())
+                self.dirty_damage[txn.line] = self.copy_damage.get(txn.line)
+                txn.note("stash CompData read a double-bit error, line left M{}")
+                self.cover("stash CompData", "data error")
+            else:
+                self.check_value(txn.line, value, "stash CompData", txn)
+                self._set_line(txn, O, {txn.target})
             txn.offer_state = "data"
 
     # Refusal and decode-time answers
@@ -2474,7 +2497,26 @@ class HomeModel:
                 rec.writes.remove(entry)
                 if isinstance(entry[1], Eviction) and entry[1].status == HELD:
                     self._evict_settle(entry[1])
+        if resp == 0 and not write.poisoned:
+            self._good_write_clears(rec, write)
         self.regs.on_write_response(slice_index, write, resp)
+
+    def _good_write_clears(self, rec, write):
+        # Memory now holds the newest data, so the line leaves the poisoned-line table, unless a younger write of
+        # the line with a damaged copy is already decided. Reads decoded after the response get no err, and one
+        # decoded before it that fills after it may get either flag.
+        regs = self.regs
+        spans = [span for span in regs.spans.get(rec.line, ()) if span.left is None]
+        if not spans:
+            return
+        younger = any(other.poisoned and not other.done for other in rec.axi_writes if other is not write)
+        if younger or rec.line in regs.corrupt or rec.line in self.dirty_damage:
+            self.cover("poison", "kept by a younger poisoned write")
+            return
+        for span in spans:
+            span.closing = True
+        regs.unpoison(rec.line, self.now())
+        self.cover("poison", "cleared by a good write", spans[0].source)
 
     def _write_seen(self, write):
         write.seen = self.now()
@@ -2494,6 +2536,10 @@ class HomeModel:
             write = rec.unmatched_writes.pop(0)
             entry[2] = write
             write.owner = entry[1]
+            if rec.line in self.dirty_damage:
+                self.regs.poison(rec.line, self.dirty_damage.pop(rec.line))
+                write.poisoned = True
+            write.poisoned = write.poisoned or rec.line in self.regs.corrupt
             entry[0] = self.regs.expected_write(rec, entry[0], write.value)
             if write.value != entry[0] and self.latest.get(rec.line) is not UNKNOWN:
                 self.error(f"memory write of line {rec.line:#x} (AWID {write.awid}, cycle {write.cycle}) carries "

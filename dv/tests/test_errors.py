@@ -32,6 +32,9 @@ DATA_FLIPS = (3, 17)
 # Cycles that beat 0 of the swept read is held in the mesh, which keeps beat 1 back as long
 BEAT_GAP = 12
 
+# What follows a hit on a damaged line, by the short names of the test cases
+FOLLOWUPS = {"eviction": "eviction", "flush": "CleanInvalid", "clean": "CleanShared"}
+
 
 @cocotb.test()
 async def test_axi_errors(dut):
@@ -286,6 +289,7 @@ async def test_split_read_error(dut):
     env.log.info(f"{split} of {2 * len(cases)} failed fills sent beat 0 without the error flag")
 
     if not env.ecc_en:
+        env.log.info("ECC_EN is 0 in this build, so the hits on a beat with a double-bit error are left out")
         await env.finish()
         return
 
@@ -642,6 +646,318 @@ async def test_poison_clear_during_read(dut, cause, gap):
         raise AssertionError(f"the sweep skipped offsets from beat 0: reached {sorted(offsets)}")
     await expect_poison_table(env, slice_index, [])
     await env.finish()
+
+class SnoopLog:
+    """Snoops that the slices send for one line"""
+
+    def __init__(self, env, line):
+        self.line = line
+        self.seen = []
+        env.mesh.listeners.append(self)
+
+    def on_slice_out(self, slice_index, msg):
+        if msg.ch == flits.SNP and msg.line == self.line:
+            self.seen.append((flits.OP_NAMES[flits.SNP].get(msg.op, msg.op), msg.hart))
+
+    def on_slice_in(self, slice_index, msg):
+        pass
+
+    def on_forward(self, src, dst, msg):
+        pass
+
+    def on_error(self, message):
+        pass
+
+    def on_credit(self, slice_index, ch):
+        pass
+
+
+def table_lines(env, slice_index):
+    """Lines that the model has surely in the poisoned-line table of a slice, in the order they entered"""
+    spans = [span for spans in env.model.regs.spans.values() for span in spans
+             if span.slice == slice_index and span.left is None and span.certain]
+    return [span.line for span in sorted(spans, key=lambda span: span.entered)]
+
+
+def expected_snoops(state, sharers, followup):
+    """Snoops that an eviction or a clean sends from a home state"""
+    if followup == "CleanShared":
+        return {("SnpClean", hart) for hart in sharers} if state == "E" else set()
+    return {("SnpInvalid", hart) for hart in sharers}
+
+
+async def damaged_hit_state(env, states, harts, line, grant):
+    """Put the line in the home state that gives the grant to a hit, with a double-bit error in its slice copy"""
+    owner, cleaner = harts[0], harts[2]
+    slice_index = env.amap.slice_of(line)
+    if grant == "M":
+        # The WriteBack writes the damaged beat, and the line is M{}
+        await env.done(owner.op_read_unique(line, store=True))
+        value = owner.data[line]
+        await inject_data(env, slice_index, DATA_FLIPS)
+        await env.done(owner.op_evict(line))
+        await states.expect(line, "M", set())
+    else:
+        # The fill writes the damaged beat, and its requester gets memory's data
+        await inject_data(env, slice_index, DATA_FLIPS)
+        await env.done(owner.op_load(line))
+        value = owner.data[line]
+        if grant == "E":
+            await env.done(owner.op_evict(line))
+            await states.expect(line, "S", set())
+        else:
+            await env.done(cleaner.op_clean_shared(line))
+            await states.expect(line, "S", {owner.hart})
+    env.model.damage_copy(line, [flip_beat(value, beat, DATA_FLIPS) for beat in (0, 1)])
+
+
+@cocotb.test()
+@cocotb.parametrize(grant=("E", "M", "S"), followup=tuple(FOLLOWUPS))
+async def test_read_error_followups(dut, grant, followup):
+    """After a hit on a double-bit data error the failed requester is never snooped, and a dirty copy is poisoned"""
+    index = "EMS".index(grant) * 3 + list(FOLLOWUPS).index(followup)
+    followup = FOLLOWUPS[followup]
+    env = await start(dut, f"read_error_followups_{grant}_{followup}",
+                      directed_config(SEEDS["read_followup"] + index))
+    if not env.ecc_en:
+        pytest.skip("ECC_EN is 0 in this build, so no double-bit data error can be injected")
+    states = States(env)
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    requester, cleaner, evictor, reader = harts[3], harts[4], harts[5], harts[6]
+    slice_index = index % 2
+    set_index = 140 + index
+    line = env.line(slice_index, set_index, 9700 + index)
+    other = env.line(slice_index, set_index, 9800 + index)
+    env.preload([line, other])
+    model = env.model
+    lines = model.lines
+    await damaged_hit_state(env, states, harts, line, grant)
+    await clear_log(env, slice_index)
+
+    # A hit reads the damaged beat
+    txn = requester.op_read_unique(line) if grant == "M" else requester.op_load(line)
+    await env.done(txn)
+    await env.drain()
+    flags = beat_flags(txn)
+    granted = flits.GRANT_NAMES.get(txn.grant)
+    state, sharers = states.state(line)
+    env.log.info(f"{txn.name} hit on line {line:#x}: grant {granted}, error flags {flags}, the model leaves "
+                 f"{state}{sorted(sharers)}")
+    if flags[1] != 1 or granted != grant or requester.state(line) != "I":
+        raise AssertionError(f"{txn.name} of a line with a damaged beat got grant {granted} and error flags "
+                             f"{flags}, and left hart {requester.hart} in {requester.state(line)}, expected grant "
+                             f"{grant}, the flag from the damaged beat on and no copy")
+    await expect_log(env, slice_index, DATA_UE, set_index=set_index, way=0, syndrome_value=data_syndrome(DATA_FLIPS))
+    await clear_log(env, slice_index)
+
+    # The eviction or the clean, after which every write of the line has its response
+    snoops = SnoopLog(env, line)
+    writes = len(lines[line].axi_writes)
+    expected = expected_snoops(state, sharers, followup)
+    dirty = state in ("O", "M")
+    if followup == "eviction":
+        clean = None
+        await env.done(evictor.op_load(other))
+    elif followup == "CleanInvalid":
+        clean = await env.done(cleaner.op_clean_invalid(line))
+    else:
+        clean = await env.done(cleaner.op_clean_shared(line))
+    await env.drain()
+    await env.wait_for(lambda: lines[line].open_writes == 0, limit=4000, step=8)
+    new_writes = lines[line].axi_writes[writes:]
+    env.log.info(f"{followup}: snoops {sorted(snoops.seen)}, {len(new_writes)} memory write(s)"
+                 + "".join(f", {write.value & 0xFFFF_FFFF:08x}.. poisoned {int(write.poisoned)}"
+                           for write in new_writes))
+    wrong = []
+    if set(snoops.seen) != expected or len(snoops.seen) != len(expected):
+        wrong.append(f"{followup} of line {line:#x} from {state}{sorted(sharers)} sent {snoops.seen}, expected "
+                     f"{sorted(expected)}")
+    if any(hart == requester.hart for _, hart in snoops.seen):
+        wrong.append(f"hart {requester.hart}, whose read failed, was snooped for line {line:#x}")
+    if len(new_writes) != int(dirty):
+        wrong.append(f"{followup} of line {line:#x} from {state}{sorted(sharers)} made {len(new_writes)} memory "
+                     f"write(s), expected {int(dirty)}")
+    elif dirty and not new_writes[0].poisoned:
+        wrong.append(f"the memory write of line {line:#x} did not carry the damaged copy")
+    if clean is not None and clean.err:
+        wrong.append(f"{followup} of line {line:#x} got Comp with the error flag")
+
+    # The poisoned-line table holds a dirty copy that was written
+    await env.sched.cycles(16)
+    table = table_lines(env, slice_index)
+    valid, entries = await poison_entries(env, slice_index)
+    env.log.info(f"poisoned-line table of slice {slice_index}: {valid:#x} {entries}")
+    if entries != {entry: address(held) for entry, held in enumerate(table)} or valid != (1 << len(table)) - 1:
+        wrong.append(f"the poisoned-line table holds {valid:#x} {entries}, expected "
+                     f"{[hex(address(held)) for held in table]}")
+
+    # A fill of a poisoned line fails, and so does a hit on the damaged copy kept by a CleanShared
+    state, _ = states.state(line)
+    fails = line in model.regs.poisoned if state == "I" else line in model.regs.data_ue
+    reads = reads_of(env, line)
+    txn = await env.done(reader.op_load(line))
+    flags = beat_flags(txn)
+    source = "memory" if reads_of(env, line) != reads else "the slice or the writeback buffer"
+    env.log.info(f"next read of line {line:#x} from {state}: filled from {source}, error flags {flags}, expected "
+                 f"{int(fails)}, data {flits.join_beats(txn.beats[0].data, txn.beats[1].data) & 0xFFFF_FFFF:08x}..")
+    if bool(txn.err) != fails or (reader.state(line) == "I") != fails:
+        wrong.append(f"the read of line {line:#x} after the {followup} got error flags {flags} and left hart "
+                     f"{reader.hart} in {reader.state(line)}, expected error flag {int(fails)}")
+    if wrong:
+        raise AssertionError("\n".join(wrong))
+    await env.finish()
+
+
+@cocotb.test()
+async def test_stash_offer_read_error(dut):
+    """The target of a stash offer that read a double-bit error installs nothing, and the dirty copy is poisoned"""
+    env = await start(dut, "stash_offer_read_error", directed_config(SEEDS["stash_offer_error"]))
+    if not env.ecc_en or not env.stash_en:
+        pytest.skip("ECC_EN or STASH_EN is 0 in this build, so no stash offer can read an injected error")
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    producer, evictor, reader, target = harts[0], harts[5], harts[6], harts[7]
+    model = env.model
+    slice_index, set_index = 1, 150
+    line = env.line(slice_index, set_index, 9600)
+    other = env.line(slice_index, set_index, 9650)
+    env.preload([line, other])
+
+    # The Stash's WriteData writes the damaged beat, and the offer reads it
+    await env.done(producer.op_read_unique(line, store=True))
+    await inject_data(env, slice_index, DATA_FLIPS)
+    stash = producer.op_stash(line, target.hart)
+    model.damage_copy(line, [flip_beat(stash.value, beat, DATA_FLIPS) for beat in (0, 1)])
+    await env.done(stash)
+    await env.drain()
+    offer = model.txns[(slice_index, producer.hart, stash.txn)].offer_beats
+    flags = tuple(offer[beat].err for beat in range(2)) if len(offer) == 2 else None
+    state = States(env).state(line)
+    env.log.info(f"stash offer of line {line:#x} to hart {target.hart}: CompData error flags {flags}, hart "
+                 f"{target.hart} in {target.state(line)}, the model leaves {state[0]}{sorted(state[1])}")
+    if flags is None or flags[1] != 1 or target.state(line) != "I":
+        raise AssertionError(f"the stash offer that read a damaged beat got CompData error flags {flags} and left "
+                             f"hart {target.hart} in {target.state(line)}")
+
+    # The eviction writes the damaged copy without snooping the target, and a read then fails
+    snoops = SnoopLog(env, line)
+    await env.done(evictor.op_load(other))
+    await env.drain()
+    await env.wait_for(lambda: model.lines[line].open_writes == 0, limit=4000, step=8)
+    writes = [write for write in model.lines[line].axi_writes if write.poisoned]
+    env.log.info(f"eviction: snoops {snoops.seen}, {len(writes)} poisoned memory write(s)")
+    if snoops.seen or len(writes) != 1:
+        raise AssertionError(f"the eviction of line {line:#x} sent {snoops.seen} and made {len(writes)} poisoned "
+                             f"memory write(s), expected no snoop and one")
+    await env.sched.cycles(16)
+    await expect_poison_table(env, slice_index, table_lines(env, slice_index))
+    await read_poisoned(env, reader, line, "read after the eviction of the damaged stashed line")
+    await env.finish()
+
+
+@cocotb.test()
+@cocotb.parametrize(rewrite=("eviction", "flush", "clean", "poisoned"))
+async def test_poison_cleared_by_good_write(dut, rewrite):
+    """A line poisoned by a failed write leaves the table when a later write of it succeeds, unless that write is poisoned"""
+    index = ("eviction", "flush", "clean", "poisoned").index(rewrite)
+    config = directed_config(SEEDS["good_write"] + index, memory=MemoryConfig(wr_lat=400, backpressure="reorder"))
+    env = await start(dut, f"poison_cleared_by_good_write_{rewrite}", config)
+    if rewrite == "poisoned" and not env.ecc_en:
+        pytest.skip("ECC_EN is 0 in this build, so no dirty copy can be damaged to make a poisoned write")
+    states = States(env)
+    harts = env.agents()
+    await set_masks(env, harts, 0x0001)
+    writer, early, late, cleaner, evictor = harts[1], harts[2], harts[3], harts[4], harts[5]
+    model = env.model
+    regs = model.regs
+    slice_index = index % 2
+    set_index = 160 + index
+    line = env.line(slice_index, set_index, 9900 + index)
+    others = [env.line(slice_index, set_index, 9950 + 10 * index + k) for k in range(2)]
+    env.preload([line] + others)
+    memory = env.memories[slice_index]
+
+    # A CleanShared whose write fails puts the line in the table and keeps its copy in the slice
+    await states.make(line, "M{}", harts)
+    memory.set_write_error(line)
+    txn = await env.done(cleaner.op_clean_shared(line))
+    memory.set_write_error(line, False)
+    await env.sched.cycles(16)
+    if not txn.err:
+        raise AssertionError(f"CleanShared of line {line:#x}, whose own write failed, got Comp without the error flag")
+    await expect_poison_table(env, slice_index, table_lines(env, slice_index))
+    env.log.info(f"line {line:#x} entered the poisoned-line table of slice {slice_index} by a failed write")
+
+    # The kept copy is served normally, and the writer makes it dirty again
+    txn = await env.done(writer.op_read_unique(line, store=True))
+    if txn.err or writer.state(line) != "M":
+        raise AssertionError(f"the hit on the copy kept by the CleanShared got error flags {beat_flags(txn)} and "
+                             f"left hart {writer.hart} in {writer.state(line)}")
+
+    # Write the line again, and read it while an eviction's write waits for its response. A clean holds the
+    # line until its write is answered, so no read can come between.
+    writes = len(model.lines[line].axi_writes)
+    if rewrite == "poisoned":
+        value = writer.data[line]
+        await inject_data(env, slice_index, DATA_FLIPS)
+        await env.done(writer.op_evict(line))
+        await env.drain()
+        regs.poison(line, [flip_beat(value, beat, DATA_FLIPS) for beat in (0, 1)])
+    elif rewrite == "eviction":
+        await env.done(writer.op_evict(line))
+    if rewrite in ("eviction", "poisoned"):
+        rewriting = evictor.op_load(others[0])
+    elif rewrite == "flush":
+        rewriting = cleaner.op_clean_invalid(line)
+    else:
+        rewriting = cleaner.op_clean_shared(line)
+    await env.wait_for(lambda: len(model.lines[line].axi_writes) > writes and
+                       model.lines[line].axi_writes[-1].seen is not None, limit=4000)
+    write = model.lines[line].axi_writes[-1]
+    if rewrite in ("eviction", "poisoned"):
+        state, _ = states.state(line)
+        fails = state == "I" and line in regs.poisoned
+        txn = await env.done(early.op_load(line))
+        if write.done:
+            raise AssertionError(f"the write of line {line:#x} was answered before the read that was to come first")
+        env.log.info(f"read of line {line:#x} in {state} while its {rewrite} write waits: error flags "
+                     f"{beat_flags(txn)}, expected {int(fails)}")
+        if bool(txn.err) != fails:
+            raise AssertionError(f"the read of line {line:#x} before the response of its {rewrite} write got error "
+                                 f"flags {beat_flags(txn)}, expected {int(fails)}")
+
+    # Send a read as soon as the response is seen, so it is decoded within the cycles in which the line leaves
+    # the table. It must fail only after the poisoned write.
+    await env.wait_for(lambda: write.done, limit=4000)
+    state, _ = states.state(line)
+    txn = await env.done(early.op_load(line))
+    request = model.txns[(slice_index, early.hart, txn.txn)]
+    env.log.info(f"read of line {line:#x} in {state} decoded {request.decode - write.done_at} cycles after the "
+                 f"response of its {rewrite} write: error flags {beat_flags(txn)}")
+    if bool(txn.err) != (rewrite == "poisoned" and state == "I"):
+        raise AssertionError(f"the read of line {line:#x} decoded after the response of its {rewrite} write got "
+                             f"error flags {beat_flags(txn)}")
+
+    # After the response the table holds the line only if the write was poisoned
+    await env.done(rewriting, limit=4000)
+    await env.wait_for(lambda: model.lines[line].open_writes == 0, limit=4000, step=8)
+    await env.sched.cycles(16)
+    table = table_lines(env, slice_index)
+    env.log.info(f"{rewrite} write of line {line:#x} answered OKAY, poisoned {int(write.poisoned)}, the model's "
+                 f"table {[hex(held) for held in table]}")
+    await expect_poison_table(env, slice_index, table)
+
+    # A fill of the line from memory then fails only after a poisoned write
+    if states.state(line)[0] != "I":
+        await env.done(evictor.op_load(others[1]))
+        await env.drain()
+    if rewrite == "poisoned":
+        await read_poisoned(env, late, line, "read after the poisoned write")
+    else:
+        await good_line(env, late, line, f"read after the {rewrite} write")
+    await env.finish()
+
 
 async def send_strays(env, slice_index, agents, count):
     """Send snoop answers that no snoop waits for, spread over harts and trackers, and wait until all are logged"""
