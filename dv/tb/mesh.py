@@ -54,6 +54,26 @@ class Gate:
             await self.arrived.wait()
 
 
+class CreditHold:
+    """Credits of an outbound channel kept back by the mesh"""
+
+    def __init__(self, channel):
+        self.channel = channel
+
+    @property
+    def owed(self):
+        return len(self.channel.returns)
+
+    @property
+    def at_slice(self):
+        """Credits that the slice holds unused"""
+        return self.channel.granted - self.channel.received
+
+    def release(self):
+        self.channel.held = False
+        self.channel.kick.set()
+
+
 class InboundChannel:
     """Mesh to slice: credits counted here, valid and flit driven here"""
 
@@ -166,6 +186,7 @@ class OutboundChannel:
         self.granted = 0
         self.received = 0
         self.returns = []
+        self.held = False
         self.kick = Event()
         self.tasks = []
 
@@ -173,6 +194,7 @@ class OutboundChannel:
         self.granted = 0
         self.received = 0
         self.returns.clear()
+        self.held = False
         self.crd.value = 0
 
     def start(self):
@@ -222,7 +244,7 @@ class OutboundChannel:
         driving = False
         await RisingEdge(sched.clk)
         while True:
-            if self.returns and self.returns[0] <= sched.now() and not self.link.mesh.in_reset:
+            if self.returns and self.returns[0] <= sched.now() and not self.held and not self.link.mesh.in_reset:
                 heapq.heappop(self.returns)
                 self.crd.value = 1
                 self.granted += 1
@@ -434,6 +456,12 @@ class Mesh:
         gate = Gate(self, match, name)
         self.gates.append(gate)
         return gate
+
+    def hold_credits(self, slice_index, ch):
+        """Keep back every credit return of one outbound channel of a slice until the handle is released"""
+        channel = self.links[slice_index].outbound[ch]
+        channel.held = True
+        return CreditHold(channel)
 
     def idle(self):
         if self.in_flight:
