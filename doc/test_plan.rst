@@ -51,6 +51,16 @@ nothing.
        waits, then moves into one of them and leaves its old way free
    * - ``test_stash_dirty_victim``
      - A stash miss evicts an M{}, a dirty E{B} and an O{X} line
+   * - ``test_stash_victim_readout_held``
+     - A stash miss whose victim in the target's only way is an M{} line with
+       known dirty data, sent while the mesh holds back every DAT out credit
+       of the slice. Four hit reads of M{} lines in other sets use the eight
+       credits that the slice holds, and four more wait for credits ahead of
+       the victim's read-out. The producer answers DataPull at once, and the
+       credits are released 400 cycles after the Stash arrives. The victim
+       must be written to memory once with its dirty data, the stashed line
+       must end O{T} with no memory write, and every hit read must return
+       its line without the error flag
    * - ``test_stash_to_self``
      - The producer is the target, with the offer reaching it before and after
        its Comp
@@ -81,6 +91,18 @@ nothing.
        a miss whose only way holds the Stash's line arrives before or after
        the Stash gets its way. The miss evicts the line only in the first
        order
+
+``test_stash_victim_readout_held`` runs on the seed in
+``dv/tests/cases/stash_victim.txt`` (95) and logs, for each of its two rounds,
+the cycles of the DataPull, of the WriteData flits that the slice takes and of
+the victim's AW while the credits are held. On the RTL before the data array
+held inbound beats for a victim's read-out, the test reached the overtaking in
+its first round. The DataPull left 22 cycles after the Stash was sent, the
+slice took both WriteData flits 2 and 5 cycles later, and no AW of the victim
+had been issued when the credits were released. The data checker reported
+``a_in_after_readout`` twice and ``a_readout_before_fill`` twice, and the
+victim's memory write carried the stashed line's data (``f621c0dc..``) where
+the model expected the dirty data (``c415f72b..``).
 
 ``test_counters.test_counters_stash_swap`` repeats the swap of two Stashes in
 each slice with the harts in four partitions, and compares the occupancy

@@ -1,5 +1,6 @@
 # Stash races, way choice and memory writes
 
+import collections
 import functools
 import os
 import sys
@@ -17,6 +18,16 @@ from tb.scenario import States, arrived, covered, directed_config, read_cases, s
 
 ANSWERS = (flits.STASH_ACCEPT, flits.STASH_DECLINE)
 RELOCATION_SEEDS = {row[0]: int(row[1]) for row in read_cases("stash_relocation.txt")}
+VICTIM_SEEDS = {row[0]: int(row[1]) for row in read_cases("stash_victim.txt")}
+
+LINE_BYTES = 64
+
+# Hit reads that take the DAT out credits of the slice, and those that then wait for credits
+CREDIT_READS = 4
+WAITING_READS = 4
+
+# Cycles the DAT out credits stay held once the Stash has arrived
+CREDIT_HOLD = 400
 
 
 def need(env, key, what, at_least=1):
@@ -761,4 +772,96 @@ async def test_stash_relocation_miss(env, states, harts, log):
               f"X was written {log.write_count(x, since)} times in the {order} case, expected {expected}")
         await env.done(reader.op_load(x))
         await env.done(reader.op_load(y))
+        await env.drain()
+
+
+class InboundLog:
+    """Cycles at which the slice took each WriteData flit, by hart"""
+
+    def __init__(self, env):
+        self.write_data = collections.defaultdict(list)
+        env.mesh.listeners.append(self)
+
+    def on_slice_in(self, slice_index, msg):
+        if msg.ch == DATI and msg.op == flits.WRITE_DATA:
+            self.write_data[msg.hart].append(msg.cycle)
+
+    def on_slice_out(self, slice_index, msg):
+        pass
+
+    def on_forward(self, src, dst, msg):
+        pass
+
+    def on_error(self, message):
+        pass
+
+    def on_credit(self, slice_index, ch):
+        pass
+
+
+def memory_value(env, line):
+    data = env.memories[env.amap.slice_of(line)].ram.read(line * LINE_BYTES, LINE_BYTES)
+    return int.from_bytes(data, "little")
+
+
+@stash_test(VICTIM_SEEDS["readout_held"], hart_delay=(0, 0))
+async def test_stash_victim_readout_held(env, states, harts, log):
+    """A Stash evicts a dirty M{} victim whose read-out waits behind hit reads held by DAT out credits"""
+    placer, filler, producer, target = harts[0], harts[1], harts[3], harts[4]
+    readers = (harts[5], harts[6])
+    await set_masks(env, [placer, target], 0x0001)
+    inbound = InboundLog(env)
+    for index in range(2):
+        slice_index = index
+        set_index = 100 + index
+        victim = env.line(slice_index, set_index, 1000 + index)
+        line = env.line(slice_index, set_index, 1010 + index)
+        hits = [env.line(slice_index, 110 + k, 1100 + 20 * index + k) for k in range(CREDIT_READS + WAITING_READS)]
+        env.preload([victim, line] + hits)
+
+        # Put dirty data in way 0 of the Stash's set and the hit lines in other sets
+        await states.make(victim, "M{}", [placer, filler])
+        dirty = env.model.value_of(victim)
+        for hit in hits:
+            await states.make(hit, "M{}", [filler, placer])
+        await env.drain()
+        env.log.info(f"round {index}: victim {victim:#x} M{{}} with data {dirty & 0xFFFF_FFFF:#010x}.., "
+                     f"stashed line {line:#x}, {len(hits)} hit reads in slice {slice_index}")
+
+        # Hold the DAT out credits and send the hit reads, of which the last ones wait for credits
+        hold = env.mesh.hold_credits(slice_index, flits.DATO)
+        since = env.sched.now()
+        reads = [readers[k % 2].op_load(hit) for k, hit in enumerate(hits)]
+        await env.wait_for(lambda: hold.at_slice == 0, limit=2000)
+        await env.sched.cycles(30)
+        waiting = sum(1 for read in reads if not read.done.is_set())
+        env.log.info(f"round {index}: DAT out credits used up at cycle {env.sched.now()}, {waiting} reads waiting")
+        check(waiting >= 2, f"only {waiting} hit reads wait for DAT out credits, expected at least 2")
+
+        # Send the Stash, whose producer answers DataPull at once
+        stash_at = env.sched.now()
+        stash = producer.op_stash(line, target.hart)
+        await arrived(env, producer.hart, flits.STASH, line)
+        await env.sched.cycles(CREDIT_HOLD)
+        pulls = [cycle for cycle in log.pulls.get(producer.hart, ()) if cycle >= stash_at]
+        taken = [cycle for cycle in inbound.write_data.get(producer.hart, ()) if cycle >= stash_at]
+        victim_writes = [cycle for cycle in log.writes.get(victim, ()) if cycle >= since]
+        release_at = env.sched.now()
+        env.log.info(f"round {index}: before the release at cycle {release_at}: DataPull at {pulls}, WriteData "
+                     f"taken at {taken}, victim AW at {victim_writes}")
+        if taken and not victim_writes:
+            env.log.info(f"round {index}: the Stash's WriteData reached the slice while the victim's read-out waited")
+        hold.release()
+        await env.done(reads + [stash])
+        await env.drain()
+
+        # Check the victim's memory write, the stashed line and every hit read
+        check(log.write_count(victim, since) == 1, f"the victim was written {log.write_count(victim, since)} times")
+        check(memory_value(env, victim) == dirty,
+              f"memory holds {memory_value(env, victim):#x} for the victim, expected its dirty data {dirty:#x}")
+        check(log.write_count(line, since) == 0, "the stashed line was written to memory")
+        check(not any(read.err for read in reads), "a hit read got the error flag")
+        await states.expect(line, "O", {target.hart})
+        await env.done(readers[0].op_load(victim))
+        await env.done(readers[1].op_load(line))
         await env.drain()
