@@ -40,19 +40,24 @@ async def inject_dir(env, slice_index, way, bits):
 
 
 async def inject_data(env, slice_index, bits):
-    """Arm flips of one or two bits of the next data beat written"""
+    """Arm flips of one to three bits of the next data beat written"""
     await inject(env, slice_index, H["APL_INJ_TARGET_DATA"], bits)
 
 
 async def inject(env, slice_index, target, bits, way=0):
-    two = len(bits) == 2
+    two = len(bits) >= 2
+    three = len(bits) == 3
     value = apb.place("INJ_BITS_BIT0", bits[0])
     if two:
         value |= apb.place("INJ_BITS_BIT1", bits[1])
     await write(env, apb.INJ_BITS, value)
+    if three:
+        await write(env, H["APL_INJ_BIT2"], apb.place("INJ_BIT2_BIT2", bits[2]))
     control = (apb.place("INJ_CTRL_SLICE", slice_index) | apb.place("INJ_CTRL_TARGET", target)
                | apb.place("INJ_CTRL_TWO", int(two)) | apb.place("INJ_CTRL_WAY", way)
                | apb.place("INJ_CTRL_ARM", 1))
+    if three:
+        control |= apb.place("INJ_CTRL_THREE", 1)
     env.log.info(f"arming slice {slice_index} {'data' if target else 'directory'} injection, bits {bits}, "
                  f"way {way}")
     await write(env, apb.INJ_CTRL, control)
