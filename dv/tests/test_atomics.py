@@ -13,11 +13,11 @@ from tb import flits  # noqa: E402
 from tb.env import CLOCK_PS  # noqa: E402
 from tb.hart import HartConfig  # noqa: E402
 from tb.model import UNKNOWN, initial_value  # noqa: E402
-from tb.model_regs import DATA_CE, DATA_UE  # noqa: E402
+from tb.model_regs import DATA_CE, DATA_UE, POISON  # noqa: E402
 from tb.params import P  # noqa: E402
 from tb.reg_access import (check_counters, clear_fence, clear_log, clear_poison, data_syndrome,  # noqa: E402
-                           expect_log, fence_entries, inject_data, inject_dir, poison_entries, start_walk,
-                           wait_walk)
+                           expect_log, fence_entries, flip_beat, inject_data, inject_dir, poison_entries,
+                           start_walk, wait_walk)
 from tb.scenario import States, arrived, directed_config, gate_from_hart, read_cases, set_masks, start  # noqa: E402
 from tb.traffic import RandomTraffic  # noqa: E402
 
@@ -48,6 +48,9 @@ REQUEST_TRACKERS = 48
 # Two flips in one word, and one flip, as beat bit positions
 DOUBLE_FLIPS = (3, 17)
 SINGLE_FLIP = (29,)
+
+# Two flips in word 0 and one in word 1 of a beat
+DOUBLE_AND_SINGLE = (3, 17, 64 + 9)
 
 # Two tag bits of a directory entry, which leave its state and partition intact
 TAG_FLIPS = (3 + 4, 3 + 9)
@@ -925,6 +928,158 @@ async def test_double_bit_error_clean_and_dirty(dut):
 
     # Damage a line in E{B}, whose owner answers without data
     await owner_line_error(env, atomics, harts, states, 2)
+    await env.finish()
+
+
+async def poisoned_eviction(env, evictor, reader, line, other, written, what):
+    """Evict a damaged M{} line, find memory written as read and the line poisoned, then clear the poison"""
+    regs = env.model.regs
+    slice_index = env.amap.slice_of(line)
+    regs.poison(line, written)
+    writes = writes_of(env, line)
+    await env.done(evictor.op_load(other))
+    await env.drain()
+    await env.wait_for(lambda: writes_of(env, line) > writes and env.model.lines[line].open_writes == 0,
+                       limit=4000)
+    if memory_value(env, line) not in written:
+        raise AssertionError(f"{what}: the eviction of line {line:#x} wrote {memory_value(env, line):#x}, expected "
+                             + " or ".join(f"{value:#x}" for value in written))
+    await env.sched.cycles(16)
+    await expect_log(env, slice_index, POISON, addr=line << 6)
+    valid, entries = await poison_entries(env, slice_index)
+    if entries != {0: line << 6}:
+        raise AssertionError(f"{what}: poisoned-line table holds {valid:#x} {entries}, expected line {line:#x}")
+
+    # Read the poisoned line, which must fail
+    txn = await env.done(reader.op_load(line))
+    if not txn.err or reader.state(line) != "I":
+        raise AssertionError(f"{what}: the read after the poisoned eviction got error flag {txn.err}")
+    env.log.info(f"{what}: eviction wrote the data as read, the line entered the poisoned-line table and a read "
+                 f"failed")
+
+    # Clear the poison and the log
+    await clear_poison(env, slice_index, 0)
+    regs.unpoison(line)
+    regs.data_ue.discard(line)
+    regs.ue_beats.pop(line, None)
+    await clear_log(env, slice_index)
+    await env.drain()
+
+
+@cocotb.test()
+async def test_atomic_error_after_deposit(dut):
+    """An owner granted E dirties its copy silently, and the deposit of its data for an Atomic takes a double-bit
+    error in the Atomic's word. The Atomic fails, the line stays M{} and its eviction poisons it"""
+    env = await start(dut, "atomic_error_after_deposit", directed_config(SEEDS["deposit_error"]))
+    atomics = Atomics(env)
+    if await disabled(env, atomics, "atomic_error_after_deposit"):
+        return
+    if not env.ecc_en:
+        env.log.info("ECC_EN is 0 in this build, so no data error can be injected and the test is left out")
+        await env.finish()
+        return
+    states = States(env)
+    harts = env.agents()
+    owner, placer, requester, reader, evictor = harts[0], harts[1], harts[3], harts[4], harts[5]
+    await set_masks(env, harts, 0x0001)
+    regs = env.model.regs
+    for index, granted_from in enumerate(("miss", "S{}")):
+        slice_index = index % 2
+        set_index = 60 + index
+        line = env.line(slice_index, set_index, 8900 + index)
+        other = env.line(slice_index, set_index, 8910 + index)
+        what = f"E granted from {granted_from}"
+        env.preload([line, other])
+        await clear_log(env, slice_index)
+
+        # Grant the owner E and let it store without telling the slice
+        if granted_from == "S{}":
+            await states.make(line, "S{}", [placer, harts[2]])
+        await env.done(owner.op_load(line))
+        await states.expect(line, "E", {owner.hart})
+        if owner.state(line) != "E" or owner.op_store(line) is not None or owner.state(line) != "M":
+            raise AssertionError(f"{what}: the owner did not move from E to M silently")
+        dirty = owner.data[line]
+
+        # Arm the flips for the deposit, the next data write, in the word that the Atomic reads
+        regs.data_ue.add(line)
+        regs.ue_beats[line] = (0,)
+        await inject_data(env, slice_index, DOUBLE_FLIPS)
+        env.log.info(f"{what}: Atomic on word 0 of line {line:#x}, owner's dirty data {dirty & 0xFFFF_FFFF:#010x}..")
+        await atomics.failed(requester, line, P.AMO_ADD, 8, 0, 5, f"{what}: Atomic after a damaged deposit")
+        await env.sched.cycles(16)
+        await expect_log(env, slice_index, DATA_UE, set_index=set_index, way=0,
+                         syndrome_value=data_syndrome(DOUBLE_FLIPS))
+        await clear_log(env, slice_index)
+
+        # The line stays M{} with the owner's data, as the slice holds the only copy of the store
+        await states.expect(line, "M", set())
+        if owner.state(line) != "I":
+            raise AssertionError(f"{what}: the owner kept its copy after the Atomic's snoop")
+        if env.model.value_of(line) != dirty:
+            raise AssertionError(f"{what}: the model lost the owner's store")
+        await poisoned_eviction(env, evictor, reader, line, other, [flip_beat(dirty, 0, DOUBLE_FLIPS)], what)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_atomic_double_and_single_error(dut):
+    """A beat with a double-bit error in one word and a single-bit error in another is never written back
+    corrected: reads fail each time, an Atomic on the single-bit word fails, and the eviction poisons the line"""
+    env = await start(dut, "atomic_double_and_single_error", directed_config(SEEDS["double_single"]))
+    atomics = Atomics(env)
+    if await disabled(env, atomics, "atomic_double_and_single_error"):
+        return
+    if not env.ecc_en:
+        env.log.info("ECC_EN is 0 in this build, so no data error can be injected and the test is left out")
+        await env.finish()
+        return
+    harts = env.agents()
+    owner, requester, evictor = harts[0], harts[3], harts[5]
+    readers = (harts[4], harts[6])
+    await set_masks(env, harts, 0x0001)
+    regs = env.model.regs
+    states = States(env)
+    slice_index, set_index = 1, 64
+    line = env.line(slice_index, set_index, 8950)
+    other = env.line(slice_index, set_index, 8951)
+    env.preload([line, other])
+    await clear_log(env, slice_index)
+
+    # Write the line back with three flips in beat 0
+    await env.done(owner.op_read_unique(line, store=True))
+    value = owner.data[line]
+    await damage_beat(env, owner, line, 0, DOUBLE_AND_SINGLE, flits.WRITE_DATA, lambda: owner.op_evict(line))
+    await env.drain()
+    await states.expect(line, "M", set())
+    regs.data_ue.add(line)
+    regs.ue_beats[line] = (0,)
+
+    # Read twice, and find the double-bit error each time
+    for count, reader in enumerate(readers):
+        txn = await env.done(reader.op_load(line))
+        env.log.info(f"read {count + 1} of line {line:#x} from hart {reader.hart}: error flag {txn.err}")
+        if not txn.err or reader.state(line) != "I":
+            raise AssertionError(f"read {count + 1} of the damaged beat got error flag {txn.err}, so the beat was "
+                                 f"written back with fresh check bits")
+        await env.sched.cycles(16)
+        await expect_log(env, slice_index, DATA_UE, set_index=set_index, way=0,
+                         syndrome_value=data_syndrome(DOUBLE_AND_SINGLE), count_at_least=True)
+        await clear_log(env, slice_index)
+
+    # Fail an Atomic on the word with the single-bit error
+    await atomics.failed(requester, line, P.AMO_ADD, 8, 8, 3, "Atomic on the word with a single-bit error")
+    await env.sched.cycles(16)
+    await expect_log(env, slice_index, DATA_UE, set_index=set_index, way=0,
+                     syndrome_value=data_syndrome(DOUBLE_AND_SINGLE), count_at_least=True)
+    await clear_log(env, slice_index)
+    await states.expect(line, "M", set())
+    if env.model.value_of(line) != value:
+        raise AssertionError("the failed Atomic changed the model's value of the line")
+
+    # Evict the line, which memory takes as read, the single-bit word corrected or not
+    written = [flip_beat(value, 0, DOUBLE_AND_SINGLE[:2]), flip_beat(value, 0, DOUBLE_AND_SINGLE)]
+    await poisoned_eviction(env, evictor, readers[0], line, other, written, "double and single-bit error")
     await env.finish()
 
 
