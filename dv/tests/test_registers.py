@@ -47,10 +47,12 @@ SPEC = {
     "APL_INJ_CTRL": 0x0800, "APL_INJ_CTRL_SLICE_SHIFT": 0, "APL_INJ_CTRL_SLICE_MASK": 0x7,
     "APL_INJ_CTRL_TARGET_SHIFT": 4, "APL_INJ_CTRL_TARGET_MASK": 1, "APL_INJ_CTRL_TWO_SHIFT": 5,
     "APL_INJ_CTRL_TWO_MASK": 1, "APL_INJ_CTRL_WAY_SHIFT": 8, "APL_INJ_CTRL_WAY_MASK": 0xF,
-    "APL_INJ_CTRL_ARM_SHIFT": 16, "APL_INJ_CTRL_ARM_MASK": 1, "APL_INJ_TARGET_DIR": 0, "APL_INJ_TARGET_DATA": 1,
+    "APL_INJ_CTRL_THREE_SHIFT": 6, "APL_INJ_CTRL_THREE_MASK": 1, "APL_INJ_CTRL_ARM_SHIFT": 16,
+    "APL_INJ_CTRL_ARM_MASK": 1, "APL_INJ_TARGET_DIR": 0, "APL_INJ_TARGET_DATA": 1,
     "APL_INJ_BITS": 0x0804, "APL_INJ_BITS_BIT0_SHIFT": 0, "APL_INJ_BITS_BIT0_MASK": 0x1FF,
     "APL_INJ_BITS_BIT1_SHIFT": 16, "APL_INJ_BITS_BIT1_MASK": 0x1FF,
     "APL_INJ_WAYS": 0x0808, "APL_INJ_WAYS_WAYS_SHIFT": 0, "APL_INJ_WAYS_WAYS_MASK": 0xFFFF,
+    "APL_INJ_BIT2": 0x080C, "APL_INJ_BIT2_BIT2_SHIFT": 0, "APL_INJ_BIT2_BIT2_MASK": 0x1FF,
     "APL_FENCE_BASE": 0x0900, "APL_FENCE_STRIDE": 0x20, "APL_FENCE_ENTRIES": 4, "APL_FENCE_VALID": 0x00,
     "APL_FENCE_VALID_MASK": 0xF, "APL_FENCE_CLEAR": 0x04, "APL_FENCE_CLEAR_INDEX_SHIFT": 0,
     "APL_FENCE_CLEAR_INDEX_MASK": 0x3, "APL_FENCE_CLEAR_CLEAR_SHIFT": 31, "APL_FENCE_CLEAR_CLEAR_MASK": 1,
@@ -115,9 +117,10 @@ def slice_regs(s, num_slices):
 def block_regs(num_slices):
     regs = [Reg("IRQ_STATUS", apb.IRQ_STATUS, "RO"),
             Reg("IRQ_ENABLE", apb.IRQ_ENABLE, "RW", keep=(1 << num_slices) - 1),
-            Reg("INJ_CTRL", apb.INJ_CTRL, "RW", keep=0x0000_0F37, ecc=True),
+            Reg("INJ_CTRL", apb.INJ_CTRL, "RW", keep=0x0000_0F77, ecc=True),
             Reg("INJ_BITS", apb.INJ_BITS, "RW", keep=0x01FF_01FF, ecc=True),
-            Reg("INJ_WAYS", apb.INJ_WAYS, "RW", keep=0x0000_FFFF, ecc=True)]
+            Reg("INJ_WAYS", apb.INJ_WAYS, "RW", keep=0x0000_FFFF, ecc=True),
+            Reg("INJ_BIT2", H["APL_INJ_BIT2"], "RW", keep=0x0000_01FF, ecc=True)]
     for s in range(num_slices):
         regs += slice_regs(s, num_slices)
     return regs
@@ -125,7 +128,7 @@ def block_regs(num_slices):
 
 def holes(num_slices):
     """Addresses inside the listed ranges that the register table leaves out"""
-    addrs = [0x0014, 0x00FC, 0x0110, 0x01FC, 0x0220, 0x02FC, 0x0308, 0x03FC, 0x080C, 0x08FC, 0x0F00, 0x0FFC,
+    addrs = [0x0014, 0x00FC, 0x0110, 0x01FC, 0x0220, 0x02FC, 0x0308, 0x03FC, 0x0810, 0x08FC, 0x0F00, 0x0FFC,
              0x2000, 0x8000, 0xFFFC]
     for s in range(num_slices):
         addrs += [apb.err_reg(s, offset) for offset in (0x1C, 0x40, 0x7C)]
