@@ -739,6 +739,27 @@ and the hart's copy as they were, and says so in its log.
        must hit it with the error flag. A single-bit error in a line in M{} must be corrected, logged as
        correctable and the new value written and evicted. Default build
        only.
+   * - ``test_atomic_error_after_deposit``
+     - A hart is granted E, from a miss and from S{}, and stores to the line
+       without telling the slice. The injection is armed before another
+       hart's Atomic on word 0 of the line, so the owner's dirty data that
+       the Atomic's snoop deposits takes two flips in that word. The Atomic
+       must get AtomicData with the error flag, the log must record an
+       uncorrectable data error at the line's set and way 0, and the line
+       must stay M{} with the owner's data. Its eviction must write memory
+       with the data as read (the two flips in place) and enter the line in
+       the poisoned-line table with a ``POISON`` log entry, and a later read
+       must fail. Default build only.
+   * - ``test_atomic_double_and_single_error``
+     - A WriteBack puts beat 0 of a line in M{} with two flips in word 0 and
+       one flip in word 1, armed through ``INJ_BIT2`` and ``THREE``. Two reads
+       from different harts must each get the error flag and leave an
+       uncorrectable data error in the log, which fails if the first read
+       wrote the corrected beat back with fresh check bits. An Atomic on word
+       1 must then get AtomicData with the error flag and leave the line M{}
+       and unchanged. Its eviction must write memory with the data as read,
+       with word 1 corrected or not, and poison the line, and a later read
+       must fail. Default build only.
    * - ``test_poisoned_line_not_installed``
      - A line enters the poisoned-line table through a failed eviction write.
        An Atomic on it must get AtomicData with the error flag, first while
