@@ -102,7 +102,11 @@ slice took both WriteData flits 2 and 5 cycles later, and no AW of the victim
 had been issued when the credits were released. The data checker reported
 ``a_in_after_readout`` twice and ``a_readout_before_fill`` twice, and the
 victim's memory write carried the stashed line's data (``f621c0dc..``) where
-the model expected the dirty data (``c415f72b..``).
+the model expected the dirty data (``c415f72b..``). With the hold in the data
+array, both rounds pass on the same seed. The DataPull and the WriteData still
+come while the credits are held (cycles 3614, 3616 and 3619 in the first
+round, 8006, 8011 and 8014 in the second), and the victim's memory write
+carries its dirty data.
 
 ``test_counters.test_counters_stash_swap`` repeats the swap of two Stashes in
 each slice with the harts in four partitions, and compares the occupancy
@@ -759,7 +763,9 @@ and the hart's copy as they were, and says so in its log.
        1 must then get AtomicData with the error flag and leave the line M{}
        and unchanged. Its eviction must write memory with the data as read,
        with word 1 corrected or not, and poison the line, and a later read
-       must fail. Default build only.
+       must fail. Default build only. On the RTL with ``INJ_BIT2``, every
+       read and the Atomic left ``DATA_UE`` with the syndrome of word 0 and
+       ``ERR_COUNT`` 0, and the eviction wrote word 1 corrected.
    * - ``test_poisoned_line_not_installed``
      - A line enters the poisoned-line table through a failed eviction write.
        An Atomic on it must get AtomicData with the error flag, first while

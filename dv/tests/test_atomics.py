@@ -954,8 +954,8 @@ async def poisoned_eviction(env, evictor, reader, line, other, written, what):
     txn = await env.done(reader.op_load(line))
     if not txn.err or reader.state(line) != "I":
         raise AssertionError(f"{what}: the read after the poisoned eviction got error flag {txn.err}")
-    env.log.info(f"{what}: eviction wrote the data as read, the line entered the poisoned-line table and a read "
-                 f"failed")
+    env.log.info(f"{what}: eviction wrote candidate {written.index(memory_value(env, line)) + 1} of {len(written)} "
+                 f"for the data as read, the line entered the poisoned-line table and a read failed")
 
     # Clear the poison and the log
     await clear_poison(env, slice_index, 0)
