@@ -51,6 +51,16 @@ nothing.
        waits, then moves into one of them and leaves its old way free
    * - ``test_stash_dirty_victim``
      - A stash miss evicts an M{}, a dirty E{B} and an O{X} line
+   * - ``test_stash_victim_readout_held``
+     - A stash miss whose victim in the target's only way is an M{} line with
+       known dirty data, sent while the mesh holds back every DAT out credit
+       of the slice. Four hit reads of M{} lines in other sets use the eight
+       credits that the slice holds, and four more wait for credits ahead of
+       the victim's read-out. The producer answers DataPull at once, and the
+       credits are released 400 cycles after the Stash arrives. The victim
+       must be written to memory once with its dirty data, the stashed line
+       must end O{T} with no memory write, and every hit read must return
+       its line without the error flag
    * - ``test_stash_to_self``
      - The producer is the target, with the offer reaching it before and after
        its Comp
@@ -81,6 +91,22 @@ nothing.
        a miss whose only way holds the Stash's line arrives before or after
        the Stash gets its way. The miss evicts the line only in the first
        order
+
+``test_stash_victim_readout_held`` runs on the seed in
+``dv/tests/cases/stash_victim.txt`` (95) and logs, for each of its two rounds,
+the cycles of the DataPull, of the WriteData flits that the slice takes and of
+the victim's AW while the credits are held. On the RTL before the data array
+held inbound beats for a victim's read-out, the test reached the overtaking in
+its first round. The DataPull left 22 cycles after the Stash was sent, the
+slice took both WriteData flits 2 and 5 cycles later, and no AW of the victim
+had been issued when the credits were released. The data checker reported
+``a_in_after_readout`` twice and ``a_readout_before_fill`` twice, and the
+victim's memory write carried the stashed line's data (``f621c0dc..``) where
+the model expected the dirty data (``c415f72b..``). With the hold in the data
+array, both rounds pass on the same seed. The DataPull and the WriteData still
+come while the credits are held (cycles 3614, 3616 and 3619 in the first
+round, 8006, 8011 and 8014 in the second), and the victim's memory write
+carries its dirty data.
 
 ``test_counters.test_counters_stash_swap`` repeats the swap of two Stashes in
 each slice with the harts in four partitions, and compares the occupancy
@@ -886,6 +912,29 @@ and the hart's copy as they were, and says so in its log.
        must hit it with the error flag. A single-bit error in a line in M{} must be corrected, logged as
        correctable and the new value written and evicted. Default build
        only.
+   * - ``test_atomic_error_after_deposit``
+     - A hart is granted E, from a miss and from S{}, and stores to the line
+       without telling the slice. The injection is armed before another
+       hart's Atomic on word 0 of the line, so the owner's dirty data that
+       the Atomic's snoop deposits takes two flips in that word. The Atomic
+       must get AtomicData with the error flag, the log must record an
+       uncorrectable data error at the line's set and way 0, and the line
+       must stay M{} with the owner's data. Its eviction must write memory
+       with the data as read (the two flips in place) and enter the line in
+       the poisoned-line table with a ``POISON`` log entry, and a later read
+       must fail. Default build only.
+   * - ``test_atomic_double_and_single_error``
+     - A WriteBack puts beat 0 of a line in M{} with two flips in word 0 and
+       one flip in word 1, armed through ``INJ_BIT2`` and ``THREE``. Two reads
+       from different harts must each get the error flag and leave an
+       uncorrectable data error in the log, which fails if the first read
+       wrote the corrected beat back with fresh check bits. An Atomic on word
+       1 must then get AtomicData with the error flag and leave the line M{}
+       and unchanged. Its eviction must write memory with the data as read,
+       with word 1 corrected or not, and poison the line, and a later read
+       must fail. Default build only. On the RTL with ``INJ_BIT2``, every
+       read and the Atomic left ``DATA_UE`` with the syndrome of word 0 and
+       ``ERR_COUNT`` 0, and the eviction wrote word 1 corrected.
    * - ``test_poisoned_line_not_installed``
      - A line enters the poisoned-line table through a failed eviction write.
        An Atomic on it must get AtomicData with the error flag, first while
