@@ -5,8 +5,8 @@ lint_off -rule SYNCASYNCNET -file "*dv/checkers/*_chk.sv" // A checker's disable
 lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/*_chk.sv" // A checker is bound with .* to whole jobs and flits and reads only the fields that its properties need
 lint_off -rule UNUSEDSIGNAL -file "*rtl/data/apl_data.v" -match "*'dt_out_ready'*" // Reservations keep these queues from overflowing, so their ready and count serve the checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/data/apl_data.v" -match "*'dt_rd_done_ready'*" // Reservations keep these queues from overflowing, so their ready and count serve the checker
-lint_off -rule UNUSEDSIGNAL -file "*rtl/data/apl_data.v" -match "*'dt_fill_q_count'*" // Reservations keep these queues from overflowing, so their ready and count serve the checker
-lint_off -rule UNUSEDSIGNAL -file "*rtl/data/apl_data.v" -match "*'dt_in_q_count'*" // Reservations keep these queues from overflowing, so their ready and count serve the checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/data/apl_data_fill.v" -match "*'dt_fill_q_count'*" // Reservations keep these queues from overflowing, so their ready and count serve the checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/data/apl_data_in.v" -match "*'dt_in_q_count'*" // Reservations keep these queues from overflowing, so their ready and count serve the checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/data/apl_data.v" -match "*'dt_fill_done_count'*" // Reservations keep these queues from overflowing, so their ready and count serve the checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/data/apl_data.v" -match "*'dt_in_done_count'*" // Reservations keep these queues from overflowing, so their ready and count serve the checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/data/apl_data.v" -match "*'dt_amo_done_ready'*" // Reservations keep these queues from overflowing, so their ready and count serve the checker

@@ -11,12 +11,15 @@ module apl_amo_chk #(
     dt_amo_opnd_valid_i,
     dt_amo_opnd_trk_i,
     dt_amo_valid_s1_i,
+    dt_amo_err_s1_i,
     dt_amo_trk_s1_i,
     am_valid_s3_o,
-    am_double_s3_o,
+    am_push_s3_o,
+    am_fail_s3_o,
+    am_err_s3_q,
     am_old_s3_o,
     am_valid_s5_o,
-    am_double_s5_o,
+    am_fail_s5_o,
     am_row_s5_o
 );
 
@@ -35,12 +38,15 @@ module apl_amo_chk #(
   input logic dt_amo_opnd_valid_i;
   input logic [TRK_W-1:0] dt_amo_opnd_trk_i;
   input logic dt_amo_valid_s1_i;
+  input logic dt_amo_err_s1_i;
   input logic [TRK_W-1:0] dt_amo_trk_s1_i;
   input logic am_valid_s3_o;
-  input logic am_double_s3_o;
+  input logic am_push_s3_o;
+  input logic am_fail_s3_o;
+  input logic am_err_s3_q;
   input logic [AMO_DATA_W-1:0] am_old_s3_o;
   input logic am_valid_s5_o;
-  input logic am_double_s5_o;
+  input logic am_fail_s5_o;
   input logic [ROW_W-1:0] am_row_s5_o;
 
   logic [AMO_OP_W-1:0] attr_op;
@@ -82,8 +88,8 @@ module apl_amo_chk #(
 
   a_job_entry_written :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dt_amo_valid_s1_i |-> int'(dt_amo_trk_s1_i) < NUM_TRK && attr_written[dt_amo_trk_s1_i] &&
-      operand_written[dt_amo_trk_s1_i])
+      dt_amo_valid_s1_i && !dt_amo_err_s1_i |-> int'(dt_amo_trk_s1_i) < NUM_TRK &&
+      attr_written[dt_amo_trk_s1_i] && operand_written[dt_amo_trk_s1_i])
   else $error("atomic job of tracker %0d reads an entry that was never filled", dt_amo_trk_s1_i);
 
   // Every job comes out after a fixed delay, with known values
@@ -95,22 +101,26 @@ module apl_amo_chk #(
 
   a_old_known :
   assert property (@(posedge clk) disable iff (!rst_n) am_valid_s3_o |-> !$isunknown(
-      am_double_s3_o
-  ) && (am_double_s3_o || !$isunknown(
+      am_fail_s3_o
+  ) && (am_fail_s3_o || !$isunknown(
       am_old_s3_o
   )));
 
   a_row_known :
   assert property (@(posedge clk) disable iff (!rst_n) am_valid_s5_o |-> !$isunknown(
-      am_double_s5_o
-  ) && (am_double_s5_o || !$isunknown(
+      am_fail_s5_o
+  ) && (am_fail_s5_o || !$isunknown(
       am_row_s5_o
   )));
 
-  // Without check bits no beat is uncorrectable
+  // The push copy of the stage valid never differs from it
+  a_push_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) am_push_s3_o == am_valid_s3_o);
+
+  // Without check bits only a job that came with an error fails
   if (ECC_EN == 0) begin : g_plain
     a_no_double :
-    assert property (@(posedge clk) disable iff (!rst_n) !(am_valid_s3_o && am_double_s3_o));
+    assert property (@(posedge clk) disable iff (!rst_n) am_valid_s3_o && am_fail_s3_o |-> am_err_s3_q);
   end
 
 endmodule

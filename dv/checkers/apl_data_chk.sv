@@ -78,7 +78,7 @@ module apl_data_chk #(
     dt_rd_hart_s1_q,
     dt_rd_hart_s2_q,
     dt_rd_amo_s1_q,
-    dt_amo_valid_s3,
+    dt_amo_push,
     dt_out_pend_q
 );
 
@@ -169,7 +169,7 @@ module apl_data_chk #(
   input logic dt_rd_hart_s1_q;
   input logic dt_rd_hart_s2_q;
   input logic dt_rd_amo_s1_q;
-  input logic dt_amo_valid_s3;
+  input logic dt_amo_push;
   input logic [1:0] dt_out_pend_q;
 
   // Writers hold valid and payload until taken
@@ -266,7 +266,7 @@ module apl_data_chk #(
   a_out_pend_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(dt_out_pend_q) == int'(dt_rd_valid_s1_q && (dt_rd_hart_s1_q || dt_rd_amo_s1_q)) +
-      int'(dt_rd_valid_s2_q && (dt_rd_hart_s2_q || dt_rd_amo_s2_q)) + int'(dt_amo_valid_s3));
+      int'(dt_rd_valid_s2_q && (dt_rd_hart_s2_q || dt_rd_amo_s2_q)) + int'(dt_amo_push));
 
   a_amo_done_space :
   assert property (@(posedge clk) disable iff (!rst_n) dt_amo_valid_s5 |-> dt_amo_done_ready);

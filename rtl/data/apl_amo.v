@@ -1,7 +1,8 @@
 // Far atomic unit
 
 module apl_amo #(
-    parameter integer ECC_EN = 1
+    parameter integer ECC_EN = 1,
+    parameter integer CTX_W  = 8
 ) (
     clk,
     rst_n,
@@ -14,14 +15,19 @@ module apl_amo #(
     dt_amo_look_trk_i,
     am_look_beat_o,
     dt_amo_valid_s1_i,
+    dt_amo_err_s1_i,
     dt_amo_trk_s1_i,
+    dt_amo_ctx_s1_i,
     dt_amo_row_s2_i,
     am_valid_s3_o,
-    am_double_s3_o,
+    am_push_s3_o,
+    am_fail_s3_o,
     am_old_s3_o,
+    am_ctx_s3_o,
     am_valid_s5_o,
-    am_double_s5_o,
-    am_row_s5_o
+    am_fail_s5_o,
+    am_row_s5_o,
+    am_ctx_s5_o
 );
 
   `include "apl_cfg.vh"
@@ -59,18 +65,24 @@ module apl_amo #(
   input wire [TRK_W-1:0] dt_amo_look_trk_i;
   output wire am_look_beat_o;
 
-  // Job at the bank read, and its beat a cycle later
+  // Job at the bank read with the context that the data array needs back, and its beat a cycle
+  // later
   input wire dt_amo_valid_s1_i;
+  input wire dt_amo_err_s1_i;
   input wire [TRK_W-1:0] dt_amo_trk_s1_i;
+  input wire [CTX_W-1:0] dt_amo_ctx_s1_i;
   input wire [ROW_W-1:0] dt_amo_row_s2_i;
 
   // Old value, and the new beat in the write cycle
   output wire am_valid_s3_o;
-  output wire am_double_s3_o;
+  output wire am_push_s3_o;
+  output wire am_fail_s3_o;
   output wire [AMO_DATA_W-1:0] am_old_s3_o;
+  output wire [CTX_W-1:0] am_ctx_s3_o;
   output wire am_valid_s5_o;
-  output wire am_double_s5_o;
+  output wire am_fail_s5_o;
   output wire [ROW_W-1:0] am_row_s5_o;
+  output wire [CTX_W-1:0] am_ctx_s5_o;
 
   // Operand store
   reg [AMO_ATTR_W-1:0] am_attr_q[0:NUM_TRK-1];
@@ -81,6 +93,8 @@ module apl_amo #(
 
   // Store read
   reg am_valid_s2_q;
+  reg am_err_s2_q;
+  reg [CTX_W-1:0] am_ctx_s2_q;
   reg [AMO_ATTR_W-1:0] am_attr_s2_q;
   reg [AMO_DATA_W-1:0] am_opnd_s2_q;
 
@@ -96,6 +110,9 @@ module apl_amo #(
   wire [AMO_DATA_W-1:0] am_old_s2;
   wire [AMO_DATA_W-1:0] am_opnd_s2;
   reg am_valid_s3_q;
+  reg am_push_s3_q;
+  reg am_err_s3_q;
+  reg [CTX_W-1:0] am_ctx_s3_q;
   reg am_double_s3_q;
   reg [AMO_OP_W-1:0] am_op_s3_q;
   reg am_size4_s3_q;
@@ -113,7 +130,8 @@ module apl_amo #(
   wire am_top_less_signed_s3;
   wire [AMO_DATA_W-1:0] am_logic_s3;
   reg am_valid_s4_q;
-  reg am_double_s4_q;
+  reg am_fail_s4_q;
+  reg [CTX_W-1:0] am_ctx_s4_q;
   reg [AMO_OP_W-1:0] am_op_s4_q;
   reg am_size4_s4_q;
   reg [WORD_SEL_W-1:0] am_word_sel_s4_q;
@@ -138,7 +156,8 @@ module apl_amo #(
   wire [AMO_DATA_W-1:0] am_merged_s4;
   reg [DATA_W-1:0] am_beat_s4;
   reg am_valid_s5_q;
-  reg am_double_s5_q;
+  reg am_fail_s5_q;
+  reg [CTX_W-1:0] am_ctx_s5_q;
   reg [WORD_SEL_W-1:0] am_word_sel_s5_q;
   reg [AMO_DATA_W-1:0] am_merged_s5_q;
   reg [DATA_W-1:0] am_data_s5_q;
@@ -191,6 +210,8 @@ module apl_amo #(
 
   always @(posedge clk) begin
     if (dt_amo_valid_s1_i) begin
+      am_err_s2_q  <= dt_amo_err_s1_i;
+      am_ctx_s2_q  <= dt_amo_ctx_s1_i;
       am_attr_s2_q <= am_attr_flat[dt_amo_trk_s1_i*AMO_ATTR_W+:AMO_ATTR_W];
       am_opnd_s2_q <= am_opnd_flat[dt_amo_trk_s1_i*AMO_DATA_W+:AMO_DATA_W];
     end
@@ -275,16 +296,22 @@ module apl_amo #(
   assign am_opnd_s2 = am_size4_s2 ? {{HALF_W{am_opnd_s2_q[HALF_W-1]}}, am_opnd_s2_q[0+:HALF_W]} :
       am_opnd_s2_q;
 
+  // Copy the stage valid for the data array's DAT out push, whose path reaches the store's write
+  // enables, so that the push does not start at the register that enables the whole next stage
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       am_valid_s3_q <= 1'b0;
+      am_push_s3_q  <= 1'b0;
     end else begin
       am_valid_s3_q <= am_valid_s2_q;
+      am_push_s3_q  <= am_valid_s2_q;
     end
   end
 
   always @(posedge clk) begin
     if (am_valid_s2_q) begin
+      am_err_s3_q <= am_err_s2_q;
+      am_ctx_s3_q <= am_ctx_s2_q;
       am_double_s3_q <= am_double_s2;
       am_op_s3_q <= am_op_s2;
       am_size4_s3_q <= am_size4_s2;
@@ -296,9 +323,12 @@ module apl_amo #(
     end
   end
 
+  // A job that came with an error fails whatever its beat held
   assign am_valid_s3_o = am_valid_s3_q;
-  assign am_double_s3_o = am_double_s3_q;
-  assign am_old_s3_o = am_old_s3_q;
+  assign am_push_s3_o  = am_push_s3_q;
+  assign am_fail_s3_o  = am_err_s3_q || am_double_s3_q;
+  assign am_old_s3_o   = am_old_s3_q;
+  assign am_ctx_s3_o   = am_ctx_s3_q;
 
   // Add and compare each chunk, with the sum for both carries in. A 4-byte value
   // sign-extended keeps its order in both the signed and the unsigned compare.
@@ -335,7 +365,8 @@ module apl_amo #(
 
   always @(posedge clk) begin
     if (am_valid_s3_q) begin
-      am_double_s4_q <= am_double_s3_q;
+      am_fail_s4_q <= am_fail_s3_o;
+      am_ctx_s4_q <= am_ctx_s3_q;
       am_op_s4_q <= am_op_s3_q;
       am_size4_s4_q <= am_size4_s3_q;
       am_word_sel_s4_q <= am_word_sel_s3_q;
@@ -400,14 +431,16 @@ module apl_amo #(
 
   always @(posedge clk) begin
     if (am_valid_s4_q) begin
-      am_double_s5_q <= am_double_s4_q;
+      am_fail_s5_q <= am_fail_s4_q;
+      am_ctx_s5_q <= am_ctx_s4_q;
       am_word_sel_s5_q <= am_word_sel_s4_q;
       am_merged_s5_q <= am_merged_s4;
       am_data_s5_q <= am_beat_s4;
     end
   end
 
-  assign am_valid_s5_o  = am_valid_s5_q;
-  assign am_double_s5_o = am_double_s5_q;
+  assign am_valid_s5_o = am_valid_s5_q;
+  assign am_fail_s5_o  = am_fail_s5_q;
+  assign am_ctx_s5_o   = am_ctx_s5_q;
 
 endmodule

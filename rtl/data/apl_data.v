@@ -66,12 +66,9 @@ module apl_data #(
 
   // Queue and reservation sizes
   localparam integer READ_SLOTS = 2;
-  localparam integer IN_DEPTH = 2;
-  localparam integer FILL_DEPTH = 2;
   localparam integer OUT_DEPTH = 4;
   localparam integer RD_DONE_DEPTH = 4;
   localparam integer WR_DONE_DEPTH = 2;
-  localparam integer AMO_DONE_DEPTH = 8;
   localparam integer DONE_SOURCES = 4;
   localparam integer DONE_INDEX_W = $clog2(DONE_SOURCES);
   localparam integer OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
@@ -82,8 +79,6 @@ module apl_data #(
   // DAT out flits on their way from reads that issued, at most three of an atomic's stages
   localparam integer PEND_W = 2;
   localparam [RD_DONE_COUNT_W:0] RD_DONE_LIMIT = RD_DONE_DEPTH[RD_DONE_COUNT_W:0];
-  localparam integer AMO_DONE_COUNT_W = $clog2(AMO_DONE_DEPTH + 1);
-  localparam [AMO_DONE_COUNT_W:0] AMO_DONE_LIMIT = AMO_DONE_DEPTH[AMO_DONE_COUNT_W:0];
 
   // Writeback destination clears by last beat, tracker drop and eviction drop
   localparam integer WBB_CLEARS = 3;
@@ -91,44 +86,7 @@ module apl_data #(
   // Array destination clears by last beat and tracker drop
   localparam integer ARR_CLEARS = 2;
 
-  // Array destination record
-  localparam integer ADF_SET_LSB = 0;
-  localparam integer ADF_WAY_LSB = ADF_SET_LSB + SET_W;
-  localparam integer ADF_TO_ARRAY_LSB = ADF_WAY_LSB + WAY_W;
-  localparam integer ADEST_W = ADF_TO_ARRAY_LSB + 1;
-
-  // Fill destination record
-  localparam integer FDF_SET_LSB = 0;
-  localparam integer FDF_WAY_LSB = FDF_SET_LSB + SET_W;
-  localparam integer FDF_TO_ARRAY_LSB = FDF_WAY_LSB + WAY_W;
-  localparam integer FDF_TO_HART_LSB = FDF_TO_ARRAY_LSB + 1;
-  localparam integer FDF_HART_LSB = FDF_TO_HART_LSB + 1;
-  localparam integer FDF_TXN_LSB = FDF_HART_LSB + HART_W;
-  localparam integer FDF_GRANT_LSB = FDF_TXN_LSB + TXN_W;
-  localparam integer FDF_ERR_LSB = FDF_GRANT_LSB + GRANT_W;
-  localparam integer FDEST_W = FDF_ERR_LSB + 1;
-
-  // Inbound destination kinds
-  localparam integer DEST_W = 2;
-  localparam [DEST_W-1:0] DEST_NONE = 2'd0;
-  localparam [DEST_W-1:0] DEST_ARRAY = 2'd1;
-  localparam [DEST_W-1:0] DEST_WBB = 2'd2;
-  localparam [DEST_W-1:0] DEST_AMO = 2'd3;
-
-  // Inbound queue entry
-  localparam integer INF_FLIT_LSB = 0;
-  localparam integer INF_DEST_LSB = INF_FLIT_LSB + DATI_FLIT_W;
-  localparam integer INF_ADEST_LSB = INF_DEST_LSB + DEST_W;
-  localparam integer INF_WBB_LSB = INF_ADEST_LSB + ADEST_W;
-  localparam integer INF_HOLD_LSB = INF_WBB_LSB + WBB_W;
-  localparam integer IN_ENTRY_W = INF_HOLD_LSB + 1;
-
-  // Fill queue entry
-  localparam integer FIF_FILL_LSB = 0;
-  localparam integer FIF_HOLD_LSB = FIF_FILL_LSB + FILL_W;
-  localparam integer FIF_FDEST_LSB = FIF_HOLD_LSB + 1;
-  localparam integer FIF_SEEN_LSB = FIF_FDEST_LSB + FDEST_W;
-  localparam integer FILL_ENTRY_W = FIF_SEEN_LSB + 1;
+  `include "apl_data.vh"
 
   input wire clk;
   input wire rst_n;
@@ -248,13 +206,6 @@ module apl_data #(
   wire [BEATS_PER_LINE-1:0] dt_vic_read_beat;
   reg [NUM_TRK*BEATS_PER_LINE-1:0] dt_vic_unread_q;
   wire [(1<<TRK_W)*BEATS_PER_LINE-1:0] dt_vic_unread_pad;
-  reg dt_head_valid_q;
-  reg [TRK_W-1:0] dt_head_trk_q;
-  reg [FDEST_W-1:0] dt_head_dest_q;
-  reg [BEATS_PER_LINE-1:0] dt_head_unread_q;
-  reg dt_ihead_valid_q;
-  reg [TRK_W-1:0] dt_ihead_trk_q;
-  reg [BEATS_PER_LINE-1:0] dt_ihead_unread_q;
 
   // Reservations
   wire [OUT_COUNT_W-1:0] dt_out_count;
@@ -309,44 +260,24 @@ module apl_data #(
   wire [DDONE_W-1:0] dt_rd_done_s2;
 
   // Fill path
-  wire [FILL_ENTRY_W-1:0] dt_fill_entry;
-  wire dt_fill_accept;
   wire [TRK_W-1:0] dt_fill_in_trk;
-  wire dt_fill_in_last;
-  wire dt_fill_in_err;
-  reg [NUM_TRK-1:0] dt_fill_seen_q;
-  wire [(1<<TRK_W)-1:0] dt_fill_seen_pad;
-  wire dt_f_valid;
-  wire [FILL_ENTRY_W-1:0] dt_f_entry;
+  wire dt_out_room;
+  wire dt_f_pending;
   wire [TRK_W-1:0] dt_f_trk;
   wire dt_f_last;
-  wire dt_f_beat_err;
-  wire [DATA_W-1:0] dt_f_data;
-  wire dt_f_hold;
-  wire dt_f_release;
-  wire dt_f_held;
-  wire [FDEST_W-1:0] dt_f_dest;
-  wire [SET_W-1:0] dt_f_set;
-  wire [WAY_W-1:0] dt_f_way;
-  wire dt_f_err;
-  wire dt_f_needs_bank;
-  wire dt_f_needs_out;
-  wire dt_f_done_ok;
-  wire dt_f_out_ok;
-  wire dt_f_other_ok;
   wire dt_f_want;
   wire dt_f_go;
   wire dt_f_write;
-  wire dt_f_out_push;
   wire [BANK_W-1:0] dt_f_bank;
   wire [ROW_ADDR_W-1:0] dt_f_row;
+  wire [DATA_W-1:0] dt_f_data;
+  wire dt_f_out_push;
   wire [DATO_FLIT_W-1:0] dt_f_flit;
   wire dt_fill_done_ready;
   wire dt_fill_done_push;
   wire [DDONE_W-1:0] dt_fill_done;
 
   // Inbound path
-  wire [IN_ENTRY_W-1:0] dt_in_entry;
   wire dt_in_accept;
   wire [TRK_W-1:0] dt_in_in_trk;
   wire dt_in_in_last;
@@ -355,29 +286,17 @@ module apl_data #(
   wire dt_in_use_arr;
   wire dt_in_use_amo;
   wire [DEST_W-1:0] dt_in_in_dest;
-  wire dt_i_valid;
-  wire [IN_ENTRY_W-1:0] dt_i_entry;
-  wire [DATI_FLIT_W-1:0] dt_i_flit;
-  wire [DEST_W-1:0] dt_i_dest;
-  wire [ADEST_W-1:0] dt_i_adest;
-  wire [SET_W-1:0] dt_i_set;
-  wire [WAY_W-1:0] dt_i_way;
-  wire [TRK_W-1:0] dt_i_trk;
-  wire dt_i_last;
-  wire dt_i_amo;
-  wire dt_i_hold;
-  wire dt_i_release;
-  wire dt_i_held;
-  wire dt_i_needs_bank;
-  wire dt_i_needs_wbb;
-  wire dt_i_done_ok;
-  wire dt_i_wbb_ok;
-  wire dt_i_other_ok;
+  wire dt_i_wbb_wait;
   wire dt_i_want;
   wire dt_i_go;
   wire dt_i_write;
   wire [BANK_W-1:0] dt_i_bank;
   wire [ROW_ADDR_W-1:0] dt_i_row;
+  wire [TRK_W-1:0] dt_i_trk;
+  wire dt_i_last;
+  wire [DATA_W-1:0] dt_i_data;
+  wire dt_i_wbb_write;
+  wire [WBB_W-1:0] dt_i_wbb;
   wire dt_in_done_ready;
   wire dt_in_done_push;
   wire [DDONE_W-1:0] dt_in_done;
@@ -389,9 +308,6 @@ module apl_data #(
   wire am_look_beat;
   wire dt_amo_opnd_valid;
   wire dt_amo_s1;
-  wire dt_amo_s2;
-  wire dt_amo_valid_s3;
-  wire dt_amo_valid_s4;
   wire dt_amo_valid_s5;
   wire dt_amo_push;
   wire [DATO_FLIT_W-1:0] dt_amo_flit_s3;
@@ -400,8 +316,6 @@ module apl_data #(
   wire [BANK_W-1:0] dt_amo_bank_s5;
   wire [ROW_ADDR_W-1:0] dt_amo_row_s5;
   wire [ROW_W-1:0] dt_amo_row_data_s5;
-  wire [AMO_DONE_COUNT_W-1:0] dt_amo_done_count;
-  wire [AMO_DONE_COUNT_W:0] dt_amo_done_resv;
   wire dt_amo_done_ok;
   wire [ROW_ADDR_W-1:0] dt_second_row;
 
@@ -422,8 +336,6 @@ module apl_data #(
   wire dt_done_any;
   reg dt_ddone_valid_q;
   reg [DDONE_W-1:0] dt_ddone_q;
-  reg dt_drsp_valid_q;
-  reg [DRSP_W-1:0] dt_drsp_q;
   reg dt_wbb_valid_q;
   reg [WBW_W-1:0] dt_wbb_q;
   wire dt_out_push;
@@ -436,8 +348,6 @@ module apl_data #(
   // Reservations keep these queues from overflowing, so their ready and count serve the checker
   wire dt_out_ready;
   wire dt_rd_done_ready;
-  wire [1:0] dt_fill_q_count;
-  wire [1:0] dt_in_q_count;
   wire [1:0] dt_fill_done_count;
   wire [1:0] dt_in_done_count;
   wire dt_amo_done_ready;
@@ -609,14 +519,10 @@ module apl_data #(
 
   // Reserve DAT out space and completion space before a read issues
   assign dt_amo_s1 = dt_rd_valid_s1_q && dt_rd_amo_s1_q;
-  assign dt_amo_s2 = dt_rd_valid_s2_q && dt_rd_amo_s2_q;
   assign dt_out_resv = {1'b0, dt_out_count} + {{(RESV_W - PEND_W) {1'b0}}, dt_out_pend_q};
   assign dt_rd_done_resv = {1'b0, dt_rd_done_count} +
       {{RD_DONE_COUNT_W{1'b0}}, dt_rd_valid_s1_q && dt_rd_last_s1_q && !dt_rd_amo_s1_q} +
       {{RD_DONE_COUNT_W{1'b0}}, dt_rd_valid_s2_q && dt_rd_last_s2_q && !dt_rd_amo_s2_q};
-  assign dt_amo_done_resv = {1'b0, dt_amo_done_count} + {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_s1} +
-      {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_s2} + {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_valid_s3} +
-      {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_valid_s4} + {{AMO_DONE_COUNT_W{1'b0}}, dt_amo_valid_s5};
   assign dt_out_ok = !dt_fill_starved && (dt_out_resv < OUT_LIMIT);
 
   // Count the flits of issued reads until they reach DAT out, which is at most one a cycle
@@ -630,7 +536,6 @@ module apl_data #(
     end
   end
   assign dt_rd_done_ok = (dt_rd_done_resv < RD_DONE_LIMIT);
-  assign dt_amo_done_ok = (dt_amo_done_resv < AMO_DONE_LIMIT);
 
   // Hold a hit read for a cycle after an atomic's read, whose old value takes DAT out a
   // cycle later than hit data would. The read slots add DAT out space to both.
@@ -638,50 +543,7 @@ module apl_data #(
   assign dt_amo_ok = dt_amo_done_ok;
 
   // Hold victim reads while inbound data waits for the writeback port
-  assign dt_wbb_ok = !(dt_i_valid && (dt_i_dest == DEST_WBB));
-
-  // Look up a fill beat's destination as it is taken
-  assign dt_fill_in_trk = mem_fill_i[FLF_TRK_LSB+:TRK_W];
-  assign dt_fill_in_last = mem_fill_i[FLF_BEAT_LSB];
-  assign dt_fill_in_err = mem_fill_i[FLF_ERR_LSB];
-  assign dt_fill_accept = mem_fill_valid_i && dt_fill_ready_o;
-  assign dt_fill_entry[FIF_FILL_LSB+:FILL_W] = mem_fill_i;
-  assign dt_fill_entry[FIF_HOLD_LSB] = !dt_fdest_look_valid ||
-      dt_vic_unread_pad[{dt_fill_in_trk, dt_fill_in_last}];
-  assign dt_fill_entry[FIF_FDEST_LSB+:FDEST_W] = dt_fdest_look;
-  assign dt_fill_entry[FIF_SEEN_LSB] = dt_fill_in_last && dt_fill_seen_pad[dt_fill_in_trk];
-
-  // Remember a bad first beat for the second
-  assign dt_fill_seen_pad = {{((1 << TRK_W) - NUM_TRK) {1'b0}}, dt_fill_seen_q};
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dt_fill_seen_q <= {NUM_TRK{1'b0}};
-    end else if (dt_fill_accept && !dt_fill_in_last) begin
-      dt_fill_seen_q[dt_fill_in_trk] <= dt_fill_in_err;
-    end
-  end
-
-  apl_fifo #(
-      .IN_MAY_CHANGE(1),
-      .WIDTH(FILL_ENTRY_W),
-      .DEPTH(FILL_DEPTH)
-  ) u_fill_q (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid_i (mem_fill_valid_i),
-      .in_ready_o (dt_fill_ready_o),
-      .in_data_i  (dt_fill_entry),
-      .out_valid_o(dt_f_valid),
-      .out_ready_i(dt_f_go),
-      .out_data_o (dt_f_entry),
-      .count_o    (dt_fill_q_count)
-  );
-
-  assign dt_f_trk = dt_f_entry[FIF_FILL_LSB+FLF_TRK_LSB+:TRK_W];
-  assign dt_f_last = dt_f_entry[FIF_FILL_LSB+FLF_BEAT_LSB];
-  assign dt_f_beat_err = dt_f_entry[FIF_FILL_LSB+FLF_ERR_LSB];
-  assign dt_f_data = dt_f_entry[FIF_FILL_LSB+FLF_DATA_LSB+:DATA_W];
+  assign dt_wbb_ok = !dt_i_wbb_wait;
 
   // Mark both victim beats unread from the start of a miss with an M or O victim, so that a fill
   // that overtakes the read-out job is held too. Clear each beat as its read issues, because
@@ -712,69 +574,41 @@ module apl_data #(
     end
   endgenerate
 
-  // A fill beat is held when its expectation is not registered yet, which happens when the
-  // memory read overtook it, or while the victim beat in its way waits to be read out. The
-  // head is looked up again every cycle and registered, and the beat moves once both have
-  // cleared. Unread flags only fall while a fill is queued, so the second beat may use the
-  // flags registered for the first.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dt_head_valid_q  <= 1'b0;
-      dt_head_unread_q <= {BEATS_PER_LINE{1'b1}};
-    end else begin
-      dt_head_valid_q  <= dt_f_valid && dt_fhead_look_valid;
-      dt_head_unread_q <= dt_vic_unread_pad[dt_f_trk*BEATS_PER_LINE+:BEATS_PER_LINE];
-    end
-  end
+  // Move fill beats into the array and out to the requester
+  assign dt_fill_in_trk = mem_fill_i[FLF_TRK_LSB+:TRK_W];
+  assign dt_out_room = !dt_rd_hart_push && !dt_amo_push &&
+      (dt_fill_starved ? (dt_out_resv < OUT_LIMIT) : ((dt_out_resv + 1'b1) < OUT_LIMIT));
 
-  always @(posedge clk) begin
-    dt_head_trk_q  <= dt_f_trk;
-    dt_head_dest_q <= dt_fhead_look;
-  end
-
-  assign dt_f_hold = dt_f_entry[FIF_HOLD_LSB];
-  assign dt_f_release = dt_head_valid_q && !dt_head_unread_q[dt_f_last] &&
-      (dt_head_trk_q == dt_f_trk);
-  assign dt_f_held = dt_f_hold && !dt_f_release;
-  assign dt_f_dest = dt_f_hold ? dt_head_dest_q : dt_f_entry[FIF_FDEST_LSB+:FDEST_W];
-  assign dt_f_set = dt_f_dest[FDF_SET_LSB+:SET_W];
-  assign dt_f_way = dt_f_dest[FDF_WAY_LSB+:WAY_W];
-  assign dt_f_err = dt_f_beat_err || dt_f_dest[FDF_ERR_LSB] || dt_f_entry[FIF_SEEN_LSB];
-  apl_data_place #(
+  apl_data_fill #(
       .SETS(SETS)
-  ) u_fill_place (
-      .dt_set_i (dt_f_set),
-      .dt_way_i (dt_f_way),
-      .dt_beat_i(dt_f_last),
-      .dt_bank_o(dt_f_bank),
-      .dt_row_o (dt_f_row)
+  ) u_fill (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .mem_fill_valid_i     (mem_fill_valid_i),
+      .dt_fill_ready_o      (dt_fill_ready_o),
+      .mem_fill_i           (mem_fill_i),
+      .dt_fdest_look_valid_i(dt_fdest_look_valid),
+      .dt_fdest_look_i      (dt_fdest_look),
+      .dt_fhead_look_valid_i(dt_fhead_look_valid),
+      .dt_fhead_look_i      (dt_fhead_look),
+      .dt_vic_unread_i      (dt_vic_unread_pad),
+      .dt_fill_grant_i      (dt_fill_grant),
+      .dt_out_room_i        (dt_out_room),
+      .dt_fill_done_ready_i (dt_fill_done_ready),
+      .dt_f_pending_o       (dt_f_pending),
+      .dt_f_trk_o           (dt_f_trk),
+      .dt_f_last_o          (dt_f_last),
+      .dt_f_want_o          (dt_f_want),
+      .dt_f_go_o            (dt_f_go),
+      .dt_f_write_o         (dt_f_write),
+      .dt_f_bank_o          (dt_f_bank),
+      .dt_f_row_o           (dt_f_row),
+      .dt_f_data_o          (dt_f_data),
+      .dt_f_out_push_o      (dt_f_out_push),
+      .dt_f_flit_o          (dt_f_flit),
+      .dt_fill_done_push_o  (dt_fill_done_push),
+      .dt_fill_done_o       (dt_fill_done)
   );
-
-  // A fill beat needs its bank, a DAT out slot for the requester and completion space
-  assign dt_f_needs_bank = dt_f_dest[FDF_TO_ARRAY_LSB] && !dt_f_beat_err;
-  assign dt_f_needs_out = dt_f_dest[FDF_TO_HART_LSB];
-  assign dt_f_done_ok = !dt_f_last || dt_fill_done_ready;
-  assign dt_f_out_ok = !dt_f_needs_out || (!dt_rd_hart_push && !dt_amo_push &&
-      (dt_fill_starved ? (dt_out_resv < OUT_LIMIT) : ((dt_out_resv + 1'b1) < OUT_LIMIT)));
-  assign dt_f_other_ok = dt_f_done_ok && dt_f_out_ok;
-  assign dt_f_want = dt_f_valid && !dt_f_held && dt_f_needs_bank && dt_f_other_ok;
-  assign dt_f_go = dt_f_valid && !dt_f_held && dt_f_other_ok && (!dt_f_needs_bank || dt_fill_grant);
-  assign dt_f_write = dt_f_go && dt_f_needs_bank;
-  assign dt_f_out_push = dt_f_go && dt_f_needs_out;
-
-  assign dt_f_flit[DATOF_OP_LSB+:DATO_OP_W] = DATO_COMP_DATA;
-  assign dt_f_flit[DATOF_HART_LSB+:HART_W] = dt_f_dest[FDF_HART_LSB+:HART_W];
-  assign dt_f_flit[DATOF_TXN_LSB+:TXN_W] = dt_f_dest[FDF_TXN_LSB+:TXN_W];
-  assign dt_f_flit[DATOF_TRK_LSB+:TRK_W] = dt_f_trk;
-  assign dt_f_flit[DATOF_BEAT_LSB+:BEAT_W] = dt_f_last;
-  assign dt_f_flit[DATOF_GRANT_LSB+:GRANT_W] = dt_f_dest[FDF_GRANT_LSB+:GRANT_W];
-  assign dt_f_flit[DATOF_ERR_LSB] = dt_f_err;
-  assign dt_f_flit[DATOF_DATA_LSB+:DATA_W] = dt_f_data;
-
-  assign dt_fill_done_push = dt_f_go && dt_f_last;
-  assign dt_fill_done[DDF_KIND_LSB+:DJK_W] = DJK_EXP_FILL;
-  assign dt_fill_done[DDF_TRK_LSB+:TRK_W] = dt_f_trk;
-  assign dt_fill_done[DDF_ERR_LSB] = dt_f_err;
 
   // Send a snoop line to its writeback entry when one is expected
   assign dt_in_in_trk = ig_dat_i[DATIF_TRK_LSB+:TRK_W];
@@ -786,86 +620,39 @@ module apl_data #(
   assign dt_in_use_arr = dt_arr_look_valid && !dt_in_use_wbb && !dt_in_use_amo;
   assign dt_in_in_dest = dt_in_use_amo ? DEST_AMO :
       (dt_in_use_wbb ? DEST_WBB : (dt_in_use_arr ? DEST_ARRAY : DEST_NONE));
-  assign dt_in_entry[INF_FLIT_LSB+:DATI_FLIT_W] = ig_dat_i;
-  assign dt_in_entry[INF_DEST_LSB+:DEST_W] = dt_in_in_dest;
-  // Clear the array and buffer fields of an operand, whose tracker can add a deposit
-  // destination while the flit waits for the queue
-  assign dt_in_entry[INF_ADEST_LSB+:ADEST_W] = dt_in_use_amo ? {ADEST_W{1'b0}} : dt_arr_look;
-  assign dt_in_entry[INF_WBB_LSB+:WBB_W] = dt_in_use_amo ? {WBB_W{1'b0}} : dt_wbb_look;
-  assign dt_in_entry[INF_HOLD_LSB] = dt_vic_unread_pad[{dt_in_in_trk, dt_in_in_last}];
-
-  apl_fifo #(
-      .WIDTH(IN_ENTRY_W),
-      .DEPTH(IN_DEPTH)
-  ) u_in_q (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid_i (ig_dat_valid_i),
-      .in_ready_o (dt_dat_ready_o),
-      .in_data_i  (dt_in_entry),
-      .out_valid_o(dt_i_valid),
-      .out_ready_i(dt_i_go),
-      .out_data_o (dt_i_entry),
-      .count_o    (dt_in_q_count)
-  );
-
-  assign dt_i_flit  = dt_i_entry[INF_FLIT_LSB+:DATI_FLIT_W];
-  assign dt_i_dest  = dt_i_entry[INF_DEST_LSB+:DEST_W];
-  assign dt_i_adest = dt_i_entry[INF_ADEST_LSB+:ADEST_W];
-  assign dt_i_set   = dt_i_adest[ADF_SET_LSB+:SET_W];
-  assign dt_i_way   = dt_i_adest[ADF_WAY_LSB+:WAY_W];
-  assign dt_i_trk   = dt_i_flit[DATIF_TRK_LSB+:TRK_W];
-  assign dt_i_last  = dt_i_flit[DATIF_BEAT_LSB];
-  assign dt_i_amo   = (dt_i_dest == DEST_AMO);
-  apl_data_place #(
+  apl_data_in #(
       .SETS(SETS)
-  ) u_in_place (
-      .dt_set_i (dt_i_set),
-      .dt_way_i (dt_i_way),
-      .dt_beat_i(dt_i_last),
-      .dt_bank_o(dt_i_bank),
-      .dt_row_o (dt_i_row)
+  ) u_in (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ig_dat_valid_i     (ig_dat_valid_i),
+      .dt_dat_ready_o     (dt_dat_ready_o),
+      .ig_dat_i           (ig_dat_i),
+      .dt_in_in_dest_i    (dt_in_in_dest),
+      .dt_arr_look_i      (dt_arr_look),
+      .dt_wbb_look_i      (dt_wbb_look),
+      .dt_vic_unread_i    (dt_vic_unread_pad),
+      .dt_in_grant_i      (dt_in_grant),
+      .dt_rd_wbb_write_i  (dt_rd_wbb_write),
+      .dt_amo_write_i     (dt_amo_write),
+      .dt_in_done_ready_i (dt_in_done_ready),
+      .dt_i_wbb_wait_o    (dt_i_wbb_wait),
+      .dt_i_want_o        (dt_i_want),
+      .dt_i_go_o          (dt_i_go),
+      .dt_i_write_o       (dt_i_write),
+      .dt_i_bank_o        (dt_i_bank),
+      .dt_i_row_o         (dt_i_row),
+      .dt_i_trk_o         (dt_i_trk),
+      .dt_i_last_o        (dt_i_last),
+      .dt_i_data_o        (dt_i_data),
+      .dt_i_wbb_write_o   (dt_i_wbb_write),
+      .dt_i_wbb_o         (dt_i_wbb),
+      .dt_amo_opnd_valid_o(dt_amo_opnd_valid),
+      .dt_in_done_push_o  (dt_in_done_push),
+      .dt_in_done_o       (dt_in_done),
+      .dt_drsp_valid_o    (dt_drsp_valid_o),
+      .dt_drsp_o          (dt_drsp_o)
   );
-
-  // Hold an array beat of a tracker whose dirty victim beat is unread, as for fills. The held
-  // beat blocks the queue behind it, which is safe because its tracker asks for the data only
-  // once the read-out job is in the array, and no read waits for the inbound queue.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dt_ihead_valid_q  <= 1'b0;
-      dt_ihead_unread_q <= {BEATS_PER_LINE{1'b1}};
-    end else begin
-      dt_ihead_valid_q  <= dt_i_valid;
-      dt_ihead_unread_q <= dt_vic_unread_pad[dt_i_trk*BEATS_PER_LINE+:BEATS_PER_LINE];
-    end
-  end
-
-  always @(posedge clk) begin
-    dt_ihead_trk_q <= dt_i_trk;
-  end
-
-  assign dt_i_hold = dt_i_entry[INF_HOLD_LSB];
-  assign dt_i_release = dt_ihead_valid_q && !dt_ihead_unread_q[dt_i_last] &&
-      (dt_ihead_trk_q == dt_i_trk);
-
-  // An inbound beat needs its bank or the writeback port, and completion space. An atomic's
-  // operand is one beat and goes to the operand store.
-  assign dt_i_needs_bank = (dt_i_dest == DEST_ARRAY) && dt_i_adest[ADF_TO_ARRAY_LSB];
-  assign dt_i_held = dt_i_valid && dt_i_needs_bank && dt_i_hold && !dt_i_release;
-  assign dt_i_needs_wbb = (dt_i_dest == DEST_WBB);
-  assign dt_i_done_ok = !(dt_i_last || dt_i_amo) || (dt_i_dest == DEST_NONE) || dt_in_done_ready;
-  assign dt_i_wbb_ok = !dt_i_needs_wbb || !dt_rd_wbb_write;
-  assign dt_i_other_ok = dt_i_done_ok && dt_i_wbb_ok;
-  assign dt_i_want = dt_i_valid && dt_i_needs_bank && !dt_i_held && dt_i_other_ok && !dt_amo_write;
-  assign dt_i_go = dt_i_valid && !dt_i_held && dt_i_other_ok && (!dt_i_needs_bank || dt_in_grant);
-  assign dt_i_write = dt_i_go && dt_i_needs_bank;
-
-  assign dt_in_done_push = dt_i_go && (dt_i_last || dt_i_amo) && (dt_i_dest != DEST_NONE);
-  assign dt_in_done[DDF_KIND_LSB+:DJK_W] = dt_i_needs_wbb ? DJK_EXP_WBB :
-      (dt_i_amo ? DJK_EXP_AMO : DJK_EXP_ARRAY);
-  assign dt_in_done[DDF_TRK_LSB+:TRK_W] = dt_i_trk;
-  assign dt_in_done[DDF_ERR_LSB] = 1'b0;
-  assign dt_amo_opnd_valid = dt_i_go && dt_i_amo;
 
   // Schedule the banks
   apl_data_sched u_sched (
@@ -881,7 +668,7 @@ module apl_data #(
       .dt_in_bank_i     (dt_i_bank),
       .dt_fill_want_i   (dt_f_want),
       .dt_fill_bank_i   (dt_f_bank),
-      .dt_fill_pending_i(dt_f_valid && !dt_f_held),
+      .dt_fill_pending_i(dt_f_pending),
       .dt_fill_moved_i  (dt_f_go),
       .dt_scrub_want_i  (dt_scrub_valid),
       .dt_scrub_bank_i  (dt_scrub_bank),
@@ -911,7 +698,7 @@ module apl_data #(
       .dt_fill_flip_i   (dt_fill_flip),
       .dt_in_claim_i    (dt_in_claim),
       .dt_in_row_i      (dt_second_row),
-      .dt_in_data_i     (dt_i_flit[DATIF_DATA_LSB+:DATA_W]),
+      .dt_in_data_i     (dt_i_data),
       .dt_in_flip_i     (dt_in_flip),
       .dt_amo_write_i   (dt_amo_write),
       .dt_amo_row_data_i(dt_amo_row_data_s5),
@@ -1033,155 +820,47 @@ module apl_data #(
   assign dt_rd_done_s2[DDF_TRK_LSB+:TRK_W] = dt_rd_job_s2_q[DJF_TRK_LSB+:TRK_W];
   assign dt_rd_done_s2[DDF_ERR_LSB] = dt_rd_err_s2;
 
-  // Expect operands, run the atomic unit and carry each job to its old value and its write
+  // Expect operands and run the atomic job
   generate
     if (AMO_EN != 0) begin : g_amo
-      reg  [   NUM_TRK-1:0] dt_amo_exp_q;
-      wire [(1<<TRK_W)-1:0] dt_amo_exp_pad;
-      wire [   NUM_TRK-1:0] dt_amo_exp_set_oh;
-      wire [   NUM_TRK-1:0] dt_amo_exp_clear_oh;
-      wire                  am_valid_s3;
-      wire                  am_double_s3;
-      wire [AMO_DATA_W-1:0] am_old_s3;
-      wire                  am_valid_s5;
-      wire                  am_double_s5;
-      reg                   dt_amo_valid_s3_q;
-      reg                   dt_amo_err_s3_q;
-      reg  [    HART_W-1:0] dt_amo_hart_s3_q;
-      reg  [     TXN_W-1:0] dt_amo_txn_s3_q;
-      reg  [     TRK_W-1:0] dt_amo_trk_s3_q;
-      reg                   dt_amo_beat_s3_q;
-      reg  [    BANK_W-1:0] dt_amo_bank_s3_q;
-      reg  [ROW_ADDR_W-1:0] dt_amo_row_s3_q;
-      reg                   dt_amo_valid_s4_q;
-      reg                   dt_amo_err_s4_q;
-      reg  [     TRK_W-1:0] dt_amo_trk_s4_q;
-      reg  [    BANK_W-1:0] dt_amo_bank_s4_q;
-      reg  [ROW_ADDR_W-1:0] dt_amo_row_s4_q;
-      reg                   dt_amo_valid_s5_q;
-      reg                   dt_amo_err_s5_q;
-      reg  [     TRK_W-1:0] dt_amo_trk_s5_q;
-      reg  [    BANK_W-1:0] dt_amo_bank_s5_q;
-      reg  [ROW_ADDR_W-1:0] dt_amo_row_s5_q;
-      wire                  dt_amo_fail_s3;
-      wire [   DDONE_W-1:0] dt_amo_done_s5;
-
-      assign dt_amo_exp_set_oh = trk_one_hot(dt_amo_exp_set, trk_djob_i[DJF_TRK_LSB+:TRK_W]);
-      assign dt_amo_exp_clear_oh = trk_one_hot(dt_in_accept && dt_in_use_amo, dt_in_in_trk);
-      assign dt_amo_exp_pad = {{((1 << TRK_W) - NUM_TRK) {1'b0}}, dt_amo_exp_q};
-      assign dt_amo_look_valid = dt_amo_exp_pad[dt_in_in_trk];
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          dt_amo_exp_q <= {NUM_TRK{1'b0}};
-        end else begin
-          dt_amo_exp_q <= (dt_amo_exp_q & ~dt_amo_exp_clear_oh) | dt_amo_exp_set_oh;
-        end
-      end
-
-      apl_amo #(
+      apl_data_job #(
+          .SETS  (SETS),
           .ECC_EN(ECC_EN)
-      ) u_amo (
-          .clk                (clk),
-          .rst_n              (rst_n),
-          .ig_amo_attr_valid_i(ig_amo_attr_valid_i),
-          .ig_amo_attr_trk_i  (ig_amo_attr_trk_i),
-          .ig_amo_attr_i      (ig_amo_attr_i),
-          .dt_amo_opnd_valid_i(dt_amo_opnd_valid),
-          .dt_amo_opnd_trk_i  (dt_i_trk),
-          .dt_amo_opnd_i      (dt_i_flit[DATIF_DATA_LSB+:AMO_DATA_W]),
-          .dt_amo_look_trk_i  (dt_amo_look_trk),
-          .am_look_beat_o     (am_look_beat),
-          .dt_amo_valid_s1_i  (dt_amo_s1 && !dt_rd_job_s1_q[DJF_ERR_LSB]),
-          .dt_amo_trk_s1_i    (dt_rd_job_s1_q[DJF_TRK_LSB+:TRK_W]),
-          .dt_amo_row_s2_i    (dt_rd_row_data_s2),
-          .am_valid_s3_o      (am_valid_s3),
-          .am_double_s3_o     (am_double_s3),
-          .am_old_s3_o        (am_old_s3),
-          .am_valid_s5_o      (am_valid_s5),
-          .am_double_s5_o     (am_double_s5),
-          .am_row_s5_o        (dt_amo_row_data_s5)
-      );
-
-      // Carry the job past the read pipeline
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          dt_amo_valid_s3_q <= 1'b0;
-          dt_amo_valid_s4_q <= 1'b0;
-          dt_amo_valid_s5_q <= 1'b0;
-        end else begin
-          dt_amo_valid_s3_q <= dt_amo_s2;
-          dt_amo_valid_s4_q <= dt_amo_valid_s3_q;
-          dt_amo_valid_s5_q <= dt_amo_valid_s4_q;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (dt_amo_s2) begin
-          dt_amo_err_s3_q  <= dt_rd_job_err_s2;
-          dt_amo_hart_s3_q <= dt_rd_job_s2_q[DJF_HART_LSB+:HART_W];
-          dt_amo_txn_s3_q  <= dt_rd_job_s2_q[DJF_TXN_LSB+:TXN_W];
-          dt_amo_trk_s3_q  <= dt_rd_job_s2_q[DJF_TRK_LSB+:TRK_W];
-          dt_amo_beat_s3_q <= dt_rd_last_s2_q;
-          dt_amo_bank_s3_q <= dt_rd_bank_s2_q;
-          dt_amo_row_s3_q  <= dt_rd_row_s2_q;
-        end
-        if (dt_amo_valid_s3_q) begin
-          dt_amo_err_s4_q  <= dt_amo_fail_s3;
-          dt_amo_trk_s4_q  <= dt_amo_trk_s3_q;
-          dt_amo_bank_s4_q <= dt_amo_bank_s3_q;
-          dt_amo_row_s4_q  <= dt_amo_row_s3_q;
-        end
-        if (dt_amo_valid_s4_q) begin
-          dt_amo_err_s5_q  <= dt_amo_err_s4_q;
-          dt_amo_trk_s5_q  <= dt_amo_trk_s4_q;
-          dt_amo_bank_s5_q <= dt_amo_bank_s4_q;
-          dt_amo_row_s5_q  <= dt_amo_row_s4_q;
-        end
-      end
-
-      assign dt_amo_valid_s3 = dt_amo_valid_s3_q;
-      assign dt_amo_valid_s4 = dt_amo_valid_s4_q;
-      assign dt_amo_valid_s5 = dt_amo_valid_s5_q;
-
-      // Send the old value as AtomicData, zero with the error flag when the job came with an
-      // error or the beat was uncorrectable
-      assign dt_amo_fail_s3 = dt_amo_err_s3_q || (am_valid_s3 && am_double_s3);
-      assign dt_amo_push = dt_amo_valid_s3_q;
-      assign dt_amo_flit_s3[DATOF_OP_LSB+:DATO_OP_W] = DATO_ATOMIC_DATA;
-      assign dt_amo_flit_s3[DATOF_HART_LSB+:HART_W] = dt_amo_hart_s3_q;
-      assign dt_amo_flit_s3[DATOF_TXN_LSB+:TXN_W] = dt_amo_txn_s3_q;
-      assign dt_amo_flit_s3[DATOF_TRK_LSB+:TRK_W] = dt_amo_trk_s3_q;
-      assign dt_amo_flit_s3[DATOF_BEAT_LSB+:BEAT_W] = dt_amo_beat_s3_q;
-      assign dt_amo_flit_s3[DATOF_GRANT_LSB+:GRANT_W] = GRANT_NONE;
-      assign dt_amo_flit_s3[DATOF_ERR_LSB] = dt_amo_fail_s3;
-      assign dt_amo_flit_s3[DATOF_DATA_LSB+:DATA_W] = {
-        {(DATA_W - AMO_DATA_W) {1'b0}}, dt_amo_fail_s3 ? {AMO_DATA_W{1'b0}} : am_old_s3
-      };
-
-      // Write the new beat in the slot reserved with the read, and complete after it. An
-      // injected error waits for the next fill or inbound write, which keeps the injection off
-      // the slot.
-      assign dt_amo_fail_s5 = dt_amo_err_s5_q || (am_valid_s5 && am_double_s5);
-      assign dt_amo_bank_s5 = dt_amo_bank_s5_q;
-      assign dt_amo_row_s5 = dt_amo_row_s5_q;
-      assign dt_amo_done_s5[DDF_KIND_LSB+:DJK_W] = DJK_AMO;
-      assign dt_amo_done_s5[DDF_TRK_LSB+:TRK_W] = dt_amo_trk_s5_q;
-      assign dt_amo_done_s5[DDF_ERR_LSB] = dt_amo_fail_s5;
-
-      apl_fifo #(
-          .WIDTH(DDONE_W),
-          .DEPTH(AMO_DONE_DEPTH)
-      ) u_amo_done_q (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .in_valid_i (dt_amo_valid_s5_q),
-          .in_ready_o (dt_amo_done_ready),
-          .in_data_i  (dt_amo_done_s5),
-          .out_valid_o(dt_done_valid[3]),
-          .out_ready_i(dt_done_grant[3]),
-          .out_data_o (dt_done_data[3*DDONE_W+:DDONE_W]),
-          .count_o    (dt_amo_done_count)
+      ) u_job (
+          .clk                 (clk),
+          .rst_n               (rst_n),
+          .ig_amo_attr_valid_i (ig_amo_attr_valid_i),
+          .ig_amo_attr_trk_i   (ig_amo_attr_trk_i),
+          .ig_amo_attr_i       (ig_amo_attr_i),
+          .dt_amo_exp_set_i    (dt_amo_exp_set),
+          .dt_amo_exp_trk_i    (trk_djob_i[DJF_TRK_LSB+:TRK_W]),
+          .dt_amo_exp_clear_i  (dt_in_accept && dt_in_use_amo),
+          .dt_amo_look_id_i    (dt_in_in_trk),
+          .dt_amo_look_valid_o (dt_amo_look_valid),
+          .dt_amo_opnd_valid_i (dt_amo_opnd_valid),
+          .dt_amo_opnd_trk_i   (dt_i_trk),
+          .dt_amo_opnd_i       (dt_i_data[AMO_DATA_W-1:0]),
+          .dt_amo_look_trk_i   (dt_amo_look_trk),
+          .am_look_beat_o      (am_look_beat),
+          .dt_amo_issue_i      (dt_rd_issue && dt_rd_amo),
+          .dt_amo_valid_s1_i   (dt_amo_s1),
+          .dt_amo_job_s1_i     (dt_rd_job_s1_q),
+          .dt_amo_beat_s1_i    (dt_rd_last_s1_q),
+          .dt_amo_bank_s1_i    (dt_rd_bank_s1_q),
+          .dt_amo_row_s1_i     (dt_rd_row_s1_q),
+          .dt_amo_row_data_s2_i(dt_rd_row_data_s2),
+          .dt_amo_push_o       (dt_amo_push),
+          .dt_amo_flit_s3_o    (dt_amo_flit_s3),
+          .dt_amo_valid_s5_o   (dt_amo_valid_s5),
+          .dt_amo_fail_s5_o    (dt_amo_fail_s5),
+          .dt_amo_bank_s5_o    (dt_amo_bank_s5),
+          .dt_amo_row_s5_o     (dt_amo_row_s5),
+          .dt_amo_row_data_s5_o(dt_amo_row_data_s5),
+          .dt_amo_done_ok_o    (dt_amo_done_ok),
+          .dt_amo_done_valid_o (dt_done_valid[3]),
+          .dt_amo_done_ready_i (dt_done_grant[3]),
+          .dt_amo_done_o       (dt_done_data[3*DDONE_W+:DDONE_W]),
+          .dt_amo_done_space_o (dt_amo_done_ready)
       );
     end else begin : g_no_amo
       wire dt_amo_unused;
@@ -1193,24 +872,22 @@ module apl_data #(
         dt_amo_exp_set,
         dt_amo_look_trk,
         dt_amo_opnd_valid,
-        dt_amo_s2,
+        dt_i_trk,
         dt_done_grant[3]
       };
       assign dt_amo_look_valid = 1'b0;
       assign am_look_beat = 1'b0;
-      assign dt_amo_valid_s3 = 1'b0;
-      assign dt_amo_valid_s4 = 1'b0;
-      assign dt_amo_valid_s5 = 1'b0;
       assign dt_amo_push = 1'b0;
       assign dt_amo_flit_s3 = {DATO_FLIT_W{1'b0}};
+      assign dt_amo_valid_s5 = 1'b0;
       assign dt_amo_fail_s5 = 1'b0;
       assign dt_amo_bank_s5 = {BANK_W{1'b0}};
       assign dt_amo_row_s5 = {ROW_ADDR_W{1'b0}};
       assign dt_amo_row_data_s5 = {ROW_W{1'b0}};
+      assign dt_amo_done_ok = 1'b1;
       assign dt_amo_done_ready = 1'b1;
       assign dt_done_valid[3] = 1'b0;
       assign dt_done_data[3*DDONE_W+:DDONE_W] = {DDONE_W{1'b0}};
-      assign dt_amo_done_count = {AMO_DONE_COUNT_W{1'b0}};
     end
   endgenerate
 
@@ -1247,7 +924,7 @@ module apl_data #(
     if (!rst_n) begin
       dt_wbb_valid_q <= 1'b0;
     end else begin
-      dt_wbb_valid_q <= dt_rd_wbb_write || (dt_i_go && dt_i_needs_wbb);
+      dt_wbb_valid_q <= dt_rd_wbb_write || dt_i_wbb_write;
     end
   end
 
@@ -1257,39 +934,16 @@ module apl_data #(
       dt_wbb_q[WBF_BEAT_LSB+:BEAT_W] <= dt_rd_last_s2_q;
       dt_wbb_q[WBF_POISON_LSB] <= dt_rd_job_err_s2 || dt_rd_double_s2;
       dt_wbb_q[WBF_DATA_LSB+:DATA_W] <= dt_rd_data_s2;
-    end else if (dt_i_go && dt_i_needs_wbb) begin
-      dt_wbb_q[WBF_WBB_LSB+:WBB_W] <= dt_i_entry[INF_WBB_LSB+:WBB_W];
+    end else if (dt_i_wbb_write) begin
+      dt_wbb_q[WBF_WBB_LSB+:WBB_W] <= dt_i_wbb;
       dt_wbb_q[WBF_BEAT_LSB+:BEAT_W] <= dt_i_last;
       dt_wbb_q[WBF_POISON_LSB] <= 1'b0;
-      dt_wbb_q[WBF_DATA_LSB+:DATA_W] <= dt_i_flit[DATIF_DATA_LSB+:DATA_W];
+      dt_wbb_q[WBF_DATA_LSB+:DATA_W] <= dt_i_data;
     end
   end
 
   assign dt_wbb_valid_o = dt_wbb_valid_q;
   assign dt_wbb_o = dt_wbb_q;
-
-  // Report snoop data once both beats are stored
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dt_drsp_valid_q <= 1'b0;
-    end else begin
-      dt_drsp_valid_q <= dt_i_go && dt_i_last &&
-          (dt_i_flit[DATIF_OP_LSB+:DATI_OP_W] == DATI_SNP_RESP_DATA);
-    end
-  end
-
-  always @(posedge clk) begin
-    if (dt_i_go && dt_i_last) begin
-      dt_drsp_q[DRF_TRK_LSB+:TRK_W] <= dt_i_trk;
-      dt_drsp_q[DRF_HART_LSB+:HART_W] <= dt_i_flit[DATIF_HART_LSB+:HART_W];
-      dt_drsp_q[DRF_STATE_LSB] <= dt_i_flit[DATIF_STATE_LSB];
-      dt_drsp_q[DRF_DIRTY_LSB] <= dt_i_flit[DATIF_DIRTY_LSB];
-      dt_drsp_q[DRF_FWD_LSB] <= dt_i_flit[DATIF_FWD_LSB];
-    end
-  end
-
-  assign dt_drsp_valid_o = dt_drsp_valid_q;
-  assign dt_drsp_o = dt_drsp_q;
 
   // Queue completions per source and send one a cycle in turn
   apl_fifo #(

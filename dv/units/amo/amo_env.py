@@ -77,6 +77,7 @@ class Job:
     """One atomic with its beat, the flips put into the beat's row, and what must come out"""
 
     def __init__(self, trk, op, size, offset, operand, beat, flips=()):
+        self.ctx = 0
         self.trk = trk
         self.op = op
         self.size = size
@@ -125,6 +126,7 @@ class AmoEnv:
         self.log = log
         self.ecc = int(dut.ECC_EN.value) != 0
         self.row_w = P.DATA_W + (P.DATA_ECC_W if self.ecc else 0)
+        self.ctx_w = int(dut.CTX_W.value)
         self.cycle = 0
         self.attrs = deque()
         self.operands = deque()
@@ -144,7 +146,7 @@ class AmoEnv:
         dut.rst_n.value = 0
         for name in ("ig_amo_attr_valid_i", "ig_amo_attr_trk_i", "ig_amo_attr_i", "dt_amo_opnd_valid_i",
                      "dt_amo_opnd_trk_i", "dt_amo_opnd_i", "dt_amo_look_trk_i", "dt_amo_valid_s1_i",
-                     "dt_amo_trk_s1_i", "dt_amo_row_s2_i"):
+                     "dt_amo_err_s1_i", "dt_amo_trk_s1_i", "dt_amo_ctx_s1_i", "dt_amo_row_s2_i"):
             getattr(dut, name).value = 0
         for _ in range(4):
             await RisingEdge(dut.clk)
@@ -174,6 +176,10 @@ class AmoEnv:
             job = self.jobs.popleft() if self.jobs else None
             dut.dt_amo_valid_s1_i.value = int(job is not None)
             dut.dt_amo_trk_s1_i.value = job.trk if job else self.rng.randrange(P.NUM_TRK)
+            dut.dt_amo_err_s1_i.value = 0
+            if job:
+                job.ctx = self.rng.getrandbits(self.ctx_w)
+            dut.dt_amo_ctx_s1_i.value = job.ctx if job else self.rng.getrandbits(self.ctx_w)
             row = self._row_next
             dut.dt_amo_row_s2_i.value = row if row is not None else self.rng.getrandbits(self.row_w)
             self._row_next = job.row(self.ecc) if job else None
@@ -204,9 +210,13 @@ class AmoEnv:
         self.olds.append(job)
         if self.cycle != job.issued + OLD_LATENCY:
             self._fail(f"{job.describe()}: old value {self.cycle - job.issued} cycles after the job")
-        double = int(self.dut.am_double_s3_o.value)
+        double = int(self.dut.am_fail_s3_o.value)
         if double != job.double():
-            self._fail(f"{job.describe()}: double flag {double}, flips {job.flips}")
+            self._fail(f"{job.describe()}: fail flag {double}, flips {job.flips}")
+        if int(self.dut.am_ctx_s3_o.value) != job.ctx:
+            self._fail(f"{job.describe()}: context {int(self.dut.am_ctx_s3_o.value):#x}, sent {job.ctx:#x}")
+        if int(self.dut.am_push_s3_o.value) != 1:
+            self._fail(f"{job.describe()}: no DAT out push with the old value")
         if not job.double():
             old = int(self.dut.am_old_s3_o.value)
             if old != job.old:
@@ -224,9 +234,11 @@ class AmoEnv:
         self.checked += 1
         if self.cycle != job.issued + WRITE_LATENCY:
             self._fail(f"{job.describe()}: written {self.cycle - job.issued} cycles after the job")
-        double = int(self.dut.am_double_s5_o.value)
+        double = int(self.dut.am_fail_s5_o.value)
         if double != job.double():
-            self._fail(f"{job.describe()}: double flag {double} at the write, flips {job.flips}")
+            self._fail(f"{job.describe()}: fail flag {double} at the write, flips {job.flips}")
+        if int(self.dut.am_ctx_s5_o.value) != job.ctx:
+            self._fail(f"{job.describe()}: context {int(self.dut.am_ctx_s5_o.value):#x} at the write, sent {job.ctx:#x}")
         if not job.double():
             row = int(self.dut.am_row_s5_o.value)
             expected = job.new_row(self.ecc)
