@@ -198,7 +198,7 @@ module apl_data #(
   wire [READ_SLOTS-1:0] dt_slot_nobank;
   reg [READ_SLOTS-1:0] dt_slot_err_q;
 
-  // Victim beats not yet read out, indexed {tracker, beat}, and the fill head looked up again
+  // Victim beats not yet read out, indexed {tracker, beat}
   wire [HST_W-1:0] dt_start_vic_state;
   wire dt_start_dirty;
   wire [NUM_TRK-1:0] dt_start_oh;
@@ -620,6 +620,8 @@ module apl_data #(
   assign dt_in_use_arr = dt_arr_look_valid && !dt_in_use_wbb && !dt_in_use_amo;
   assign dt_in_in_dest = dt_in_use_amo ? DEST_AMO :
       (dt_in_use_wbb ? DEST_WBB : (dt_in_use_arr ? DEST_ARRAY : DEST_NONE));
+
+  // Queue inbound beats and move them into the array, the writeback port or the operand store
   apl_data_in #(
       .SETS(SETS)
   ) u_in (
