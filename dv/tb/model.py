@@ -420,6 +420,8 @@ class HomeModel:
                 fresh.mem = UNKNOWN if unknown else rec.mem
                 if unknown:
                     self.latest[line] = UNKNOWN
+        # Lines whose slice copy an Atomic changed while memory's value was unknown
+        self.changed_unknown = set()
         self.copies = collections.defaultdict(dict)
         self.txns = {}
         self.trk_ops = {}
@@ -488,9 +490,11 @@ class HomeModel:
         """Compare with the latest write, adopting the value of a line left unknown by reset"""
         latest = self.value_of(line)
         if latest is UNKNOWN:
-            # The first read after reset shows what memory holds
+            # Adopt the first value read after reset. Only a slice copy that no Atomic changed is memory's
+            # value too, because the slice loses the change at the next reset and memory keeps its own.
             self.latest[line] = value
-            self._rec(line).mem = value
+            if line not in self.changed_unknown:
+                self._rec(line).mem = value
             return True
         if value != latest:
             differ = value ^ latest
@@ -1779,6 +1783,7 @@ class HomeModel:
             txn.amo_prior = prior
             if prior is UNKNOWN:
                 txn.amo_result = (0, None)
+                self.changed_unknown.add(txn.line)
             else:
                 old, new = model_amo.apply(prior, txn.amo_op, txn.amo_size, txn.amo_offset, txn.operand)
                 self.latest[txn.line] = new
