@@ -630,6 +630,8 @@ def main():
                              "the RTL in the top-level suites of the default build")
     parser.add_argument("--timeout", type=float,
                         help="processor seconds each suite may take instead of its own limit")
+    parser.add_argument("--param", action="append", default=[], metavar="NAME=VALUE",
+                        help="set a parameter of every selected suite's top, for example SETS=2048")
     args = parser.parse_args()
 
     if args.list:
@@ -647,6 +649,15 @@ def main():
         selected = [suite for suite in selected if suite.name not in args.exclude]
     if args.first:
         selected = sorted(selected, key=lambda suite: suite.name not in args.first)
+    if args.param:
+        overrides = {}
+        for text in args.param:
+            name, _, value = text.partition("=")
+            if not name or not value.lstrip("-").isdigit():
+                sys.exit(f"--param takes NAME=VALUE with an integer value, not {text}")
+            overrides[name] = int(value)
+        say(f"setting {' '.join(f'{k}={v}' for k, v in overrides.items())} in every suite")
+        selected = [replace(suite, parameters={**suite.parameters, **overrides}) for suite in selected]
     if args.netlist:
         selected = netlist_suites(selected, args.netlist.resolve())
     if args.timeout is not None:
