@@ -755,9 +755,9 @@ error, the suite passed with runner seeds 1, 3, 4 and 5, and with runner seed
 2 ``test_reset_mid_atomics`` passed its own checks while the FIFO checker of
 the data array's inbound queue failed during its random traffic. On the
 present RTL ``test_double_bit_error_clean_and_dirty`` fails in its last case
-with every seed, ``test_reset_mid_atomics`` passes with runner seed 2 and
-fails with runner seed 3 on a fault of the reference model, and every other
-test passes with runner seeds 1, 2 and 3 (see the known issues).
+with every seed, and every other test passes with runner seeds 1, 2 and 3
+(see the known issues). ``test_reset_mid_atomics`` is given on runner seeds 1
+to 20 in Runs on runner seeds below.
 
 Atomic races
 ------------
@@ -863,6 +863,139 @@ is skipped with its reason.
 ``atomic_races`` passed with runner seed 1, and its three newest tests also
 passed with runner seeds 2 to 5. ``atomic_races_reduced`` passed with seed 1,
 with the seven tests that need atomics skipped.
+
+Runs on runner seeds
+--------------------
+
+``test_reset_mid_atomics`` and the whole ``test_atomic_races`` module were run
+outside CI on runner seeds 1 to 20 of both builds, one simulation at a time
+for each seed and module, with these commands for seed N:
+
+* ``python dv/run_tests.py --build build/seedN atomics atomics_reduced
+  --filter test_reset_mid_atomics --seed N -j 1``
+* ``python dv/run_tests.py --build build/seedN atomic_races
+  atomic_races_reduced --seed N -j 1``
+
+Runner seed N above 1 gives ``test_reset_mid_atomics`` the test seed 1410 +
+N. Each set of runs used the RTL and testbench of one commit, named in the
+table. A run of ``test_atomic_races`` counts as passed when all eight tests
+passed on the default build, and when ``test_malformed_atomic_with_trackers_full``
+passed and the other seven were skipped on the reduced build.
+
+.. list-table:: Runs on runner seeds 1 to 20
+   :header-rows: 1
+   :widths: 26 10 30 8 8 18
+
+   * - Test
+     - Build
+     - Commit
+     - Passed
+     - Failed
+     - Failed seeds
+   * - ``test_reset_mid_atomics``
+     - Default
+     - e38bdcb, reference model before the change below
+     - 17
+     - 3
+     - 3, 8, 16 (reference model)
+   * - ``test_reset_mid_atomics``
+     - Reduced
+     - e38bdcb
+     - 20
+     - 0
+     - -
+   * - ``test_atomic_races``
+     - Both
+     - e38bdcb
+     - 20 and 20
+     - 0
+     - -
+   * - ``test_reset_mid_atomics``
+     - Default
+     - e38bdcb with the model change below
+     - 20
+     - 0
+     - -
+   * - ``test_reset_mid_atomics``
+     - Reduced
+     - e38bdcb with the model change below
+     - 20
+     - 0
+     - -
+   * - ``test_atomic_races``
+     - Both
+     - e38bdcb with the model change below
+     - 20 and 20
+     - 0
+     - -
+   * - ``test_reset_mid_atomics``
+     - Default
+     - b7bed6f, the parent of 0891517
+     - 17
+     - 3
+     - 3, 8, 16 (reference model)
+   * - ``test_reset_mid_atomics``
+     - Reduced
+     - b7bed6f
+     - 20
+     - 0
+     - -
+
+The three failures on e38bdcb came from one fault of the reference model. A
+line whose memory write was open when reset was asserted holds unknown data
+(see the Appleby-LLC interface specification, Reset and link-up), and the
+model took the first value read after reset as memory's value too. When an
+Atomic was the first request of such a line, its old value could not be
+checked, and the next read returned the slice copy with the Atomic's change.
+The model then took that copy as memory's value. After the next reset, which
+drops the slice copy, the read of the line from memory returned the value
+that memory held, and the model reported stale data and a wrong old value.
+The model now keeps a line's memory value unknown when an Atomic changed the
+slice copy before the first read after reset. A line's value is then learned
+again only from a memory write or from the first read after a later reset.
+Seeds 3, 8 and 16 each had an Atomic with an unknown old value on the line
+that failed, followed by a read of the changed copy.
+
+The FIFO checker failure of ``test_reset_mid_atomics`` on runner seed 2
+(``a_in_hold`` of ``apl_fifo_chk`` on ``g_slice[0].u_slice.u_data.u_in_q``)
+did not come back on b7bed6f, the parent of 0891517 ("Hold an operand's queue
+entry steady while it waits"), on any of the 20 seeds. Its three failures
+there are the model fault above, with the same messages as on e38bdcb. The
+failure does come back on cd04acf, the commit on which it was first listed,
+where runner seed 2 ends with ``a_in_hold`` at 2,050 ns, as it did then. To find
+the change that ends it, runner seed 2 was run on the testbench and RTL of
+cd04acf with the data unit (``rtl/data`` and ``apl_data_chk.sv``) of a later
+commit in place of its own.
+
+.. list-table:: Runner seed 2 of test_reset_mid_atomics on the testbench of cd04acf
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Data unit
+     - Result
+   * - As in cd04acf (0cfa00e)
+     - ``a_in_hold`` at 2,050 ns
+   * - 5895d30
+     - ``a_in_hold`` at 2,050 ns
+   * - 5895d30 with the change of 0891517 applied
+     - Passed, with the same transaction counts as the failing runs at every
+       progress report (13 at cycle 2,000) and in the model's closing summary
+       (1,168 transactions)
+   * - 91acf56, 2038332 and 2a2bf92
+     - Passed, with other traffic (10 transactions at cycle 2,000)
+   * - Whole RTL and checkers of b7bed6f
+     - Passed, with the counts of 91acf56
+   * - 0891517 itself, its own testbench
+     - Passed
+
+The change of 0891517 alone removes the failure from the traffic that showed
+it. From 91acf56 on, the data unit's timing changes this seed's traffic, so
+the later RTL need not meet the case on this seed, and b7bed6f did not meet
+it on any of the 20 seeds. The
+whole tree of cd04acf was also run on runner seeds 1 and 3 to 20 of both
+builds. No checker of the design failed on any of them. Seeds 6, 7, 9, 16 and
+19 failed on the default build on checks of that older reference model, which
+were not traced.
 
 Atomic spacing
 --------------
