@@ -1255,6 +1255,47 @@ refused and grant reservations hold about 3 trackers.
      - 91.7, 95.0
      - 101.1, 98.2
 
+The tests run at 256 sets a slice. At the specification's 2,048 sets, they
+were run outside CI on the RTL of e38bdcb with ``APL_PERF_SEED=K python
+dv/run_tests.py --build build/perf2048_oK perf --param SETS=2048 -j 1`` for
+seed offsets K of 0, 1 and 2. The hit test then warms 32,768 lines and the
+stream tests fill 16,384 ways before they measure, and each run of the three
+tests took about 32 minutes (about 860 s of processor time). The table gives the figures
+slice 0 then slice 1, beside those at 256 sets from the README, which for
+seed offsets 1 and 2 were measured on the RTL before far atomics.
+
+.. list-table:: Throughput at 2,048 sets
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Seed offset
+     - Data path busy (hits)
+     - AXI R busy, clean
+     - AXI R busy, dirty
+   * - 0
+     - 98.8%, 98.8% (90.9%, 91.8% at 256 sets)
+     - 90.8%, 91.1% (90.9%, 91.0%)
+     - 87.2%, 87.2% (87.3%, 87.3%)
+   * - 1
+     - 98.2%, 98.6% (91.0%, 90.9%)
+     - 95.7%, 95.7% (92.8%, 92.8%)
+     - 87.0%, 87.2% (87.8%, 87.9%)
+   * - 2
+     - 99.0%, 96.0% (91.7%, 88.0%)
+     - 89.6%, 89.3% (94.0%, 94.0%), missed
+     - 87.1%, 87.2% (87.4%, 87.6%)
+
+The hit figures rise by 5 to 8 points, which fits the same-set holds of the
+tag pipeline becoming rarer with eight times as many sets, although the holds
+were not counted at this size. The stream figures
+stay within a few points of those at 256 sets. On seed offset 2 the clean
+stream misses its target of 90% in both slices. Slice 0 took 0.447 reads a
+cycle with 40.8 request trackers held by reads on average, no grant
+reservation and no request waiting for a tracker, so the harts did not send
+it enough reads to fill its trackers. Slice 1 held 42.5 trackers for reads
+and 4.0 for grant reservations, and its AXI reads waited 77.5 cycles for
+their first beat against 73.5 in slice 0.
+
 Formal
 ======
 
