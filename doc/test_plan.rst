@@ -1294,7 +1294,11 @@ cycle with 40.8 request trackers held by reads on average, no grant
 reservation and no request waiting for a tracker, so the harts did not send
 it enough reads to fill its trackers. Slice 1 held 42.5 trackers for reads
 and 4.0 for grant reservations, and its AXI reads waited 77.5 cycles for
-their first beat against 73.5 in slice 0.
+their first beat against 73.5 in slice 0. At 256 sets the same test on the
+same RTL and seed offset gave 94.0%, 94.0% (``APL_PERF_SEED=2 python
+dv/run_tests.py --build build/perf256_o2 perf --filter 'test_stream$' -j
+1``), with 0.942 REQ flits a cycle into slice 0 against 0.895 at 2,048 sets.
+Why the harts sent slice 0 fewer requests at 2,048 sets was not traced.
 
 Formal
 ======
