@@ -2601,7 +2601,8 @@ exist only with ``ECC_EN`` = 1.
        read that found the error, so a correction read from a dirty victim
        never lands over the line that replaces it. A beat with a double-bit
        error in another word is not written back, by the correction or by
-       an Atomic. Logged with set, way and syndrome
+       an Atomic, and it is logged as for its double-bit error. Logged with
+       set, way and syndrome
      - 1, ``DATA_CE``
    * - Double-bit error in data on a read
      - CompData with err from the damaged beat on (as above). The requester
@@ -2639,7 +2640,8 @@ exist only with ``ECC_EN`` = 1.
    * - Double-bit error in a line read out of the data array for a memory
        write (a dirty victim, or the slice copy of a CleanShared or
        CleanInvalid)
-     - The line is written to memory as read, because AXI4 carries no poison.
+     - The line is written to memory as read, with any word that holds a
+       single-bit error corrected, because AXI4 carries no poison.
        Its address enters the slice's poisoned-line table of 8 entries, and
        its writeback buffer entry is marked poisoned. The Comp of a
        CleanShared or CleanInvalid that wrote it carries err only after an AXI
