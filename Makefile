@@ -73,7 +73,8 @@ lint-slice: lint-waivers
 
 # Leave the longest suites to make test-long on a machine of fewer than four
 # cores, so that the CI targets end well within two hours there, and start
-# them first elsewhere, so that they do not end the run
+# them first elsewhere, so that they do not end the run. The runner takes the
+# name of a split suite for all of its pieces.
 LONG_SUITES := random random_reduced random_faults random_faults_reduced model_cases model_cases_reduced \
 	perf isolation stash_grid
 CORES := $(shell nproc)

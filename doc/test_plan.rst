@@ -1954,6 +1954,9 @@ Suites
   ``transitions_reduced``, ``counters_reduced`` and ``registers_reduced``,
 * the unit suites ``mem``, ``tagpipe_noecc`` and ``fifo``.
 
+``errors`` and ``errors_reduced`` run as four pieces each (see CI run, Split
+suites), and the report merges their data.
+
 The default-build suites other than ``errors``, with ``integrity_reduced``,
 ``mem`` and ``tagpipe_noecc``, reach the same merged lines, branches and cover
 points as a run of 21 suites that also held ``stash``, ``races``, ``errors``,
@@ -2454,6 +2457,127 @@ although it counts as one job. When you
 start a runner by hand, it makes a jobserver of its own with a slot for each
 core (or for each of its ``-j``, where that is more), and ``-j`` still sets how
 many suites, proofs or tests it runs at once.
+
+Split suites
+------------
+
+The longest suites run as pieces, so that they share the job slots side by
+side and no single simulation holds the run for long. A piece is a suite of
+its own, named after its suite with a number, that runs the same test module
+with a filter on the test and case names. ``SPLITS`` in ``dv/run_tests.py``
+names the tests of each piece, and the last piece of a suite runs every test
+that the others do not name, so a case added to a case file runs without a
+change to the runner. The reduced build is split in the same way, with
+``_reduced`` before the number (``random_reduced_1``).
+
+.. list-table:: Pieces of the split suites
+   :header-rows: 1
+   :widths: 28 18 54
+
+   * - Suite
+     - Piece
+     - Tests
+   * - ``random``, ``random_reduced``
+     - 1
+     - cases ``mixed_j``, ``mixed_f``, ``mixed_c``, ``mixed_d``, ``mixed_a``
+   * -
+     - 2
+     - cases ``mixed_k``, ``mixed_l``, ``quota_b``, ``mixed_b``
+   * -
+     - 3
+     - the other cases and ``test_random_placement``
+   * - ``random_faults``, ``random_faults_reduced``
+     - 1
+     - cases ``fault_a``, ``fault_b``
+   * -
+     - 2
+     - the other cases
+   * - ``errors``, ``errors_reduced``
+     - 1
+     - ``test_poison_clear_during_read`` with ``cause=write``
+   * -
+     - 2
+     - ``test_poison_clear_during_read`` with ``cause=data``
+   * -
+     - 3
+     - ``test_err_count_saturation``
+   * -
+     - 4
+     - the other tests
+
+A suite's name stands for all of its pieces wherever you give it: to the
+runner, in ``LONG_SUITES`` of the Makefile and in ``COVER_SUITES`` of
+``make coverage``, whose report merges the data of the pieces as it merges
+suites. A test keeps its suite's name in the runner's results and in
+``dv/known_failures.txt`` (``random/test_random.test_random/case=mixed_j``),
+so the list does not depend on the split. The runner's ``--filter`` applies
+within each piece, and a piece that it leaves without a test does not fail.
+Note that a random case now runs after fewer cases in its simulation than
+before, and its outcome can depend on the cases before it, so a case moved
+to another piece must be run again there.
+
+Each new random piece was run once after the split, on the RTL that takes a
+line out of the poisoned-line table after a good write, with
+``dv/run_tests.py --build build/split SUITE -j 3`` for the random suites and
+``-j 2`` for the fault suites. The 8-core machine was shared with other jobs
+(load average 25 to 34), so the wall times are about three times the
+processor times.
+
+.. list-table:: Runs of the random pieces after the split
+   :header-rows: 1
+   :widths: 30 34 18 18
+
+   * - Piece
+     - Result
+     - Wall time
+     - Processor time
+   * - ``random_1``
+     - 5 passed
+     - 655 s
+     - 218 s
+   * - ``random_2``
+     - 4 passed
+     - 710 s
+     - 240 s
+   * - ``random_3``
+     - 9 passed
+     - 952 s
+     - 354 s
+   * - ``random_reduced_1``
+     - 5 passed
+     - 325 s
+     - 162 s
+   * - ``random_reduced_2``
+     - 4 passed
+     - 345 s
+     - 170 s
+   * - ``random_reduced_3``
+     - 9 passed
+     - 401 s
+     - 201 s
+   * - ``random_faults_1``
+     - ``fault_a`` passed, ``fault_b`` failed
+     - 69 s
+     - 32 s
+   * - ``random_faults_2``
+     - 2 passed
+     - 107 s
+     - 50 s
+   * - ``random_faults_reduced_1``
+     - ``fault_a`` passed, ``fault_b`` failed
+     - 37 s
+     - 18 s
+   * - ``random_faults_reduced_2``
+     - 2 passed
+     - 61 s
+     - 33 s
+
+``fault_b`` (seed 7102) failed in both builds on a read without err of a line
+that the reference model still held in the poisoned-line table after a later
+write of the line had been answered OKAY (see the README's known issues). The
+same two cases passed together on the RTL before that change, with
+``dv/run_tests.py random_faults --filter "fault_a|fault_b"``. ``.ci/run`` was
+not run after the split, so its wall time on a quiet machine is not measured.
 
 Limits
 ------

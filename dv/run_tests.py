@@ -44,6 +44,8 @@ class Suite:
     verilator_public: str | None = None
     seed: int = 1
     timeout: int = 3600
+    group: str | None = None
+    filter: str | None = None
 
 
 # Paths are relative to the repository root. The test module is looked up in
@@ -147,6 +149,64 @@ SUITES += [
     for path in sorted((ROOT / "dv" / "tests").glob("test_*.py"))
     if not (parameters and path.stem in DEFAULT_BUILD_ONLY)
 ]
+
+# The longest suites run as pieces side by side, each a share of the module's
+# tests picked by test or case name. The last piece of a suite takes every test
+# that the others do not name, so that a new case still runs. Cases of one
+# simulation can depend on the cases before them, so moving a case to another
+# piece can change its outcome.
+SHARES = {
+    "random": [
+        ("mixed_j", "mixed_f", "mixed_c", "mixed_d", "mixed_a"),
+        ("mixed_k", "mixed_l", "quota_b", "mixed_b"),
+    ],
+    "random_faults": [("fault_a", "fault_b")],
+    "errors": [
+        ("test_poison_clear_during_read/cause=write",),
+        ("test_poison_clear_during_read/cause=data",),
+        ("test_err_count_saturation",),
+    ],
+}
+SPLITS = {name + suffix: shares for name, shares in SHARES.items() for suffix in ("", "_reduced")}
+
+
+def name_filter(names, keep):
+    """A test filter that keeps, or leaves out, the tests and cases of these names"""
+    alternatives = "|".join(re.escape(name) for name in names)
+    if keep:
+        return rf"[.=](?:{alternatives})(?:/|$)"
+    return rf"^(?!.*[.=](?:{alternatives})(?:/|$))"
+
+
+def split_suites(suites):
+    pieces = []
+    for suite in suites:
+        shares = SPLITS.get(suite.name)
+        if shares is None:
+            pieces.append(suite)
+            continue
+        named = [name for share in shares for name in share]
+        filters = [name_filter(share, True) for share in shares] + [name_filter(named, False)]
+        pieces += [replace(suite, name=f"{suite.name}_{index}", group=suite.name, filter=test_filter)
+                   for index, test_filter in enumerate(filters, 1)]
+    return pieces
+
+
+def pieces_of(suites):
+    groups = {}
+    for suite in suites:
+        if suite.group is not None:
+            groups.setdefault(suite.group, []).append(suite.name)
+    return groups
+
+
+SUITES = split_suites(SUITES)
+GROUPS = pieces_of(SUITES)
+
+
+def expand(names):
+    """Suite names with each split suite replaced by its pieces"""
+    return [piece for name in names for piece in GROUPS.get(name, [name])]
 
 
 @dataclass
@@ -469,7 +529,7 @@ def read_results(suite, path):
         stop = properties.get("sim_time_stop")
         tests.append(
             TestResult(
-                suite=suite.name,
+                suite=suite.group or suite.name,
                 name=f"{case.get('classname')}.{case.get('name')}",
                 status=status,
                 message=message,
@@ -539,8 +599,11 @@ def run_suite(suite, args, env, config):
     suite_env["COCOTB_TOPLEVEL"] = suite.toplevel
     suite_env["COCOTB_RESULTS_FILE"] = str(run_dir / "results.xml")
     suite_env["COCOTB_RANDOM_SEED"] = str(seed)
-    if args.filter:
-        suite_env["COCOTB_TEST_FILTER"] = args.filter
+    test_filter = args.filter
+    if suite.filter:
+        test_filter = suite.filter if not args.filter else f"^(?=.*(?:{suite.filter}))(?=.*(?:{args.filter}))"
+    if test_filter:
+        suite_env["COCOTB_TEST_FILTER"] = test_filter
 
     say(f"[{suite.name}] start: {suite.toplevel}, {suite.module}, seed {seed}, {backend}")
     started = time.monotonic()
@@ -571,7 +634,9 @@ def run_suite(suite, args, env, config):
     except ElementTree.ParseError as error:
         result.problems.append(f"results file is not readable: {error}")
         return result
-    if not result.tests:
+    # A piece of a split suite may hold none of the tests that a filter of the
+    # command line picks, and the count of all tests still catches a run of none
+    if not result.tests and not (suite.filter and args.filter):
         result.problems.append("results file lists no test")
 
     read_skip_reasons(result)
@@ -634,9 +699,11 @@ def main():
 
     if args.list:
         for suite in SUITES:
-            print(f"{suite.name}: {suite.toplevel} {suite.module} {' '.join(suite.file_lists)}")
+            piece = f" (piece of {suite.group}, filter {suite.filter})" if suite.group else ""
+            print(f"{suite.name}: {suite.toplevel} {suite.module} {' '.join(suite.file_lists)}{piece}")
         return 0
 
+    args.suites, args.exclude, args.first = expand(args.suites), expand(args.exclude), expand(args.first)
     by_name = {suite.name: suite for suite in SUITES}
     unknown = [name for name in args.suites + args.exclude + args.first if name not in by_name]
     if unknown:

@@ -28,7 +28,7 @@ UNIT_BENCHES = "units"
 SLICE_MODULE = "apl_slice"
 
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import REDUCED_BUILD, SUITES  # noqa: E402
+from run_tests import REDUCED_BUILD, SUITES, expand  # noqa: E402
 from tb.coverage import OUTCOMES, ROWS  # noqa: E402
 
 
@@ -368,7 +368,7 @@ def main():
     parser = argparse.ArgumentParser(description="Merge Verilator coverage and report it against the targets.")
     parser.add_argument("--runs", type=Path, required=True, help="folder of the suites' Verilator runs")
     parser.add_argument("--out", type=Path, required=True, help="folder for the merged data and reports")
-    parser.add_argument("suites", nargs="+", help="suites whose data must be there")
+    parser.add_argument("suites", nargs="+", help="suites whose data must be there, a split suite standing for its pieces")
     args = parser.parse_args()
 
     known = read_known()
@@ -376,8 +376,8 @@ def main():
     used = set()
     problems = []
 
-    # Collect the data files of each build
-    run_dirs = [args.runs / suite for suite in args.suites]
+    # Collect the data files of each build, from every piece of a split suite
+    run_dirs = [args.runs / suite for suite in expand(args.suites)]
     by_build = defaultdict(list)
     for run_dir in run_dirs:
         data = run_dir / "coverage.dat"
