@@ -2706,8 +2706,9 @@ for a line whose newest answered write carried sound data and got OKAY.
   line may get either flag, because its flag is taken from the table when the
   slice takes the line from the entry.
 
-A later write of the line that fails, or that carries damaged data, then
-applies the rules above for those errors. A Stash, a MakeInvalid or
+A read that waits for, or is filled from, a later write of the line that
+fails or carries damaged data follows the rules above for those errors
+instead. A Stash, a MakeInvalid or
 ``POISON_CLEAR`` that removes the line in the same cycle as a good write
 removes it once, with the same outcome. A line that enters the table in the
 cycle of a removal finds the table as it was before the removal, so a full
