@@ -2579,6 +2579,16 @@ same two cases passed together on the RTL before that change, with
 ``dv/run_tests.py random_faults --filter "fault_a|fault_b"``. ``.ci/run`` was
 not run after the split, so its wall time on a quiet machine is not measured.
 
+The pieces of ``errors`` and ``errors_reduced`` were run once on Verilator
+with coverage, one at a time, with ``dv/run_tests.py --build build/coverage
+--verilator -j 1 errors`` and the same for ``errors_reduced``, and
+``dv/cover/report.py`` merged the data of the eight pieces. All 22 tests
+passed and 2 were skipped on the reduced build. The simulation of each piece
+of ``errors`` took 304 to 325 s (242 to 293 s of processor time), and each
+piece of ``errors_reduced`` that ran a test took 200 to 347 s, beside the
+builds of the two models. The report of that run missed many figures, because only
+these suites ran, and ``make coverage`` with its full list was not run.
+
 Limits
 ------
 
