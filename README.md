@@ -16,8 +16,9 @@ The interface is specified in [Appleby-LLC interface](doc/interface.rst). That d
         | new requests     | RSP events    | inbound DAT | SNP/RSP/DAT out
    +----v---------------+  |          +----v-------------+---------+
    | apl_tagpipe S0..S4 |<-+--------->| apl_data  8 banks, 1 read, |
-   | directory, RRIP,   |  |          | 2 write paths, SECDED      |
-   | apl_home_xfn       |  |          +----^-----------------+-----+
+   | directory, RRIP,   |  |          | 2 write paths, SECDED,     |
+   | apl_home_xfn       |  |          | apl_amo atomic ALU         |
+   |                    |  |          +----^-----------------+-----+
    +----+----------^----+  |               | fill beats      | victim beats
         | starts   | CAM   |          +----+-----------------v-----+
    +----v----------+----+  |          | apl_mem  AXI4 master,      |
@@ -50,13 +51,20 @@ The features below are in the RTL, and `make test` exercises each of them.
 * Way partitioning: a 16-bit way mask per hart, updated by MaskUpdate in order behind the hart's earlier requests, with fills allocating only within the mask captured at decode.
 * Line stash (`apl_stash`): a Stash pulls the producer's line, invalidates every private copy, writes the line dirty into the target's ways (in place on a hit inside them, moved on a hit outside them, allocated through the normal miss flow on a miss) and offers it to the target, which may accept or decline.
 * Far atomics (`apl_amo`): an Atomic request has the home slice run a RISC-V AMO (SWAP, ADD, AND, OR, XOR, MIN, MAX, MINU, MAXU) of 4 or 8 naturally aligned bytes on its line. It takes a request tracker like a read, pulls its operand with DataPull at its first pass through the tag pipeline, takes every private copy away, reads, computes and writes the one beat in the slice, and returns the old value in AtomicData, leaving the line M with no holder. Malformed Atomics are answered at decode with an error Comp.
-* Eight data banks behind one 32-byte read path and two 32-byte write paths, with SECDED on every 64-bit word.
+* Eight data banks behind one 32-byte read path and two 32-byte write paths, with SECDED on every 64-bit word. A read that finds a double-bit error in the slice copy gets CompData with the error flag, and its tracker takes the requester off the line before it is released: a line granted E is written invalid, one granted M stays M{} with its damaged copy, and a requester granted S leaves the sharers.
 * An AXI4 master per slice with ARID per tracker and AWID per writeback entry, out-of-order reads, a 16-entry writeback buffer that forwards to later reads of the line, and a 32-entry pending-write table. A read or clean that finds a pending write of its line waits in its own tracker and is woken by the memory port's announcement of each write response, and a read with nothing pending goes from S4 to AR in 3 cycles.
-* A miss issues its AXI read at its start also when its victim is dirty. Victim read-outs go ahead of hit reads on the data array's read path, and a fill beat for a way whose victim beat has not been read out yet waits at the head of the fill queue.
-* SECDED on directory ways, with a 4-entry fence table that takes every way of a row found with a double-bit error while it has room, and an 8-entry poisoned-line table for double-bit errors in lines written to memory and for lines whose memory write failed.
+* A miss issues its AXI read at its start also when its victim is dirty. Victim read-outs go ahead of hit reads on the data array's read path, and a fill beat or an inbound beat (WriteData, snoop data kept by the slice or Stash data) for a way whose victim beat has not been read out yet waits at the head of its queue.
+* SECDED on directory ways, with a 4-entry fence table that takes every way of a row found with a double-bit error while it has room, and an 8-entry poisoned-line table for double-bit errors in lines written to memory and for lines whose memory write failed. An OKAY response to a later write of the line's sound data takes the line out of the table.
 * A partition flush walk per slice, started over APB, that cleans or flushes the lines of one partition or of chosen ways alongside requests, using trackers by the same rules as requests.
-* One APB4 register block with identification, configuration, the hart-to-partition map, the tracker quotas, a per-slice error log that drives `irq_o`, error injection into one or several ways of the next directory write or into the next data write, fence and poisoned-line clearing, partition flush controls, and per-slice, per-partition hit, miss and occupancy counters. Software sees the block through the register header `sw/apl_llc_regs.h`, from which the testbench also reads its offsets.
-* Build options `STASH_EN`, `ECC_EN`, `QUOTA_EN` and `AMO_EN` (default 1). CI lints and tests the default build and the build with all four at 0, where every Atomic gets an error Comp.
+* One APB4 register block with identification, configuration, the hart-to-partition map, the tracker quotas, a per-slice error log that drives `irq_o`, error injection of up to three bit flips into one or several ways of the next directory write or into the next data write, fence and poisoned-line clearing, partition flush controls, and per-slice, per-partition hit, miss and occupancy counters. Software sees the block through the register header `sw/apl_llc_regs.h`, from which the testbench also reads its offsets.
+* Build options, each 1 by default. CI lints and tests the default build and the build with all four at 0.
+
+| Option | At 0 the build leaves out | and then |
+| --- | --- | --- |
+| `STASH_EN` | `apl_stash` | every Stash gets an error Comp |
+| `ECC_EN` | the check bits, encoders and checkers of the directory and data arrays, the fence table and the injection flips | the injection and fence registers read zero |
+| `QUOTA_EN` | the per-partition tracker counts and quota checks of the allocation | no request is refused |
+| `AMO_EN` | `apl_amo`, the data array's atomic job, the Atomic plan of the transition function and the trackers' operand and atomic steps | every Atomic gets an error Comp at decode |
 
 ## Release
 
@@ -154,14 +162,15 @@ The list below holds every failing test, missed target, feature not yet built an
 
 Missed targets and checks, with their best figures:
 
-* `test_perf.test_hit_throughput` on seed offset 2 (`APL_PERF_SEED=2`, outside CI): DAT out busy 91.7% and 88.0% against at least 90% per slice, where seeds 0 and 1 meet it in both slices. Counted with `APL_STEPLOG=1`, the lost cycles of slice 1 come from the traffic of that seed. In the measured window slice 1 got 49.2% of the new requests, and slice 0 ran at the limit of its tag pipeline (a new request in 95.6% of cycles, the rest lost to same-set holds, tracker operations and a full directory write queue). Because a hart holds at most 16 requests and most of them waited on slice 0, S0 of slice 1 found nothing to take in 396 cycles (4.0%). The data array, victim read-outs, fills, DAT out credits, tracker availability and the REQ decode cost slice 1 at most 0.2% of cycles. A run of the seed with 32 requests a hart, in a copy of the testbench only, kept both slices fed and gave 90.7% and 89.6%. Slice 1 would reach the target on this traffic only if the same-set hold were nearly removed, which stays because forwarding the row of S4 into S3 cannot close at 480 MHz. The hold's rate matches random collisions among the 256 sets of the test size, so it should be about eight times lower at 2,048 sets, which was not measured.
+* `test_perf.test_hit_throughput` on seed offset 2 (`APL_PERF_SEED=2`, outside CI): DAT out busy 91.7% and 88.0% against at least 90% per slice, where seeds 0 and 1 meet it in both slices. Counted with `APL_STEPLOG=1`, the lost cycles of slice 1 come from the traffic of that seed. In the measured window slice 1 got 49.2% of the new requests, and slice 0 ran at the limit of its tag pipeline (a new request in 95.6% of cycles, the rest lost to same-set holds, tracker operations and a full directory write queue). Because a hart holds at most 16 requests and most of them waited on slice 0, S0 of slice 1 found nothing to take in 396 cycles (4.0%). The data array, victim read-outs, fills, DAT out credits, tracker availability and the REQ decode cost slice 1 at most 0.2% of cycles. A run of the seed with 32 requests a hart, in a copy of the testbench only, kept both slices fed and gave 90.7% and 89.6%. Slice 1 would reach the target on this traffic only if the same-set hold were nearly removed, which stays because forwarding the row of S4 into S3 cannot close at 480 MHz. At the specification's 2,048 sets the same seed gives 99.0% and 96.0% (see the throughput table of the results), so the target is met at that size. The same-set hold was not counted there.
+* `test_perf.test_stream` on seed offset 2 at 2,048 sets (`APL_PERF_SEED=2 dv/run_tests.py perf --param SETS=2048`, outside CI, on the RTL before the read pass, the inbound hold and the poison clearing of this tree): AXI R busy 89.6% and 89.3% against at least 90%. The same seed at 256 sets gives 94.0% in both slices, and seed offsets 0 and 1 at 2,048 sets meet the target. Slice 0 had no request waiting for a tracker but received fewer requests than at 256 sets (0.895 REQ flits a cycle against 0.942), and why the harts sent fewer was not traced.
 * With ideal clocks and wires by fan-out alone, the full design misses the clock by 190.7 ps (`make synth`), on the write enables of the atomic operand store from the data array's atomic stage register (`dt_amo_valid_s3_q`), and by up to 178.6 ps on the writeback buffer's free list from its claim stage, 122.2 ps on the directory write queue, 118.8 ps on the DAT out register of the ingress and about 100 ps on tracker entries from the S4 operation register. At the test size (`make synth-units`) `apl_data` misses by 87.6 ps (the AtomicData into the DAT out queue, from the same register), the slice by 114.8 ps (the tracker allocation's unreserved count from the walk wait, whose RTL did not change since the run that gave +26.5 ps) and `apl_tagpipe` by 15.7 ps. Every run meets the clock by the layout estimate and by the corner timing of its netlist, and the routed slice meets it (`make pnr`). Synthesis trades spare time for area until its layout estimate is met, so these figures move from run to run by up to about 100 ps on the same RTL. This is the second attempt at the ideal-clock view since release 1.0 (-202.9 ps then), and its best figures stand as given.
 * With the reset quota of 48, a partition whose trackers are all held has its reads refused with RetryAck rather than queued, so some REQ slots in the stream tests carry refused reads and resends, and grant reservations hold trackers for a round trip.
 * Coverage shortfalls of single builds and slices (`make coverage`), against 90% for each. Every merged figure meets the target.
   * Branches of the shared pieces in `rtl/common`: 85.7% in the reduced build in earlier runs. The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, seldom holds more than two flits, so its RAM path in `apl_fifo` is often not taken in a single build or slice. In the latest run of `make coverage` every build and slice met the target (95.2% in the reduced build), and the four lines stay in `dv/known_failures.txt` until more runs show that the path is taken every time. The FIFO unit suite takes the path, which brings the merged figure to 100%.
   * Branches of `apl_regs` in the reduced build: 81.0%. Error injection, fence clearing, the read-out of fenced ways and poisoned lines and the ECC error records are built without ECC but cannot be reached, which accounts for 15 of the 16 missed branches, and no reduced suite clears a poisoned-line entry in the way that the last one needs.
   * Lines (87.1%) and branches (88.9%) of `apl_home` and branches (85.8%) of `apl_trk` in the reduced build. The Atomic plan of the transition function and the Atomic steps of the tracker entries are built in every build, but with `AMO_EN` at 0 the ingress answers every Atomic at decode, so they cannot be reached there. Building them only with `AMO_EN` would remove them from that build, and was not done.
-* A WriteBack from the listed owner releases its eviction tracker through its Comp and the release port, 5 cycles after the data unit reports its second beat written when no other tracker contends (5 to 6 cycles in `test_apl_trk.test_release_cycles`), rather than when the beat is written. A request completed at S4 while the Comp queue has room leaves its state and its line in the decision cycle D and D+1, and its count and free-list bit come back at the end of D+1 through a second release register, so it can be taken by a request decoded in D+3. The specification (Trackers, retry and credit grants) gives these cycles. Returning the count and free-list bit at the end of D was built and taken out again, because two top-level cases (`test_flush.test_walks_stashes_quotas` case `walk_clean`, where a clean walk of partition 2 ended after 3 cycles and left a line in E{5}, and `test_random` case `mixed_g`) failed with it and passed without it. Their cause was not traced.
+* A WriteBack from the listed owner releases its eviction tracker through its Comp and the release port, 5 cycles after the data unit reports its second beat written when no other tracker contends (5 to 6 cycles in `test_apl_trk.test_release_cycles`), rather than when the beat is written. A request completed at S4 while the Comp queue has room leaves its state and its line in the decision cycle D and D+1, and its count and free-list bit come back at the end of D+1 through a second release register, so it can be taken by a request decoded in D+3. The specification (Trackers, retry and credit grants) gives these cycles. Returning the count and free-list bit at the end of D was built and taken out again after two top-level cases failed with it (`test_flush.test_walks_stashes_quotas` case `walk_clean` and `test_random` case `mixed_g`). Rebuilt on the present RTL, both pass with it, and both failures were traced to the reference model. In `mixed_g` the model took the memory write of a victim that came before the queued Comp of an EvictClean completed at S4 as a second eviction, which the model has handled since. In `walk_clean` it left a flush walk's SnpInvalid on a line requested during the walk open, so the next clean walk reported the line, which the model now settles and `test_flush.test_clean_after_line_taken_during_flush` covers. The early return was not kept: it would make a tracker reusable one cycle sooner, and its timing cost was not measured.
 * The specification bounds the release of an eviction tracker at 428 cycles with an RSP out credit, counted from port events. The tracker checker (`a_evict_release_bound`) checks the same figure from internal events, counting only the cycles in which RSP out has a credit and the tag pipeline takes an offered re-entry, so it does not check the specification's count exactly. The figure is the worst case of the re-entry, response and release ports, far above the 10 counted cycles measured at most in the unit tests. Holds of the tag pipeline between S1 and S4 are counted in it and have no bound of their own.
 
 * The Murphi models hold both tracker classes, Stashes, the write waits and (in the protocol model) Atomics, and every check that was run passed (see [Model checks](doc/model_check.rst), Results), with the two write-wait faults and the two planted atomic faults shown by their counterexamples. `make model` itself was not run through on the present models: at a load average of 40 to 50 the pipeline checks took 284 s to 2,908 s each, and the protocol stash check was stopped after 2,856 s without a verdict. After the Atomic was added, the atomics, core, operations, retry and evictions checks of the protocol model were run on their own, and its stash check was not run again. The atomics check has one line, so an Atomic that evicts a victim, or whose line is evicted while it waits, is not model-checked. The limit of `make model` is now an hour of check time for each model. The protocol model has one partition, so it cannot show the hang that the limit of 47 grant reservations prevents. Only `test_trackers.test_grant_limit_quotas_past_48` covers that.
@@ -170,16 +179,13 @@ Weaknesses found and not yet mended:
 * Atomics of many harts on one word follow one another every 23.4 cycles in `test_atomics.test_contended_counter` (gaps of 23 to 26 cycles, measured as the window over the AtomicData flits in it), where the plan's budget expected about 17. The specification reports the figure and sets no pass mark. Each Atomic of the line waits for the release of the one before it, and the release follows the beat write, the completion and the release port, which the cycle count of the budget did not include.
 * The tracker proofs (`trk_holder`, `trk_victim`) pass at their sizes with the Atomic's tracker states in the design, but their harnesses never start an Atomic, so no proof covers one. The tracker checker and the tracker unit bench check the Atomic's steps in simulation (one DataPull, the operand before the atomic job and before the release).
 * The protocol model's atomics check has one line, so an Atomic there never evicts a victim and its line is never evicted while it waits, and it leaves out the Atomic's error paths, its operation and offset and the answers at decode (see [Model checks](doc/model_check.rst)).
-* After a double-bit error in an Atomic's beat, a line that was E stays M{} whatever its owner answered (design review row 48), because an owner granted M after a damaged read holds no copy while the slice copy is the newest. A clean E line whose beat is damaged is therefore kept and later written to memory with the poisoned-line mark, although memory held good data.
-* An older case behind design review row 48 is not mended: after a double-bit data error on a ReadUnique or a read granted M, the requester C stays listed in E{C} without a copy, while the slice copy (dirty, with the damaged beat) is the newest. A slice eviction, CleanInvalid or CleanShared of that line then sends C a snoop, C answers without data, and the slice drops its copy as clean, so memory keeps older data and a later read of the line returns it without the error flag. No test covers it.
+* After a double-bit error in an Atomic's beat, a line that was E stays M{} whatever its owner answered (design review row 48), because the slice keeps no record of whether it granted the owner E or M. A clean E line whose beat is damaged is therefore kept and later written to memory with the poisoned-line mark, although memory held good data.
 * A DJK_AMO job that carries an error (a fenced miss or a failed fill) holds a read slot of the data array until its bank is free, although it reads nothing.
 
-* A victim read-out waits for a free slot of the data array's read path. When both slots hold hit reads that wait for DAT out credits, the read-out waits for DAT out, and a fill beat held for it keeps RREADY low for every read of the slice until then. The data unit bench shows the wait (`test_apl_data.test_readout_ahead_of_hit_reads`, no read-out beat while DAT out is stalled). It cannot deadlock, because DAT out does not wait for fills.
-* Inbound data for a miss's own way beside a dirty victim (the DataPull of a Stash that misses) is ordered behind the victim's read-out only by the tracker, which sends DataPull once the read-out job is queued in the data array, and by the read-out's place ahead of hit reads. The data array does not hold such a beat, so a read-out held behind stalled hit reads could in principle be overtaken. The checker reports it (`a_in_after_readout`).
+* A victim read-out waits for a free slot of the data array's read path. When both slots hold hit reads that wait for DAT out credits, the read-out waits for DAT out, and a fill beat held for it keeps RREADY low for every read of the slice until then. The data unit bench shows the wait (`test_apl_data.test_readout_ahead_of_hit_reads`, no read-out beat while DAT out is stalled). It cannot deadlock, because DAT out does not wait for fills. An inbound beat held for a read-out (WriteData, snoop data kept by the slice or Stash data for the victim's way) stops the data array's DAT in queue, so the DAT in flits of every tracker wait behind it (`test_apl_data.test_inbound_waits_for_readout`). That cannot deadlock either, because DAT out waits for neither fills nor DAT in, and a tracker sends its DataPull only once the read-out job is in the data array. The data checker's `a_dat_in_progress` does not count the cycles in which the head beat waits for its read-out, so a read-out that never came would be found only by a test's time-out.
 * The one-holder proof (`make formal`, `trk_holder`) is a full proof at 5 request and 2 eviction trackers, but assumes that a victim is never a held line or another tracker's victim. At 8 request trackers its induction step ran past the limit. Its 7 trackers share one group of the issue arbiters, so the arbitration between groups is checked only in simulation. The victim relation is checked on the trackers and the tag pipeline together only to 15 cycles from reset (`trk_victim`), at 6 request trackers, 1 eviction tracker and 8 sets of 4 ways, and without walk operations or ECC. With eviction trackers a 16th cycle did not fit within the limit. An unbounded proof of it by PDR was stopped after 9 minutes without a result, and k-induction would need helper properties that tie the directory, its write queue and the rows and busy ways in flight to the CAM entries, which are not written yet. Only its tag pipeline half, that a way busy with another tracker never takes a new line, is a full proof (`tagpipe_mask`). Simulation checks the whole relation in every test (`a_victim_free`, `a_line_owner`, `a_way_owner`). The tracker proof reads internal state of `apl_trk` through helper properties, which must follow changes to the trackers (see [Test plan](doc/test_plan.rst), Formal).
 * A hart that holds a line when a double-bit directory error empties the line's way keeps its copy, and the slice no longer lists it. The specification states this (Errors).
 * Fencing of several damaged ways of one row is checked by the tag pipeline unit bench (`test_double_errors_one_row` and `test_injected_ways`), by the checkers (`a_damaged_fenced`, `a_fenced_in_way_order`, `a_report_fenced`, `a_log_recount`) and at the top level by `test_integrity.test_dir_double_error_row`, which injects into two and three ways of a row through `INJ_WAYS` and reads the fence table, the log and `ERR_COUNT` after each row. The write and read branches of `INJ_WAYS` in `apl_regs` are not reached in `make coverage`, which was not run again.
-* A double-bit data error on a read leaves the requester listed without a copy, because the directory entry was written as for a successful read. The specification states this, so inclusion holds (a listed hart without a copy is allowed), but the sharer vector is wider than needed until the hart is next snooped.
 * The placement check of the reference model judges a fill or stash only against the lines of its set that later requests show were in the slice at the same time (see the test plan, Placement under random traffic). A line known only from its fill counts for nothing, because it may be a victim whose eviction has not yet shown at the ports.
 * A read of a clean line without holders whose last memory write went through a writeback buffer entry that no later write has used may be a hit or a miss filled from that entry, and the ports do not tell which. The model then widens the line's ways, and the counter check accepts either outcome for that read and either partition for the line. The slice does fill such misses from the buffer after the write's response (a flushed line read after the walk and its write responses made no AXI read, and the MISS counter counted a miss). The specification (Memory port) allows this until a later write takes the entry, which the ports show only as a later AW with the same AWID.
 * After a flush walk, the model takes a clean line without holders as invalid only if the line was placed before the walk started and its stored partition is the walk's. Other such lines stay S{} in the model until a later read settles them, or stay unsettled as above.
@@ -190,24 +196,27 @@ Weaknesses found and not yet mended:
 * `test_evictions.test_victim_behind_busy_read_path` cannot see at the ports whether a fill was held behind its victim's read-out. It checks the fill and the victim's memory write in every round, and the data checker (`a_fill_after_readout`, `a_readout_before_fill`) checks the order itself. `test_evictions.test_write_response_beside_read_lookup` measures its distances from the decode cycle that the reference model infers from the REQ credit, which is exact only while no earlier credit is owed, as in that quiet test.
 * A forward from the writeback buffer decides its error flag from the poisoned-line table 2 cycles after the memory port takes the read's job, so a failure answered 1 to 3 cycles before that decision may not set the flag. The buffer entry holds the newest data of the line, and the specification allows either flag for a read decoded before the failed response.
 * A memory write answered with SLVERR or DECERR while the poisoned-line table is full is logged, but its line does not enter the table, so a later read of the line from memory gets the older data without err. The specification names this case an uncontained error.
-* A line stays in the poisoned-line table after a later write of it succeeds, so its reads fail until a Stash, a MakeInvalid or `POISON_CLEAR` removes it, although memory then holds the newest data.
+* An OKAY response takes a line out of the poisoned-line table only when its write carried sound data. A write that carried a line read with a double-bit error never removes it, and neither does a write of sound data answered after a later write of the line with such a copy was decided. A forward from the writeback buffer that decides its flag in the cycle of the removal still gets err, which the specification allows for a read decoded before the response. The memory port unit bench checks the table against its model every cycle (`test_read_around_good_write`, `test_removal_beside_good_write`), and `a_pz_okay_report`, `a_pz_okay_leaves` and `a_ar_after_good_clean` run in every test. `test_errors.test_poison_cleared_by_good_write` reads the line 5 to 11 cycles after the response, so only the unit bench sweeps the cycles in which the line leaves the table.
+* The reference model lets a read that arrived before the OKAY response of a sound write of a poisoned line carry err even when it was decoded after the response, and lets a read from memory decoded before that response carry err although its AR came after it, where the specification forbids both.
+* A cancel holds the write response pipeline for one cycle, and cancels can come in consecutive cycles, so the bound of 7 cycles for a failed write's line to enter the poisoned-line table, and for a good write's line to leave it, is not guaranteed by construction. `a_fail_prompt` checks the failed side in simulation, and no assertion bounds the removal.
+* The reference model knows of a damaged slice copy only from the test that injects it, and a damaged dirty copy whose values the test does not name is reported as a wrong memory write when it is evicted.
 * A read from memory is marked poisoned by a lookup of the poisoned-line table and of the line entering it in the same cycle, when its AR leaves. A failed write's line enters the table a few cycles after its B response, which the memory port checker bounds at 6 cycles to the report (`a_fail_prompt`), and the checker also checks the mark of every AR after a failed response of its line (`a_ar_after_fail_poisoned`). The memory port unit bench sweeps the failed response around a read job (`test_apl_mem.test_read_around_failed_write`), which found the one cycle that the RTL missed before.
 * The memory port unit bench takes the cycle in which a failed write's line enters the poisoned-line table from the port's own failed-write report, so only the bound of `a_fail_prompt` and the report deadline of the bench (12 cycles) check that timing. For a forward, the bench cannot see the cycle of the first buffer read, so it accepts either flag on beat 0 when the entry's mark changed between the forwarding decision and beat 0, and checks only that beat 1 repeats it.
 * A failed write is reported to the trackers one cycle after its response. A clean whose Comp is loaded in that cycle misses the report, which is correct, because that clean cannot have waited for the write (its Comp needs its write wait to end first), and the tracker checker (`a_clean_write_error`) checks only a Comp loaded after the cycle of the report, for a clean that had started before it.
 * While a walk of a partition runs, and for 64 cycles after it reports DONE, the reference model lets that partition's requests be refused up to 8 trackers below its quota, because each walk operation holds a tracker against the partition. Its check that no request is refused below quota therefore cannot fail there for a quota of 8 or less.
 * A Stash that finds its line in M{} with no holders sends the same messages as a Stash of a line that is not in the slice, and it does not wait for a memory write of its line. The ports therefore do not tell whether the line was evicted before the Stash was served, which the specification allows, or while the Stash held it, which it forbids. The reference model takes a write of the line that comes while the Stash holds it as the first and expects the data from before the Stash, so only the tracker checker (`a_victim_free`, a victim is never a held line) would catch the second. After the Stash has ended, the model places such a write ahead of it only if the write carries the data from before the Stash and no later request has acted on the line, and it would report a write held back past a later request, which the specification allows too. `test_flush.test_walks_stashes_quotas` case `stash_wb` (seed 1016) and `test_random` case `mixed_l` (seed 1022) failed on writes of this kind before the model placed them, and pass on the present RTL (see the test plan, Runs on new seeds). A write of line 0x272814 in `test_random_faults`, which carried the line's data from before a Stash already answered with Comp, was seen once with an earlier model and did not come back in the runs on new seeds. It is of the same kind, but was not run again.
-* The outcome of a random case can depend on the cases that ran before it in the same simulation, and the error targets of `test_random_faults` come from the model's view of the traffic, so a model change can change what a seed of that test does.
+* The outcome of a random case can depend on the cases that ran before it in the same simulation, and the error targets of `test_random_faults` come from the model's view of the traffic, so a model change can change what a seed of that test does. The random, fault and error suites run as pieces side by side in CI (see [Test plan](doc/test_plan.rst), CI run), so a case now follows fewer cases than before, and each piece was run once after the split.
 * Mutation rows M14 and M27 are waived by argument (`dv/mutants/waivers.tsv`), which uses both waivers allowed. M14 changes only snoop fields that the specification lets the sender drive freely, so no test can catch it and the ports are not strictly equal. An equivalence proof of M27 was tried on `apl_evict` alone and did not finish.
 * Line coverage counts Verilator's statement blocks. The random, model-check, performance, isolation and grid suites do not run in `make coverage`, nor do `stash`, `races`, `tagpipe`, `trk`, `trk_noquota` and the other reduced suites, so the coverage figures leave them out. The random and model-check suites were tried under `make coverage` and would each take about half an hour on Verilator, which is the aim for the whole CI run.
 * Verilator reports SYNCASYNCNET once per reset net, at one synchronous use, and drops the report when that use is waived. The waivers for the checkers' `disable iff` and for the reset synchronizer can therefore hide a synchronous use of a reset in the design from the two full-build runs of `make lint`. The slice run reads no checkers and covers every unit, but not the logic of `apl_llc` itself.
 * The line of a Stash that waits for a way can be evicted by another miss or Stash in its set (see [Appleby-LLC interface](doc/interface.rst), Stash). Its holders then get SnpInvalid and dirty data is written to memory, although the Stash will replace the line. In `test_stash.test_stash_relocation_swap` one of the two lines is written each time, and in `test_stash.test_stash_relocation_chain` one or two of the three. Emptying the line's way with SnpMakeInvalid before the Stash waits would save that write, but it needs a tracker step that turns an active tracker back into a waiting one, and it was not built.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
 * After the walk takes the last unreserved tracker by its wait, it cannot take another last unreserved tracker that way until a request other than a granted resend takes a tracker, or the walk takes one while another is free. With the REQ buffer empty and one unreserved tracker free, the walk therefore waits for a second tracker to come free. This follows from the rule and was not probed by a test.
-* With the runner seed 3 (`dv/run_tests.py atomics --seed 3`, outside CI), `test_atomics.test_reset_mid_atomics` (test seed 1413) fails on a fault of the reference model. A CleanInvalid's memory write of line 0x46725c was still open when reset was asserted, so the model took the line's memory value as unknown until the next read. The first request after reset was an Atomic, whose old value the model could not check, and the next read returned the slice copy with the Atomic's change, which the model then took as memory's value. After the second reset the read of the line from memory returned the older value that memory did hold, and the model reported it as stale data and a wrong old value. The slice wrote nothing of the line to memory between the two resets, as the AXI ports show.
-* With the runner seed 2 (`dv/run_tests.py atomics --seed 2`, outside CI), `test_atomics.test_reset_mid_atomics` (test seed 1412) once ended with the FIFO checker of the data array's inbound queue failing (`a_in_hold` of `apl_fifo_chk` on `g_slice[0].u_slice.u_data.u_in_q`) in its random traffic with Atomics, while the reference model saw no wrong answer. It was seen on an earlier RTL state, in a cycle in which an Atomic's operand waited at the full queue. The queue entry of an inbound flit carried the array and writeback buffer destinations of its tracker, which an Atomic's tracker can add for its deposit while its operand waits, so the entry could change although its destination, the operand store, did not. The entry of an operand now carries neither field. The test passed with runner seeds 2, 4 and 6 afterwards, but the failure was not reproduced before the change, so the change is not shown to be its cause.
-* `apl_regs.v` holds about 495 lines of logic, near the split guideline, after `INJ_WAYS` added 16.
+* `test_atomics.test_reset_mid_atomics` and `test_atomic_races` passed on runner seeds 1 to 20 of both builds outside CI (`dv/run_tests.py atomics atomics_reduced --filter test_reset_mid_atomics --seed N` and `dv/run_tests.py atomic_races atomic_races_reduced --seed N`), after a fault of the reference model that failed seeds 3, 8 and 16 of the reset test was mended (it took the first value read after reset as memory's value when an Atomic with an unknown old value had changed the slice copy). The FIFO checker failure of the data array's inbound queue (`a_in_hold` on `g_slice[0].u_slice.u_data.u_in_q`) seen once with runner seed 2 reproduces on the RTL where it was first seen, and with only the change that holds an operand's queue entry steady applied to that data array the same seed passes on the same traffic, so that change mends it. The RTL just before the change did not show it on seeds 1 to 20 of either build, because earlier data array changes had moved that seed's traffic (see [Test plan](doc/test_plan.rst), Runs on runner seeds).
+* `apl_regs.v` holds about 510 lines of logic, near the split guideline, after `INJ_WAYS` and `INJ_BIT2` added 16 each.
 * `test_evictions.test_evict_twice_forward` passed in all 16 rounds on the RTL from before only the newest buffer entry of a line forwarded it, with the entry of the first write still holding the line in 15 of them. A longer run of the test there, with 62 more rounds that read the line 0 to 30 cycles after the fill that evicts it the second time, with and without the write responses held, passed as well. The test has therefore not shown the fault that the change mends. It fails when a read returns the data of an older entry.
 * `test_errors.test_poison_clear_during_read` with a double-bit data error gave both beats the same flag at every offset of the clear from 21 cycles before beat 0 to 25 cycles after it, with beat 1 right behind beat 0 and 16 cycles behind it, on the RTL from before both beats were given one flag. A run with reads of other harts hitting the slice during the sweep saw no split either. The split that the earlier RTL was said to make was therefore not reproduced, and the test shows only that the present RTL keeps one flag. The variant with a failed write could not run on that RTL, which did not poison such lines.
+* A directory injection flips at most two positions, because the tag pipeline takes two. With `THREE` set, `BIT2` replaces a position that flips nothing or repeats `BIT0`, so only three distinct positions inside one way entry lose `BIT2`, an outcome that the specification leaves open. No top-level test sets `THREE` for the directory.
 * The reference model requires the error flag only on fills of lines that a failed write surely put in the poisoned-line table. When the table may have been full, or a Stash or MakeInvalid of the line was decoded within 8 cycles of the failed write's response, the flag is allowed but not required. Fills of lines poisoned by double-bit data errors must fail only in the tests that poison them.
 * An Atomic that finds its line in M{} with no AXI read may have been filled from the writeback buffer after an eviction chosen before it, and only that eviction's memory write, which can come later, shows it. The reference model takes the first memory write of the line after such an Atomic as that eviction when it carries the value from before the Atomic, so that write alone cannot show a lost atomic update. A later read of the line still checks the Atomic's value.
 * The ports show no order between an Atomic's DataPull, its snoops and its AXI read, so the reference model checks that the DataPull comes exactly once and before the AtomicData, but not that it comes at the Atomic's first pass. It knows of a double-bit error in an Atomic's beat only from the test that injects it.
