@@ -1202,42 +1202,50 @@ Proofs
      - As ``tagpipe_mask``, ECC on
      - Full proof (k-induction, depth 10)
 
-.. list-table:: Run times of ``make formal`` on 8 cores shared with other jobs
+.. list-table:: Run times on 8 cores shared with other jobs
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 28 16 18 38
 
    * - Proof
      - Wall time
      - Processor time
+     - Measured by
    * - ``trk_holder``
-     - 340 s
-     - 115 s
-   * - ``trk_holder_cover``
-     - 216 s
-     - 73 s
-   * - ``trk_victim``
-     - 404 s
-     - 136 s
-   * - ``trk_victim_cover``
      - 121 s
-     - 44 s
+     - 58 s
+     - ``dv/formal/run trk_holder``, with Atomics
+   * - ``trk_holder_cover``
+     - 170 s
+     - 93 s
+     - ``dv/formal/run trk_holder_cover trk_victim_cover``, with Atomics
+   * - ``trk_victim``
+     - 164 s
+     - 78 s
+     - ``dv/formal/run trk_victim``, with Atomics
+   * - ``trk_victim_cover``
+     - 197 s
+     - 98 s
+     - ``dv/formal/run trk_victim_cover``, with Atomics
    * - ``home_snoop``
      - 59 s
      - 23 s
+     - ``make formal``, before the Atomic starts
    * - ``tagpipe_mask``
      - 37 s
      - 14 s
+     - ``make formal``, before the Atomic starts
    * - ``tagpipe_mask_ecc``
      - 71 s
      - 28 s
-   * - ``make formal``, three at a time
-     - 448 s
-     -
+     - ``make formal``, before the Atomic starts
 
-The times were taken with three proofs at a time at a load average of 45 to
-55, which stretches the wall times about threefold. With three at a time (the
-default) ``make formal`` lasts about as long as ``trk_victim``, because the
-other proofs run beside it. On release 1.0, before the eviction trackers,
+The tracker proofs with Atomics were run one or two at a time at a load
+average of 20 to 27, beside simulations of other work. The other three
+proofs do not read the tracker harnesses and were not run again. Before the
+Atomic starts, ``make formal`` took 448 seconds three at a time at a load
+average of 45 to 55, which stretches the wall times about threefold, and
+lasted about as long as ``trk_victim``, because the other proofs ran beside
+it. On release 1.0, before the eviction trackers,
 ``make formal`` took 317 seconds two at a time beside a layout run at a load
 of about 16 to 20, with ``trk_holder`` at 227 seconds and ``trk_victim`` at
 181, and 145 seconds at a load of about 4 before ``trk_victim`` went to 16
@@ -1269,6 +1277,23 @@ requests on one line and a third request whose victim is that line. The
 joint harness takes four ways instead of sixteen, so that a set fills after
 a few requests, and eight sets, the fewest that the directory's four
 set-banks allow.
+
+Both tracker harnesses start Atomics beside the other requests. In
+``trk_holder`` a new request may be an Atomic, and a re-entry keeps the
+request of its tracker's first start. An Atomic's start plans the atomic
+response, M with no sharers and no CompAck, and is never completed at S4.
+It fills a miss from memory unless the start carries an error, and the
+state that the lookup found is free, so a failed job on a line that memory
+still holds is followed by a directory update pass. In ``trk_victim`` the
+ingress may send an Atomic on a request tracker and the tag pipeline plans
+it. In both, the data completion port is free, so the operand arrives, the
+atomic job completes with or without an error, and a fill ends, in any cycle
+that the tracker allows. The snoops and the deposit that an Atomic hit plans
+are left out of ``trk_holder``, as they are for every request there, because
+the waits that remain already let a tracker hold its line for any number of
+cycles. In ``trk_victim`` the earliest Atomic's job is taken in cycle 15 and
+its release comes in cycle 19, so the bounded proof sees Atomics start, hold
+their lines and reach their jobs, and only ``trk_holder`` sees them release.
 
 ``trk_holder_cover`` and ``trk_victim_cover`` run the same harnesses in
 cover mode and fail unless every cover point is reached within their depth,
@@ -1303,9 +1328,32 @@ the tracker harness with all seven usable.
    * - ``trk_holder_cover``, 20 cycles, at most 4 trackers in use
      - An eviction tracker that waits behind a holder of its line
      - Cycle 12
-   * - ``trk_victim_cover``, 12 cycles
+   * - ``trk_holder_cover``, 20 cycles, at most 4 trackers in use
+     - An Atomic's tracker holding its line with the atomic job taken
+     - Cycle 15
+   * - ``trk_holder_cover``, 20 cycles, at most 4 trackers in use
+     - An Atomic's job completing without an error, and with one
+     - Cycle 15
+   * - ``trk_holder_cover``, 20 cycles, at most 4 trackers in use
+     - The directory update pass of an Atomic whose job failed
+     - Cycle 16
+   * - ``trk_holder_cover``, 20 cycles, at most 4 trackers in use
+     - An Atomic's operand stored while its tracker waits behind a holder
+       of its line
+     - Cycle 17
+   * - ``trk_holder_cover``, 20 cycles, at most 4 trackers in use
+     - The release of an Atomic's tracker after its job
+     - Cycle 19
+   * - ``trk_victim_cover``, 20 cycles
      - An active start that evicts a valid line
      - Cycle 8
+   * - ``trk_victim_cover``, 20 cycles
+     - An Atomic's tracker holding its line with the atomic job taken, and
+       the job completing without an error and with one
+     - Cycle 15
+   * - ``trk_victim_cover``, 20 cycles
+     - The release of an Atomic's tracker
+     - Cycle 19
 
 Longer sequences, such as several waits on one line in a row, are left to
 simulation, where ``a_one_holder`` and ``a_victim_free`` run in every test.
@@ -1372,7 +1420,8 @@ the proof measurably (110 seconds at five request trackers, 260 seconds at
 six under a load of about 45), and at eight request trackers the proof with
 them was still in the induction step when it reached the former limit of 900
 seconds of processor time. The proof therefore runs at five request trackers,
-where it took 115 seconds of processor time in ``make formal``. At that size
+where it took 115 seconds of processor time in ``make formal``, and 58 seconds
+with the Atomic starts in ``dv/formal/run trk_holder``. At that size
 smtbmc with yices was still in the induction step after 242 seconds of
 processor time and was stopped, so the proof keeps bitwuzla.
 
@@ -1460,8 +1509,9 @@ steps are the solver's wall times.
        done after 390 s of processor time in all
 
 The proof therefore runs to 15 cycles with six request trackers and one
-eviction tracker on abc ``bmc3``, and took 136 seconds of processor
-time in ``make formal``.
+eviction tracker on abc ``bmc3``. It took 136 seconds of processor time in
+``make formal`` before the Atomic starts, and 78 seconds with them in
+``dv/formal/run trk_victim``.
 
 An unbounded proof was tried with abc ``pdr`` and did not finish. At 8
 trackers and 8 sets of 4 ways it was stopped after 540 seconds (about 520
@@ -1507,9 +1557,11 @@ property of ``trk_holder``, which then fails and has to follow the RTL.
        ``trk_done_direct``, the free pools and offers of ``u_alloc``
        (``al_free_q``, ``al_cur_valid_q``, ``al_cur_id_q``,
        ``al_evt_free_q``, ``al_evt_cur_valid_q``, ``al_evt_cur_q``), the
-       state register ``en_state_q`` of every ``g_entry[N].u_entry`` with its
-       encoding and the step vectors ``fl_need_q`` and ``fl_load_q`` of its
-       ``u_flow``, the candidate and output registers of ``u_op_issue`` and
+       state register ``en_state_q``, the request ``en_op_q`` and the operand
+       state ``en_opnd_q`` of every ``g_entry[N].u_entry`` with their
+       encodings and the step vectors ``fl_need_q``, ``fl_load_q`` and
+       ``fl_seen_q`` of its ``u_flow``, the data completion decode
+       ``trk_ddone_oh``, the candidate and output registers of ``u_op_issue`` and
        ``u_rel_issue``, the fast release register (``trk_fast_valid_q``,
        ``trk_fast_id_q``, ``trk_fast_pick``), the direct release register
        (``trk_drel_valid_q``, ``trk_drel_line_q``, ``trk_drel_id_q``), and in
@@ -1523,7 +1575,9 @@ property of ``trk_holder``, which then fails and has to follow the RTL.
    * - ``trk_victim``
      - ``trk_hold`` and the ``u_cam`` entries ``cm_req_valid_q``,
        ``cm_req_line_q``, ``cm_vic_valid_q`` and ``cm_vic_line_q`` of
-       ``apl_trk``, and the directory RAM of ``apl_tagpipe``
+       ``apl_trk``, for the cover points ``trk_rel_valid``, ``trk_rel_id``,
+       ``trk_ddone_oh`` and the ``en_op_q``, ``en_state_q`` and
+       ``fl_load_q`` of every request tracker, and the directory RAM of ``apl_tagpipe``
        (``u_dir.g_bank[B].u_ram.g_flop.ram_store_q``)
    * - ``tagpipe_mask``
      - ``tp_op_s4_q``, ``tp_valid_s4_q``, ``tp_push``, ``tp_push_row`` and
@@ -1562,9 +1616,14 @@ every cycle.
      - These are the tag pipeline's start rules, with the directory's answer
        left free
    * - A start plans no snoop, data or memory job, and its CompAck wait,
-       victim, hit, allocation and way are free
+       victim, hit, allocation and way are free. A new request may be an
+       Atomic, which waits for no CompAck, is never completed at S4, fills
+       a miss from memory unless refused with an error, and takes the
+       directory state at its lookup freely. A re-entry keeps its
+       tracker's request
      - The CompAck and victim waits already let a tracker hold its line for
-       any number of cycles
+       any number of cycles. The Atomic's fields are those that the home
+       transition gives it
    * - An active start's victim is in the request's set, is another line,
        is not the line of a holding tracker and is not another tracker's
        victim
@@ -1583,7 +1642,7 @@ every cycle.
    * - A tracker is taken only while one is offered, and quotas are off
      - As in the tracker harness
    * - A new request names a tracker that was reserved and whose request
-       was not sent yet, has a known opcode, carries a line that hashes to
+       was not sent yet, has a known opcode (Atomic included), carries a line that hashes to
        this slice and no way, state or sharers, and is held until taken
      - This is how the ingress forms and sends a request
    * - The walk sends no operation and reserves no tracker

@@ -243,12 +243,32 @@ module trk_holder (
   assign start_valid = s4_valid_q;
   wire start_evict = (s4_trk_q >= NUM_TRK);
 
+  // Operand state of an Atomic, as apl_trk_entry encodes it
+  localparam [2:0] OPS_STORED = 3'd5;
+
+  // A new request may be an Atomic, and a replay keeps the request of its first start
+  wire [NUM_TRK_ALL-1:0] atomic;
+  wire [NUM_TRK_ALL-1:0] amo_seen;
+  wire [NUM_TRK_ALL-1:0] amo_operand;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < NUM_TRK_ALL; entry = entry + 1) begin : g_atomic
+      assign atomic[entry] = (dut.g_entry[entry].u_entry.en_op_q == REQ_ATOMIC);
+      assign amo_seen[entry] = dut.g_entry[entry].u_entry.u_flow.fl_seen_q[SEEN_AMO];
+      assign amo_operand[entry] = (dut.g_entry[entry].u_entry.en_opnd_q == OPS_STORED);
+    end
+  endgenerate
+
+  wire start_amo = !start_evict && (s4_kind_q != KIND_DIRUPD) && ((s4_kind_q == KIND_NEW) ?
+      (start_free_i[STF_OP_LSB+:REQ_OP_W] == REQ_ATOMIC) : atomic[s4_trk_q]);
+
   always @* begin
     if (s4_kind_q == KIND_DIRUPD) begin
       start_mode = STM_UPDATED;
     end else if (s4_hit_q) begin
       start_mode = STM_WAIT_LINE;
-    end else if (pick_mode_i == STM_DONE ||
+    end else if ((pick_mode_i == STM_DONE && !start_amo) ||
                  (!start_evict && (pick_mode_i == STM_WAIT_SET || pick_mode_i == STM_WAIT_WBB))) begin
       start_mode = pick_mode_i;
     end else begin
@@ -257,14 +277,15 @@ module trk_holder (
   end
 
   // Keep only the plan fields that decide how long a tracker holds its line: the CompAck it
-  // waits for, the victim it evicts, and the way it takes. An eviction needs neither a CompAck
-  // nor a victim.
+  // waits for, the victim it evicts, the way it takes, and for an Atomic its fill, its error and
+  // the state it found. An eviction needs neither a CompAck nor a victim, and an Atomic never
+  // waits for a CompAck or completes at S4.
   always @* begin
     start = {START_W{1'b0}};
     start[STF_HIT_LSB] = start_free_i[STF_HIT_LSB];
     start[STF_ALLOC_LSB] = start_free_i[STF_ALLOC_LSB] && !start_evict;
     start[STF_WAY_LSB+:WAY_W] = start_free_i[STF_WAY_LSB+:WAY_W];
-    start[STF_ACK_LSB] = start_free_i[STF_ACK_LSB] && !start_evict;
+    start[STF_ACK_LSB] = start_free_i[STF_ACK_LSB] && !start_evict && !start_amo;
     start[STF_VIC_VALID_LSB] = start_free_i[STF_VIC_VALID_LSB] && !start_evict;
     start[STF_VIC_LINE_LSB+:LINE_W] = start_free_i[STF_VIC_LINE_LSB+:LINE_W];
     start[STF_VIC_STATE_LSB+:HST_W] = start_free_i[STF_VIC_STATE_LSB+:HST_W];
@@ -272,6 +293,17 @@ module trk_holder (
     start[STF_MODE_LSB+:STM_W] = start_mode;
     start[STF_HOLDER_LSB+:TRK_W] = (start_mode == STM_WAIT_LINE) ? s4_tail_q : {TRK_W{1'b0}};
     start[STF_LINE_LSB+:LINE_W] = s4_line_q;
+
+    // Fill a miss of an Atomic from memory, unless it is refused with an error
+    if (start_amo) begin
+      start[STF_OP_LSB+:REQ_OP_W] = REQ_ATOMIC;
+      start[STF_RESP_LSB+:RK_W] = RK_ATOMIC;
+      start[STF_NSTATE_LSB+:HST_W] = HST_M;
+      start[STF_OSTATE_LSB+:HST_W] = start_free_i[STF_OSTATE_LSB+:HST_W];
+      start[STF_ERR_LSB] = start_free_i[STF_ERR_LSB];
+      start[STF_SRC_LSB+:SRC_W] = (start_free_i[STF_HIT_LSB] || start_free_i[STF_ERR_LSB]) ?
+          SRC_NONE : SRC_MEM;
+    end
   end
 
   assign start_vic = start_valid && (start_mode == STM_ACTIVE) && start[STF_VIC_VALID_LSB] &&
@@ -730,10 +762,47 @@ module trk_holder (
     end
   end
 
+  // Atomics with the operand in while waiting, at their job, done, failed, and released
+  reg amo_job;
+  reg amo_failed;
+  reg amo_done;
+  reg amo_waiter;
+  integer trk_b;
+
+  always @* begin
+    amo_job = 1'b0;
+    amo_failed = 1'b0;
+    amo_done = 1'b0;
+    amo_waiter = 1'b0;
+    for (trk_b = 0; trk_b < NUM_TRK; trk_b = trk_b + 1) begin
+      if (atomic[trk_b] && holding[trk_b] && loaded[trk_b*LOAD_W+LOAD_AMO]) amo_job = 1'b1;
+      if (atomic[trk_b] && dut.trk_ddone_oh[trk_b] && loaded[trk_b*LOAD_W+LOAD_AMO] &&
+          dt_ddone_i[DDF_KIND_LSB+:DJK_W] == DJK_AMO) begin
+        if (dt_ddone_i[DDF_ERR_LSB]) amo_failed = 1'b1;
+        else amo_done = 1'b1;
+      end
+      if (atomic[trk_b] && state[trk_b*STATE_W+:STATE_W] == ST_WAIT_LINE &&
+          amo_operand[trk_b]) begin
+        amo_waiter = 1'b1;
+      end
+    end
+  end
+
+  wire amo_release = dut.trk_rel_valid && (dut.trk_rel_id < NUM_TRK) && atomic[dut.trk_rel_id] &&
+      need[dut.trk_rel_id*NEED_W+NEED_AMO];
+  wire amo_update = start_valid && start_mode == STM_UPDATED && atomic[s4_trk_q] && amo_seen[s4_trk_q];
+
   // Reach a wait behind a holder, a replay that then holds its line, a release sent the cycle
-  // after its CompAck, releases of starts completed at S4, and an eviction waiting on its line
+  // after its CompAck, releases of starts completed at S4, an eviction waiting on its line, and
+  // an Atomic through its job, the later pass after a failed one, and its release
   always @(posedge clk) begin
     if (rst_n) begin
+      c_amo_operand_waits : cover (amo_waiter);
+      c_amo_job : cover (amo_job);
+      c_amo_done : cover (amo_done);
+      c_amo_failed : cover (amo_failed);
+      c_amo_update : cover (amo_update);
+      c_amo_release : cover (amo_release);
       c_wait_line : cover (start_valid && start_mode == STM_WAIT_LINE);
       c_replay_holds : cover (start_valid && s4_kind_q == KIND_REPLAY && start_mode == STM_ACTIVE);
       c_fast_release : cover (dut.trk_fast_pick);

@@ -21,6 +21,7 @@ module trk_victim (
   `include "apl_state.vh"
   `include "apl_msg.vh"
   `include "apl_job.vh"
+  `include "apl_flow.vh"
 
   localparam integer NUM_SLICES = 2;
   localparam integer SETS = 8;
@@ -231,7 +232,7 @@ module trk_victim (
       // apl_ingress forms it
       if (ig_req_valid_i) begin
         assume (ig_req_i[OPF_KIND_LSB+:OPK_W] == OPK_NEW);
-        assume (ig_req_i[OPF_OP_LSB+:REQ_OP_W] <= REQ_MASK_UPDATE);
+        assume (req_op <= REQ_MASK_UPDATE || req_op == REQ_ATOMIC);
         assume (req_trk < NUM_TRK_ALL && reserved_q[req_trk]);
         assume ((req_trk >= NUM_TRK) == (req_op == REQ_EVICT_CLEAN || req_op == REQ_WRITE_BACK));
         assume (in_slice(ig_req_i[OPF_LINE_LSB+:LINE_W]));
@@ -277,10 +278,35 @@ module trk_victim (
     end
   end
 
-  // Reach an active start that evicts a valid line
+  // Atomics at their job, done with and without an error, and released
+  localparam integer ENTRY_W = 4;
+  localparam [ENTRY_W-1:0] ENTRY_ACTIVE = 4'd7;
+  wire [NUM_TRK-1:0] atomic;
+  wire [NUM_TRK-1:0] amo_job;
+  wire [NUM_TRK-1:0] amo_done;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < NUM_TRK; entry = entry + 1) begin : g_atomic
+      assign atomic[entry] = (u_trk.g_entry[entry].u_entry.en_op_q == REQ_ATOMIC);
+      assign amo_job[entry] = atomic[entry] &&
+          (u_trk.g_entry[entry].u_entry.en_state_q == ENTRY_ACTIVE) &&
+          u_trk.g_entry[entry].u_entry.u_flow.fl_load_q[LOAD_AMO];
+      assign amo_done[entry] = amo_job[entry] && u_trk.trk_ddone_oh[entry] &&
+          (dt_ddone_i[DDF_KIND_LSB+:DJK_W] == DJK_AMO);
+    end
+  endgenerate
+
+  wire amo_release = u_trk.trk_rel_valid && (u_trk.trk_rel_id < NUM_TRK) && atomic[u_trk.trk_rel_id];
+
+  // Reach an active start that evicts a valid line, and an Atomic through its job to its release
   always @(posedge clk) begin
     if (rst_n) begin
       c_victim : cover (start_vic);
+      c_amo_job : cover (|amo_job);
+      c_amo_done : cover (|amo_done && !dt_ddone_i[DDF_ERR_LSB]);
+      c_amo_failed : cover (|amo_done && dt_ddone_i[DDF_ERR_LSB]);
+      c_amo_release : cover (amo_release);
     end
   end
 

@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 12
+depth 20
 
 [engines]
 smtbmc yices
