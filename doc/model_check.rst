@@ -15,13 +15,26 @@ Running the checks
 ==================
 
 ``make model`` runs ``model/run``. It is not part of CI. You need rumur (the
-Debian package ``rumur``) and a C compiler. For every check the script writes
-a configured copy of the model and generates and compiles its verifier with
-``-O2 -mcx16``, all checks in parallel. It then runs the verifiers one after
-the other, each on every core. It prints one line per step and one result
-line per check, and it exits non-zero when rumur or the compiler fails, when a
-check finds an error, a failed property or a deadlock, when a log holds no
-verdict, or when a model runs past its time limit.
+Debian package ``rumur``), a C compiler and ``/usr/bin/time`` (the Debian
+package ``time``). For every check the script writes a configured copy of
+the model, generates its verifier for two threads and compiles it with
+``-O2 -mcx16``. A verifier whose configured copy, rumur version and thread
+count are unchanged is kept from the last run. The script then runs two
+checks at a time, each on two threads, the longest first, and prints one
+result line per check with its states, wall time and processor time. You can
+name checks on the command line (``model/run protocol_core``) to run only
+those.
+
+Each check has a limit of processor time, summed over its threads, so that
+its verdict does not depend on what else the machine runs. The verifier is
+stopped at its limit, and the check fails. The checks are cut to take about
+five minutes on two threads of a quiet machine (600 seconds of processor
+time), and their limit is twice that. A planted fault is a check of its own
+that passes only when the verifier stops with a counterexample (see
+`Counterexamples`_). The script exits non-zero when rumur or the compiler
+fails, when a check finds an error, a failed property or a deadlock, when a
+planted fault finds none, when a log holds no verdict, or when a check runs
+past its limit.
 
 .. list-table:: Settings of ``model/run``
    :header-rows: 1
@@ -33,14 +46,21 @@ verdict, or when a model runs past its time limit.
    * - ``MODEL_BUILD_DIR``
      - ``build/model``
      - Folder for the configured models, the verifiers and their logs
-   * - ``MODEL_TIME_LIMIT``
-     - 3600
-     - Seconds allowed for the checks of each model, not counting the
-       parallel build of the verifiers
+   * - ``MODEL_THREADS``
+     - 2
+     - Threads of each verifier
+   * - ``MODEL_JOBS``
+     - 2
+     - Checks run at once, and verifiers built at once
+   * - ``MODEL_CPU_LIMIT``
+     - 1,200 for a check, 300 for a planted fault
+     - Seconds of processor time allowed to every check of the run in place
+       of its own limit
 
 A failing check leaves its counterexample trace in ``<name>.log`` in the build
 folder. The trace lists every rule fired from the start state and the state
-variables that each one changed.
+variables that each one changed. The result line of each check is kept in
+``<name>.result``.
 
 Protocol model
 ==============
@@ -181,51 +201,51 @@ Configurations
 
 The full model does not finish in five minutes, so ``model/run`` checks it in
 six configurations. All use two request trackers, one eviction tracker and
-values modulo 2, and all but the evictions check use three harts. The
-transaction limit counts the requests outstanding over all harts.
+values modulo 2. The core, stash and evictions checks have two harts and the
+others three. The transaction limit counts the requests outstanding over all
+harts. What each configuration leaves out is listed in `Cuts`_.
 
 .. list-table:: Protocol configurations
    :header-rows: 1
-   :widths: 14 8 18 40 20
+   :widths: 14 8 8 22 48
 
    * - Check
+     - Harts
      - Lines
      - Transactions
      - Requests
-     - States
    * - core
+     - 2
      - 2
      - 2, one per hart
      - reads, CleanUnique, WriteBack, EvictClean
-     - 9,557,642
    * - stash
+     - 2
      - 2
      - 2, one per hart
      - reads, WriteBack, EvictClean, Stash
-     - not run
    * - operations
+     - 3
      - 1
      - 3
-     - every request type
-     - 4,601,876
+     - every request type but Atomic
    * - retry
+     - 3
      - 1
      - 3
      - reads, CleanUnique, WriteBack, EvictClean, with a quota of one
        tracker that software may raise to two
-     - 400,388
    * - evictions
      - 2
+     - 2
      - 3, and an EvictClean or WriteBack beside a hart's other request
-     - reads, WriteBack, EvictClean, with a quota of one tracker, two
-       harts
-     - 2,743,449
+     - reads, WriteBack, EvictClean, with a quota of one tracker
    * - atomics
+     - 3
      - 1
      - 2, one per hart
      - every request type, Atomic included, with a quota of one tracker that
        software may raise to two
-     - 2,245,532
 
 Two harts and two transactions are the least at which an Atomic meets
 another request. The atomics check has three harts, so that an Atomic can
@@ -233,9 +253,9 @@ invalidate two sharers and a Stash can offer its line to a hart that is
 neither its producer nor the requester of the Atomic.
 
 The constants ``FAULT_APPLY_BEFORE_DEPOSIT`` and ``FAULT_STALE_ANSWER``
-plant two faults in the atomic path. Both are off by default. Set one to
-``true`` in the atomics check to get its counterexample (see
-`Counterexamples`_).
+plant two faults in the atomic path. Both are off by default. ``make model``
+runs the atomics check once with each of them set, and each run must end in
+its counterexample (see `Counterexamples`_).
 
 Left out
 --------
@@ -364,6 +384,9 @@ while two writes of its line are pending.
 The constants ``FIX_READ_BYPASS``, ``FIX_RELEASE_RACE``, ``FIX_ENTRY_CHECK``,
 ``FIX_STASH_WAIT``, ``FIX_RETIRE_WINDOW`` and ``FIX_LOOK_AGAIN`` switch the six
 fixes below. Set one to ``false`` to get the counterexample back.
+``make model`` does so for each of them, in the default check for the first
+three, in the stash check for ``FIX_STASH_WAIT`` and in the writes check for
+the last two.
 ``FIX_STASH_WAIT`` shows its counterexample only with ``STASHES`` set, and the
 last two only with ``WRITE_WAITS`` set.
 
@@ -429,139 +452,195 @@ Left out
   returns its tracker, of either class, in the step of its decision, as the
   specification requires, so no state has the Comp still to leave.
 
+Cuts
+====
+
+Every check of ``make model`` is cut to finish in about five minutes on two
+threads. The cut of each check, beyond what its model leaves out (see Left
+out above), is given below. A case that a cut leaves out may still be in
+another check.
+
+.. list-table:: What each check leaves out
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Left out
+   * - protocol, core
+     - A third hart. With two harts no line has a sharer besides the
+       requester and the owner, so a forward while another hart shares the
+       line, and a ReadUnique or CleanUnique that invalidates two sharers,
+       are not checked on two lines. The operations and atomics checks have
+       them on one line. With three harts the check passed with 9,557,642
+       states in an earlier run on three threads outside ``make model``,
+       twice the states of the operations check, which takes about 320 s
+       of processor time (see Results).
+   * - protocol, stash
+     - A third hart. A Stash is sent by the owner in M, so it always offers
+       its line to the only other hart, which holds no copy, and no third
+       hart reads or evicts the line around the Stash. The operations check
+       has Stashes beside three harts on one line. With three harts an earlier
+       run outside ``make model`` was stopped past 3,660,000 states without
+       a verdict.
+   * - protocol, operations
+     - A second line, so no request meets the eviction of its line as
+       another request's victim, and no Atomic.
+   * - protocol, retry
+     - A second line, maintenance, Stashes and Atomics.
+   * - protocol, evictions
+     - A third hart, CleanUnique, maintenance, Stashes and Atomics.
+   * - protocol, atomics
+     - A second line and a third transaction (see Left out).
+   * - pipeline, default
+     - Stashes, write waits, and EvictClean and WriteBack in the second set.
+   * - pipeline, stash
+     - The second set and a third line per set, so a Stash meets only one
+       other line of its set.
+   * - pipeline, evictions
+     - A third line per set, so the first set, with two ways, never chooses
+       a victim.
+   * - pipeline, writes
+     - The second set and a third line per set.
+
+The planted faults run in the configuration of the check that guards
+against each of them, so every fault still shows its counterexample at the
+cut sizes.
+
 Results
 =======
 
-The merged models were run with ``make model`` at a load average near 20 on
-the machine's 8 cores, which other jobs shared. The parallel build of the
-eight verifiers took 340 s, which the script charges to both models, so both
-were past their limit of 300 s before any check started, and the run failed
-in 5 minutes 40 s with no check run. The checks were then run one or two at a
-time from the verifiers that it had built, at load averages between 40 and
-50. The ``writes`` check and its two counterexamples came later, from copies
-of the model configured in the same way, built with the same rumur (2025.02.02)
-and compiler flags and run beside the default check. The check times below
-come from those runs and are many times those of a quiet machine.
+The figures below come from one run of ``make model`` with rumur 2025.02.02
+(Debian package 2025.02.02-1) on the machine's 8 cores, which other jobs
+shared at a load average of 25 to 40. Each check ran on two threads, two
+checks at a time, and got about a quarter of a core, so the wall times are
+many times those of a quiet machine. The processor time, summed over both
+threads, is what the limit counts and what the cuts were judged by. Five
+minutes on two threads of a quiet machine is 600 seconds of it.
 
-.. list-table:: Checks of the merged models
+.. list-table:: Checks of ``make model``
    :header-rows: 1
-   :widths: 26 20 16 38
+   :widths: 24 16 14 16 30
 
    * - Check
      - States
-     - Check time
+     - Wall time
+     - Processor time
      - Result
-   * - pipeline, stash
-     - 146,866
-     - 284 s
-     - passed, both cover points reached (2,132 and 368 hits)
-   * - pipeline, evictions
-     - 633,061
-     - 1,039 s
-     - passed
-   * - pipeline, default
-     - 1,339,903
-     - 2,908 s
+   * - protocol, core
+     - 1,708,460
+     - 555 s
+     - 156 s
      - passed
    * - protocol, stash
-     - past 3,660,000
-     - 2,856 s
-     - stopped without a verdict to free the machine for the other checks
-   * - pipeline, writes
-     - 307,608
-     - 577 s
-     - passed, cover point reached (17,271 hits)
-   * - pipeline, writes, ``FIX_RETIRE_WINDOW`` off
-     - 735
-     - 2 s
-     - counterexample, as expected
-   * - pipeline, writes, ``FIX_LOOK_AGAIN`` off
-     - 566
-     - 1 s
-     - counterexample, as expected
-   * - protocol, core, operations, retry and evictions
-     - not run
-     - none
-     - The protocol model was unchanged since these checks passed (9,557,642,
-       4,601,876, 400,388 and 2,743,449 states), so they were not run again
-
-The default, stash and evictions checks of the pipeline ran on the model
-before the write waits were added. With them, the stash check was run again
-and explored the same 146,866 states in 93 s, as expected, because the write
-waits change nothing while ``WRITE_WAITS`` is off. The default and evictions
-checks were not run again. The four pipeline checks were not timed together
-on a quiet machine, so whether they fit the limit of ``make model`` was not
-measured.
-
-The pipeline stash check now has two request trackers and the eviction
-tracker in place of three trackers, and it explores 146,866 states in place of
-437,733. Rumur stops at the first error it finds, so a check without a verdict
-met no fault in the states that it explored, but it is no proof.
-
-The protocol checks that passed would take about nine minutes in all on a
-quiet machine, at the rates of the release 1.0 run, past the five-minute
-limit of ``make model``, and the stash check was not finished in this run.
-The protocol model therefore still has to be cut down, which was not done.
-
-Atomics
--------
-
-The Atomic request was added to the protocol model after the runs above. Its
-check and the two planted faults were run from configured copies of the
-model, generated with the same rumur and compiled with the same flags as in
-``model/run``, one or two checks at a time on the shared machine and not
-through ``make model``. The atomics check used every core at a load average
-near 17. The core, operations, retry and evictions checks were run again on
-three threads, at load averages between 8 and 25, to show that the other
-configurations explore the same states as before.
-
-.. list-table:: Checks of the Atomic request
-   :header-rows: 1
-   :widths: 30 16 14 40
-
-   * - Check
-     - States
-     - Check time
-     - Result
-   * - protocol, atomics
-     - 2,245,532
-     - 176 s
-     - passed, all twelve cover points reached
-   * - protocol, atomics without CleanShared, CleanInvalid and MakeInvalid
-     - 459,738
-     - 26 s
-     - passed, the ten cover points that apply reached
-   * - protocol, atomics, ``FAULT_APPLY_BEFORE_DEPOSIT`` on
-     - 15,987 and 24,855
-     - 3 s or less
-     - counterexample, as expected
-   * - protocol, atomics, ``FAULT_STALE_ANSWER`` on
-     - 3,339 and 16,752
-     - 2 s or less
-     - counterexample, as expected
-   * - protocol, core
-     - 9,557,642
-     - 1,013 s
-     - passed, the same states as before
-   * - protocol, retry
-     - 400,388
-     - 66 s
-     - passed, the same states as before
+     - 2,102,362
+     - 370 s
+     - 190 s
+     - passed
    * - protocol, operations
      - 4,601,876
-     - 737 s
-     - passed, the same states as before
+     - 1,229 s
+     - 321 s
+     - passed
+   * - protocol, retry
+     - 400,388
+     - 30 s
+     - 31 s
+     - passed
    * - protocol, evictions
      - 2,743,449
-     - 289 s
-     - passed, the same states as before
+     - 606 s
+     - 260 s
+     - passed
+   * - protocol, atomics
+     - 2,245,532
+     - 429 s
+     - 227 s
+     - passed, all twelve cover points reached
+   * - pipeline, default
+     - 1,339,903
+     - 2,018 s
+     - 578 s
+     - passed
+   * - pipeline, stash
+     - 146,866
+     - 51 s
+     - 50 s
+     - passed, both cover points reached
+   * - pipeline, evictions
+     - 633,061
+     - 385 s
+     - 190 s
+     - passed
+   * - pipeline, writes
+     - 307,608
+     - 114 s
+     - 103 s
+     - passed, its cover point reached
 
-Each fault was run twice on two threads and stopped on the same failed
-property both times. The threads of the verifier can stop at different
-traces of the same length, so the states explored and the requests of other
-harts ahead of the fault differ from run to run. The stash check of the
-protocol model was not run again after the change. The atomics check
-found no counterexample in the design as specified.
+.. list-table:: Planted faults in ``make model``
+   :header-rows: 1
+   :widths: 18 24 12 46
+
+   * - Check
+     - Fault
+     - States
+     - Result
+   * - protocol, atomics
+     - ``FAULT_APPLY_BEFORE_DEPOSIT`` on
+     - 40,859
+     - counterexample, assertion "atomic updates a stale value" failed
+   * - protocol, atomics
+     - ``FAULT_STALE_ANSWER`` on
+     - 29,776
+     - counterexample, assertion "atomic returns a stale value" failed
+   * - pipeline, default
+     - ``FIX_READ_BYPASS`` off
+     - 609
+     - counterexample, assertion "S3 sees an old directory row" failed
+   * - pipeline, default
+     - ``FIX_RELEASE_RACE`` off
+     - 4,131
+     - counterexample, invariant "every waiting tracker will be woken" failed
+   * - pipeline, default
+     - ``FIX_ENTRY_CHECK`` off
+     - 290,024
+     - counterexample, assertion "writeback buffer entry claimed twice" failed
+   * - pipeline, stash
+     - ``FIX_STASH_WAIT`` off
+     - 46,215
+     - counterexample, invariant "every waiting tracker will be woken" failed
+   * - pipeline, writes
+     - ``FIX_RETIRE_WINDOW`` off
+     - 1,378
+     - counterexample, invariant "a waiting memory job has a write to wake it" failed
+   * - pipeline, writes
+     - ``FIX_LOOK_AGAIN`` off
+     - 1,418
+     - counterexample, invariant "a memory job ends only when no write of its line is pending" failed
+
+``make model`` passed, with the checks taking 2,952 s after the verifiers
+were built. Rumur counts a cover point that is never reached as an error, so
+a check that passed reached every cover point of its configuration. The core
+and stash checks of the protocol model ran at two harts for the first time.
+The other checks explored the same states as in earlier runs at the same
+sizes. The pipeline default check is at the five-minute goal, and the others
+are below it.
+
+``make model`` printed 0 s for the planted faults, because the script read
+their times from the wrong line of the timing file when the verifier stopped
+with an error. After that was mended, ``model/run`` with the names of the
+eight faults ran them again from the same verifiers. Each again ended in a
+counterexample, within 88 s of processor time (``FIX_ENTRY_CHECK`` off) and
+13 s or less for the others. In that run ``FAULT_APPLY_BEFORE_DEPOSIT`` on
+stopped first on "the slice never drops the latest write", which the same
+lost write breaks. The threads of the verifier can stop at different traces,
+so the states explored before a counterexample, and the property that it
+breaks first, can differ from run to run. The ``FIX_ENTRY_CHECK`` fault needs
+both sets with three lines each, which is why the default check is not cut.
+
+Neither model has the error outcomes of a read (ECC, poison, an AXI read
+error). The rule for a requester that got CompData with an error is
+therefore left to simulation.
 
 Decisions
 =========
@@ -727,8 +806,7 @@ the slice does not show them.
        pipeline, and the clean starts its memory job at S4. In the next
        cycle the job looks up the pending writes of B while that write
        retires, finds it pending and starts to wait after the only
-       retirement that could wake it (``FIX_RETIRE_WINDOW`` off, 735
-       states).
+       retirement that could wake it (``FIX_RETIRE_WINDOW`` off).
      - A retirement of its line in the lookup cycle sends the job to look up
        again, so it finds the write gone and completes.
    * - None yet
@@ -736,7 +814,7 @@ the slice does not show them.
        write of B is decided before the read's decision. The read's job waits,
        and the retirement of the older write ends its wait while the younger
        write is still pending, so its AR would overtake that write
-       (``FIX_LOOK_AGAIN`` off, 566 states).
+       (``FIX_LOOK_AGAIN`` off).
      - A woken job looks up again and waits for the younger write.
    * - ``test_atomic_after_own_dirty_write``
      - Hart R reads the line, gets E as its only holder and writes it. It
