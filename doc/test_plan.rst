@@ -1202,50 +1202,44 @@ Proofs
      - As ``tagpipe_mask``, ECC on
      - Full proof (k-induction, depth 10)
 
-.. list-table:: Run times on 8 cores shared with other jobs
+.. list-table:: Run times of ``make formal`` on 8 cores shared with other jobs
    :header-rows: 1
-   :widths: 28 16 18 38
+   :widths: 40 30 30
 
    * - Proof
      - Wall time
      - Processor time
-     - Measured by
    * - ``trk_holder``
-     - 121 s
-     - 58 s
-     - ``dv/formal/run trk_holder``, with Atomics
+     - 109 s
+     - 61 s
    * - ``trk_holder_cover``
-     - 170 s
-     - 93 s
-     - ``dv/formal/run trk_holder_cover trk_victim_cover``, with Atomics
+     - 184 s
+     - 101 s
    * - ``trk_victim``
-     - 164 s
-     - 78 s
-     - ``dv/formal/run trk_victim``, with Atomics
+     - 152 s
+     - 88 s
    * - ``trk_victim_cover``
-     - 197 s
-     - 98 s
-     - ``dv/formal/run trk_victim_cover``, with Atomics
+     - 139 s
+     - 87 s
    * - ``home_snoop``
-     - 59 s
-     - 23 s
-     - ``make formal``, before the Atomic starts
-   * - ``tagpipe_mask``
-     - 37 s
      - 14 s
-     - ``make formal``, before the Atomic starts
+     - 9 s
+   * - ``tagpipe_mask``
+     - 11 s
+     - 7 s
    * - ``tagpipe_mask_ecc``
-     - 71 s
-     - 28 s
-     - ``make formal``, before the Atomic starts
+     - 23 s
+     - 14 s
+   * - ``make formal``, two at a time (``FORMAL_JOBS=2``)
+     - about 440 s
+     -
 
-The tracker proofs with Atomics were run one or two at a time at a load
-average of 20 to 27, beside simulations of other work. The other three
-proofs do not read the tracker harnesses and were not run again. Before the
-Atomic starts, ``make formal`` took 448 seconds three at a time at a load
-average of 45 to 55, which stretches the wall times about threefold, and
-lasted about as long as ``trk_victim``, because the other proofs ran beside
-it. On release 1.0, before the eviction trackers,
+The times were taken with the Atomic starts in the tracker harnesses, two
+proofs at a time at a load average of about 25 from simulations of other
+work, which stretches the wall times about twofold. Before the Atomic
+starts, ``make formal`` took 448 seconds three at a time at a load average of
+45 to 55, with 115 seconds of processor time for ``trk_holder`` and 136 for
+``trk_victim``. On release 1.0, before the eviction trackers,
 ``make formal`` took 317 seconds two at a time beside a layout run at a load
 of about 16 to 20, with ``trk_holder`` at 227 seconds and ``trk_victim`` at
 181, and 145 seconds at a load of about 4 before ``trk_victim`` went to 16
@@ -1335,7 +1329,8 @@ the tracker harness with all seven usable.
      - An Atomic's job completing without an error, and with one
      - Cycle 15
    * - ``trk_holder_cover``, 20 cycles, at most 4 trackers in use
-     - The directory update pass of an Atomic whose job failed
+     - A directory update pass of an Atomic after its job, as a failed job
+       on a line that memory still holds needs
      - Cycle 16
    * - ``trk_holder_cover``, 20 cycles, at most 4 trackers in use
      - An Atomic's operand stored while its tracker waits behind a holder
@@ -1420,8 +1415,8 @@ the proof measurably (110 seconds at five request trackers, 260 seconds at
 six under a load of about 45), and at eight request trackers the proof with
 them was still in the induction step when it reached the former limit of 900
 seconds of processor time. The proof therefore runs at five request trackers,
-where it took 115 seconds of processor time in ``make formal``, and 58 seconds
-with the Atomic starts in ``dv/formal/run trk_holder``. At that size
+where it took 61 seconds of processor time in ``make formal`` with the Atomic
+starts. At that size
 smtbmc with yices was still in the induction step after 242 seconds of
 processor time and was stopped, so the proof keeps bitwuzla.
 
@@ -1509,9 +1504,8 @@ steps are the solver's wall times.
        done after 390 s of processor time in all
 
 The proof therefore runs to 15 cycles with six request trackers and one
-eviction tracker on abc ``bmc3``. It took 136 seconds of processor time in
-``make formal`` before the Atomic starts, and 78 seconds with them in
-``dv/formal/run trk_victim``.
+eviction tracker on abc ``bmc3``, and took 88 seconds of processor time in
+``make formal``.
 
 An unbounded proof was tried with abc ``pdr`` and did not finish. At 8
 trackers and 8 sets of 4 ways it was stopped after 540 seconds (about 520
