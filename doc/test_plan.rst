@@ -1231,7 +1231,7 @@ Proofs
      - 23 s
      - 14 s
    * - ``make formal``, two at a time (``FORMAL_JOBS=2``)
-     - about 440 s
+     - about 320 s
      -
 
 The times were taken with the Atomic starts in the tracker harnesses, two
