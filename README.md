@@ -121,8 +121,8 @@ The figures of this section, except where a row or paragraph names another run, 
 | Line coverage of the RTL, at least 90% | 99.7% merged (2,880 of 2,889), 99.6% in the default build, 95.0% in the reduced build. `apl_home` in the reduced build (87.1%) misses 90% (see the known issues) | `make coverage` |
 | Branch coverage of the RTL, at least 90% | 99.8% merged (1,060 of 1,062), 99.7% in the default build, 92.0% in the reduced build. `apl_regs` (81.0%), `apl_home` (88.9%) and `apl_trk` (85.8%) in the reduced build miss 90% (see the known issues). The shared pieces met it in every build and slice in this run (95.2% in the reduced build) | `make coverage` |
 | Cover points of the test plan | 115 of 115 hit | `make coverage` |
-| No two trackers hold one line | full proof, 5 request and 2 eviction trackers, 4 sets, 115 s of processor time, assuming the victim relation of the next row, which it takes from the same check (`trk_lines`) that `trk_victim` asserts | `make formal` (`trk_holder`) |
-| A victim is never a held line or another tracker's victim, on the trackers and the tag pipeline together | bounded proof, 15 cycles, 6 request trackers and 1 eviction tracker, 8 sets of 4 ways, without walk operations or ECC, 136 s of processor time | `make formal` (`trk_victim`) |
+| No two trackers hold one line | full proof, 5 request and 2 eviction trackers, 4 sets, with Atomics started, 61 s of processor time, assuming the victim relation of the next row, which it takes from the same check (`trk_lines`) that `trk_victim` asserts | `make formal` (`trk_holder`) |
+| A victim is never a held line or another tracker's victim, on the trackers and the tag pipeline together | bounded proof, 15 cycles, 6 request trackers and 1 eviction tracker, 8 sets of 4 ways, with Atomics started (an Atomic reaches its job within the 15 cycles and its release only from cycle 19), without walk operations or ECC, 88 s of processor time | `make formal` (`trk_victim`) |
 | Every snoop gets exactly one response | full proof, 2 trackers, 2 harts | `make formal` (`home_snoop`) |
 | No fill or stash writes a way outside the mask or a way busy with another tracker | full proof, 8 sets of 16 ways, with and without ECC | `make formal` (`tagpipe_mask`, `tagpipe_mask_ecc`) |
 | Mutation rows caught | 30 of 32 killed, 2 waived (see the known issues) | `make mutants` |
@@ -173,11 +173,11 @@ Missed targets and checks, with their best figures:
 * A WriteBack from the listed owner releases its eviction tracker through its Comp and the release port, 5 cycles after the data unit reports its second beat written when no other tracker contends (5 to 6 cycles in `test_apl_trk.test_release_cycles`), rather than when the beat is written. A request completed at S4 while the Comp queue has room leaves its state and its line in the decision cycle D and D+1, and its count and free-list bit come back at the end of D+1 through a second release register, so it can be taken by a request decoded in D+3. The specification (Trackers, retry and credit grants) gives these cycles. Returning the count and free-list bit at the end of D was built and taken out again after two top-level cases failed with it (`test_flush.test_walks_stashes_quotas` case `walk_clean` and `test_random` case `mixed_g`). Rebuilt on the present RTL, both pass with it, and both failures were traced to the reference model. In `mixed_g` the model took the memory write of a victim that came before the queued Comp of an EvictClean completed at S4 as a second eviction, which the model has handled since. In `walk_clean` it left a flush walk's SnpInvalid on a line requested during the walk open, so the next clean walk reported the line, which the model now settles and `test_flush.test_clean_after_line_taken_during_flush` covers. The early return was not kept: it would make a tracker reusable one cycle sooner, and its timing cost was not measured.
 * The specification bounds the release of an eviction tracker at 428 cycles with an RSP out credit, counted from port events. The tracker checker (`a_evict_release_bound`) checks the same figure from internal events, counting only the cycles in which RSP out has a credit and the tag pipeline takes an offered re-entry, so it does not check the specification's count exactly. The figure is the worst case of the re-entry, response and release ports, far above the 10 counted cycles measured at most in the unit tests. Holds of the tag pipeline between S1 and S4 are counted in it and have no bound of their own.
 
-* The Murphi models hold both tracker classes, Stashes, the write waits and (in the protocol model) Atomics, and every check that was run passed (see [Model checks](doc/model_check.rst), Results), with the two write-wait faults and the two planted atomic faults shown by their counterexamples. `make model` itself was not run through on the present models: at a load average of 40 to 50 the pipeline checks took 284 s to 2,908 s each, and the protocol stash check was stopped after 2,856 s without a verdict. After the Atomic was added, the atomics, core, operations, retry and evictions checks of the protocol model were run on their own, and its stash check was not run again. The atomics check has one line, so an Atomic that evicts a victim, or whose line is evicted while it waits, is not model-checked. The limit of `make model` is now an hour of check time for each model. The protocol model has one partition, so it cannot show the hang that the limit of 47 grant reservations prevents. Only `test_trackers.test_grant_limit_quotas_past_48` covers that.
+* `make model` runs through: its 10 checks pass and its 8 planted faults each give their counterexample (see [Model checks](doc/model_check.rst), Results). Each check runs on two threads with a limit of 1,200 s of processor time. The protocol core and stash checks have two harts, and each check leaves out what [Model checks](doc/model_check.rst), Cuts, lists. The pipeline default check, at full size, took 578 s of processor time, about the five minutes aimed at, because a cut to one set lost its planted fault. The figures come from a run at a load of 25 to 40, before a change of the script that only reads a stopped check's time from another line; the planted faults were run again after it. The protocol model has one partition, so it cannot show the hang that the limit of 47 grant reservations prevents, which only `test_trackers.test_grant_limit_quotas_past_48` covers. Neither model has a data error path.
 
 Weaknesses found and not yet mended:
 * Atomics of many harts on one word follow one another every 23.4 cycles in `test_atomics.test_contended_counter` (gaps of 23 to 26 cycles, measured as the window over the AtomicData flits in it), where the plan's budget expected about 17. The specification reports the figure and sets no pass mark. Each Atomic of the line waits for the release of the one before it, and the release follows the beat write, the completion and the release port, which the cycle count of the budget did not include.
-* The tracker proofs (`trk_holder`, `trk_victim`) pass at their sizes with the Atomic's tracker states in the design, but their harnesses never start an Atomic, so no proof covers one. The tracker checker and the tracker unit bench check the Atomic's steps in simulation (one DataPull, the operand before the atomic job and before the release).
+* The tracker proofs start Atomics. `trk_holder` covers an Atomic through its operand, its job with and without an error, the directory pass after it and its release, but plans no snoops or deposit for an Atomic hit. Within the 15 cycles of `trk_victim` an Atomic reaches its job but not its release.
 * The protocol model's atomics check has one line, so an Atomic there never evicts a victim and its line is never evicted while it waits, and it leaves out the Atomic's error paths, its operation and offset and the answers at decode (see [Model checks](doc/model_check.rst)).
 * After a double-bit error in an Atomic's beat, a line that was E stays M{} whatever its owner answered (design review row 48), because the slice keeps no record of whether it granted the owner E or M. A clean E line whose beat is damaged is therefore kept and later written to memory with the poisoned-line mark, although memory held good data.
 * A DJK_AMO job that carries an error (a fenced miss or a failed fill) holds a read slot of the data array until its bank is free, although it reads nothing.
