@@ -25,6 +25,10 @@ independently of its design (cases 46 to 49). Atomics of two harts on one
 line with a third hart's read between them, an Atomic beside its requester's
 own dirty copy, a Stash, a walk, a mask change, quota refusal and reset, a
 late or early operand and the options register held.
+Cases 50 to 52 are faults of the tree with far atomics that were found while
+it was built and were listed with it, and cases 53 and 54 are two cases of
+the atomic plan's review that the RTL already handled and no test showed. No
+new review was held for them.
 
 The table gives each case, its severity, the fix now in the design or the fix
 still needed, and the test or run that covers it. Every test named here runs
@@ -651,8 +655,8 @@ in ``make test``, and ``make model`` runs outside CI.
        clean E line is then kept with its damage and is poisoned when it is
        evicted, which costs the line but never returns stale data. A slice
        eviction or a CleanInvalid of such an E{C} line still drops the slice
-       copy, because C answers without data. That gap is older than atomics
-       and is not fixed here.
+       copy, because C answers without data. That older gap is closed by
+       case 50.
      - ``test_atomic_races.test_double_bit_error_on_owner_without_copy``
    * - 49
      - Every request tracker is held, and an Atomic with a reserved operation
@@ -721,3 +725,30 @@ in ``make test``, and ``make model`` runs outside CI.
        ``test_apl_mem.test_good_write_clears_poison``,
        ``test_apl_mem.test_read_around_good_write`` and
        ``test_apl_mem.test_removal_beside_good_write`` (unit bench)
+   * - 53
+     - B holds a line in E after a grant from S{} or from a miss and dirties
+       it silently. H's Atomic snoops B, B's dirty data is deposited into the
+       slice, and the deposited beat has a double-bit error in the word that
+       the Atomic reads. A rule keyed on the line being clean before the
+       Atomic would write the line invalid, so B's write would be lost and the
+       next read would return memory's older data without err.
+     - High
+     - After a double-bit error in its beat an Atomic writes the line invalid
+       only when it was I or S, and an E line stays M{} with its damaged copy,
+       which is written to memory with the poisoned-line mark when it is
+       evicted (Errors). The RTL already followed this rule.
+     - ``test_atomics.test_atomic_error_after_deposit``
+   * - 54
+     - Beat 0 of an M{} line holds a double-bit error in word 0 and a
+       single-bit error in word 1. If the correction write-back, or an Atomic
+       on word 1, wrote the corrected beat back whole, word 0 would get fresh
+       check bits and later reads would return it without err.
+     - Medium
+     - A beat that holds an uncorrectable word is never written back, by the
+       correction or by an Atomic, and it is logged as for its double-bit
+       error (Errors). The RTL already skipped such beats. Error injection
+       gained a third flip (``INJ_BIT2``), so that a test can damage two words
+       of one write (Error injection).
+     - ``test_atomics.test_atomic_double_and_single_error``, and
+       ``test_apl_data.test_double_beside_single_not_written_back`` (data
+       unit suite)
