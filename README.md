@@ -112,6 +112,14 @@ The three `test_perf` figures were also measured on two more seeds (`APL_PERF_SE
 | 1 | 91.0%, 90.9% | 92.8%, 92.8% | 87.8%, 87.9% |
 | 2 | 91.7%, 88.0% (missed) | 94.0%, 94.0% | 87.4%, 87.6% |
 
+At the specification's slice size of 2,048 sets the three figures were measured once for each seed offset, outside CI, with `APL_PERF_SEED=K dv/run_tests.py perf --param SETS=2048`, on the tree before the read pass, the inbound hold and the poison clearing (each run about 32 minutes).
+
+| Seed offset, 2,048 sets | Data path busy (hits) | AXI R busy, clean | AXI R busy, dirty |
+| --- | --- | --- | --- |
+| 0 | 98.8%, 98.8% | 90.8%, 91.1% | 87.2%, 87.2% |
+| 1 | 98.2%, 98.6% | 95.7%, 95.7% | 87.0%, 87.2% |
+| 2 | 99.0%, 96.0% | 89.6%, 89.3% (missed) | 87.1%, 87.2% |
+
 Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers of both classes held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The hit test also reports, for each slice over its measured window, the S0 cycles by use, the read starts by source, the idle DAT out cycles split by cause, the REQ flits and buffering, and the hart transactions waiting on the slice. A read miss of the clean stream takes 3.0 cycles from S4 to AR and holds its request tracker 91.7 and 95.0 cycles from decode to reservable, in slice 0 and slice 1.
 
 The figures of this section, except where a row or paragraph names another run, come from one run of `.ci/run` on a clean clone of the present RTL with an empty HOME on this 8-core machine, which took 3,606 s while `make synth-units`, `make synth` and `make pnr` shared the machine, and from the reruns named here. `make lint`, `make elab`, `make mutants` (30 of its 32 rows killed, 2 waived) and `make formal` (7 of 7) passed in it. Its `make test` passed 432 tests, skipped 23 that do not apply to the reduced build or to the unit benches without ECC (each with its reason), and failed 2: `test_registers.test_register_header` on both builds, whose table of the specification's header names lacked the new options field. The table was mended and both `registers` suites passed afterwards (6 of 6). Its `make coverage` stopped in its report on a cover point key with a number in it, which the reference model now names in words. `make coverage` was then run again in the same clone with those two changes, and with three coverage shortfalls of the reduced build listed (see the known issues), it met or listed every figure, with 115 of 115 cover points hit. The runs of the CI targets share make's job slots, one a core, and their limits count processor time (see [Test plan](doc/test_plan.rst), CI run). On two cores (`taskset -c 0,1`), where `make test` leaves nine long suites to `make test-long`, `.ci/run` took 6,276 s on an earlier tree.
