@@ -671,8 +671,11 @@ class RegModel:
         walk.done_at = model.now()
         for line, rec in list(model.lines.items()):
             # Only a flush sends SnpInvalid, and a request on the line during the walk may own the group
-            if rec.slice != slice_index or not walk.flush or not self.selected(walk, line) or \
-                    self.last_request.get(line, -1) >= walk.started:
+            # while it is outstanding. Once every such request has ended, its own groups are settled.
+            if rec.slice != slice_index or not walk.flush or not self.selected(walk, line):
+                continue
+            if self.last_request.get(line, -1) >= walk.started and \
+                    any(op.status not in (DONE, REFUSED) for op in rec.ops):
                 continue
             for trk in list(rec.pending):
                 snoops = rec.pending[trk]
