@@ -402,6 +402,41 @@ async def test_flush_reset(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def test_clean_after_line_taken_during_flush(dut):
+    """A line that a hart takes during a flush walk, ahead of the walk, is flushed all the same
+
+    The hart's request ends before the walk reaches the line's set, so the walk's SnpInvalid is the only
+    operation on the line afterwards, and a clean walk of the same partition finds nothing left to clean.
+    """
+    env = await start(dut, "clean_after_line_taken_during_flush", directed_config(106))
+    await set_partitions(env)
+    slice_index, part = 1, 2
+    first, second = pair(env, part)
+    line = env.line(slice_index, env.sets - 4, 9400)
+    env.preload([line])
+    await env.done(first.op_read_unique(line, store=True))
+    await env.drain()
+
+    # Take the line into the second hart while the walk is still in the low sets
+    await start_walk(env, slice_index, flush=True, by_part=True, part=part)
+    await env.done(second.op_read_unique(line, store=True))
+    busy, _ = await walk_status(env, slice_index)
+    if not busy:
+        raise AssertionError("the flush walk ended before the request on its last sets was answered")
+    env.log.info(f"hart {second.hart} took line {line:#x} while the flush walk ran")
+    check_left(await wait_walk(env, slice_index), "the flush walk")
+    if second.state(line) != "I":
+        raise AssertionError(f"hart {second.hart} still holds line {line:#x} after the flush walk")
+
+    # A clean walk of the partition leaves nothing behind, and the line is read from memory
+    await start_walk(env, slice_index, flush=False, by_part=True, part=part)
+    check_left(await wait_walk(env, slice_index), "the clean walk after the flush")
+    await expect_flushed(env, [line], env.agents()[7])
+    await check_counters(env)
+    await env.finish()
+
+
 # Traffic during a walk with the harts' own cleans, flushes and invalidates
 CLEAN_MIX = {"load": 28, "store": 22, "evict": 12, "read_unique": 5, "upgrade": 5, "make_invalid": 3,
              "clean_shared": 10, "clean_invalid": 10}
