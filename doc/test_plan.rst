@@ -209,6 +209,17 @@ and leave the same state, so the model gives the messages to the hart's
 request. A flush that meets a CleanShared leaves the line invalid in either
 order.
 
+At the end of a flush walk, the model gives the walk every answered SnpInvalid
+group still waiting on a selected line. On a line that a request touched
+during the walk it does so only once every request on the line has ended,
+because until then the group may be that request's.
+``test_clean_after_line_taken_during_flush`` has a second hart take a dirty
+line of the flushed partition in a high set after the flush walk starts and
+before the walk reaches that set. The flush must leave the line invalid in
+that hart, and a clean walk of the same partition afterwards must find nothing
+left to clean. Before the model settled such groups, it kept the line in its
+state from before the walk and reported it after the clean walk.
+
 ``test_walks_stashes_quotas`` gives every hart a narrow way mask, changes the
 masks with MaskUpdates during the run, and starts a clean or flush walk of a
 random partition in both slices in each round, while the harts send random
