@@ -1764,6 +1764,16 @@ of the REQ buffer only for an eviction tracker, while an EvictClean completes
 in this way, is decoded in D+3 and therefore no later than 2 cycles after
 that EvictClean's Comp leaves the slice.
 
+The count and the free-list bit come back in the cycle in which the tracker's
+state and its line are cleared, at the end of D+1, and not at the end of D. A
+tracker therefore leaves its state, the line lookup, its partition's count and
+the free list at one clock edge, and a checker can take it as held up to that
+edge and as free after it. Only the tracker is held back, not the line. A later
+request of the line, or a miss that evicts the line, can act from D+1, and its
+snoops and memory write can reach the ports before the Comp of the
+transaction decided in D, which may wait in the queue of Comps for RSP out
+credits.
+
 A WriteBack from the listed owner releases its eviction tracker after both
 WriteData beats are written into the data array. With no other release in
 the same cycles, the release comes 5 cycles after the write of the second
