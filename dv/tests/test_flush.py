@@ -423,7 +423,7 @@ async def test_clean_after_line_taken_during_flush(dut):
     await env.done(second.op_read_unique(line, store=True))
     busy, _ = await walk_status(env, slice_index)
     if not busy:
-        raise AssertionError("the flush walk ended before the request on its last sets was answered")
+        raise AssertionError("the flush walk ended before the request on a line of its last sets was answered")
     env.log.info(f"hart {second.hart} took line {line:#x} while the flush walk ran")
     check_left(await wait_walk(env, slice_index), "the flush walk")
     if second.state(line) != "I":
