@@ -212,7 +212,16 @@ order.
 At the end of a flush walk, the model gives the walk every answered SnpInvalid
 group still waiting on a selected line. On a line that a request touched
 during the walk it does so only once every request on the line has ended,
-because until then the group may be that request's.
+because until then the group may be that request's. Such a line can stay
+valid only if a fill placed it again after the walk started, since the walk
+selected it and served it before or after each request. Once every operation
+on the line has ended, the model therefore reports a line that is still valid
+and was not placed since the start as left behind by the flush, as it does for
+a line that no request touched. An unanswered SnpInvalid group is not settled,
+so a walk that ends before its snoops are answered leaves such a line valid in
+the model and is reported. The model settles the walk when the test reads
+``DONE`` from ``FLUSH_STATUS_s``, which it polls every 64 cycles, so an answer
+that arrives after ``flush_done_o`` but before that read is not caught.
 ``test_clean_after_line_taken_during_flush`` has a second hart take a dirty
 line of the flushed partition in a high set after the flush walk starts and
 before the walk reaches that set. The flush must leave the line invalid in

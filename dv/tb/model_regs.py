@@ -664,6 +664,10 @@ class RegModel:
         model.cover("partition walk", "clean", model._state_class(rec.state, rec.sharers, WALK_HART))
         return txn
 
+    @staticmethod
+    def line_busy(rec):
+        return any(op.status not in (DONE, REFUSED) for op in rec.ops)
+
     def walk_done(self, slice_index):
         """Settle the walk's snoops, then list the selected lines that it left behind"""
         model = self.model
@@ -674,8 +678,7 @@ class RegModel:
             # while it is outstanding. Once every such request has ended, its own groups are settled.
             if rec.slice != slice_index or not walk.flush or not self.selected(walk, line):
                 continue
-            if self.last_request.get(line, -1) >= walk.started and \
-                    any(op.status not in (DONE, REFUSED) for op in rec.ops):
+            if self.last_request.get(line, -1) >= walk.started and self.line_busy(rec):
                 continue
             for trk in list(rec.pending):
                 snoops = rec.pending[trk]
@@ -695,7 +698,11 @@ class RegModel:
                 touched = self.last_request.get(line, -1) >= walk.started
                 model.cover("partition walk", "silent flush of a line requested during the walk" if touched
                             else "silent flush")
-            if self.last_request.get(line, -1) >= walk.started:
+            # A flush leaves a requested line valid only if a fill brought it back after the walk's operation.
+            # While an operation on the line is open, the model cannot tell which was served first.
+            refilled = rec.placed_at is not None and rec.placed_at >= walk.started
+            if self.last_request.get(line, -1) >= walk.started and \
+                    (not walk.flush or refilled or self.line_busy(rec)):
                 continue
             if walk.flush:
                 if rec.state != I:
