@@ -197,6 +197,8 @@ Weaknesses found and not yet mended:
 * The placement check of the reference model judges a fill or stash only against the lines of its set that later requests show were in the slice at the same time (see the test plan, Placement under random traffic). A line known only from its fill counts for nothing, because it may be a victim whose eviction has not yet shown at the ports.
 * A read of a clean line without holders whose last memory write went through a writeback buffer entry that no later write has used may be a hit or a miss filled from that entry, and the ports do not tell which. The model then widens the line's ways, and the counter check accepts either outcome for that read and either partition for the line. The slice does fill such misses from the buffer after the write's response (a flushed line read after the walk and its write responses made no AXI read, and the MISS counter counted a miss). The specification (Memory port) allows this until a later write takes the entry, which the ports show only as a later AW with the same AWID.
 * After a flush walk, the model takes a clean line without holders as invalid only if the line was placed before the walk started and its stored partition is the walk's. Other such lines stay S{} in the model until a later read settles them, or stay unsettled as above.
+* The reference model judges a flush walk at the poll of `FLUSH_STATUS` that reads DONE, up to about 64 cycles after the walk ends, so a walk that ended before its last SnpInvalid was answered, with the answer inside that window, would not be caught. The model checks a line requested during a flush walk for being left valid once every operation on it has ended and no fill has placed it since the walk started.
+* `test_flush.test_clean_after_line_taken_during_flush` assumes that the walk has not yet reached the line's set when the second hart's ReadUnique is served. If the walk got there first, the line would be refilled and stay valid, which is correct, and the test would fail with a message that the hart still holds the line.
 * A read or a clean that finds a pending write of its line waits in its own tracker and sends its memory job again after the memory port announces a retirement of the line. The woken job passes the tracker issue port and the three job cycles again, so such a read reaches AR 7 cycles after the write retires, where the shared waiters of the memory port took 2. Only a read whose line has a write still pending and no forwarding entry waits this way.
 * A cancelled write leaves the pending-write table one cycle after the cancel is taken, and the write response pipeline stalls for that cycle, so that the port announces at most one retirement a cycle.
 * The memory port unit bench sweeps a retirement across the cycles around a waiting job's lookup (`test_retire_in_wait_window`) with flush waits only. Reads take the same lookup and answer, but no read was swept, and the unit bench shows a job woken by the older of two writes waiting again only with flush waits, because a read of such a line forwards from the younger write's buffer entry.
