@@ -145,22 +145,22 @@ Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthes
 | Gate-level test on `apl_llc` at the test size | `test_transitions.test_read_unique_rows` passed on the netlist | `make pnr` (`pnr-gates`) |
 | Reset from an unknown state, every register starting unknown | every control output known in the 1,200 cycles after reset, on the routed slice and on the `apl_llc` netlist | `make pnr` (`pnr-reset-x`) |
 
-Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLICES=2`) by `make synth-units` on the present RTL. Every one of them meets the clock by the layout estimate and by the corner timing of its netlist. With ideal clocks and wires by fan-out alone, `apl_tagpipe`, `apl_data` and the slice miss it (see the known issues). Slack is in ps, and hold at the fast corner is left to layout.
+Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLICES=2`) by `make synth-units` on the present RTL. Every one of them meets the clock by the layout estimate and by the corner timing of its netlist. With ideal clocks and wires by fan-out alone, only the slice misses it (see the known issues). Slack is in ps, and hold at the fast corner is left to layout.
 
 | Unit | Cells | Registers | Layout estimate | Ideal clocks | Hold, slow | Hold, fast |
 | --- | --- | --- | --- | --- | --- | --- |
 | `apl_ingress` | 12,104 | 3,296 | +130.0 | +225.3 | +34.2 | +11.3 |
-| `apl_tagpipe` | 95,903 | 15,127 | +6.0 | -15.7 | +42.6 | +8.2 |
+| `apl_tagpipe` | 96,024 | 15,127 | +11.0 | +15.4 | +42.6 | +8.2 |
 | `apl_home` | 19,052 | 4,305 | +2.0 | +131.3 | +55.3 | +14.5 |
-| `apl_trk` | 124,691 | 22,348 | +17.0 | +134.7 | +52.5 | +13.0 |
-| `apl_data` | 55,378 | 11,785 | +41.0 | -87.6 | +51.9 | +8.2 |
-| `apl_amo` | 19,710 | 5,020 | +2.0 | +160.5 | +54.5 | +14.1 |
-| `apl_mem` | 54,504 | 10,904 | 0.0 | +22.9 | +34.2 | +12.8 |
+| `apl_trk` | 130,323 | 22,348 | +6.0 | +116.5 | +53.1 | +13.5 |
+| `apl_data` | 58,103 | 11,837 | +28.0 | +35.8 | +52.6 | +12.8 |
+| `apl_amo` | 20,047 | 5,055 | +5.0 | +178.7 | +51.4 | +12.2 |
+| `apl_mem` | 56,689 | 10,937 | +20.0 | +124.5 | +34.2 | +12.5 |
 | `apl_evict` | 23,211 | 4,761 | +39.0 | +142.8 | +53.7 | +13.9 |
 | `apl_stash` | 12,846 | 3,168 | +291.0 | +328.3 | +57.7 | +16.0 |
 | `apl_maint` | 2,791 | 671 | +176.0 | +379.2 | +53.0 | +13.2 |
-| `apl_regs` | 9,798 | 1,756 | +25.0 | +30.9 | +58.3 | +16.5 |
-| `apl_slice` | 394,989 | 75,965 | +12.0 | -114.8 | +31.7 | -21.0 |
+| `apl_regs` | 9,866 | 1,776 | +27.0 | +13.6 | +59.1 | +16.9 |
+| `apl_slice` | 407,460 | 76,050 | +3.0 | -73.0 | +31.2 | -21.4 |
 
 `make pnr` took about 2 hours on the present RTL beside the CI run (layout 51 minutes, the gate-level test 82 minutes with its synthesis), and about 42 minutes on release 1.0 on a quiet machine. `make synth` took about 29 minutes of processor time for its synthesis on the present RTL, and `make synth-units` about 30 minutes beside the CI run. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
 
