@@ -20,6 +20,7 @@ from tb.reg_access import (check_counters, clear_fence, clear_log, clear_poison,
                            start_walk, wait_walk)
 from tb.scenario import States, arrived, directed_config, gate_from_hart, read_cases, set_masks, start  # noqa: E402
 from tb.traffic import RandomTraffic  # noqa: E402
+from tb.watchers import Listener  # noqa: E402
 
 # A runner seed other than its default of 1 is added to every test's seed, to run the tests on other traffic
 SEED_OFFSET = cocotb.RANDOM_SEED if cocotb.RANDOM_SEED != 1 else 0
@@ -1155,7 +1156,7 @@ async def test_poisoned_line_not_installed(dut):
     await env.finish()
 
 
-class AtomicDataLog:
+class AtomicDataLog(Listener):
     """Cycles of every AtomicData at the slice ports"""
 
     def __init__(self, env):
@@ -1165,18 +1166,6 @@ class AtomicDataLog:
     def on_slice_out(self, slice_index, msg):
         if msg.ch == flits.DATO and msg.op == P.DATO_ATOMIC_DATA:
             self.cycles.append(msg.cycle)
-
-    def on_slice_in(self, slice_index, msg):
-        pass
-
-    def on_forward(self, src, dst, msg):
-        pass
-
-    def on_error(self, message):
-        pass
-
-    def on_credit(self, slice_index, ch):
-        pass
 
 
 @cocotb.test()

@@ -17,6 +17,7 @@ from tb.model_regs import AXI_WRITE, DATA_UE, POISON_ENTRIES  # noqa: E402
 from tb.reg_access import (clear_log, clear_poison, data_syndrome, expect_empty_log, expect_log,  # noqa: E402
                            expect_model_log, flip_beat, inject_data, poison_entries)
 from tb.scenario import States, covered, directed_config, read_cases, set_masks, start  # noqa: E402
+from tb.watchers import Listener  # noqa: E402
 
 SEEDS = {row[0]: int(row[1]) for row in read_cases("error_log.txt")}
 
@@ -647,7 +648,8 @@ async def test_poison_clear_during_read(dut, cause, gap):
     await expect_poison_table(env, slice_index, [])
     await env.finish()
 
-class SnoopLog:
+
+class SnoopLog(Listener):
     """Snoops that the slices send for one line"""
 
     def __init__(self, env, line):
@@ -658,18 +660,6 @@ class SnoopLog:
     def on_slice_out(self, slice_index, msg):
         if msg.ch == flits.SNP and msg.line == self.line:
             self.seen.append((flits.OP_NAMES[flits.SNP].get(msg.op, msg.op), msg.hart))
-
-    def on_slice_in(self, slice_index, msg):
-        pass
-
-    def on_forward(self, src, dst, msg):
-        pass
-
-    def on_error(self, message):
-        pass
-
-    def on_credit(self, slice_index, ch):
-        pass
 
 
 def table_lines(env, slice_index):

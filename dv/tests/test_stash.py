@@ -15,6 +15,7 @@ from tb.hart import E, I, M, S  # noqa: E402
 from tb.memory import MemoryConfig  # noqa: E402
 from tb.model_stash import PortLog  # noqa: E402
 from tb.scenario import States, arrived, covered, directed_config, read_cases, set_masks, start  # noqa: E402
+from tb.watchers import Listener  # noqa: E402
 
 ANSWERS = (flits.STASH_ACCEPT, flits.STASH_DECLINE)
 RELOCATION_SEEDS = {row[0]: int(row[1]) for row in read_cases("stash_relocation.txt")}
@@ -775,7 +776,7 @@ async def test_stash_relocation_miss(env, states, harts, log):
         await env.drain()
 
 
-class InboundLog:
+class InboundLog(Listener):
     """Cycles at which the slice took each WriteData flit, by hart"""
 
     def __init__(self, env):
@@ -785,18 +786,6 @@ class InboundLog:
     def on_slice_in(self, slice_index, msg):
         if msg.ch == DATI and msg.op == flits.WRITE_DATA:
             self.write_data[msg.hart].append(msg.cycle)
-
-    def on_slice_out(self, slice_index, msg):
-        pass
-
-    def on_forward(self, src, dst, msg):
-        pass
-
-    def on_error(self, message):
-        pass
-
-    def on_credit(self, slice_index, ch):
-        pass
 
 
 def memory_value(env, line):
