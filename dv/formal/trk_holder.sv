@@ -256,7 +256,7 @@ module trk_holder (
     for (entry = 0; entry < NUM_TRK_ALL; entry = entry + 1) begin : g_atomic
       assign atomic[entry] = (dut.g_entry[entry].u_entry.en_op_q == REQ_ATOMIC);
       assign amo_seen[entry] = dut.g_entry[entry].u_entry.u_flow.fl_seen_q[SEEN_AMO];
-      assign amo_operand[entry] = (dut.g_entry[entry].u_entry.en_opnd_q == OPS_STORED);
+      assign amo_operand[entry] = (dut.g_entry[entry].u_entry.g_operand.en_opnd_q == OPS_STORED);
     end
   endgenerate
 
