@@ -693,7 +693,7 @@ in ``make test``, and ``make model`` runs outside CI.
      - ``test_errors.test_read_error_followups``,
        ``test_apl_trk.test_read_double_bit_error`` and
        ``test_apl_trk.test_read_errors_random`` (``dv/units/trk``), and the
-       tracker checker (``a_read_error_holds``, ``a_read_error_row``)
+       tracker checker (``a_read_error_holds``)
    * - 51
      - A Stash misses with an M victim. Two hit reads fill both read slots
        and wait for DAT out credits, so the victim's read-out job waits in

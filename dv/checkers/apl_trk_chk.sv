@@ -266,6 +266,7 @@ module apl_trk_chk #(
   logic read_fail_now;
   logic [TRK_W-1:0] read_done_trk;
   logic pass_taken;
+  logic pass_clears;
   logic [TRK_W-1:0] pass_trk;
   logic [HST_W-1:0] pass_state;
   logic [NUM_HARTS-1:0] pass_sharers;
@@ -586,7 +587,8 @@ module apl_trk_chk #(
   end
 
   // Follow every read of the slice copy sent without the error flag and with a grant. A double-bit
-  // error in its data leaves the read failed until its tracker's next directory pass.
+  // error in its data leaves the read failed until a directory pass of its tracker writes the row
+  // without the reader. A pass whose row was taken before the failure may still go first.
   assign read_job_sent = trk_djob_valid_o && dt_trk_djob_ready_i &&
       (trk_djob_o[DJF_KIND_LSB+:DJK_W] == DJK_RD_HART);
   assign read_job_trk = trk_djob_o[DJF_TRK_LSB+:TRK_W];
@@ -597,6 +599,10 @@ module apl_trk_chk #(
   assign pass_trk = trk_op_o[OPF_TRK_LSB+:TRK_W];
   assign pass_state = trk_op_o[OPF_DSTATE_LSB+:HST_W];
   assign pass_sharers = trk_op_o[OPF_DSHARERS_LSB+:NUM_HARTS];
+  assign pass_clears = !pass_sharers[read_hart[pass_trk]] && (pass_state != HST_E) &&
+      !((pass_state == HST_O) && (pass_sharers == '0)) &&
+      ((read_grant[pass_trk] != GRANT_E) || (pass_state == HST_I)) &&
+      ((read_grant[pass_trk] != GRANT_M) || ((pass_state == HST_M) && (pass_sharers == '0)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -607,7 +613,7 @@ module apl_trk_chk #(
         read_hart[t]  <= '0;
       end
     end else begin
-      if (pass_taken) begin
+      if (pass_taken && pass_clears) begin
         read_failed[pass_trk] <= 1'b0;
       end
       if (read_done_now) begin
@@ -814,25 +820,12 @@ module apl_trk_chk #(
   a_read_error_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_rel_valid |-> !read_failed[trk_rel_id] && !(read_fail_now && read_done_trk == trk_rel_id))
-  else $error("a read tracker whose data completion had err released before its directory pass");
+  else $error("a read tracker whose data completion had err released before a directory pass left the reader off its row");
 
   a_read_error_direct :
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_drel_valid_q |-> !read_failed[trk_drel_id_q] && !read_armed[trk_drel_id_q])
   else $error("a tracker with a read of the slice copy freed at S4");
-
-  a_read_error_row :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pass_taken && read_failed[pass_trk] |-> !pass_sharers[read_hart[pass_trk]] && (pass_state != HST_E) &&
-      !((pass_state == HST_O) && (pass_sharers == '0)) &&
-      ((read_grant[pass_trk] != GRANT_E) || (pass_state == HST_I)) &&
-      ((read_grant[pass_trk] != GRANT_M) || ((pass_state == HST_M) && (pass_sharers == '0))))
-  else $error("the directory pass after a failed read keeps the reader listed or leaves a wrong state");
-
-  a_read_error_pass_late :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pass_taken |-> !read_armed[pass_trk])
-  else $error("a directory pass before the read of the slice copy completed");
 
   // Memory waits: a tracker told to wait holds its job from the next cycle, and a retirement of
   // its line while it waits sends the job again in the next cycle

@@ -138,6 +138,11 @@ module apl_trk_flow #(
   wire fl_woken;
   wire [LOAD_W-1:0] fl_load_again;
 
+  // Second directory pass after a read that failed once the first one was taken
+  reg fl_redo_q;
+  wire fl_redo_go;
+  wire [SEEN_W-1:0] fl_seen_again;
+
   // Steps needed, jobs loaded, and transfers and completions seen
   reg [NEED_W-1:0] fl_need_q;
   reg [LOAD_W-1:0] fl_load_q;
@@ -299,7 +304,28 @@ module apl_trk_flow #(
   end
 
   assign fl_load_again = ({{(LOAD_W - 1) {1'b0}}, fl_woken && fl_wait_read_q} << LOAD_READ) |
-      ({{(LOAD_W - 1) {1'b0}}, fl_woken && fl_wait_flush_q} << LOAD_FLUSH);
+      ({{(LOAD_W - 1) {1'b0}}, fl_woken && fl_wait_flush_q} << LOAD_FLUSH) |
+      ({{(LOAD_W - 1) {1'b0}}, fl_redo_go} << LOAD_DIRUPD);
+  assign fl_seen_again = {{(SEEN_W - 1) {1'b0}}, fl_redo_go} << SEEN_DIRUPD;
+
+  // Take the directory pass again when the read of the slice copy fails after the pass took
+  // the row. The update does not wait for the read, because most reads that need one (a
+  // forward that found no copy) would otherwise hold their tracker for a pipeline pass longer.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fl_redo_q <= 1'b0;
+    end else if (trk_plan_i) begin
+      fl_redo_q <= 1'b0;
+    end else if (trk_active_i) begin
+      if (fl_read_failed && (fl_load_q[LOAD_DIRUPD] || trk_dirupd_load_i)) begin
+        fl_redo_q <= 1'b1;
+      end else if (fl_redo_go) begin
+        fl_redo_q <= 1'b0;
+      end
+    end
+  end
+
+  assign fl_redo_go = fl_redo_q && fl_seen_q[SEEN_DIRUPD];
 
   // Record the plan at a start, and the outcome as it arrives
   always @(posedge clk or negedge rst_n) begin
@@ -447,7 +473,7 @@ module apl_trk_flow #(
     end else if (trk_active_i) begin
       fl_need_q <= fl_need_q | fl_need_more;
       fl_load_q <= (fl_load_q | fl_load_now) & ~fl_load_again;
-      fl_seen_q <= fl_seen_q | fl_seen_now;
+      fl_seen_q <= (fl_seen_q | fl_seen_now) & ~fl_seen_again;
     end
   end
 
@@ -498,10 +524,8 @@ module apl_trk_flow #(
   );
 
 
-  // Directory update once the outcome is known. A read of the slice copy can still fail, so the
-  // update waits for its completion.
-  assign trk_dirupd_req_o = trk_active_i && fl_need_q[NEED_DIRUPD] && !fl_load_q[LOAD_DIRUPD] &&
-      (!fl_need_q[NEED_RD_HART] || fl_seen_q[SEEN_RD_HART]);
+  // Directory update once the outcome is known
+  assign trk_dirupd_req_o = trk_active_i && fl_need_q[NEED_DIRUPD] && !fl_load_q[LOAD_DIRUPD];
   assign trk_way_o = fl_way_q;
   assign trk_dstate_o = fl_nstate_q;
   assign trk_dsharers_o = fl_nsharers_q;
@@ -523,7 +547,7 @@ module apl_trk_flow #(
       (!fl_need_q[NEED_DIRUPD] || fl_seen_q[SEEN_DIRUPD]) &&
       (!fl_need_q[NEED_VIC] || fl_seen_q[SEEN_VIC]) &&
       (!fl_need_q[NEED_OFFER] || fl_seen_q[SEEN_OFFER]) &&
-      (!fl_need_q[NEED_AMO] || fl_seen_q[SEEN_AMO]);
+      (!fl_need_q[NEED_AMO] || fl_seen_q[SEEN_AMO]) && !fl_redo_q;
   assign fl_finished = fl_rest_done && (!fl_need_q[NEED_ACK] || fl_seen_q[SEEN_ACK] || trk_ack_i);
 
   assign trk_finished_o = fl_finished;

@@ -253,6 +253,9 @@ class Flow:
         self.dirupd_fields = None
         self.dirupd_known = False
         self.read_failed = None
+        self.first_dirupd = None
+        self.stale_dirupd = None
+        self.read_fail_cycle = None
         self.log = []
 
         self.vic = bool(rec["vic_valid"])
@@ -328,6 +331,16 @@ class Flow:
     # Jobs sent by the tracker
 
     def take(self, key, fields, cycle):
+        stale = self.stale_dirupd
+        if key == "dirupd" and stale is not None and cycle >= self.read_fail_cycle and \
+                all(fields.get(name) == value for name, value in stale.fields.items()):
+            # Taken with the row from before the failure, so a second update follows it
+            self.stale_dirupd = None
+            self.order(key, cycle)
+            stale.sent = cycle
+            self.first_dirupd = stale
+            self.log.append(f"{cycle}: {stale.name} with the row from before the failed read")
+            return stale
         job = self.needs.get(key)
         check(job is not None, f"tracker {self.ident}: {key} is not part of its plan ({self.describe()})")
         check(job.sent is None, f"tracker {self.ident}: second {job.name}")
@@ -371,6 +384,9 @@ class Flow:
                   f"tracker {ident}: flush wait before the clean write was placed in the writeback buffer")
         if key == "dirupd":
             check(self.dirupd_known, f"tracker {ident}: directory update before its outcome was known")
+            first = self.first_dirupd
+            check(first is None or (first.done is not None and first.done < cycle),
+                  f"tracker {ident}: second directory update before the first was done")
         if key == "amo":
             stored = self.operand["stored"]
             check(stored is not None and stored < cycle, f"tracker {ident}: atomic job before its operand was stored")
@@ -433,15 +449,27 @@ class Flow:
                 sharers &= ~(1 << job["hart"])
                 if state == O and not sharers:
                     state = M
+        # The update may go before the read of the slice copy completes. A read that fails after
+        # the update was taken asks for a second one, after the first is done.
         known = ("snoop" not in self.needs or self.snoop_answer is not None) and \
-            ("exp_fill" not in self.needs or self.fill_err is not None) and \
-            ("rd_hart" not in self.needs or self.read_failed is not None)
+            ("exp_fill" not in self.needs or self.fill_err is not None)
         if not known:
             return
         self.dirupd_known = True
-        if (state, sharers) != (rec["nstate"], rec["nsharers"]):
-            self.needs["dirupd"] = Job("DIRUPD", dict(kind=P.OPK_DIRUPD, trk=self.ident, line=rec["line"],
-                                                      way=rec["way"], dstate=state, dsharers=sharers))
+        fields = dict(kind=P.OPK_DIRUPD, trk=self.ident, line=rec["line"], way=rec["way"], dstate=state,
+                      dsharers=sharers)
+        taken = self.needs.get("dirupd")
+        if taken is not None and taken.sent is not None:
+            if taken.fields != fields:
+                self.first_dirupd = taken
+                self.needs["dirupd"] = Job("DIRUPD", fields)
+        elif (state, sharers) != (rec["nstate"], rec["nsharers"]):
+            if taken is not None and taken.fields != fields and self.read_failed:
+                # The tracker may have taken the older row into its issue register by the failure
+                self.stale_dirupd = taken
+            self.needs["dirupd"] = Job("DIRUPD", fields)
+        elif taken is not None:
+            del self.needs["dirupd"]
 
     def data_done(self, kind, err, cycle):
         ident = self.ident
@@ -464,6 +492,7 @@ class Flow:
             job.done = cycle
             # A double-bit error in the slice copy leaves the reader without a copy
             self.read_failed = bool(err) and not job.fields["err"] and job.fields["grant"] != P.GRANT_NONE
+            self.read_fail_cycle = cycle
             self._plan_dirupd()
         elif kind == P.DJK_RD_WBB:
             check(self.sent("rd_wbb"), f"tracker {ident}: writeback read completion without a read")
@@ -529,6 +558,10 @@ class Flow:
         self.acked = cycle
 
     def update_done(self, cycle):
+        first = self.first_dirupd
+        if first is not None and first.done is None:
+            first.done = cycle
+            return
         check(self.sent("dirupd"), f"tracker {self.ident}: directory update acknowledged without one")
         self.needs["dirupd"].done = cycle
 
