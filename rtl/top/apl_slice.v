@@ -378,8 +378,6 @@ module apl_slice #(
   wire [INJ_SEL_W-1:0] rg_inj_bit1;
   wire [INJ_SEL_W-1:0] rg_inj_bit2;
   wire rg_inj_three;
-  wire [INJ_SEL_W-1:0] tp_inject_pos_a;
-  wire [INJ_SEL_W-1:0] tp_inject_pos_b;
   wire [INJ_BIT_W-1:0] tp_inject_bit_a;
   wire [INJ_BIT_W-1:0] tp_inject_bit_b;
 
@@ -388,24 +386,38 @@ module apl_slice #(
   wire [REQ_OP_W-1:0] tp_start_op;
   wire tp_pz_kill;
 
-  // Directory positions past the way entry flip nothing, so a large one maps to the top index
-  localparam [INJ_SEL_W-1:0] INJ_DIR_LIMIT = (1 << INJ_BIT_W) - 1;
-  localparam [INJ_SEL_W-1:0] INJ_DIR_ENTRY = WAY_STORE_W[INJ_SEL_W-1:0];
-
-  assign rg_inj_bit0 = inj_req_i[IJF_BIT0_LSB+:INJ_SEL_W];
-  assign rg_inj_bit1 = inj_req_i[IJF_TWO_LSB] ? inj_req_i[IJF_BIT1_LSB+:INJ_SEL_W] : rg_inj_bit0;
-  assign rg_inj_bit2 = inj_req_i[IJF_BIT2_LSB+:INJ_SEL_W];
+  assign rg_inj_bit0  = inj_req_i[IJF_BIT0_LSB+:INJ_SEL_W];
+  assign rg_inj_bit1  = inj_req_i[IJF_TWO_LSB] ? inj_req_i[IJF_BIT1_LSB+:INJ_SEL_W] : rg_inj_bit0;
+  assign rg_inj_bit2  = inj_req_i[IJF_BIT2_LSB+:INJ_SEL_W];
   assign rg_inj_three = inj_req_i[IJF_THREE_LSB];
 
   // Flip BIT2 in the directory in place of a position that flips nothing or repeats BIT0. The
   // directory takes two positions, and three distinct flips in one way entry are beyond SECDED.
-  assign tp_inject_pos_a = (rg_inj_three && (rg_inj_bit0 >= INJ_DIR_ENTRY)) ? rg_inj_bit2 : rg_inj_bit0;
-  assign tp_inject_pos_b = (rg_inj_three && ((rg_inj_bit1 >= INJ_DIR_ENTRY) ||
-      (rg_inj_bit1 == rg_inj_bit0))) ? rg_inj_bit2 : rg_inj_bit1;
-  assign tp_inject_bit_a = (tp_inject_pos_a > INJ_DIR_LIMIT) ? INJ_DIR_LIMIT[INJ_BIT_W-1:0] :
-      tp_inject_pos_a[INJ_BIT_W-1:0];
-  assign tp_inject_bit_b = (tp_inject_pos_b > INJ_DIR_LIMIT) ? INJ_DIR_LIMIT[INJ_BIT_W-1:0] :
-      tp_inject_pos_b[INJ_BIT_W-1:0];
+  generate
+    if (ECC_EN != 0) begin : g_inject
+      // Directory positions past the way entry flip nothing, so a large one maps to the top index
+      localparam [INJ_SEL_W-1:0] INJ_DIR_LIMIT = (1 << INJ_BIT_W) - 1;
+      localparam [INJ_SEL_W-1:0] INJ_DIR_ENTRY = WAY_STORE_W[INJ_SEL_W-1:0];
+
+      wire [INJ_SEL_W-1:0] tp_inject_pos_a;
+      wire [INJ_SEL_W-1:0] tp_inject_pos_b;
+
+      assign tp_inject_pos_a = (rg_inj_three && (rg_inj_bit0 >= INJ_DIR_ENTRY)) ? rg_inj_bit2 :
+          rg_inj_bit0;
+      assign tp_inject_pos_b = (rg_inj_three && ((rg_inj_bit1 >= INJ_DIR_ENTRY) ||
+          (rg_inj_bit1 == rg_inj_bit0))) ? rg_inj_bit2 : rg_inj_bit1;
+      assign tp_inject_bit_a = (tp_inject_pos_a > INJ_DIR_LIMIT) ? INJ_DIR_LIMIT[INJ_BIT_W-1:0] :
+          tp_inject_pos_a[INJ_BIT_W-1:0];
+      assign tp_inject_bit_b = (tp_inject_pos_b > INJ_DIR_LIMIT) ? INJ_DIR_LIMIT[INJ_BIT_W-1:0] :
+          tp_inject_pos_b[INJ_BIT_W-1:0];
+    end else begin : g_no_inject
+      // Without ECC nothing is injected, so the positions go unread
+      wire inject_unused;
+      assign inject_unused   = ^{rg_inj_bit0, rg_inj_bit1, rg_inj_bit2, rg_inj_three};
+      assign tp_inject_bit_a = {INJ_BIT_W{1'b0}};
+      assign tp_inject_bit_b = {INJ_BIT_W{1'b0}};
+    end
+  endgenerate
 
   assign tp_start_mode = tp_start[STF_MODE_LSB+:STM_W];
   assign tp_start_op = tp_start[STF_OP_LSB+:REQ_OP_W];
