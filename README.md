@@ -68,7 +68,9 @@ The features below are in the RTL, and `make test` exercises each of them.
 
 ## Release
 
-The last release is 1.0. Since then the slice has gained far atomics (`apl_amo`, build option `AMO_EN`), 16 eviction trackers beside its 48 request trackers, holds the waits for pending writes in the trackers instead of the memory port's eight shared waiters, issues a miss's AXI read at its start beside a dirty victim, and precomputes the quota room and grant picks of the tracker allocation and the writeback buffer's next offers. It also fences every damaged directory way of a row and logs each, puts a line whose memory write failed into the poisoned-line table, gives both beats of a forwarded read one error flag, takes a way mask for error injection (`INJ_WAYS`), and keeps the flush walk from holding the last unreserved tracker against the request at the head of the REQ buffer. Both streaming targets are met. This tree is not a release, because its known issues include a case that can lose data after a double-bit data error (see the known issues) and the hit target is missed on one seed outside CI.
+The present release is 1.1. It has every feature above, far atomics included, and its known issues hold no case of data corruption or hang. They list missed targets, coverage shortfalls of single builds, limits of the checks, and the error containment limits that the specification names and logs as uncontained (a memory write error while the poisoned-line table is full, and a hart's copy of a line whose directory way a double-bit error emptied). `make pnr` passed on it with every sign-off check (see the results).
+
+Since release 1.0 the slice has gained far atomics (`apl_amo`, build option `AMO_EN`) and 16 eviction trackers beside its 48 request trackers. It holds the waits for pending writes in the trackers instead of the memory port's eight shared waiters, issues a miss's AXI read at its start beside a dirty victim, and precomputes the quota room and grant picks of the tracker allocation and the writeback buffer's next offers. It fences every damaged directory way of a row and logs each, puts a line whose memory write failed into the poisoned-line table, gives both beats of a forwarded read one error flag, takes a way mask and a third bit for error injection (`INJ_WAYS`, `INJ_BIT2`), and keeps the flush walk from holding the last unreserved tracker against the request at the head of the REQ buffer. A read that finds a double-bit error in the slice copy now takes its requester off the line before its tracker is released, an inbound beat for a dirty victim's way waits until the victim's read-out has read it, and an OKAY response to a write of a poisoned line's sound data takes the line out of the poisoned-line table. The first two closed cases that could lose or corrupt data after a double-bit error or behind a held read-out. Both streaming targets are met. The hit target is missed on one seed at the test size and the clean stream target on one seed at 2,048 sets, both outside CI (see the known issues).
 
 ## Using it
 
@@ -122,12 +124,12 @@ At the specification's slice size of 2,048 sets the three figures were measured 
 
 Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers of both classes held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The hit test also reports, for each slice over its measured window, the S0 cycles by use, the read starts by source, the idle DAT out cycles split by cause, the REQ flits and buffering, and the hart transactions waiting on the slice. A read miss of the clean stream takes 3.0 cycles from S4 to AR and holds its request tracker 91.7 and 95.0 cycles from decode to reservable, in slice 0 and slice 1.
 
-The figures of this section, except where a row or paragraph names another run, come from one run of `.ci/run` on a clean clone of the present RTL with an empty HOME on this 8-core machine, which took 3,606 s while `make synth-units`, `make synth` and `make pnr` shared the machine, and from the reruns named here. `make lint`, `make elab`, `make mutants` (30 of its 32 rows killed, 2 waived) and `make formal` (7 of 7) passed in it. Its `make test` passed 432 tests, skipped 23 that do not apply to the reduced build or to the unit benches without ECC (each with its reason), and failed 2: `test_registers.test_register_header` on both builds, whose table of the specification's header names lacked the new options field. The table was mended and both `registers` suites passed afterwards (6 of 6). Its `make coverage` stopped in its report on a cover point key with a number in it, which the reference model now names in words. `make coverage` was then run again in the same clone with those two changes, and with three coverage shortfalls of the reduced build listed (see the known issues), it met or listed every figure, with 115 of 115 cover points hit. The runs of the CI targets share make's job slots, one a core, and their limits count processor time (see [Test plan](doc/test_plan.rst), CI run). On two cores (`taskset -c 0,1`), where `make test` leaves nine long suites to `make test-long`, `.ci/run` took 6,276 s on an earlier tree.
+The figures of this section, except where a row or paragraph names another run, come from one run of `.ci/run` on a clean clone of the present RTL with an empty HOME on this 8-core machine, which took 1,997 s while `make pnr` shared the machine, and from the reruns named here. `make lint`, `make elab`, `make mutants` (30 of its 32 rows killed, 2 waived), `make formal` (7 of 7) and `make coverage` (every figure met or listed, 115 of 115 cover points hit) passed in it, and its `make test` passed 468 tests and skipped 34 that do not apply to the reduced build or to the unit benches without ECC (each with its reason). The long random, fault and error suites now run as pieces side by side, which took the run from 2,910 s on a quiet machine to this figure (see [Test plan](doc/test_plan.rst), CI run). A run before it, on the RTL before the last tracker change, failed in three places that were then mended: `test_perf.test_hit_throughput` (86.8% in slice 0, from a read's directory update that waited for its read of the slice copy), the one-holder proofs (a harness path to a register that had moved into the Atomic-only block) and `make coverage` (two reduced-build lines of the slice's directory injection, now built only with ECC, and the reduced build's register lines, now listed). The runs of the CI targets share make's job slots, one a core, and their limits count processor time. On two cores (`taskset -c 0,1`), where `make test` leaves nine long suites to `make test-long`, `.ci/run` took 6,276 s on an earlier tree.
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
-| Line coverage of the RTL, at least 90% | 99.7% merged (2,880 of 2,889), 99.6% in the default build, 95.0% in the reduced build. `apl_home` in the reduced build (87.1%) misses 90% (see the known issues) | `make coverage` |
-| Branch coverage of the RTL, at least 90% | 99.8% merged (1,060 of 1,062), 99.7% in the default build, 92.0% in the reduced build. `apl_regs` (81.0%), `apl_home` (88.9%) and `apl_trk` (85.8%) in the reduced build miss 90% (see the known issues). The shared pieces met it in every build and slice in this run (95.2% in the reduced build) | `make coverage` |
+| Line coverage of the RTL, at least 90% | 99.7% merged (2,939 of 2,948), 99.7% in the default build, 96.3% in the reduced build. `apl_regs` in the reduced build (89.4%) misses 90% (see the known issues) | `make coverage` |
+| Branch coverage of the RTL, at least 90% | 99.8% merged (1,100 of 1,102), 99.7% in the default build, 92.8% in the reduced build. `apl_regs` (80.2%) and `apl_trk` (88.3%) in the reduced build miss 90% (see the known issues). The shared pieces met it in every build and slice | `make coverage` |
 | Cover points of the test plan | 115 of 115 hit | `make coverage` |
 | No two trackers hold one line | full proof, 5 request and 2 eviction trackers, 4 sets, with Atomics started, 61 s of processor time, assuming the victim relation of the next row, which it takes from the same check (`trk_lines`) that `trk_victim` asserts | `make formal` (`trk_holder`) |
 | A victim is never a held line or another tracker's victim, on the trackers and the tag pipeline together | bounded proof, 15 cycles, 6 request trackers and 1 eviction tracker, 8 sets of 4 ways, with Atomics started (an Atomic reaches its job within the 15 cycles and its release only from cycle 19), without walk operations or ECC, 88 s of processor time | `make formal` (`trk_victim`) |
@@ -140,19 +142,19 @@ Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthes
 | Run | Figure | Measured by |
 | --- | --- | --- |
 | Full default design, 8 slices of 2 MiB | 3.62 million cells (612,328 registers), no latch, setup met with 14 ps to spare by the layout estimate at the slow corner, and by +353.3 ps (slow) and +941.7 ps (fast) in the corner timing of the netlist, hold +31.7 ps (slow) and -21.0 ps (fast, left to layout to repair); -190.7 ps with ideal clocks and wires by fan-out alone (see the known issues) | `make synth` |
-| One slice at 256 KiB, routed | every net routed (476,658), 0 router DRC violations, setup slack +118.4 ps (slow) and +746.7 ps (fast), hold slack +40.3 ps (slow) and +6.7 ps (fast) | `make pnr` |
+| One slice at 256 KiB, routed | every net routed (498,239), 0 router DRC violations, no wiring fault at either corner, setup slack +69.7 ps (slow) and +793.2 ps (fast), hold slack +32.2 ps (slow) and +4.4 ps (fast) | `make pnr` |
 | Routed slice against its RTL | equivalent, through the synthesized netlist, with the 100 RAM macros compared at their pins | `make pnr` (`pnr-equiv`) |
 | Gate-level test on `apl_llc` at the test size | `test_transitions.test_read_unique_rows` passed on the netlist | `make pnr` (`pnr-gates`) |
 | Reset from an unknown state, every register starting unknown | every control output known in the 1,200 cycles after reset, on the routed slice and on the `apl_llc` netlist | `make pnr` (`pnr-reset-x`) |
 
-Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLICES=2`) by `make synth-units` on the present RTL. Every one of them meets the clock by the layout estimate and by the corner timing of its netlist. With ideal clocks and wires by fan-out alone, only the slice misses it (see the known issues). Slack is in ps, and hold at the fast corner is left to layout.
+Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLICES=2`) by `make synth-units` on the present RTL (`apl_trk` and the slice again with `make synth-unit` after the last change of their RTL, which the other units do not contain). Every one of them meets the clock by the layout estimate and by the corner timing of its netlist. With ideal clocks and wires by fan-out alone, only the slice misses it (see the known issues). Slack is in ps, and hold at the fast corner is left to layout.
 
 | Unit | Cells | Registers | Layout estimate | Ideal clocks | Hold, slow | Hold, fast |
 | --- | --- | --- | --- | --- | --- | --- |
 | `apl_ingress` | 12,104 | 3,296 | +130.0 | +225.3 | +34.2 | +11.3 |
 | `apl_tagpipe` | 96,024 | 15,127 | +11.0 | +15.4 | +42.6 | +8.2 |
 | `apl_home` | 19,052 | 4,305 | +2.0 | +131.3 | +55.3 | +14.5 |
-| `apl_trk` | 130,323 | 22,348 | +6.0 | +116.5 | +53.1 | +13.5 |
+| `apl_trk` | 131,583 | 22,412 | +3.0 | +124.2 | +53.3 | +13.7 |
 | `apl_data` | 58,103 | 11,837 | +28.0 | +35.8 | +52.6 | +12.8 |
 | `apl_amo` | 20,047 | 5,055 | +5.0 | +178.7 | +51.4 | +12.2 |
 | `apl_mem` | 56,689 | 10,937 | +20.0 | +124.5 | +34.2 | +12.5 |
@@ -160,9 +162,9 @@ Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLIC
 | `apl_stash` | 12,846 | 3,168 | +291.0 | +328.3 | +57.7 | +16.0 |
 | `apl_maint` | 2,791 | 671 | +176.0 | +379.2 | +53.0 | +13.2 |
 | `apl_regs` | 9,866 | 1,776 | +27.0 | +13.6 | +59.1 | +16.9 |
-| `apl_slice` | 407,460 | 76,050 | +3.0 | -73.0 | +31.2 | -21.4 |
+| `apl_slice` | 413,255 | 76,115 | +1.0 | -57.3 | +31.7 | -21.0 |
 
-`make pnr` took about 2 hours on the present RTL beside the CI run (layout 51 minutes, the gate-level test 82 minutes with its synthesis), and about 42 minutes on release 1.0 on a quiet machine. `make synth` took about 29 minutes of processor time for its synthesis on the present RTL, and `make synth-units` about 30 minutes beside the CI run. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
+`make pnr` took about 43 minutes on the present RTL, beside the CI run for most of it (synthesis 2 minutes, layout 33 minutes, sign-off 3 minutes, equivalence 2 minutes, and the gate-level test 25 minutes with its synthesis, beside the layout), and about 42 minutes on release 1.0 on a quiet machine. `make synth` took about 29 minutes of processor time for its synthesis on the present RTL, and `make synth-units` about 30 minutes beside the CI run. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
 
 ## Known issues
 
@@ -175,9 +177,9 @@ Missed targets and checks, with their best figures:
 * With ideal clocks and wires by fan-out alone, the full design misses the clock by 190.7 ps (`make synth`), on the write enables of the atomic operand store from the data array's atomic stage register (`dt_amo_valid_s3_q`), and by up to 178.6 ps on the writeback buffer's free list from its claim stage, 122.2 ps on the directory write queue, 118.8 ps on the DAT out register of the ingress and about 100 ps on tracker entries from the S4 operation register. At the test size (`make synth-units`) `apl_data` misses by 87.6 ps (the AtomicData into the DAT out queue, from the same register), the slice by 114.8 ps (the tracker allocation's unreserved count from the walk wait, whose RTL did not change since the run that gave +26.5 ps) and `apl_tagpipe` by 15.7 ps. Every run meets the clock by the layout estimate and by the corner timing of its netlist, and the routed slice meets it (`make pnr`). Synthesis trades spare time for area until its layout estimate is met, so these figures move from run to run by up to about 100 ps on the same RTL. This is the second attempt at the ideal-clock view since release 1.0 (-202.9 ps then), and its best figures stand as given.
 * With the reset quota of 48, a partition whose trackers are all held has its reads refused with RetryAck rather than queued, so some REQ slots in the stream tests carry refused reads and resends, and grant reservations hold trackers for a round trip.
 * Coverage shortfalls of single builds and slices (`make coverage`), against 90% for each. Every merged figure meets the target.
-  * Branches of the shared pieces in `rtl/common`: 85.7% in the reduced build in earlier runs. The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, seldom holds more than two flits, so its RAM path in `apl_fifo` is often not taken in a single build or slice. In the latest run of `make coverage` every build and slice met the target (95.2% in the reduced build), and the four lines stay in `dv/known_failures.txt` until more runs show that the path is taken every time. The FIFO unit suite takes the path, which brings the merged figure to 100%.
-  * Branches of `apl_regs` in the reduced build: 81.0%. Error injection, fence clearing, the read-out of fenced ways and poisoned lines and the ECC error records are built without ECC but cannot be reached, which accounts for 15 of the 16 missed branches, and no reduced suite clears a poisoned-line entry in the way that the last one needs.
-  * Lines (87.1%) and branches (88.9%) of `apl_home` and branches (85.8%) of `apl_trk` in the reduced build. The Atomic plan of the transition function and the Atomic steps of the tracker entries are built in every build, but with `AMO_EN` at 0 the ingress answers every Atomic at decode, so they cannot be reached there. Building them only with `AMO_EN` would remove them from that build, and was not done.
+  * Lines (89.4%) and branches (80.2%) of `apl_regs` in the reduced build. Error injection, fence clearing, the read-out of fenced ways and poisoned lines and the ECC error records are built without ECC but cannot be reached, which accounts for most of the missed branches and lines, and `INJ_BIT2` added to them. No reduced suite clears a poisoned-line entry in the way that one branch needs.
+  * Branches (88.3%) of `apl_trk` in the reduced build. The Atomic steps of the tracker entries are built only with `AMO_EN`, but the Atomic arm of the data job choice in the tracker flow is still built with `AMO_EN` at 0, and the later pass after a read of the slice copy with a double-bit error needs ECC, so neither can be reached there, beside the branches that only a Stash or the quotas reach.
+  * The branches of the shared pieces in `rtl/common` met 90% in every build and slice in the last two runs, and their four lines were taken off `dv/known_failures.txt`, so a run that misses it again fails `make coverage`. The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, seldom holds more than two flits, so its RAM path in `apl_fifo` may not be taken in a single build or slice.
 * A WriteBack from the listed owner releases its eviction tracker through its Comp and the release port, 5 cycles after the data unit reports its second beat written when no other tracker contends (5 to 6 cycles in `test_apl_trk.test_release_cycles`), rather than when the beat is written. A request completed at S4 while the Comp queue has room leaves its state and its line in the decision cycle D and D+1, and its count and free-list bit come back at the end of D+1 through a second release register, so it can be taken by a request decoded in D+3. The specification (Trackers, retry and credit grants) gives these cycles. Returning the count and free-list bit at the end of D was built and taken out again after two top-level cases failed with it (`test_flush.test_walks_stashes_quotas` case `walk_clean` and `test_random` case `mixed_g`). Rebuilt on the present RTL, both pass with it, and both failures were traced to the reference model. In `mixed_g` the model took the memory write of a victim that came before the queued Comp of an EvictClean completed at S4 as a second eviction, which the model has handled since. In `walk_clean` it left a flush walk's SnpInvalid on a line requested during the walk open, so the next clean walk reported the line, which the model now settles and `test_flush.test_clean_after_line_taken_during_flush` covers. The early return was not kept: it would make a tracker reusable one cycle sooner, and its timing cost was not measured.
 * The specification bounds the release of an eviction tracker at 428 cycles with an RSP out credit, counted from port events. The tracker checker (`a_evict_release_bound`) checks the same figure from internal events, counting only the cycles in which RSP out has a credit and the tag pipeline takes an offered re-entry, so it does not check the specification's count exactly. The figure is the worst case of the re-entry, response and release ports, far above the 10 counted cycles measured at most in the unit tests. Holds of the tag pipeline between S1 and S4 are counted in it and have no bound of their own.
 
