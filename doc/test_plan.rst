@@ -991,11 +991,11 @@ seed of every test. On an earlier RTL state, before the data array queued
 every atomic job and the tracker kept an E line after an Atomic's double-bit
 error, the suite passed with runner seeds 1, 3, 4 and 5, and with runner seed
 2 ``test_reset_mid_atomics`` passed its own checks while the FIFO checker of
-the data array's inbound queue failed during its random traffic. On the
-present RTL ``test_double_bit_error_clean_and_dirty`` fails in its last case
-with every seed, and every other test passes with runner seeds 1, 2 and 3
-(see the known issues). ``test_reset_mid_atomics`` is given on runner seeds 1
-to 20 in Runs on runner seeds below.
+the data array's inbound queue failed during its random traffic. On a later
+state ``test_double_bit_error_clean_and_dirty`` failed in its last case with
+every seed, and it passes on the present RTL, where the whole suite passed in
+the CI run. ``test_reset_mid_atomics`` is given on runner seeds 1 to 20 in
+Runs on runner seeds below.
 
 Atomic races
 ------------
@@ -1269,9 +1269,9 @@ are the tests of one run of ``atomics`` and ``atomics_reduced`` (seed 1, on
 the present RTL) that reached each point, taken from the coverage exports of
 that run, because ``make coverage`` was not run with these suites. A test that
 fails exports nothing, so the two points of double-bit data errors, which only
-``test_double_bit_error_clean_and_dirty`` reaches, show no test while it fails
-in its last case (see the known issues). On the earlier RTL state, where it
-passed, it reached both.
+``test_double_bit_error_clean_and_dirty`` reaches, showed no test in that run,
+where it failed in its last case. It passes on the present RTL, and the
+``make coverage`` of the CI run hit both points.
 
 .. list-table:: Atomic cover points, atomics and atomics_reduced
    :header-rows: 1
