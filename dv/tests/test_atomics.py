@@ -205,6 +205,15 @@ async def evict_and_check(env, evictor, line, other, expected, what):
                              f"{expected:#x}")
 
 
+async def without_ecc(env):
+    """On a build without ECC, say that no data error can be injected and end the test"""
+    if env.ecc_en:
+        return False
+    env.log.info("ECC_EN is 0 in this build, so no data error can be injected and the test is left out")
+    await env.finish()
+    return True
+
+
 async def disabled(env, atomics, name):
     """On a build without atomics, check that a valid Atomic gets an error Comp and changes nothing"""
     if atomics.enabled:
@@ -864,9 +873,7 @@ async def test_double_bit_error_clean_and_dirty(dut):
     atomics = Atomics(env)
     if await disabled(env, atomics, "double_bit_error_clean_and_dirty"):
         return
-    if not env.ecc_en:
-        env.log.info("ECC_EN is 0 in this build, so no data error can be injected and the test is left out")
-        await env.finish()
+    if await without_ecc(env):
         return
     states = States(env)
     harts = env.agents()
@@ -975,9 +982,7 @@ async def test_atomic_error_after_deposit(dut):
     atomics = Atomics(env)
     if await disabled(env, atomics, "atomic_error_after_deposit"):
         return
-    if not env.ecc_en:
-        env.log.info("ECC_EN is 0 in this build, so no data error can be injected and the test is left out")
-        await env.finish()
+    if await without_ecc(env):
         return
     states = States(env)
     harts = env.agents()
@@ -1031,9 +1036,7 @@ async def test_atomic_double_and_single_error(dut):
     atomics = Atomics(env)
     if await disabled(env, atomics, "atomic_double_and_single_error"):
         return
-    if not env.ecc_en:
-        env.log.info("ECC_EN is 0 in this build, so no data error can be injected and the test is left out")
-        await env.finish()
+    if await without_ecc(env):
         return
     harts = env.agents()
     owner, requester, evictor = harts[0], harts[3], harts[5]
