@@ -2493,7 +2493,7 @@ pipeline.
 
 A transaction woken by a B response sends its memory job again through the
 tracker issue port. With no other tracker asking for that port and the AR
-channel ready, a woken read issues its AR 7 cycles after the B response. A
+channel ready, a woken read issues its AR 9 cycles after the B response. A
 woken clean with nothing left to wait for then completes as a clean that
 found no pending write.
 
@@ -3346,14 +3346,16 @@ the result.
        as the AtomicData of its previous one arrives
      - Cycles per Atomic on that line: the window's length divided by the
        number of AtomicData flits sent in it
-     - reported, about 17 expected
+     - reported, about 23 expected
 
 A data path beat at the slice ports is either hit data or fill data on DAT
 out, so for the hit workload the DAT out rate is the busy fraction of the
 data array's read path.
 
-The Atomic spacing has no pass mark. The design expects about 17 cycles from
+The Atomic spacing has no pass mark. The design takes about 23 cycles from
 the release of one Atomic's tracker to the release of the next Atomic on the
 same line, because the next one passes the tag pipeline only after that
-release, and the contended-counter test reports the measured figure. Its
-final value and old values are checked as in `Ordering and conflicts`_.
+release, and the release follows the beat write, the completion and the
+release port. The contended-counter test of ``make test`` reports the
+measured figure. Its final value and old values are checked as in `Ordering
+and conflicts`_.

@@ -186,7 +186,7 @@ Missed targets and checks, with their best figures:
 * `make model` runs through: its 10 checks pass and its 8 planted faults each give their counterexample (see [Model checks](doc/model_check.rst), Results). Each check runs on two threads with a limit of 1,200 s of processor time. The protocol core and stash checks have two harts, and each check leaves out what [Model checks](doc/model_check.rst), Cuts, lists. The pipeline default check, at full size, took 578 s of processor time, about the five minutes aimed at, because a cut to one set lost its planted fault. The figures come from a run at a load of 25 to 40, before a change of the script that only reads a stopped check's time from another line; the planted faults were run again after it. The protocol model has one partition, so it cannot show the hang that the limit of 47 grant reservations prevents, which only `test_trackers.test_grant_limit_quotas_past_48` covers. Neither model has a data error path.
 
 Weaknesses found and not yet mended:
-* Atomics of many harts on one word follow one another every 23.4 cycles in `test_atomics.test_contended_counter` (gaps of 23 to 26 cycles, measured as the window over the AtomicData flits in it), where the plan's budget expected about 17. The specification reports the figure and sets no pass mark. Each Atomic of the line waits for the release of the one before it, and the release follows the beat write, the completion and the release port, which the cycle count of the budget did not include.
+* Atomics of many harts on one word follow one another every 23.4 cycles in `test_atomics.test_contended_counter` (gaps of 23 to 26 cycles, measured as the window over the AtomicData flits in it), because each Atomic of the line waits for the release of the one before it (see [Appleby-LLC interface](doc/interface.rst), Measured targets). The specification sets no pass mark for it.
 * The tracker proofs start Atomics. `trk_holder` covers an Atomic through its operand, its job with and without an error, the directory pass after it and its release, but plans no snoops or deposit for an Atomic hit. Within the 15 cycles of `trk_victim` an Atomic reaches its job but not its release.
 * The protocol model's atomics check has one line, so an Atomic there never evicts a victim and its line is never evicted while it waits, and it leaves out the Atomic's error paths, its operation and offset and the answers at decode (see [Model checks](doc/model_check.rst)).
 * After a double-bit error in an Atomic's beat, a line that was E stays M{} whatever its owner answered (design review row 48), because the slice keeps no record of whether it granted the owner E or M. A clean E line whose beat is damaged is therefore kept and later written to memory with the poisoned-line mark, although memory held good data.
@@ -201,7 +201,7 @@ Weaknesses found and not yet mended:
 * After a flush walk, the model takes a clean line without holders as invalid only if the line was placed before the walk started and its stored partition is the walk's. Other such lines stay S{} in the model until a later read settles them, or stay unsettled as above.
 * The reference model judges a flush walk at the poll of `FLUSH_STATUS` that reads DONE, up to about 64 cycles after the walk ends, so a walk that ended before its last SnpInvalid was answered, with the answer inside that window, would not be caught. The model checks a line requested during a flush walk for being left valid once every operation on it has ended and no fill has placed it since the walk started.
 * `test_flush.test_clean_after_line_taken_during_flush` assumes that the walk has not yet reached the line's set when the second hart's ReadUnique is served. If the walk got there first, the line would be refilled and stay valid, which is correct, and the test would fail with a message that the hart still holds the line.
-* A read or a clean that finds a pending write of its line waits in its own tracker and sends its memory job again after the memory port announces a retirement of the line. The woken job passes the tracker issue port and the three job cycles again, so such a read reaches AR 7 cycles after the write retires, where the shared waiters of the memory port took 2. Only a read whose line has a write still pending and no forwarding entry waits this way.
+* A read or a clean that finds a pending write of its line waits in its own tracker and sends its memory job again after the memory port announces a retirement of the line. The woken job passes the tracker issue port and the three job cycles again, so such a read reaches AR 9 cycles after the B response, where the shared waiters of the memory port took 4. Only a read whose line has a write still pending and no forwarding entry waits this way.
 * A cancelled write leaves the pending-write table one cycle after the cancel is taken, and the write response pipeline stalls for that cycle, so that the port announces at most one retirement a cycle.
 * The memory port unit bench sweeps a retirement across the cycles around a waiting job's lookup (`test_retire_in_wait_window`) with flush waits only. Reads take the same lookup and answer, but no read was swept, and the unit bench shows a job woken by the older of two writes waiting again only with flush waits, because a read of such a line forwards from the younger write's buffer entry.
 * `test_random` cases `mixed_j` and `mixed_k` failed on this change before two faults of the reference model were mended: it closed a victim's back-invalidation before the SnpInvalid to a hart with a queued EvictClean, which the slice may send later, and it took the write of an eviction that it had just moved behind a request as a new silent victim. Both cases pass with the mended model. Neither ordering has a directed test, so only these random cases reproduce them.
