@@ -537,8 +537,10 @@ is in reset until then. While the block is in reset:
 
 The APB slave answers from the first cycle after reset. The testbench may start
 an APB transfer in the first cycle in which ``rst_n`` is high, and the block
-completes it normally once it has left reset. After reset every register holds
-its reset value and every hart's way mask is 0xFFFF in every slice.
+completes it normally once it has left reset. A transfer that began in reset
+completes with ``PREADY`` in the second cycle after reset. After reset every
+register holds its reset value and every hart's way mask is 0xFFFF in every
+slice.
 
 After reset each slice writes every directory row invalid, one set per cycle.
 Only then does it return its inbound credits: 16 on each of REQ, RSP in and
@@ -2505,9 +2507,12 @@ The ports show the following, and no more:
 * The Comp of a clean comes after the B response of every write of its line
   whose AW or first W beat came before the Comp. The clean holds its line, so
   no other transaction starts a write of the line meanwhile.
-* A clean gets err when a write of its line fails and the failed B response
-  comes after the clean's decode and before its Comp. A clean decoded no more
-  than 7 cycles after a failed B response of its line may get err.
+* A CleanShared or CleanInvalid gets err when a write of its line fails and
+  the failed B response is taken after the clean's decode and before its
+  Comp, whether the clean is then active or waits behind another transaction
+  of its line. A MakeInvalid gets err only when its own lookup finds the
+  failed write pending. A clean decoded no more than 7 cycles after a failed
+  B response of its line may get err.
 * The ports do not show which response woke a transaction, whether a read
   waited before it was filled from the writeback buffer (no AR is issued
   either way), or the cycle of a lookup.
@@ -2594,10 +2599,10 @@ exist only with ``ECC_EN`` = 1.
    * - AXI write error
      - Memory may now hold older data than the slice wrote, so the line
        enters the poisoned-line table unless it is there already. A
-       CleanShared, CleanInvalid or MakeInvalid that waited for that write
-       gets Comp with err. A copy that a CleanShared kept in the slice is not
-       marked, and hits on it are served normally. Logged with the line
-       address
+       CleanShared, CleanInvalid or MakeInvalid gets Comp with err as
+       `Waits for writes`_ states. A copy that a CleanShared kept in the
+       slice is not marked, and hits on it are served normally. Logged with
+       the line address
      - 9, ``AXI_WRITE``
    * - AXI write error while the poisoned-line table is full
      - The line does not enter the table. A later read of it is served
@@ -2641,7 +2646,8 @@ exist only with ``ECC_EN`` = 1.
        final response with err (CompData for a read, AtomicData for an Atomic
        as above, Comp with no DataPull otherwise) and changes nothing, because
        its line may be the damaged one. This holds from the request that finds
-       the error. Logged with set, way and syndrome
+       the error, and for a WriteBack or EvictClean too, which is not answered
+       as stale. Logged with set, way and syndrome
      - 4, ``DIR_UE``
    * - Double-bit error in a directory way while the fence table is full
      - The way is written invalid and is not fenced, so it can be allocated
@@ -2704,8 +2710,8 @@ of a line that did not enter the table (``POISON_FULL``) clears the mark of
 its buffer entry in the same way. A Stash or MakeInvalid removes only a line
 that is in the table when the slice decides it. One decoded before the B
 response of a failed write of its line, or in the 8 cycles after it, can
-therefore leave the line in the table. A MakeInvalid that waited for the
-failed write always leaves it there, and gets Comp with err.
+therefore leave the line in the table. A MakeInvalid whose own lookup finds
+the failed write pending always leaves it there.
 
 A memory write of a line answered OKAY also removes the line from the
 table, whichever error put it there, when the write carried sound data. A
@@ -2997,7 +3003,8 @@ word, so a write with ``PSTRB`` all zero does nothing.
      - ``VERSION``
      - RO
      - 0x00010000
-     - [31:16] major version 1, [15:0] minor version 0
+     - [31:16] major version 1, [15:0] minor version 0. The value does not
+       follow the release number
    * - 0x0008
      - ``CONFIG0``
      - RO
@@ -3245,9 +3252,10 @@ them back and invalidates them. The walk itself is specified in
 A write with ``START`` set stores the merged fields and starts the walk.
 ``BUSY`` is set from the cycle after that write completes until the walk
 ends, when ``BUSY`` falls and ``DONE`` is set. ``DONE`` stays set until the
-next start. While ``BUSY`` is set every write to ``FLUSH_CTRL_s`` is refused
-with ``PSLVERR`` and changes nothing, so the fields stay as they were at the
-start. A write without ``START`` only stores the fields.
+next start. While ``BUSY`` is set every write to ``FLUSH_CTRL_s``, with
+``PSTRB`` all zero too, is refused with ``PSLVERR`` and changes nothing, so
+the fields stay as they were at the start. A write without ``START`` only
+stores the fields.
 
 Counters
 --------
@@ -3304,8 +3312,9 @@ the result.
      - Measure
      - Required
    * - Data path busy
-     - The 8 harts read random lines that are resident in the slices, and
-       their private caches evict clean
+     - The 8 harts read random lines of a working set of half the slices'
+       capacity (8 lines in every set of every slice), resident in the
+       slices, and their private caches evict clean
      - Fraction of cycles in which the slice sends a DAT out flit
      - at least 90% in each slice
    * - AXI read busy, clean
