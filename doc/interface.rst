@@ -1159,9 +1159,10 @@ ReadUnique, with data.
 
 Every read (ReadShared, ReadUnique, CleanUnique and an accepted StashOffer)
 ends with a CompAck from the hart that received the data or Comp. The home
-holds the line until the CompAck arrives, so it sends no later snoop for the
-line before the data has reached its requester. A hart whose answer to a
-snoop is I is removed from the sharer vector whatever the snoop was.
+holds the line until the CompAck of that hart arrives, so it sends no later
+snoop for the line before the data has reached its requester. A hart whose
+answer to a snoop is I is removed from the sharer vector whatever the snoop
+was.
 
 A hit sends CompData from the slice. A miss is filled from memory, and the
 fill beats go to the requester as they arrive from AXI.
@@ -1393,10 +1394,10 @@ The offer starts after P's Comp has left the slice:
 #. On StashDecline the line stays M{}.
 
 Each Stash sends exactly one StashOffer. The transaction ends after the
-CompAck of an accepted offer or with the StashDecline. Until then, a later
-request for the line waits behind the Stash, and so does a slice eviction of
-the line, except while the Stash waits for a way (see `Ordering and
-conflicts`_). A hart with its own transaction on the line
+CompAck of an accepted offer or with the StashDecline, each from T. Until
+then, a later request for the line waits behind the Stash, and so does a
+slice eviction of the line, except while the Stash waits for a way (see
+`Ordering and conflicts`_). A hart with its own transaction on the line
 outstanding declines, and a hart that stashes to itself may therefore decline
 its own offer.
 
@@ -2684,12 +2685,19 @@ exist only with ``ECC_EN`` = 1.
        there, and so does a write of sound data answered while a later write
        of the line with such a line was already decided (see the text below)
      - not logged
-   * - A snoop answer (SnpResp or SnpRespData) that no snoop of the slice
-       waits for
-     - Dropped. Logged with the hart and the tracker named in the answer.
-       A CompAck, StashAccept or StashDecline that no tracker waits for is
-       dropped and not logged
-     - 10, ``PROTOCOL``
+   * - An answer (SnpResp, SnpRespData, WriteData, CompAck, StashAccept or
+       StashDecline) that the tracker named in it does not wait for
+     - The tracker takes a SnpResp or SnpRespData only from a hart that it
+       snooped and that has not answered yet, a WriteData only from the hart
+       that received its DataPull while it waits for that data, a CompAck only
+       from the requester of its read or the target of its accepted
+       StashOffer while it waits for the CompAck, and a StashAccept or
+       StashDecline only from the target of its outstanding StashOffer. Any other answer is dropped and changes
+       nothing (no data is written and no tracker moves on), and its credit
+       is returned as usual. A dropped SnpResp or SnpRespData is logged with
+       the hart and the tracker named in it. A dropped WriteData, CompAck,
+       StashAccept or StashDecline is not logged
+     - 10, ``PROTOCOL``, or not logged
 
 A line enters the poisoned-line table from an AXI write error no later than
 7 cycles after the B response is taken at the port. A read of the line
