@@ -537,8 +537,10 @@ is in reset until then. While the block is in reset:
 
 The APB slave answers from the first cycle after reset. The testbench may start
 an APB transfer in the first cycle in which ``rst_n`` is high, and the block
-completes it normally once it has left reset. After reset every register holds
-its reset value and every hart's way mask is 0xFFFF in every slice.
+completes it normally once it has left reset. A transfer that began in reset
+completes with ``PREADY`` in the second cycle after reset. After reset every
+register holds its reset value and every hart's way mask is 0xFFFF in every
+slice.
 
 After reset each slice writes every directory row invalid, one set per cycle.
 Only then does it return its inbound credits: 16 on each of REQ, RSP in and
@@ -1157,9 +1159,10 @@ ReadUnique, with data.
 
 Every read (ReadShared, ReadUnique, CleanUnique and an accepted StashOffer)
 ends with a CompAck from the hart that received the data or Comp. The home
-holds the line until the CompAck arrives, so it sends no later snoop for the
-line before the data has reached its requester. A hart whose answer to a
-snoop is I is removed from the sharer vector whatever the snoop was.
+holds the line until the CompAck of that hart arrives, so it sends no later
+snoop for the line before the data has reached its requester. A hart whose
+answer to a snoop is I is removed from the sharer vector whatever the snoop
+was.
 
 A hit sends CompData from the slice. A miss is filled from memory, and the
 fill beats go to the requester as they arrive from AXI.
@@ -1391,10 +1394,10 @@ The offer starts after P's Comp has left the slice:
 #. On StashDecline the line stays M{}.
 
 Each Stash sends exactly one StashOffer. The transaction ends after the
-CompAck of an accepted offer or with the StashDecline. Until then, a later
-request for the line waits behind the Stash, and so does a slice eviction of
-the line, except while the Stash waits for a way (see `Ordering and
-conflicts`_). A hart with its own transaction on the line
+CompAck of an accepted offer or with the StashDecline, each from T. Until
+then, a later request for the line waits behind the Stash, and so does a
+slice eviction of the line, except while the Stash waits for a way (see
+`Ordering and conflicts`_). A hart with its own transaction on the line
 outstanding declines, and a hart that stashes to itself may therefore decline
 its own offer.
 
@@ -2493,7 +2496,7 @@ pipeline.
 
 A transaction woken by a B response sends its memory job again through the
 tracker issue port. With no other tracker asking for that port and the AR
-channel ready, a woken read issues its AR 7 cycles after the B response. A
+channel ready, a woken read issues its AR 9 cycles after the B response. A
 woken clean with nothing left to wait for then completes as a clean that
 found no pending write.
 
@@ -2505,9 +2508,12 @@ The ports show the following, and no more:
 * The Comp of a clean comes after the B response of every write of its line
   whose AW or first W beat came before the Comp. The clean holds its line, so
   no other transaction starts a write of the line meanwhile.
-* A clean gets err when a write of its line fails and the failed B response
-  comes after the clean's decode and before its Comp. A clean decoded no more
-  than 7 cycles after a failed B response of its line may get err.
+* A CleanShared or CleanInvalid gets err when a write of its line fails and
+  the failed B response is taken after the clean's decode and before its
+  Comp, whether the clean is then active or waits behind another transaction
+  of its line. A MakeInvalid gets err only when its own lookup finds the
+  failed write pending. A clean decoded no more than 7 cycles after a failed
+  B response of its line may get err.
 * The ports do not show which response woke a transaction, whether a read
   waited before it was filled from the writeback buffer (no AR is issued
   either way), or the cycle of a lookup.
@@ -2594,10 +2600,10 @@ exist only with ``ECC_EN`` = 1.
    * - AXI write error
      - Memory may now hold older data than the slice wrote, so the line
        enters the poisoned-line table unless it is there already. A
-       CleanShared, CleanInvalid or MakeInvalid that waited for that write
-       gets Comp with err. A copy that a CleanShared kept in the slice is not
-       marked, and hits on it are served normally. Logged with the line
-       address
+       CleanShared, CleanInvalid or MakeInvalid gets Comp with err as
+       `Waits for writes`_ states. A copy that a CleanShared kept in the
+       slice is not marked, and hits on it are served normally. Logged with
+       the line address
      - 9, ``AXI_WRITE``
    * - AXI write error while the poisoned-line table is full
      - The line does not enter the table. A later read of it is served
@@ -2641,7 +2647,8 @@ exist only with ``ECC_EN`` = 1.
        final response with err (CompData for a read, AtomicData for an Atomic
        as above, Comp with no DataPull otherwise) and changes nothing, because
        its line may be the damaged one. This holds from the request that finds
-       the error. Logged with set, way and syndrome
+       the error, and for a WriteBack or EvictClean too, which is not answered
+       as stale. Logged with set, way and syndrome
      - 4, ``DIR_UE``
    * - Double-bit error in a directory way while the fence table is full
      - The way is written invalid and is not fenced, so it can be allocated
@@ -2678,12 +2685,19 @@ exist only with ``ECC_EN`` = 1.
        there, and so does a write of sound data answered while a later write
        of the line with such a line was already decided (see the text below)
      - not logged
-   * - A snoop answer (SnpResp or SnpRespData) that no snoop of the slice
-       waits for
-     - Dropped. Logged with the hart and the tracker named in the answer.
-       A CompAck, StashAccept or StashDecline that no tracker waits for is
-       dropped and not logged
-     - 10, ``PROTOCOL``
+   * - An answer (SnpResp, SnpRespData, WriteData, CompAck, StashAccept or
+       StashDecline) that the tracker named in it does not wait for
+     - The tracker takes a SnpResp or SnpRespData only from a hart that it
+       snooped and that has not answered yet, a WriteData only from the hart
+       that received its DataPull while it waits for that data, a CompAck only
+       from the requester of its read or the target of its accepted
+       StashOffer while it waits for the CompAck, and a StashAccept or
+       StashDecline only from the target of its outstanding StashOffer. Any other answer is dropped and changes
+       nothing (no data is written and no tracker moves on), and its credit
+       is returned as usual. A dropped SnpResp or SnpRespData is logged with
+       the hart and the tracker named in it. A dropped WriteData, CompAck,
+       StashAccept or StashDecline is not logged
+     - 10, ``PROTOCOL``, or not logged
 
 A line enters the poisoned-line table from an AXI write error no later than
 7 cycles after the B response is taken at the port. A read of the line
@@ -2704,8 +2718,8 @@ of a line that did not enter the table (``POISON_FULL``) clears the mark of
 its buffer entry in the same way. A Stash or MakeInvalid removes only a line
 that is in the table when the slice decides it. One decoded before the B
 response of a failed write of its line, or in the 8 cycles after it, can
-therefore leave the line in the table. A MakeInvalid that waited for the
-failed write always leaves it there, and gets Comp with err.
+therefore leave the line in the table. A MakeInvalid whose own lookup finds
+the failed write pending always leaves it there.
 
 A memory write of a line answered OKAY also removes the line from the
 table, whichever error put it there, when the write carried sound data. A
@@ -2997,7 +3011,8 @@ word, so a write with ``PSTRB`` all zero does nothing.
      - ``VERSION``
      - RO
      - 0x00010000
-     - [31:16] major version 1, [15:0] minor version 0
+     - [31:16] major version 1, [15:0] minor version 0. The value does not
+       follow the release number
    * - 0x0008
      - ``CONFIG0``
      - RO
@@ -3245,9 +3260,10 @@ them back and invalidates them. The walk itself is specified in
 A write with ``START`` set stores the merged fields and starts the walk.
 ``BUSY`` is set from the cycle after that write completes until the walk
 ends, when ``BUSY`` falls and ``DONE`` is set. ``DONE`` stays set until the
-next start. While ``BUSY`` is set every write to ``FLUSH_CTRL_s`` is refused
-with ``PSLVERR`` and changes nothing, so the fields stay as they were at the
-start. A write without ``START`` only stores the fields.
+next start. While ``BUSY`` is set every write to ``FLUSH_CTRL_s``, with
+``PSTRB`` all zero too, is refused with ``PSLVERR`` and changes nothing, so
+the fields stay as they were at the start. A write without ``START`` only
+stores the fields.
 
 Counters
 --------
@@ -3304,8 +3320,9 @@ the result.
      - Measure
      - Required
    * - Data path busy
-     - The 8 harts read random lines that are resident in the slices, and
-       their private caches evict clean
+     - The 8 harts read random lines of a working set of half the slices'
+       capacity (8 lines in every set of every slice), resident in the
+       slices, and their private caches evict clean
      - Fraction of cycles in which the slice sends a DAT out flit
      - at least 90% in each slice
    * - AXI read busy, clean
@@ -3346,14 +3363,16 @@ the result.
        as the AtomicData of its previous one arrives
      - Cycles per Atomic on that line: the window's length divided by the
        number of AtomicData flits sent in it
-     - reported, about 17 expected
+     - reported, about 23 expected
 
 A data path beat at the slice ports is either hit data or fill data on DAT
 out, so for the hit workload the DAT out rate is the busy fraction of the
 data array's read path.
 
-The Atomic spacing has no pass mark. The design expects about 17 cycles from
+The Atomic spacing has no pass mark. The design takes about 23 cycles from
 the release of one Atomic's tracker to the release of the next Atomic on the
 same line, because the next one passes the tag pipeline only after that
-release, and the contended-counter test reports the measured figure. Its
-final value and old values are checked as in `Ordering and conflicts`_.
+release, and the release follows the beat write, the completion and the
+release port. The contended-counter test of ``make test`` reports the
+measured figure. Its final value and old values are checked as in `Ordering
+and conflicts`_.
