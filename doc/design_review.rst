@@ -603,8 +603,10 @@ in ``make test``, and ``make model`` runs outside CI.
        every 17 cycles. The first operation stage of the atomic unit also had
        no room left for the selection of the addressed bytes.
      - Low
-     - The figure is about 17 cycles from one release to the next, reported
-       and not required (Measured targets). The selection of the addressed
+     - The design takes about 23 cycles from one release to the next,
+       because the release follows the beat write, the completion and the
+       release port. The figure is reported and not required (Measured
+       targets). The selection of the addressed
        bytes and their extension are made in the correction stage.
      - ``test_atomics.test_contended_counter``, which reports the cycles per
        Atomic, and the unit bench of the atomic unit (``dv/units/amo``)

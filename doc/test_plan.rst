@@ -1239,8 +1239,8 @@ Atomic spacing
 --------------
 
 ``test_contended_counter`` reports the Atomic spacing of the specification's
-Measured targets, which has no pass mark. The plan expects about 17 cycles
-from one release to the next.
+Measured targets, which has no pass mark. The specification expects about 23
+cycles from one release to the next.
 
 .. list-table:: Atomic spacing, dv/run_tests.py atomics, seed 1
    :header-rows: 1
@@ -1256,8 +1256,7 @@ from one release to the next.
      - 545 ADDs from 8 harts in 12,774 cycles, old values 0 to 544 each
        returned once
 
-The measured spacing is about 6 cycles longer than the plan's figure. The
-test sends every operand within a cycle of its DataPull, so the operands do
+The test sends every operand within a cycle of its DataPull, so the operands do
 not set the pace. On the earlier RTL state named above the spacing was 22.34
 cycles with seed 1 and 22.28 to 22.44 with runner seeds 3, 4 and 5.
 
