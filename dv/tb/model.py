@@ -441,6 +441,8 @@ class HomeModel:
         self.stores = 0
         from .model_regs import RegModel
         self.regs = RegModel(self)
+        from .model_stray import StrayData
+        self.stray_data = StrayData(self)
         self.checked = collections.Counter()
         self.completed = 0
         if self.placement is not None:
@@ -568,7 +570,8 @@ class HomeModel:
         elif msg.ch == RSPI:
             self._on_rspi(slice_index, msg)
         elif msg.ch == DATI:
-            self._on_dati(slice_index, msg)
+            if not self.stray_data.drop(slice_index, msg):
+                self._on_dati(slice_index, msg)
 
     def on_slice_out(self, slice_index, msg):
         if msg.ch == SNP:
