@@ -1,0 +1,378 @@
+# Stray DAT in answers
+
+import os
+import random
+import sys
+
+import cocotb
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+
+from tb import flits  # noqa: E402
+from tb.env import HARTS, NUM_SLICES  # noqa: E402
+from tb.hart import HartConfig, I, M, unique_value  # noqa: E402
+from tb.memory import MemoryConfig  # noqa: E402
+from tb.mesh import MeshConfig  # noqa: E402
+from tb.params import P  # noqa: E402
+from tb.reg_access import clear_log, expect_model_log  # noqa: E402
+from tb.scenario import directed_config, gate_from_hart, read_cases, start  # noqa: E402
+from tb.stray import send_stray, unreturned_dat_credits  # noqa: E402
+from tb.traffic import DEFAULT_MIX, RandomTraffic  # noqa: E402
+
+SEEDS = {row[0]: int(row[1]) for row in read_cases("stray_answers.txt")}
+
+# Harts of the directed cases, and the hart that forges answers without being snooped
+OWNER, READER, FORGER = 4, 17, 29
+DIRECTED_HARTS = (OWNER, READER, 0, 9, 14, 23, 27, 31)
+
+# Cycles that the real answer stays in the mesh after the stray has been sent
+HOLD_CYCLES = 40
+
+# Cycle, counted from the owner's ReadShared, at which the reader sends its ReadShared
+READER_START = 64
+
+# Kinds of forged answers in the random phase
+KINDS = ("SnpRespData", "WriteData", "WriteData beat")
+
+
+def quiet_config(seed, harts=DIRECTED_HARTS):
+    config = directed_config(seed)
+    config.harts = harts
+    config.mesh = MeshConfig(latency=(1, 1), stall_chance=0.0, credit_delay=(0, 0))
+    config.hart = HartConfig(delay=(0, 0), capacity=64, max_outstanding=8, stash_accept=1.0,
+                             operand_delay=(0, 0), operand_late=0.0)
+    config.memory = MemoryConfig(rd_lat=20, wr_lat=20, backpressure="none")
+    return config
+
+
+def agent(env, hart):
+    return env.harts[hart]
+
+
+def model_trk(env, slice_index, hart, txn):
+    """Tracker that the model bound to a hart's transaction at its DataPull"""
+    trk = env.model.txns[(slice_index, hart, txn.txn)].trk
+    if trk is None:
+        raise AssertionError(f"{txn.name} of hart {hart} has no tracker in the model")
+    return trk
+
+
+def snooped_trk(env, slice_index, hart):
+    """Tracker of the one snoop of the hart that the model still waits for"""
+    keys = [key for key in env.model.snoop_index if key[0] == slice_index and key[2] == hart]
+    if len(keys) != 1:
+        raise AssertionError(f"expected one open snoop of hart {hart} at slice {slice_index}, the model has {keys}")
+    return keys[0][1]
+
+
+def forge_answer(env, slice_index, trk, line, kind, hart=FORGER, serial=1, beat=0, flags=(flits.RESP_I, 1, 0),
+                 say=True):
+    """Send a stray answer whose data is unlike every value that the line holds
+
+    flags are the state, dirty and fwd fields of a SnpRespData.
+    """
+    value = unique_value(line, hart, 1000 + serial)
+    if say:
+        env.log.info(f"hart {hart} sends a stray {kind} naming tracker {trk} at slice {slice_index}")
+    if kind == "SnpRespData":
+        state, dirty, fwd = flags
+        send_stray(env, slice_index, hart, trk, flits.SNP_RESP_DATA, value, state=state, dirty=dirty, fwd=fwd)
+    elif kind == "WriteData":
+        send_stray(env, slice_index, hart, trk, flits.WRITE_DATA, value)
+    else:
+        send_stray(env, slice_index, hart, trk, flits.WRITE_DATA, value, beats=(beat,))
+
+
+async def check_quiet(env, since):
+    """Every forged beat reached the slice as a stray, its credit came back, and the logs match the model"""
+    await env.drain()
+    unseen = env.model.stray_data.unseen()
+    if unseen:
+        raise AssertionError("forged beats that the model did not see dropped:\n  " + "\n  ".join(unseen))
+    env.log.info(f"the model dropped {dict(env.model.stray_data.dropped)}")
+    owed = unreturned_dat_credits(env)
+    if owed:
+        raise AssertionError(f"DAT in credits not returned after the strays, by slice: {owed}")
+    for slice_index in range(NUM_SLICES):
+        await expect_model_log(env, slice_index, since)
+        await clear_log(env, slice_index)
+
+
+async def read_back(env, lines, reader, cleaner):
+    """Read every line from the slice copy, then flush it, so that data of a stray shows in a CompData or a write"""
+    hits = 0
+    for line in lines:
+        # Drop every hart's copy, so the read is served by the slice
+        for holder in env.agents():
+            if holder.state(line) != I:
+                await env.done(holder.op_evict(line))
+        await env.drain()
+        rec = env.model.lines.get(line)
+        hit = rec is not None and rec.state != I
+        hits += int(hit)
+        await env.done(reader.op_load(line))
+        await env.done(cleaner.op_clean_invalid(line))
+    await env.drain()
+    env.log.info(f"read back {len(lines)} lines, {hits} from the slice copy, then flushed them")
+    return hits
+
+
+async def expect_hits(env, lines, reader, cleaner):
+    hits = await read_back(env, lines, reader, cleaner)
+    if hits != len(lines):
+        raise AssertionError(f"only {hits} of {len(lines)} lines were in the slice for the read back")
+
+
+async def begin(dut, name, config=None):
+    env = await start(dut, name, config or quiet_config(SEEDS[name]))
+    for slice_index in range(NUM_SLICES):
+        await clear_log(env, slice_index)
+    return env
+
+
+@cocotb.test()
+async def test_deposit_stray(dut):
+    """A stray SnpRespData from an unsnooped hart while the owner's forwarded answer is held"""
+    env = await begin(dut, "deposit")
+    since = env.model.now()
+    owner, reader, third = agent(env, OWNER), agent(env, READER), agent(env, 0)
+    slice_index = 0
+    line = env.line(slice_index, 100, 1000)
+    env.preload([line])
+
+    # Fill the line in E at the owner, which then writes it
+    zero = env.sched.now()
+    first = await env.done(owner.op_load(line))
+    owner.op_store(line)
+    if owner.state(line) != M:
+        raise AssertionError(f"the owner holds line {line:#x} in {owner.state(line)} after its store")
+    env.log.info(f"cycle {first.finished - zero}: owner {OWNER} has line {line:#x} and wrote it")
+
+    # Hold the owner's SnpRespData and let the reader's ReadShared be forwarded
+    answer = gate_from_hart(env, OWNER, flits.DATI, flits.SNP_RESP_DATA)
+    await env.sched.cycles(max(0, zero + READER_START - env.sched.now()))
+    read = reader.op_load(line)
+    env.log.info(f"cycle {env.sched.now() - zero}: reader {READER} sends ReadShared")
+    await answer.wait_parked(2)
+    trk = snooped_trk(env, slice_index, OWNER)
+    env.log.info(f"cycle {env.sched.now() - zero}: owner forwarded and holds its SnpRespData to tracker {trk}")
+
+    # The stray arrives while the tracker waits for the owner's answer
+    forge_answer(env, slice_index, trk, line, "SnpRespData")
+    await env.sched.cycles(HOLD_CYCLES)
+    env.log.info(f"cycle {env.sched.now() - zero}: owner's SnpRespData released")
+    answer.release()
+    await env.done(read)
+    await check_quiet(env, since)
+
+    # Both copies go, so the next read hits the deposit and the flush writes it
+    await env.done(reader.op_evict(line))
+    await env.done(owner.op_evict(line))
+    await expect_hits(env, [line], third, third)
+    await env.finish()
+
+
+async def writeback_with_stray(env, kind):
+    """A WriteBack whose WriteData is held after the DataPull, and a stray naming its tracker"""
+    since = env.model.now()
+    owner, reader = agent(env, OWNER), agent(env, READER)
+    slice_index = 1
+    line = env.line(slice_index, 110, 1100)
+    env.preload([line])
+    await env.done(owner.op_read_unique(line, store=True))
+
+    data = gate_from_hart(env, OWNER, flits.DATI, flits.WRITE_DATA)
+    writeback = owner.op_evict(line)
+    if writeback is None or writeback.op != flits.WRITE_BACK:
+        raise AssertionError(f"the owner did not send a WriteBack of line {line:#x}")
+    await data.wait_parked(2)
+    trk = model_trk(env, slice_index, OWNER, writeback)
+    env.log.info(f"WriteBack of line {line:#x} got its DataPull from tracker {trk}, WriteData held")
+
+    forge_answer(env, slice_index, trk, line, kind)
+    await env.sched.cycles(HOLD_CYCLES)
+    env.raise_errors()
+    if writeback.done.is_set():
+        raise AssertionError(f"the WriteBack got Comp while its WriteData was still held, after a stray {kind}")
+    data.release()
+    await env.done(writeback)
+    await check_quiet(env, since)
+    await expect_hits(env, [line], reader, reader)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_writeback_stray_answer(dut):
+    """A stray SnpRespData naming a WriteBack's tracker while it waits for its WriteData"""
+    env = await begin(dut, "writeback_answer")
+    await writeback_with_stray(env, "SnpRespData")
+
+
+@cocotb.test()
+async def test_writeback_stray_data(dut):
+    """A WriteData from a wrong hart naming a WriteBack's tracker while it waits for its WriteData"""
+    env = await begin(dut, "writeback_data")
+    await writeback_with_stray(env, "WriteData")
+
+
+async def stash_with_stray(env, kind):
+    """A Stash whose WriteData is held after the DataPull, and a stray naming its tracker"""
+    since = env.model.now()
+    producer, target, reader = agent(env, OWNER), agent(env, READER), agent(env, 0)
+    slice_index = 0
+    line = env.line(slice_index, 120, 1200)
+    env.preload([line])
+    data = gate_from_hart(env, OWNER, flits.DATI, flits.WRITE_DATA)
+    stash = producer.op_stash(line, READER)
+    if not env.stash_en:
+        # The Stash is answered at decode, so the stray names a tracker that waits for nothing
+        await env.done(stash)
+        data.release()
+        if not stash.err:
+            raise AssertionError("a Stash without the stash engine was answered without error")
+        trk = 5
+        env.log.info(f"Stash answered at decode, stray {kind} names idle tracker {trk}")
+        forge_answer(env, slice_index, trk, line, kind)
+        await check_quiet(env, since)
+        await env.done(reader.op_load(line))
+        await env.finish()
+        return
+
+    await data.wait_parked(2)
+    trk = model_trk(env, slice_index, OWNER, stash)
+    env.log.info(f"Stash of line {line:#x} to hart {READER} got its DataPull from tracker {trk}, WriteData held")
+    forge_answer(env, slice_index, trk, line, kind)
+    await env.sched.cycles(HOLD_CYCLES)
+    env.raise_errors()
+    if stash.done.is_set():
+        raise AssertionError(f"the Stash got Comp while its WriteData was still held, after a stray {kind}")
+    data.release()
+    await env.done(stash)
+    await env.wait_for(lambda: target.state(line) != I, limit=2000)
+    await check_quiet(env, since)
+    await expect_hits(env, [line], reader, reader)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_stash_stray_answer(dut):
+    """A stray SnpRespData naming a Stash's tracker while it waits for the producer's WriteData"""
+    env = await begin(dut, "stash_answer")
+    await stash_with_stray(env, "SnpRespData")
+
+
+@cocotb.test()
+async def test_stash_stray_data(dut):
+    """A WriteData from a wrong hart naming a Stash's tracker while it waits for the producer's WriteData"""
+    env = await begin(dut, "stash_data")
+    await stash_with_stray(env, "WriteData")
+
+
+@cocotb.test()
+async def test_atomic_stray_operand(dut):
+    """A WriteData from a wrong hart naming an Atomic's tracker while it waits for its operand"""
+    env = await begin(dut, "atomic_operand")
+    since = env.model.now()
+    owner, requester, reader = agent(env, OWNER), agent(env, READER), agent(env, 0)
+    slice_index = 1
+    line = env.line(slice_index, 130, 1300)
+    env.preload([line])
+    await env.done(owner.op_read_unique(line, store=True))
+    await env.done(owner.op_evict(line))
+
+    operand = gate_from_hart(env, READER, flits.DATI, flits.WRITE_DATA)
+    atomic = requester.op_atomic(line, P.AMO_ADD, flits.AMO_SIZE_8, 8, 0x1234)
+    if not env.amo_en:
+        # Every Atomic is answered at decode, so the stray names a tracker that waits for nothing
+        await env.done(atomic)
+        operand.release()
+        if not atomic.err:
+            raise AssertionError("an Atomic without the atomic unit was answered without error")
+        trk = 6
+        env.log.info(f"Atomic answered at decode, stray operand names idle tracker {trk}")
+        forge_answer(env, slice_index, trk, line, "WriteData beat")
+        await check_quiet(env, since)
+        await expect_hits(env, [line], reader, reader)
+        await env.finish()
+        return
+
+    await operand.wait_parked(1)
+    trk = model_trk(env, slice_index, READER, atomic)
+    env.log.info(f"Atomic ADD on line {line:#x} got its DataPull from tracker {trk}, operand held")
+    forge_answer(env, slice_index, trk, line, "WriteData beat")
+    await env.sched.cycles(HOLD_CYCLES)
+    env.raise_errors()
+    if atomic.done.is_set():
+        raise AssertionError("the Atomic got AtomicData while its operand was still held, after a stray WriteData")
+    operand.release()
+    await env.done(atomic)
+    await check_quiet(env, since)
+    await expect_hits(env, [line], reader, reader)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_idle_tracker_stray(dut):
+    """Stray answers naming trackers that wait for nothing are dropped, and only the SnpRespData is logged"""
+    env = await begin(dut, "idle_tracker")
+    since = env.model.now()
+    owner, reader = agent(env, OWNER), agent(env, READER)
+    lines = [env.line(index, 140 + index, 1400 + index) for index in range(NUM_SLICES)]
+    env.preload(lines)
+    for line in lines:
+        await env.done(owner.op_read_unique(line, store=True))
+        await env.done(owner.op_evict(line))
+    await env.drain()
+
+    # A request tracker and an eviction tracker on slice 0, then WriteData on slice 1
+    for serial, (slice_index, trk, kind) in enumerate(((0, 7, "SnpRespData"), (0, 50, "SnpRespData"),
+                                                       (1, 9, "WriteData"), (1, 60, "WriteData beat"))):
+        forge_answer(env, slice_index, trk, lines[slice_index], kind, serial=serial)
+        await env.sched.cycles(HOLD_CYCLES)
+    await check_quiet(env, since)
+    await expect_hits(env, lines, reader, reader)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_random_strays(dut):
+    """Random stray DAT in answers from unsnooped harts among random traffic of eight harts"""
+    seed = SEEDS["random"]
+    config = directed_config(seed)
+    config.memory = MemoryConfig(backpressure="reorder")
+    env = await begin(dut, "random", config)
+    rng = random.Random(seed)
+    forgers = [hart for hart in range(P.NUM_HARTS) if hart not in HARTS]
+    lines = [env.line(index % NUM_SLICES, 150 + index % 6, 1500 + index) for index in range(24)]
+    env.preload(lines)
+
+    # Log one stray alone in each slice first, since the order of close errors is not specified
+    since = env.model.now()
+    for slice_index in range(NUM_SLICES):
+        forge_answer(env, slice_index, rng.randrange(64), lines[slice_index], "SnpRespData",
+                     hart=rng.choice(forgers))
+    await env.drain()
+
+    mix = dict(DEFAULT_MIX)
+    if env.amo_en:
+        mix["atomic"] = 4
+    traffic = RandomTraffic(env, lines, 120, mix=mix)
+    for hart_agent in env.agents():
+        hart_agent.start_traffic(traffic)
+    sent = {kind: 0 for kind in KINDS}
+    serial = 0
+    while not traffic.done():
+        await env.sched.cycles(rng.randint(2, 24))
+        env.raise_errors()
+        kind = rng.choice(KINDS)
+        serial += 1
+        slice_index = rng.randrange(NUM_SLICES)
+        flags = tuple(rng.randrange(2) for _ in range(3))
+        forge_answer(env, slice_index, rng.randrange(64), lines[slice_index], kind, hart=rng.choice(forgers),
+                     serial=serial, beat=rng.randrange(2), flags=flags, say=False)
+        sent[kind] += 1
+    env.log.info(f"traffic done after {serial} strays: {sent}")
+    await check_quiet(env, since)
+    agents = env.agents()
+    await read_back(env, lines, agents[0], agents[1])
+    await env.finish()
