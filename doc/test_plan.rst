@@ -519,6 +519,82 @@ run once in each slice, so that each slice's error reporter builds every kind
 of record that the ECC build can make. The seeds of these tests are in
 ``dv/tests/cases/error_log.txt``.
 
+Stray answers
+-------------
+
+A DAT in beat is taken as WriteData only from the hart that received the
+tracker's DataPull, and only while the tracker still waits for that beat. It
+is taken as SnpRespData only from a hart that the tracker snooped and whose
+answer it still waits for. Every other beat is dropped, changes nothing and
+has its credit returned as usual. A dropped SnpRespData is logged with kind 10
+(``PROTOCOL``) and the hart and tracker that it names, and a dropped WriteData
+is not logged.
+
+``test_stray_answers.py`` forges such beats with ``send_stray`` from the
+testbench's stray module, which sends them through the mesh with ordinary
+credits and announces each one to the reference model. A hart's real answer is
+held in the mesh with ``gate_from_hart`` while the stray arrives, and is
+released 40 cycles later. The model judges every announced beat by the rule
+above when it reaches the slice, ignores it when no tracker takes it, and
+expects one log event for each whole SnpRespData that it drops. The forging
+harts are never snooped and never receive a DataPull.
+
+Each test then checks that the model saw every forged beat dropped, that both
+slices have returned every DAT in credit, and that each error log matches the
+model. It ends with a read-back of every line that it touched. Every hart's
+copy is evicted, a read that must hit returns the slice copy, and a
+CleanInvalid writes it to memory, so the model sees the data of a stray that
+reached the line in the CompData or in the memory write. The directed tests run
+with a mesh latency of 1 cycle, no stalls, harts that answer at once and a
+memory latency of 20 cycles.
+
+.. list-table:: Stray answer tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Sequence and expected outcome
+   * - ``test_deposit_stray``
+     - Hart 4 reads line X (a miss) and writes it. At cycle 64 hart 17 reads
+       X, and hart 4 forwards CompData S to it and holds its SnpRespData.
+       Hart 29 then sends a SnpRespData (I, dirty, not forwarded) with other
+       data naming the tracker of the snoop. The read must end normally, the
+       log must hold hart 29 and that tracker, and after EvictClean from harts
+       17 and 4 the slice copy must hold hart 4's data.
+   * - ``test_writeback_stray_answer``
+     - The same stray SnpRespData names the eviction tracker of a WriteBack
+       whose WriteData is held after its DataPull. Comp must not be sent
+       before the WriteData, and the line must hold the hart's data.
+   * - ``test_writeback_stray_data``
+     - As above, with a WriteData from hart 29. Nothing is logged.
+   * - ``test_stash_stray_answer``, ``test_stash_stray_data``
+     - A stray SnpRespData or WriteData names the tracker of a Stash of a
+       missing line that waits for the producer's WriteData. The producer's
+       Comp must follow its own data, and the target's CompData must carry
+       it. In the reduced build the Stash is answered at decode and the stray
+       names a tracker that waits for nothing.
+   * - ``test_atomic_stray_operand``
+     - A one-beat WriteData from hart 29 names the tracker of an Atomic ADD
+       on an M{} line whose operand is held. AtomicData must wait for the
+       real operand, and the old value and the new line must follow from it.
+       In the reduced build every Atomic is answered at decode and the stray
+       names a tracker that waits for nothing.
+   * - ``test_idle_tracker_stray``
+     - Two SnpRespData naming request tracker 7 and eviction tracker 50 of
+       slice 0, and a WriteData and a single WriteData beat naming trackers 9
+       and 60 of slice 1, all while the slices are idle. The log of slice 0
+       must keep the first SnpRespData with a count of 1, and that of slice 1
+       must stay empty.
+   * - ``test_random_strays``
+     - The random traffic of eight harts on 24 lines, 120 operations each,
+       with Atomics in the default build. Every 2 to 24 cycles a hart outside
+       the traffic sends a SnpRespData, a WriteData or a single WriteData
+       beat, chosen at random, to a random slice and a random tracker number
+       from 0 to 63. One SnpRespData is sent to each slice alone before the
+       traffic, so the first error of each log is known.
+
+The seeds are in ``dv/tests/cases/stray_answers.txt``.
+
 Poisoned lines and the writeback buffer
 ---------------------------------------
 
