@@ -970,6 +970,8 @@ class HomeModel:
             self._on_ack(slice_index, msg)
         else:
             op = self.trk_ops.get((slice_index, msg.trk))
+            if self._unawaited_answer(slice_index, msg, op):
+                return
             if not isinstance(op, Txn) or op.op != flits.STASH or op.offer_state != "offered" or \
                     msg.hart != op.target:
                 self.error(f"{msg} answers no StashOffer")
@@ -1967,6 +1969,8 @@ class HomeModel:
 
     def _on_ack(self, slice_index, msg):
         op = self.trk_ops.get((slice_index, msg.trk))
+        if self._unawaited_answer(slice_index, msg, op):
+            return
         if not isinstance(op, Txn) or op.status == DONE:
             if not self.regs.stray(slice_index, msg):
                 self.error(f"CompAck {msg} names no transaction waiting for it")
@@ -1986,6 +1990,29 @@ class HomeModel:
         op.acked = True
         op.note("CompAck")
         self._try_finish(op)
+
+    @staticmethod
+    def _awaited(op, msg):
+        """True when the tracker's operation waits for this CompAck, StashAccept or StashDecline from this hart"""
+        if not isinstance(op, Txn) or op.status == DONE:
+            return False
+        if msg.op != flits.COMP_ACK:
+            return op.op == flits.STASH and op.offer_state == "offered" and msg.hart == op.target
+        if op.op == flits.STASH:
+            return op.offer_state == "data" and msg.hart == op.target and not op.acked
+        return op.need_ack and msg.hart == op.hart and not op.acked
+
+    def _unawaited_answer(self, slice_index, msg, op):
+        # The slice drops an answer from a hart that its tracker did not ask, so the tracker keeps waiting.
+        # Only answers that the test sent on purpose are let through; any other is a fault of the harts.
+        if self._awaited(op, msg) or not self.regs.stray(slice_index, msg):
+            return False
+        name = flits.OP_NAMES[RSPI][msg.op]
+        self.cover("unawaited answer", name, "tracker busy" if isinstance(op, Txn) and op.status != DONE
+                   else "tracker idle")
+        if isinstance(op, Txn):
+            op.note(f"dropped {name} from hart {msg.hart}")
+        return True
 
     # Snoop answers of a request
     def _txn_answer(self, txn, snoop):

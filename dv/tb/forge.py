@@ -1,0 +1,32 @@
+# Forged answers on RSP in
+
+from . import flits
+from .watchers import Listener
+
+
+def send_unawaited(env, hart, op, slice_index, trk):
+    """Send a CompAck, StashAccept or StashDecline from a hart that the tracker did not ask
+
+    The model is told to expect it dropped and not logged.
+    """
+    env.model.regs.expect_stray(slice_index, hart, trk, logged=False)
+    msg = flits.Msg(flits.RSPI, op=op, hart=hart, trk=trk)
+    env.mesh.hart_to_slice(hart, flits.RSPI, msg, slice_index)
+    env.log.info(f"hart {hart} sends {flits.OP_NAMES[flits.RSPI][op]} naming tracker {trk} of slice {slice_index}")
+
+
+class SliceOut(Listener):
+    """Messages that the slices send about one line or to one hart"""
+
+    def __init__(self, env, line, harts):
+        self.line = line
+        self.harts = set(harts)
+        self.seen = []
+        env.mesh.listeners.append(self)
+
+    def on_slice_out(self, slice_index, msg):
+        if msg.hart in self.harts or (msg.ch == flits.SNP and msg.line == self.line):
+            self.seen.append(msg)
+
+    def of(self, ch, hart=None):
+        return [msg for msg in self.seen if msg.ch == ch and (hart is None or msg.hart == hart)]
