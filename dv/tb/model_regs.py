@@ -277,11 +277,23 @@ class RegModel:
             if txn.alone_at_decode and txn.decode is not None and write.cycle <= txn.decode and \
                     write.done_at >= txn.decode + SERVE_SLACK:
                 must = True
-        if must:
+        if must or self.failed_while_queued(txn):
             return 1
         if not may:
             return 0
         return seen
+
+    def failed_while_queued(self, txn):
+        """True when a write of the line failed after the clean's decode and before its Comp
+
+        This holds for a CleanShared or CleanInvalid whether it waited for the write itself or waited behind
+        another transaction of the line. A MakeInvalid queued in this way looks up its line after the
+        response and gets no err, so it is left out.
+        """
+        if txn.op not in (flits.CLEAN_SHARED, flits.CLEAN_INVALID) or txn.decode is None:
+            return False
+        now = self.model.now()
+        return any(write.done_at is not None and txn.decode < write.done_at < now for write in txn.rec.failed_writes)
 
     # Error reports
     def note_event(self, slice_index, kind, **fields):
