@@ -8,10 +8,18 @@ import cocotb
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
 from tb import flits  # noqa: E402
-from tb.hart import HartConfig  # noqa: E402
+from tb.forge import SliceOut, send_unawaited  # noqa: E402
+from tb.hart import E, I, M, HartConfig  # noqa: E402
 from tb.mesh import MeshConfig  # noqa: E402
+from tb.model import REQUEST_TRACKERS  # noqa: E402
+from tb.reg_access import expect_empty_log  # noqa: E402
 from tb.scenario import (States, arrived, covered, directed_config, gate_from_hart, gate_req,  # noqa: E402
-                         gate_to_hart, start)
+                         gate_to_hart, read_cases, start)
+
+UNAWAITED_SEEDS = {row[0]: int(row[1]) for row in read_cases("unawaited_answers.txt")}
+
+# Cycles that the ReadUnique waits while the reader's own CompAck is held
+ACK_HOLD = 300
 
 
 def lines(env, first_tag, count, slice_index=0, set_index=9):
@@ -315,4 +323,68 @@ async def test_stash_exclusive_race(dut):
     need(env, ("Stash", "E{B}"), "a Stash of the line the reader holds")
     need(env, ("ReadUnique", "O{X}"), "the ReadUnique after an accepted offer")
     need(env, ("ReadUnique", "M"), "the ReadUnique after a declined offer")
+    await env.finish()
+
+
+@cocotb.test()
+@cocotb.parametrize(stray=("waiting", "filling", "idle"))
+async def test_unawaited_comp_ack(dut, stray):
+    """A CompAck from a hart that the tracker did not ask never releases the line of a read"""
+    config = directed_config(UNAWAITED_SEEDS["comp_ack"], harts=(6, 19, 25, 31))
+    env = await start(dut, f"unawaited_comp_ack_{stray}", config)
+    requester, forger, reader = env.harts[6], env.harts[19], env.harts[25]
+    slice_index = 1
+    line = env.line(slice_index, 77, 7701)
+    env.preload([line])
+    out = SliceOut(env, line, [reader.hart])
+
+    # Name every request tracker while all are idle
+    if stray == "idle":
+        for trk in REQUEST_TRACKERS:
+            send_unawaited(env, forger.hart, flits.COMP_ACK, slice_index, trk)
+        await env.sched.cycles(80)
+
+    ack_gate = gate_from_hart(env, requester.hart, flits.RSPI, flits.COMP_ACK)
+    read = requester.op_load(line)
+
+    # Name the read's tracker while it waits for memory, before any CompAck is due
+    if stray == "filling":
+        reads = env.model.slices[slice_index].reads_by_id
+        await env.wait_for(lambda: line in reads.values(), limit=2000)
+        trk = next(arid for arid, held in reads.items() if held == line)
+        send_unawaited(env, forger.hart, flits.COMP_ACK, slice_index, trk)
+
+    await env.done(read)
+    await ack_gate.wait_parked(1)
+    trk = env.model.txns[(slice_index, requester.hart, read.txn)].trk
+    env.log.info(f"hart {requester.hart} holds its CompAck for tracker {trk}, line {line:#x}")
+
+    # Name the read's tracker while it waits for the requester's CompAck
+    if stray == "waiting":
+        send_unawaited(env, forger.hart, flits.COMP_ACK, slice_index, trk)
+    await env.sched.cycles(20)
+
+    # The ReadUnique must wait for the held CompAck
+    unique = reader.op_read_unique(line)
+    await arrived(env, reader.hart, flits.RD_UNIQUE, line)
+    await env.sched.cycles(ACK_HOLD)
+    early = out.of(flits.SNP) + out.of(flits.DATO, reader.hart)
+    if early or unique.done.is_set() or requester.state(line) != E:
+        raise AssertionError(f"line {line:#x} was served to hart {reader.hart} while hart {requester.hart} still "
+                             f"held its CompAck for tracker {trk}: {early}")
+    env.raise_errors()
+    held = States(env).state(line)
+    if held != (E, {requester.hart}):
+        raise AssertionError(f"line {line:#x} is {held[0]}{sorted(held[1])} in the model while hart "
+                             f"{requester.hart} holds its CompAck")
+
+    # The requester's own CompAck lets the ReadUnique through
+    env.log.info(f"releasing the CompAck of hart {requester.hart}")
+    ack_gate.release()
+    await env.done(unique)
+    await States(env).expect(line, E, {reader.hart})
+    if reader.state(line) not in (E, M) or requester.state(line) != I:
+        raise AssertionError(f"after the ReadUnique hart {reader.hart} holds {reader.state(line)} and hart "
+                             f"{requester.hart} holds {requester.state(line)}")
+    await expect_empty_log(env, slice_index)
     await env.finish()

@@ -10,16 +10,19 @@ import cocotb
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 
 from tb import flits  # noqa: E402
-from tb.flits import DATI, REQ, RSPI, RSPO, SNP  # noqa: E402
+from tb.flits import DATI, DATO, REQ, RSPI, RSPO, SNP  # noqa: E402
+from tb.forge import SliceOut, send_unawaited  # noqa: E402
 from tb.hart import E, I, M, S  # noqa: E402
 from tb.memory import MemoryConfig  # noqa: E402
 from tb.model_stash import PortLog  # noqa: E402
+from tb.reg_access import expect_empty_log  # noqa: E402
 from tb.scenario import States, arrived, covered, directed_config, read_cases, set_masks, start  # noqa: E402
 from tb.watchers import Listener  # noqa: E402
 
 ANSWERS = (flits.STASH_ACCEPT, flits.STASH_DECLINE)
 RELOCATION_SEEDS = {row[0]: int(row[1]) for row in read_cases("stash_relocation.txt")}
 VICTIM_SEEDS = {row[0]: int(row[1]) for row in read_cases("stash_victim.txt")}
+UNAWAITED_SEEDS = {row[0]: int(row[1]) for row in read_cases("unawaited_answers.txt")}
 
 LINE_BYTES = 64
 
@@ -29,6 +32,9 @@ WAITING_READS = 4
 
 # Cycles the DAT out credits stay held once the Stash has arrived
 CREDIT_HOLD = 400
+
+# Cycles that the target's answer to an offer is held after a forged answer
+ANSWER_HOLD = 300
 
 
 def need(env, key, what, at_least=1):
@@ -854,3 +860,57 @@ async def test_stash_victim_readout_held(env, states, harts, log):
         await env.done(readers[0].op_load(victim))
         await env.done(readers[1].op_load(line))
         await env.drain()
+
+
+@cocotb.test()
+@cocotb.parametrize(stray=("accept", "decline"))
+async def test_unawaited_stash_answer(dut, stray):
+    """A StashAccept or StashDecline from a hart that was not offered the line leaves the offer to its target"""
+    config = directed_config(UNAWAITED_SEEDS["stash_answer"], harts=(12, 19, 30, 31))
+    env = await start(dut, f"unawaited_stash_{stray}", config)
+    if not env.stash_en:
+        await env.finish()
+        return
+    producer, forger, target, reader = (env.harts[hart] for hart in (12, 19, 30, 31))
+    slice_index = 0
+    line = env.line(slice_index, 78, 7801)
+    env.preload([line])
+    out = SliceOut(env, line, [target.hart])
+
+    # Hold the target's answer, which goes the other way from the forged one
+    target.config.stash_accept = 1.0 if stray == "decline" else 0.0
+    answer_gate = env.mesh.hold(lambda kind, msg, src, dst: kind == RSPI and src == target.hart and
+                                msg.op in ANSWERS, f"answers of hart {target.hart}")
+    stash = producer.op_stash(line, target.hart)
+    await answer_gate.wait_parked(1)
+    await env.done(stash)
+    trk = env.model.txns[(slice_index, producer.hart, stash.txn)].trk
+    forged = flits.STASH_ACCEPT if stray == "accept" else flits.STASH_DECLINE
+    send_unawaited(env, forger.hart, forged, slice_index, trk)
+    await env.sched.cycles(ANSWER_HOLD)
+    sent = out.of(DATO, target.hart)
+    check(not sent, f"the slice sent {sent[:1]} to hart {target.hart} before it answered the offer of tracker "
+                    f"{trk}")
+    env.raise_errors()
+
+    # Let the target's own answer decide the offer
+    env.log.info(f"releasing the {'StashDecline' if stray == 'accept' else 'StashAccept'} of hart {target.hart}")
+    answer_gate.release()
+    if stray == "accept":
+        await States(env).expect(line, M, set())
+        check(not out.of(DATO, target.hart), f"hart {target.hart} declined the offer but got CompData")
+        check(target.state(line) == I, f"hart {target.hart} declined the offer but holds {target.state(line)}")
+    else:
+        released = env.sched.now()
+        while target.state(line) == I:
+            check(env.sched.now() - released < ANSWER_HOLD, f"hart {target.hart} accepted the offer of tracker "
+                                                             f"{trk} but got no line within {ANSWER_HOLD} cycles")
+            env.raise_errors()
+            await env.sched.cycles(4)
+        check(target.data.get(line) == stash.value, f"hart {target.hart} got other data than the stashed line")
+        await env.drain()
+    target.config.stash_accept = 1.0
+    await env.done(reader.op_load(line))
+    check(reader.data.get(line) == stash.value, f"hart {reader.hart} read other data than the stashed line")
+    await expect_empty_log(env, slice_index)
+    await env.finish()
