@@ -20,6 +20,7 @@ from tb.scenario import States, covered, directed_config, read_cases, set_masks,
 from tb.watchers import Listener  # noqa: E402
 
 SEEDS = {row[0]: int(row[1]) for row in read_cases("error_log.txt")}
+QUEUED_SEEDS = {row[0]: int(row[1]) for row in read_cases("queued_cleans.txt")}
 
 # Writeback buffer entries per slice
 BUFFER_ENTRIES = 16
@@ -35,6 +36,20 @@ BEAT_GAP = 12
 
 # What follows a hit on a damaged line, by the short names of the test cases
 FOLLOWUPS = {"eviction": "eviction", "flush": "CleanInvalid", "clean": "CleanShared"}
+
+# Cleans queued behind the first one, by hart, for each case
+QUEUED_CLEANS = {
+    "CleanShared": ((26, "op_clean_shared"),),
+    "CleanInvalid": ((26, "op_clean_invalid"),),
+    "both": ((26, "op_clean_shared"), (31, "op_clean_invalid")),
+    "MakeInvalid": ((26, "op_make_invalid"),),
+}
+
+# Cycles from the failed write to the first clean, from it to the queued ones, and from their decode to the
+# write's response
+FIRST_CLEAN_DELAY = 5
+QUEUED_DELAY = 20
+RESPONSE_DELAY = 56
 
 
 @cocotb.test()
@@ -996,4 +1011,78 @@ async def test_err_count_saturation(dut):
     await send_strays(env, slice_index, harts[2:3], 2)
     await expect_model_log(env, slice_index, since)
     await clear_log(env, slice_index)
+    await env.finish()
+
+
+@cocotb.test()
+@cocotb.parametrize(queued=tuple(QUEUED_CLEANS))
+async def test_queued_clean_write_error(dut, queued):
+    """A clean queued behind another clean of its line gets err from a failed write answered while it waits"""
+    config = directed_config(QUEUED_SEEDS["queued_clean"], harts=(5, 13, 26, 31, 0))
+    env = await start(dut, f"queued_clean_write_error_{queued}", config)
+    owner, first, reader = env.harts[5], env.harts[13], env.harts[0]
+    slice_index = 1
+    set_index = 150 % env.sets
+    line, other = env.line(slice_index, set_index, 1501), env.line(slice_index, set_index, 1502)
+    env.preload([line, other])
+    memory = env.memories[slice_index]
+    await env.done(owner.op_mask(0x0001))
+
+    # Leave the line M{} in way 0
+    await env.done(owner.op_read_unique(line, store=True))
+    await env.done(owner.op_evict(line))
+    await States(env).expect(line, "M", set())
+
+    # Evict it by a fill of its set, with its write failing and the response held
+    memory.set_write_error(line)
+    memory.hold_write_responses()
+    fill = owner.op_load(other)
+    await env.wait_for(lambda: env.model.lines[line].open_writes > 0, limit=2000)
+    await env.sched.cycles(FIRST_CLEAN_DELAY)
+    first_clean = first.op_clean_shared(line)
+    await env.sched.cycles(QUEUED_DELAY)
+    cleans = []
+    for hart, op in QUEUED_CLEANS[queued]:
+        cleans.append(getattr(env.harts[hart], op)(line))
+        await env.sched.cycles(2)
+
+    # Answer the write once every queued clean is decoded
+    keys = [(slice_index, txn_hart, txn.txn) for txn_hart, txn in
+            zip((hart for hart, _ in QUEUED_CLEANS[queued]), cleans)]
+    models = env.model.txns
+    await env.wait_for(lambda: all(key in models and models[key].decode is not None for key in keys), limit=2000)
+    await env.sched.cycles(RESPONSE_DELAY)
+    env.log.info(f"answering the failed write of line {line:#x}")
+    memory.hold_write_responses(False)
+    await env.done([fill, first_clean] + cleans)
+    memory.set_write_error(line, False)
+
+    # The case needs every queued clean decoded before the response and answered after it
+    failed = env.model.lines[line].failed_writes
+    if not failed:
+        raise AssertionError(f"the write of line {line:#x} did not fail")
+    response = failed[-1].done_at
+    for key in keys:
+        txn = models[key]
+        if not txn.decode < response < txn.comp_seen:
+            raise AssertionError(f"{txn.describe()} was decoded at cycle {txn.decode} and answered at cycle "
+                                 f"{txn.comp_seen}, so it does not straddle the failed response at {response}")
+    if not first_clean.err:
+        raise AssertionError(f"the CleanShared of hart {first.hart} waited for the failed write and got no err")
+    for key, clean in zip(keys, cleans):
+        expect = 0 if clean.op == flits.MAKE_INVALID else 1
+        if clean.err != expect:
+            raise AssertionError(f"{clean.name} of hart {key[1]} decoded at cycle {models[key].decode}, before the "
+                                 f"failed response at {response}, got Comp at cycle {models[key].comp_seen} with "
+                                 f"err {clean.err}, expected {expect}")
+    await env.drain()
+
+    # A MakeInvalid decided after the response takes the line out of the table
+    if queued == "MakeInvalid":
+        valid, entries = await poison_entries(env, slice_index)
+        if any(held == address(line) and valid >> entry & 1 for entry, held in entries.items()):
+            raise AssertionError(f"line {line:#x} stayed in the poisoned-line table after the queued MakeInvalid")
+        read = await env.done(reader.op_load(line))
+        if read.err:
+            raise AssertionError(f"a read of line {line:#x} after the queued MakeInvalid got err")
     await env.finish()
