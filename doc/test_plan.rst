@@ -313,6 +313,44 @@ EvictClean or WriteBack is never refused, that a WriteBack's DataPull names an
 eviction tracker (48 to 63) and that snoops, CompData and ARID name request
 trackers (0 to 47).
 
+Answers that no tracker waits for
+---------------------------------
+
+A CompAck, StashAccept or StashDecline from a hart that the tracker did not
+ask must be dropped without a log record, and the tracker must go on waiting
+for the hart that it asked. The tests below send such an answer from hart 19
+through the mesh. The reference model is told to expect it, drops it and still
+waits for the real answer, so a slice that acts on the forged answer is caught
+by the model as well as by the test's own checks. The seeds are in
+``dv/tests/cases/unawaited_answers.txt``. The reduced build has no Stash, so
+there the Stash test only starts and finishes the testbench.
+
+.. list-table:: Tests of unawaited answers
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - What it checks
+   * - ``test_races.test_unawaited_comp_ack``
+     - Hart 6 reads a line that misses and holds its CompAck in the mesh, and
+       hart 25 then sends a ReadUnique of the line. Hart 19 sends a CompAck
+       naming the read's tracker while the tracker waits for hart 6's
+       CompAck (``stray=waiting``) or while it still waits for memory
+       (``filling``), or one CompAck naming each of the 48 request trackers
+       while all are idle (``idle``). For 300 cycles no snoop of the line and
+       no CompData to hart 25 may leave the slice, and the model must still
+       hold the line E{6}. Once hart 6's CompAck is let go, the ReadUnique
+       must end with the line E{25}, and the error log must be empty.
+   * - ``test_stash.test_unawaited_stash_answer``
+     - Hart 12 stashes a line to hart 30, which holds its answer to the
+       StashOffer while hart 19 sends a StashAccept (``stray=accept``) or a
+       StashDecline (``decline``) naming the offer's tracker. No CompData may
+       go to hart 30 for 300 cycles. Hart 30 then declines (``accept``) or
+       accepts (``decline``). After the decline the line must be M{} and hart
+       30 must hold nothing, and after the accept hart 30 must get the
+       stashed data within 300 cycles. A later read must return the stashed
+       data, and the error log must be empty.
+
 Faults under random traffic
 ---------------------------
 
@@ -589,6 +627,24 @@ lines stayed in the table after the OKAY response, and passed the
 .. code-block:: none
 
    python dv/run_tests.py --build build/test errors --filter poison_cleared_by_good_write
+
+``test_errors.test_queued_clean_write_error`` gives hart 5 the way mask
+0x0001, leaves a line M{} in way 0 and evicts it by a read of another line of
+its set, with the memory write failing (SLVERR) and its B response held. Hart
+13 sends a CleanShared of the line 5 cycles after the write, and 20 cycles
+later a second clean queues behind it: a CleanShared of hart 26
+(``queued=CleanShared``), a CleanInvalid of hart 26 (``CleanInvalid``), both
+of these from harts 26 and 31 (``both``), or a MakeInvalid of hart 26
+(``MakeInvalid``). The response is let go 56 cycles after the last queued
+clean is decoded. The test fails unless every queued clean was decoded before
+the response and answered after it. Hart 13's Comp and the Comp of every
+queued CleanShared or CleanInvalid must carry err. A queued MakeInvalid looks
+up its line only after the response, so its Comp must carry no err, the
+poisoned-line table must then not hold the line, and a later read of the line
+must get no err. The reference model requires err on the Comp of every
+CleanShared or CleanInvalid decoded before a failed B response of its line
+and answered after it, and it allows either flag on a MakeInvalid queued this
+way. The seed is in ``dv/tests/cases/queued_cleans.txt``.
 
 ``test_evictions.test_evict_twice_forward`` reads, writes and evicts one line
 dirty, does the same again, and reads the line once more, which must return
