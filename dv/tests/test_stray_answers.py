@@ -16,7 +16,7 @@ from tb.mesh import MeshConfig  # noqa: E402
 from tb.params import P  # noqa: E402
 from tb.reg_access import clear_log, expect_model_log  # noqa: E402
 from tb.scenario import directed_config, gate_from_hart, read_cases, start  # noqa: E402
-from tb.stray import send_stray, unreturned_dat_credits  # noqa: E402
+from tb.forge import send_stray, unreturned_dat_credits  # noqa: E402
 from tb.traffic import DEFAULT_MIX, RandomTraffic  # noqa: E402
 
 SEEDS = {row[0]: int(row[1]) for row in read_cases("stray_answers.txt")}
