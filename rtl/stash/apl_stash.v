@@ -62,6 +62,7 @@ module apl_stash (
   reg [NUM_TRK-1:0] st_accept_q;
   reg [NUM_TRK*HART_W-1:0] st_hart_q;
   reg [NUM_TRK*TXN_W-1:0] st_txn_q;
+  reg [NUM_TRK*HART_W-1:0] st_target_q;
 
   // Stash starts
   wire st_arm;
@@ -77,6 +78,7 @@ module apl_stash (
   // Answer seen at RSP in, registered
   reg st_ans_valid_q;
   reg [TRK_W-1:0] st_ans_trk_q;
+  reg [HART_W-1:0] st_ans_hart_q;
   reg st_ans_accept_q;
   wire [RSPI_OP_W-1:0] st_rsp_op;
 
@@ -123,6 +125,7 @@ module apl_stash (
       st_comp_txn_q <= {TXN_W{1'b0}};
       st_ans_valid_q <= 1'b0;
       st_ans_trk_q <= {TRK_W{1'b0}};
+      st_ans_hart_q <= {HART_W{1'b0}};
       st_ans_accept_q <= 1'b0;
     end else begin
       st_comp_valid_q <= rspo_valid_i && (rspo_flit_i[RSPOF_OP_LSB+:RSPO_OP_W] == RSPO_COMP);
@@ -132,6 +135,7 @@ module apl_stash (
       st_ans_valid_q <= ig_rsp_valid_i &&
           ((st_rsp_op == RSPI_STASH_ACCEPT) || (st_rsp_op == RSPI_STASH_DECLINE));
       st_ans_trk_q <= ig_rsp_i[REF_TRK_LSB+:TRK_W];
+      st_ans_hart_q <= ig_rsp_i[REF_HART_LSB+:HART_W];
       st_ans_accept_q <= (st_rsp_op == RSPI_STASH_ACCEPT);
     end
   end
@@ -151,7 +155,10 @@ module apl_stash (
       assign trk_comp = st_comp_valid_q && (st_comp_trk_q == INDEX) &&
           (st_comp_hart_q == st_hart_q[trk*HART_W+:HART_W]) &&
           (st_comp_txn_q == st_txn_q[trk*TXN_W+:TXN_W]);
-      assign trk_ans = st_ans_valid_q && (st_ans_trk_q == INDEX);
+      // Only the target of the offer answers it. An answer from another hart, or naming a
+      // tracker with no offer out, is dropped.
+      assign trk_ans = st_ans_valid_q && (st_ans_trk_q == INDEX) &&
+          (st_ans_hart_q == st_target_q[trk*HART_W+:HART_W]);
 
       assign st_due[trk] = (trk_state == OST_DUE);
       assign st_answered[trk] = (trk_state == OST_ANSWERED);
@@ -162,6 +169,7 @@ module apl_stash (
           st_accept_q[trk] <= 1'b0;
           st_hart_q[trk*HART_W+:HART_W] <= {HART_W{1'b0}};
           st_txn_q[trk*TXN_W+:TXN_W] <= {TXN_W{1'b0}};
+          st_target_q[trk*HART_W+:HART_W] <= {HART_W{1'b0}};
         end else begin
           case (trk_state)
             OST_IDLE: begin
@@ -169,6 +177,7 @@ module apl_stash (
                 st_state_q[trk*OST_W+:OST_W] <= OST_ARMED;
                 st_hart_q[trk*HART_W+:HART_W] <= tp_start_i[STF_HART_LSB+:HART_W];
                 st_txn_q[trk*TXN_W+:TXN_W] <= tp_start_i[STF_TXN_LSB+:TXN_W];
+                st_target_q[trk*HART_W+:HART_W] <= tp_start_i[STF_TARGET_LSB+:HART_W];
               end
             end
             OST_ARMED: begin

@@ -145,7 +145,7 @@ module apl_trk #(
   input wire ig_rspo_ready_i;
   output wire [RSPO_FLIT_W-1:0] trk_rspo_flit_o;
   input wire ig_rsp_valid_i;
-  // Only the opcode and tracker of a response are used
+  // Only the opcode, hart and tracker of a response are used
   input wire [REVT_W-1:0] ig_rsp_i;
 
   // Snoop jobs
@@ -236,6 +236,13 @@ module apl_trk #(
   wire trk_wfail_start;
   wire [NUM_TRK_ALL-1:0] trk_wfail;
 
+  // First lookups, and failed writes kept by each tracker since its first lookup
+  wire [NUM_TRK_ALL-1:0] trk_look_oh;
+  wire trk_wfail_look;
+  wire [NUM_TRK_ALL-1:0] trk_wfail_seen;
+  wire trk_start_clean_write;
+  wire trk_done_wfail;
+
   // Write retirements matched to trackers
   wire [NUM_TRK_ALL-1:0] trk_ret;
 
@@ -256,6 +263,10 @@ module apl_trk #(
   // Events decoded per tracker. Eviction trackers get no snoop, memory or victim event.
   wire [NUM_TRK_ALL-1:0] trk_start_oh;
   wire [NUM_TRK_ALL-1:0] trk_ack_oh;
+  wire [NUM_TRK_ALL-1:0] trk_ack_dec;
+  wire [HART_W-1:0] trk_ack_hart;
+  wire [NUM_TRK_ALL-1:0] trk_ack_wait;
+  wire [NUM_TRK_ALL*HART_W-1:0] trk_ack_owner;
   wire [NUM_TRK_ALL-1:0] trk_sdone_oh;
   wire [NUM_TRK_ALL-1:0] trk_ddone_oh;
   wire [NUM_TRK_ALL-1:0] trk_mdone_oh;
@@ -506,6 +517,10 @@ module apl_trk #(
 
   assign trk_wfail[NUM_TRK+:NUM_EVT] = {NUM_EVT{1'b0}};
 
+  // Match failed writes with the line of a first lookup, which the CAM holds from the next cycle
+  assign trk_look_oh = trk_all_one_hot(tp_cam_valid_s1_i && !tp_cam_replay_s1_i, tp_cam_trk_s1_i);
+  assign trk_wfail_look = mem_wfail_valid_i && (tp_cam_line_s1_i == mem_wfail_line_i);
+
   // Match write retirements with the line of every request tracker
   generate
     for (entry = 0; entry < NUM_TRK; entry = entry + 1) begin : g_ret
@@ -517,10 +532,22 @@ module apl_trk #(
 
   // Decode events per tracker
   assign trk_start_oh = trk_all_one_hot(tp_start_valid_i, tp_start_i[STF_TRK_LSB+:TRK_W]);
-  assign trk_ack_oh = {{NUM_EVT{1'b0}}, trk_one_hot(
+
+  // Take a CompAck only from the hart that its tracker waits for. The compare is made per
+  // entry beside the decode, against registered state, so the one-hot gains one gate level.
+  // Eviction trackers never wait for one.
+  assign trk_ack_dec = trk_all_one_hot(
       ig_rsp_valid_i && (ig_rsp_i[REF_OP_LSB+:RSPI_OP_W] == RSPI_COMP_ACK),
       ig_rsp_i[REF_TRK_LSB+:TRK_W]
-  )};
+  );
+  assign trk_ack_hart = ig_rsp_i[REF_HART_LSB+:HART_W];
+
+  generate
+    for (entry = 0; entry < NUM_TRK_ALL; entry = entry + 1) begin : g_ack
+      assign trk_ack_oh[entry] = trk_ack_dec[entry] && trk_ack_wait[entry] &&
+          (trk_ack_owner[entry*HART_W+:HART_W] == trk_ack_hart);
+    end
+  endgenerate
   assign trk_sdone_oh = {{NUM_EVT{1'b0}}, trk_one_hot(
       hm_sdone_valid_i && (hm_sdone_i[SDF_SRC_LSB+:SJS_W] != SJS_EVICT),
       hm_sdone_i[SDF_TRK_LSB+:TRK_W]
@@ -571,7 +598,13 @@ module apl_trk #(
   assign trk_done_flit[RSPOF_TXN_LSB+:TXN_W] = tp_start_i[STF_TXN_LSB+:TXN_W];
   assign trk_done_flit[RSPOF_TRK_LSB+:TRK_W] = tp_start_i[STF_TRK_LSB+:TRK_W];
   assign trk_done_flit[RSPOF_GRANT_LSB+:GRANT_W] = tp_start_i[STF_GRANT_LSB+:GRANT_W];
-  assign trk_done_flit[RSPOF_ERR_LSB] = tp_start_i[STF_ERR_LSB];
+  assign trk_done_flit[RSPOF_ERR_LSB] = tp_start_i[STF_ERR_LSB] || trk_done_wfail;
+
+  // Fail the Comp of a CleanShared or CleanInvalid completed at S4 after a write of its line
+  // failed, whether it waited behind another tracker or not
+  assign trk_start_clean_write = (tp_start_i[STF_OP_LSB+:REQ_OP_W] == REQ_CLEAN_SHARED) ||
+      (tp_start_i[STF_OP_LSB+:REQ_OP_W] == REQ_CLEAN_INVALID);
+  assign trk_done_wfail = trk_start_clean_write && (|(trk_start_oh & trk_wfail_seen));
 
   apl_fifo #(
       .WIDTH(RSPO_WALK_W),
@@ -605,6 +638,7 @@ module apl_trk #(
           .trk_wake_line_i (trk_wake_line[entry]),
           .trk_wake_set_i  (trk_wake_set[entry]),
           .trk_wake_wbb_i  (trk_wake_wbb[entry]),
+          .trk_look_i      (trk_look_oh[entry]),
           .trk_ack_i       (trk_ack_oh[entry]),
           .trk_sdone_i     (trk_sdone_oh[entry]),
           .hm_sdone_i      (hm_sdone_i),
@@ -619,6 +653,7 @@ module apl_trk #(
           .trk_read_direct_i(trk_read_direct_oh[entry]),
           .trk_wfail_i     (trk_wfail[entry]),
           .trk_wfail_start_i(trk_wfail_start),
+          .trk_wfail_look_i(trk_wfail_look),
           .trk_ret_i       (trk_ret[entry]),
           .mem_ret_err_i   (mem_ret_err_i),
           .trk_op_req_o    (trk_op_req[entry]),
@@ -640,6 +675,9 @@ module apl_trk #(
           .trk_rel_req_o   (trk_rel_req[entry]),
           .trk_rel_load_i  (trk_rel_load[entry]),
           .trk_ack_last_o  (trk_ack_last[entry]),
+          .trk_ack_wait_o  (trk_ack_wait[entry]),
+          .trk_ack_hart_o  (trk_ack_owner[entry*HART_W+:HART_W]),
+          .trk_wfail_seen_o(trk_wfail_seen[entry]),
           .trk_hold_o      (trk_hold[entry]),
           .trk_startable_o (trk_startable[entry]),
           .trk_updating_o  (trk_updating[entry]),

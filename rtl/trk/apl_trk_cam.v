@@ -155,6 +155,7 @@ module apl_trk_cam #(
   wire cm_init_line;
   wire cm_init_set;
   wire cm_init_wbb;
+  wire [NUM_TRK_ALL-1:0] cm_look_new_oh;
 
   genvar trk;
 
@@ -169,6 +170,7 @@ module apl_trk_cam #(
   // Compare every request and victim line with the lookup
   assign cm_look_set = set_of(tp_cam_line_s1_i);
   assign cm_self = trk_all_one_hot(1'b1, tp_cam_trk_s1_i);
+  assign cm_look_new_oh = trk_all_one_hot(tp_cam_valid_s1_i && !tp_cam_replay_s1_i, tp_cam_trk_s1_i);
 
   generate
     for (trk = 0; trk < NUM_TRK_ALL; trk = trk + 1) begin : g_look
@@ -288,10 +290,14 @@ module apl_trk_cam #(
         end
       end
 
+      // Write the line at the first lookup as well, so failed writes of it are matched before
+      // the start. The entry is not valid until its start, so no compare sees the early line.
       always @(posedge clk) begin
         if (cm_start_oh[trk]) begin
           cm_req_line_q[trk*LINE_W+:LINE_W] <= tp_start_i[STF_LINE_LSB+:LINE_W];
           cm_way_q[trk*WAY_W+:WAY_W] <= tp_start_i[STF_WAY_LSB+:WAY_W];
+        end else if (cm_look_new_oh[trk]) begin
+          cm_req_line_q[trk*LINE_W+:LINE_W] <= tp_cam_line_s1_i;
         end
       end
 

@@ -14,6 +14,7 @@ module apl_trk_entry #(
     trk_wake_line_i,
     trk_wake_set_i,
     trk_wake_wbb_i,
+    trk_look_i,
     trk_ack_i,
     trk_sdone_i,
     hm_sdone_i,
@@ -28,6 +29,7 @@ module apl_trk_entry #(
     trk_read_direct_i,
     trk_wfail_i,
     trk_wfail_start_i,
+    trk_wfail_look_i,
     trk_ret_i,
     mem_ret_err_i,
     trk_op_req_o,
@@ -49,6 +51,9 @@ module apl_trk_entry #(
     trk_rel_req_o,
     trk_rel_load_i,
     trk_ack_last_o,
+    trk_ack_wait_o,
+    trk_ack_hart_o,
+    trk_wfail_seen_o,
     trk_hold_o,
     trk_startable_o,
     trk_updating_o,
@@ -90,6 +95,9 @@ module apl_trk_entry #(
   input wire trk_wake_set_i;
   input wire trk_wake_wbb_i;
 
+  // First lookup of the request, which names the tracker's line
+  input wire trk_look_i;
+
   // Completions
   input wire trk_ack_i;
   input wire trk_sdone_i;
@@ -104,9 +112,11 @@ module apl_trk_entry #(
   input wire trk_rel_fast_i;
   input wire trk_read_direct_i;
 
-  // Failed write of the tracker's line, and of the line of this cycle's start
+  // Failed write of the tracker's line, of the line of this cycle's start, and of the line of
+  // this cycle's first lookup
   input wire trk_wfail_i;
   input wire trk_wfail_start_i;
+  input wire trk_wfail_look_i;
 
   // Retirement of a write of the tracker's line, and its result
   input wire trk_ret_i;
@@ -132,6 +142,13 @@ module apl_trk_entry #(
   output wire trk_rel_req_o;
   input wire trk_rel_load_i;
   output wire trk_ack_last_o;
+
+  // CompAck still owed, and the hart that owes it
+  output wire trk_ack_wait_o;
+  output wire [HART_W-1:0] trk_ack_hart_o;
+
+  // Failed write of the line seen since the first lookup
+  output wire trk_wfail_seen_o;
 
   // State for the checker
   output wire trk_hold_o;
@@ -166,7 +183,11 @@ module apl_trk_entry #(
   wire [REQ_OP_W-1:0] en_start_op;
   wire en_start_clean;
   wire en_clean;
+  wire en_start_keep;
   wire en_wfail;
+  reg en_line_known_q;
+  reg en_wfail_q;
+  wire en_wfail_now;
 
   wire en_opnd_stored;
   wire en_opnd_ok;
@@ -179,11 +200,20 @@ module apl_trk_entry #(
   reg [DJOB_W-1:0] en_expect_job;
   reg [RSPO_FLIT_W-1:0] en_pull_flit;
   wire en_flow_ack_last;
+  wire en_flow_ack_wait;
 
   function automatic is_clean;
     input [REQ_OP_W-1:0] op;
     begin
       is_clean = (op == REQ_CLEAN_SHARED) || (op == REQ_CLEAN_INVALID) || (op == REQ_MAKE_INVALID);
+    end
+  endfunction
+
+  // Cleans that keep a failed write from their decode, unlike MakeInvalid
+  function automatic is_clean_write;
+    input [REQ_OP_W-1:0] op;
+    begin
+      is_clean_write = (op == REQ_CLEAN_SHARED) || (op == REQ_CLEAN_INVALID);
     end
   endfunction
 
@@ -291,11 +321,38 @@ module apl_trk_entry #(
     end
   end
 
-  // Fail the Comp of a clean whose line had a write fail while the clean may wait for it
+  // Note every failed write of the line from the first lookup on. The CAM holds the line from
+  // the cycle after that lookup, so the lookup cycle is matched against the lookup's own line.
+  assign en_wfail_now = (trk_look_i && trk_wfail_look_i) || (en_line_known_q && trk_wfail_i);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      en_line_known_q <= 1'b0;
+      en_wfail_q <= 1'b0;
+    end else if (trk_taken_i) begin
+      en_line_known_q <= 1'b0;
+      en_wfail_q <= 1'b0;
+    end else begin
+      if (trk_look_i) begin
+        en_line_known_q <= 1'b1;
+      end
+      if (en_wfail_now) begin
+        en_wfail_q <= 1'b1;
+      end
+    end
+  end
+
+  assign trk_wfail_seen_o = en_wfail_q || en_wfail_now;
+
+  // Fail the Comp of a clean whose line had a write fail while the clean may wait for it. A
+  // CleanShared or CleanInvalid carries every failure since its lookup into each plan, because
+  // the flow loads its error afresh at every start. A MakeInvalid fails only on a write that
+  // its own active start waits for.
   assign en_start_op = tp_start_i[STF_OP_LSB+:REQ_OP_W];
   assign en_start_clean = (en_start_mode == STM_ACTIVE) && is_clean(en_start_op);
+  assign en_start_keep = is_clean_write(en_start_op) && trk_wfail_seen_o;
   assign en_clean = is_clean(en_op_q);
-  assign en_wfail = en_start_plan ? (trk_wfail_start_i && en_start_clean) :
+  assign en_wfail = en_start_plan ? ((trk_wfail_start_i && en_start_clean) || en_start_keep) :
       (trk_wfail_i && en_active && en_clean);
 
   // Pull the operand of an atomic once from its first start, active or waiting. The expectation
@@ -431,6 +488,8 @@ module apl_trk_entry #(
       .trk_mjob_load_i  (trk_mjob_load_i),
       .trk_finished_o   (en_finished),
       .trk_ack_last_o   (en_flow_ack_last),
+      .trk_ack_wait_o   (en_flow_ack_wait),
+      .trk_ack_hart_o   (trk_ack_hart_o),
       .trk_updating_o   (trk_updating_o),
       .trk_mem_wait_o   (trk_mem_wait_o)
   );
@@ -444,6 +503,9 @@ module apl_trk_entry #(
   assign trk_djob_o = en_expect_req ? en_expect_job : en_flow_djob;
 
   assign trk_ack_last_o = en_flow_ack_last && en_opnd_ok;
+
+  // Eviction trackers wait for no CompAck
+  assign trk_ack_wait_o = (ENTRY < NUM_TRK) && en_flow_ack_wait;
 
   // Re-entry after a wakeup, or a directory update once the outcome is known
   assign trk_op_req_o   = (en_state_q == EST_REPLAY) || en_dirupd_req;

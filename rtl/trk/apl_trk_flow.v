@@ -47,6 +47,8 @@ module apl_trk_flow #(
     trk_mjob_load_i,
     trk_finished_o,
     trk_ack_last_o,
+    trk_ack_wait_o,
+    trk_ack_hart_o,
     trk_updating_o,
     trk_mem_wait_o
 );
@@ -110,6 +112,10 @@ module apl_trk_flow #(
   // Every step over, only the CompAck left, and a directory update outstanding
   output wire trk_finished_o;
   output wire trk_ack_last_o;
+
+  // CompAck still owed, and the hart that owes it
+  output wire trk_ack_wait_o;
+  output wire [HART_W-1:0] trk_ack_hart_o;
   output wire trk_updating_o;
   output wire trk_mem_wait_o;
 
@@ -552,6 +558,10 @@ module apl_trk_flow #(
 
   assign trk_finished_o = fl_finished;
   assign trk_ack_last_o = trk_active_i && fl_rest_done && fl_need_q[NEED_ACK] && !fl_seen_q[SEEN_ACK];
+
+  // Expect the CompAck from the requester, or from the target once an offer is accepted
+  assign trk_ack_wait_o = trk_active_i && fl_need_q[NEED_ACK] && !fl_seen_q[SEEN_ACK];
+  assign trk_ack_hart_o = fl_seen_q[SEEN_ACCEPT] ? fl_target_q : trk_hart_i;
   assign trk_updating_o = trk_active_i && fl_load_q[LOAD_DIRUPD] && !fl_seen_q[SEEN_DIRUPD];
   assign trk_mem_wait_o = fl_wait_read_q || fl_wait_flush_q;
 
