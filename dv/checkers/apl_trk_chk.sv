@@ -56,6 +56,10 @@ module apl_trk_chk #(
     trk_mem_wait,
     trk_rspo_load,
     trk_rspo_data,
+    trk_done_flit,
+    ig_rsp_valid_i,
+    ig_rsp_i,
+    trk_ack_oh,
     trk_rel_valid,
     trk_rel_id,
     trk_rel_data,
@@ -164,6 +168,10 @@ module apl_trk_chk #(
   input logic [NUM_TRK_ALL-1:0] trk_mem_wait;
   input logic [NUM_TRK_ALL-1:0] trk_rspo_load;
   input logic [NUM_TRK_ALL*RSPO_FLIT_W-1:0] trk_rspo_data;
+  input logic [RSPO_FLIT_W-1:0] trk_done_flit;
+  input logic ig_rsp_valid_i;
+  input logic [REVT_W-1:0] ig_rsp_i;
+  input logic [NUM_TRK_ALL-1:0] trk_ack_oh;
   input logic trk_rel_valid;
   input logic [TRK_W-1:0] trk_rel_id;
   input logic [REL_W-1:0] trk_rel_data;
@@ -224,6 +232,19 @@ module apl_trk_chk #(
   logic start_evict_trk;
   logic [NUM_TRK_ALL-1:0] clean_active;
   logic [NUM_TRK_ALL-1:0] write_failed;
+  logic look_new;
+  logic [TRK_W-1:0] look_trk;
+  logic [NUM_TRK_ALL-1:0] looked;
+  logic [LINE_W-1:0] looked_line[NUM_TRK_ALL];
+  logic [NUM_TRK_ALL-1:0] failed_since_look;
+  logic [NUM_TRK_ALL-1:0] clean_write;
+  logic start_clean_write;
+  logic [HART_W-1:0] ack_requester[NUM_TRK_ALL];
+  logic [HART_W-1:0] ack_target[NUM_TRK_ALL];
+  logic [NUM_TRK_ALL-1:0] offer_accepted;
+  logic offer_accept_now;
+  logic [TRK_W-1:0] offer_trk;
+  logic [HART_W-1:0] ack_hart;
   int unsigned arrival[NUM_TRK_ALL];
   int unsigned arrivals;
   logic take;
@@ -384,6 +405,72 @@ module apl_trk_chk #(
       if (start_new) begin
         clean_active[start_trk] <= start_clean;
         write_failed[start_trk] <= 1'b0;
+      end
+    end
+  end
+
+  // Note every failed write of a tracker's line from its first lookup until it is taken again.
+  // A CleanShared or CleanInvalid keeps these failures up to its Comp, whatever it waited for.
+  assign look_new = tp_cam_valid_s1_i && !tp_cam_replay_s1_i;
+  assign look_trk = tp_cam_trk_s1_i;
+  assign start_clean_write = (start_op == REQ_CLEAN_SHARED) || (start_op == REQ_CLEAN_INVALID);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      looked <= '0;
+      failed_since_look <= '0;
+      clean_write <= '0;
+      for (int t = 0; t < NUM_TRK_ALL; t++) begin
+        looked_line[t] <= '0;
+      end
+    end else begin
+      for (int t = 0; t < NUM_TRK_ALL; t++) begin
+        if (mem_wfail_valid_i && ((looked[t] && looked_line[t] == mem_wfail_line_i) ||
+            (look_new && look_trk == TRK_W'(t) && tp_cam_line_s1_i == mem_wfail_line_i))) begin
+          failed_since_look[t] <= 1'b1;
+        end
+      end
+      if (look_new) begin
+        looked[look_trk] <= 1'b1;
+        looked_line[look_trk] <= tp_cam_line_s1_i;
+      end
+      if (start_new) begin
+        clean_write[start_trk] <= start_clean_write;
+      end
+      if (take) begin
+        looked[trk_free_id_o] <= 1'b0;
+        failed_since_look[trk_free_id_o] <= 1'b0;
+        clean_write[trk_free_id_o] <= 1'b0;
+      end
+      if (ig_evt_take_i) begin
+        looked[evt_free_id_o] <= 1'b0;
+        failed_since_look[evt_free_id_o] <= 1'b0;
+        clean_write[evt_free_id_o] <= 1'b0;
+      end
+    end
+  end
+
+  // Record who owes each tracker its CompAck: the requester, or the target of an accepted offer
+  assign offer_accept_now = hm_sdone_valid_i && (hm_sdone_i[XDF_SRC_LSB+:SJS_W] == SJS_STASH) &&
+      hm_sdone_i[XDF_ACCEPT_LSB];
+  assign offer_trk = hm_sdone_i[XDF_TRK_LSB+:TRK_W];
+  assign ack_hart = ig_rsp_i[REF_HART_LSB+:HART_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_accepted <= '0;
+      for (int t = 0; t < NUM_TRK_ALL; t++) begin
+        ack_requester[t] <= '0;
+        ack_target[t] <= '0;
+      end
+    end else begin
+      if (offer_accept_now) begin
+        offer_accepted[offer_trk] <= 1'b1;
+      end
+      if (start_new) begin
+        offer_accepted[start_trk] <= 1'b0;
+        ack_requester[start_trk] <= tp_start_i[STF_HART_LSB+:HART_W];
+        ack_target[start_trk] <= tp_start_i[STF_TARGET_LSB+:HART_W];
       end
     end
   end
@@ -778,10 +865,25 @@ module apl_trk_chk #(
   for (genvar t = 0; t < NUM_TRK_ALL; t++) begin : g_clean
     a_clean_write_error :
     assert property (@(posedge clk) disable iff (!rst_n)
-        trk_rspo_load[t] && write_failed[t] &&
+        trk_rspo_load[t] && (write_failed[t] || (clean_write[t] && failed_since_look[t])) &&
         (trk_rspo_data[t*RSPO_FLIT_W+RSPOF_OP_LSB+:RSPO_OP_W] == RSPO_COMP) |->
         trk_rspo_data[t*RSPO_FLIT_W+RSPOF_ERR_LSB])
     else $error("Comp without the error flag for a clean whose line had a write fail");
+  end
+
+  a_clean_write_error_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_done_direct && start_clean_write && failed_since_look[start_trk] |->
+      trk_done_flit[RSPOF_ERR_LSB])
+  else $error("Comp at S4 without the error flag for a clean whose line had a write fail");
+
+  // CompAcks
+  for (genvar t = 0; t < NUM_TRK_ALL; t++) begin : g_ack
+    a_ack_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        trk_ack_oh[t] |-> ig_rsp_valid_i && (t < NUM_TRK) && trk_hold[t] &&
+        (ack_hart == (offer_accepted[t] ? ack_target[t] : ack_requester[t])))
+    else $error("tracker %0d took a CompAck from hart %0d, which it does not wait for", t, ack_hart);
   end
 
   // Atomics
