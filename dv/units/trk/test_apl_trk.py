@@ -863,3 +863,144 @@ async def test_read_errors_random(dut):
     await env.drain()
     report(env, "read_dbe", "read_failed_E", "read_failed_M", "read_failed_S", "read_failed_ack_first",
            "WAIT_LINE", "replays", "dirupds")
+
+
+# CompAcks that no tracker waits for
+
+def tracker_of(env, hart, line):
+    tracker = holder_of(env, hart, line)
+    assert tracker is not None, f"no tracker holds line {line:#x} for hart {hart}"
+    return tracker.ident
+
+
+async def read_holding_ack(env, hart, line):
+    """A ReadShared of a new line whose requester holds its CompAck"""
+    env.hold_acks.add(hart)
+    env.request(hart, RS, line)
+    await env.run_until(lambda: env.only_ack_left(hart, line), 2000, f"hart {hart} holding its CompAck")
+    return tracker_of(env, hart, line)
+
+
+@cocotb.test()
+async def test_stray_ack_wrong_hart(dut):
+    """A CompAck from a hart that the tracker did not serve leaves the tracker waiting"""
+    env = await start(dut, 31, generate=False)
+    env.p_fence = 0.0
+    env.p_fill_err = 0.0
+    owner, stray = HARTS[2], HARTS[5]
+    line = env.amap.line_of(0, 1, 3)
+    ident = await read_holding_ack(env, owner, line)
+    env.log.info("tracker %d waits for the CompAck of hart %d, hart %d sends one", ident, owner, stray)
+    env.stray_ack(stray, ident, env.cycle + 1)
+    await env.run(60)
+    assert env.model.trk[ident].state == "active", f"tracker {ident} left its flow on a stray CompAck"
+    env.log.info("tracker %d still waits, releasing the real CompAck", ident)
+    env.release_acks(owner)
+    env.hold_acks.discard(owner)
+    await env.drain()
+    report(env, "stray_acks")
+
+
+@cocotb.test()
+async def test_stray_ack_not_waiting(dut):
+    """CompAcks naming a free tracker, a tracker that needs none or an eviction tracker are dropped"""
+    env = await start(dut, 32, generate=False)
+    env.p_fence = 0.0
+    env.p_fill_err = 0.0
+    env.p_look = 1.0
+    owner, cleaner = HARTS[1], HARTS[6]
+    read_line = env.amap.line_of(0, 2, 4)
+    clean_line = env.amap.line_of(0, 3, 5)
+    ident = await read_holding_ack(env, owner, read_line)
+
+    # Clean held active by its flush wait, which needs no CompAck
+    env.delays["mem"] = (200, 200)
+    env.request(cleaner, CS, clean_line)
+    await env.run_until(lambda: holder_of(env, cleaner, clean_line) is not None and
+                        holder_of(env, cleaner, clean_line).state == "active", 400, "clean active")
+    clean_trk = tracker_of(env, cleaner, clean_line)
+    free = [t.ident for t in env.model.trk[:P.NUM_TRK] if t.state == "free"]
+    strays = [(cleaner, clean_trk, "a clean's tracker"), (owner, clean_trk, "a clean's tracker"),
+              (owner, free[0], "a free tracker"), (owner, P.NUM_TRK, "the first eviction tracker"),
+              (owner, P.NUM_TRK_ALL - 1, "the last eviction tracker")]
+    for offset, (hart, target, what) in enumerate(strays):
+        env.log.info("hart %d sends a CompAck naming %s (%d)", hart, what, target)
+        env.stray_ack(hart, target, env.cycle + 1 + 2 * offset)
+    await env.run(40)
+    assert env.model.trk[ident].state == "active", f"tracker {ident} lost its wait"
+    assert env.model.trk[clean_trk].state == "active", f"clean tracker {clean_trk} ended early"
+    env.release_acks(owner)
+    env.hold_acks.discard(owner)
+    await env.drain()
+    report(env, "stray_acks")
+    assert env.stats["stray_acks"] == len(strays)
+
+
+# Failed writes reaching cleans queued behind another tracker of their line
+
+async def queued_clean(dut, salt, op, ends_active):
+    env = await start(dut, salt, generate=False)
+    env.p_fence = 0.0
+    env.p_flush_err = 0.0
+    env.p_mem_wait = 0.0
+    env.p_ret_noise = 0.0
+    env.p_look = 1.0
+    env.delays["mem"] = (120, 120)
+    first, second = HARTS[3], HARTS[7]
+    line = env.amap.line_of(0, 1, 7)
+
+    env.request(first, CS, line)
+    await env.run_until(lambda: holder_of(env, first, line) is not None and
+                        holder_of(env, first, line).state == "active", 400, "first clean active")
+    env.log.info("hart %d cleans line %#x with its flush wait pending", first, line)
+    # The queued request replays into an S4 completion unless a pending write is found again
+    env.p_look = 1.0 if ends_active else 0.0
+    await env.run(20)
+    env.request(second, op, line)
+    await env.run_until(lambda: holder_of(env, second, line) is not None and
+                        holder_of(env, second, line).state == "waiting", 400, "second request waiting")
+    waiter = holder_of(env, second, line)
+    env.log.info("hart %d's %s waits on tracker %d, failing a write of the line", second,
+                 OP_NAMES[op], waiter.ident)
+    await env.run(20)
+    env.fail_write(line, env.cycle + 1)
+    await env.run(2)
+    assert waiter.state == "waiting", "the queued request stopped waiting before the failure"
+    await env.drain()
+    report(env)
+    return env
+
+
+def check_err_comps(env, expected):
+    got = env.stats.get("error_comps", 0)
+    assert got == expected, f"{got} Comps with err, expected {expected}"
+
+
+@cocotb.test()
+async def test_wfail_queued_clean_shared_active(dut):
+    """A CleanShared waiting for its line keeps a failed write into its active flow"""
+    check_err_comps(await queued_clean(dut, 40, CS, True), 2)
+
+
+@cocotb.test()
+async def test_wfail_queued_clean_shared_done(dut):
+    """A CleanShared waiting for its line keeps a failed write into its Comp at S4"""
+    check_err_comps(await queued_clean(dut, 41, CS, False), 2)
+
+
+@cocotb.test()
+async def test_wfail_queued_clean_invalid_active(dut):
+    """A CleanInvalid waiting for its line keeps a failed write into its active flow"""
+    check_err_comps(await queued_clean(dut, 42, CI, True), 2)
+
+
+@cocotb.test()
+async def test_wfail_queued_clean_invalid_done(dut):
+    """A CleanInvalid waiting for its line keeps a failed write into its Comp at S4"""
+    check_err_comps(await queued_clean(dut, 43, CI, False), 2)
+
+
+@cocotb.test()
+async def test_wfail_queued_make_invalid(dut):
+    """A MakeInvalid waiting for its line gets no err from a write that failed meanwhile"""
+    check_err_comps(await queued_clean(dut, 44, MI, True), 1)

@@ -158,7 +158,8 @@ class TrkEnv:
         self.wbb_next = 0
 
         # Responders
-        self.ports = {name: Port() for name in ("sdone", "ddone", "mdone", "edone", "rsp", "freed", "ret")}
+        self.ports = {name: Port() for name in ("sdone", "ddone", "mdone", "edone", "rsp", "freed", "ret",
+                                                   "wfail")}
         self.exp_array = {}
         self.exp_fill = {}
         self.exp_amo = {}
@@ -541,7 +542,7 @@ class TrkEnv:
                 fields = {"sdone": SDONE_FIELDS, "ddone": DDONE_FIELDS, "mdone": MDONE_FIELDS,
                           "edone": EDONE_FIELDS, "rsp": REVT_FIELDS}[port]
                 self.drive[valid] = 1
-                self.drive[data] = pack(fields, event)
+                self.drive[data] = pack(fields, {k: v for k, v in event.items() if k != "stray"})
         # One write retirement a cycle, planned or of a line some active tracker holds
         ret = self.ports["ret"].pop(now)
         if ret is None and self.rng.random() < self.p_ret_noise:
@@ -554,6 +555,12 @@ class TrkEnv:
             self.drive["mem_ret_valid_i"] = 1
             self.drive["mem_ret_line_i"] = ret["line"]
             self.drive["mem_ret_err_i"] = ret["err"]
+        # Failed write reports
+        wfail = self.ports["wfail"].pop(now)
+        if wfail is not None:
+            self.events_now["wfail"] = wfail
+            self.drive["mem_wfail_valid_i"] = 1
+            self.drive["mem_wfail_line_i"] = wfail
         freed = self.ports["freed"].pop(now)
         if freed is not None or self.rng.random() < self.p_freed:
             self.drive["mem_wbb_freed_i"] = 1
@@ -672,7 +679,16 @@ class TrkEnv:
                         self.stats.add(f"wake_after_{min(tracker.flow.wakes[-1], 5)}")
         if "rsp" in events:
             e = events["rsp"]
-            model.flow_of(e["trk"], "CompAck").ack(now)
+            if e.get("stray"):
+                self.stats.add("stray_acks")
+            else:
+                model.flow_of(e["trk"], "CompAck").ack(now)
+        if "wfail" in events:
+            line = events["wfail"]
+            for ident, req in self.trk_req.items():
+                if req.line == line:
+                    model.write_failed(ident, req.op, now)
+            model.note_write_failure(line, now)
 
         # Start at S4
         if self.stage[4] is not None:
@@ -767,6 +783,13 @@ class TrkEnv:
 
     def acks_held(self, hart):
         return bool(self.held_acks.get(hart))
+
+    def stray_ack(self, hart, ident, due):
+        """Send a CompAck that no tracker waits for, which the model does not count"""
+        self.ports["rsp"].push(due, dict(op=P.RSPI_COMP_ACK, hart=hart, trk=ident, stray=True))
+
+    def fail_write(self, line, due):
+        self.ports["wfail"].push(due, line)
 
     def release_acks(self, hart):
         for ack in self.held_acks.pop(hart, []):

@@ -247,6 +247,7 @@ class Flow:
         self.fill_err = None
         self.landed = None
         self.flush_err = 0
+        self.write_err = 0
         # Memory job held for a retirement of the line: its name and the cycle of the answer
         self.mem_wait = None
         self.wakes = []
@@ -529,7 +530,14 @@ class Flow:
     def _flush_error(self, err):
         self.flush_err |= err
         if "comp" in self.needs:
-            self.needs["comp"].fields["err"] = self.rec["err"] | self.flush_err
+            self.needs["comp"].fields["err"] = self.rec["err"] | self.flush_err | self.write_err
+
+    def write_failed(self):
+        """A write of the line failed before the Comp left"""
+        comp = self.needs.get("comp")
+        if comp is not None and comp.sent is None:
+            self.write_err = 1
+            comp.fields["err"] = 1
 
     def retired(self, err, cycle):
         """A write of the tracker's line retired; a job told to wait before this cycle goes again"""
@@ -633,6 +641,7 @@ class Tracker:
     taken_at: int = 0
     in_chain: bool = False
     operand: dict = None
+    write_err: bool = False
     history: list = field(default_factory=list)
 
 
@@ -676,6 +685,8 @@ class TrackerModel:
         self.replay_bound = 600
         # Expectation and DataPull through two issue ports while every tracker competes
         self.pull_bound = 400
+        # Failed write reports of each line, by cycle
+        self.write_failures = {}
 
     def add(self, key, amount=1):
         self.stats[key] = self.stats.get(key, 0) + amount
@@ -740,6 +751,7 @@ class TrackerModel:
     def take(self, ident, granted, part, hart, cycle):
         tracker = self.trk[ident]
         check(tracker.state == "free", f"take of tracker {ident}, which is {tracker.state}")
+        tracker.write_err = False
         if self.is_evt(ident):
             # An eviction tracker counts against no partition and needs no reservation
             tracker.state = "reserved"
@@ -899,7 +911,7 @@ class TrackerModel:
             tracker.wait = None
             tracker.done_at = cycle
             self.orphans.append((ident, dict(op=P.RSPO_COMP, hart=rec["hart"], txn=rec["txn"], grant=rec["grant"],
-                                             err=rec["err"]), None, True))
+                                             err=rec["err"] | self._clean_write_err(tracker, rec)), None, True))
             self.direct_pending += 1
             tracker.history.append(f"{cycle}: freed at S4")
             return
@@ -924,7 +936,7 @@ class TrackerModel:
         if mode == P.STM_DONE:
             tracker.state = "done"
             tracker.comp = dict(op=P.RSPO_COMP, hart=rec["hart"], txn=rec["txn"], grant=rec["grant"],
-                                err=rec["err"])
+                                err=rec["err"] | self._clean_write_err(tracker, rec))
             tracker.flow = None
             tracker.wait = None
             tracker.done_at = cycle
@@ -940,6 +952,9 @@ class TrackerModel:
                 self.vic_hold[rec["vic_line"]] = ident
                 tracker.vic_line = rec["vic_line"]
             tracker.flow = Flow(ident, rec, cycle, tracker.operand)
+            if self._clean_write_err(tracker, rec) or \
+                    (rec["op"] in (CS, CI, MI) and self._failed_at_start(line, cycle)):
+                tracker.flow.write_failed()
             if rec["op"] == AT:
                 self.add("amo_fenced" if rec["err"] else "amo_" + STATE_NAMES[rec["ostate"] if rec["hit"] else I])
             tracker.wait = None
@@ -1129,6 +1144,28 @@ class TrackerModel:
         tracker.flow.take("dirupd", op, cycle)
         self.add("dirupds")
         return "dirupd"
+
+    def write_failed(self, ident, op, cycle):
+        """A write of the line of a held tracker failed. A CleanShared or CleanInvalid keeps the
+        error from its decode to its Comp, and a MakeInvalid only while it is active."""
+        tracker = self.trk[ident]
+        if op in (CS, CI):
+            tracker.write_err = True
+        if op in (CS, CI, MI) and tracker.state == "active" and tracker.flow is not None:
+            tracker.flow.write_failed()
+        elif op in (CS, CI) and tracker.state == "done" and tracker.comp is not None:
+            tracker.comp["err"] = 1
+
+    @staticmethod
+    def _clean_write_err(tracker, rec):
+        return int(tracker.write_err and rec["op"] in (CS, CI))
+
+    def note_write_failure(self, line, cycle):
+        self.write_failures.setdefault(line, []).append(cycle)
+
+    def _failed_at_start(self, line, cycle):
+        # The start matches the reports of its own cycle and the one before
+        return any(c in (cycle, cycle - 1) for c in self.write_failures.get(line, []))
 
     def flow_of(self, ident, what):
         tracker = self.trk[ident]
