@@ -313,6 +313,47 @@ EvictClean or WriteBack is never refused, that a WriteBack's DataPull names an
 eviction tracker (48 to 63) and that snoops, CompData and ARID name request
 trackers (0 to 47).
 
+Tracker unit tests
+------------------
+
+The tracker unit bench (``dv/units/trk``, suites ``trk`` and ``trk_noquota``)
+drives ``apl_trk`` alone and checks every output against its reference model.
+The tests below inject the answers and failed writes that the random traffic
+of the bench never makes.
+
+.. list-table:: Stray answers and failed writes in the tracker unit bench
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - What it checks
+   * - ``test_stray_ack_wrong_hart``
+     - A ReadShared whose requester holds its CompAck gets a CompAck from
+       another hart naming its tracker. The tracker must still be active 60
+       cycles later and release only after the requester's own CompAck.
+   * - ``test_stray_ack_not_waiting``
+     - CompAcks name an active CleanShared's tracker (from its requester and
+       from another hart), a free tracker and eviction trackers 48 and 63.
+       None may change a tracker, and the checker's ``a_ack_owner`` fails if
+       one is taken.
+   * - ``test_wfail_queued_clean_shared_active``,
+       ``test_wfail_queued_clean_invalid_active``
+     - A CleanShared of a line is held active by its flush wait, and a
+       second clean of the line waits behind it. A failed write of the line
+       is reported while the second one waits. Both Comps must carry err,
+       and the second one ends active after its replay.
+   * - ``test_wfail_queued_clean_shared_done``,
+       ``test_wfail_queued_clean_invalid_done``
+     - As above, but the second clean completes at S4 after its replay, so
+       its err must reach the Comp sent from the start.
+   * - ``test_wfail_queued_make_invalid``
+     - As above with a MakeInvalid queued. Only the first clean's Comp may
+       carry err.
+
+A clean can wait only for its line in this bench, because cleans allocate no
+way and claim no writeback entry before they are active, so the set and
+writeback waits are not reached.
+
 Faults under random traffic
 ---------------------------
 
