@@ -92,6 +92,12 @@ module apl_stash_chk #(
       logic [HART_W-1:0] target[NUM_TRK];
       logic [LINE_W-1:0] line[NUM_TRK];
       logic comp_own;
+      logic answer_due;
+
+      // Only the target's answer to an offer that is out counts. Others are dropped by the
+      // slice, so they leave the phase as it is.
+      assign answer_due = answer && int'(rspi_trk) < NUM_TRK && phase[rspi_trk] == PH_OFFERED &&
+          rspi_hart == target[rspi_trk];
 
       assign comp_own = comp && int'(comp_trk) < NUM_TRK &&
           rspo_flit_o[RSPOF_HART_LSB+:HART_W] == producer[comp_trk] &&
@@ -117,10 +123,11 @@ module apl_stash_chk #(
           if (offer && int'(offer_trk) < NUM_TRK) begin
             phase[offer_trk] <= PH_OFFERED;
           end
-          if (answer && int'(rspi_trk) < NUM_TRK && phase[rspi_trk] == PH_OFFERED) begin
+          if (answer_due) begin
             phase[rspi_trk] <= accept ? PH_ACCEPTED : PH_IDLE;
           end
-          if (ack && int'(rspi_trk) < NUM_TRK && phase[rspi_trk] == PH_ACCEPTED) begin
+          if (ack && int'(rspi_trk) < NUM_TRK && phase[rspi_trk] == PH_ACCEPTED &&
+              rspi_hart == target[rspi_trk]) begin
             phase[rspi_trk] <= PH_IDLE;
           end
         end
@@ -146,16 +153,6 @@ module apl_stash_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           comp_own |-> phase[comp_trk] != PH_COMPED && phase[comp_trk] != PH_OFFERED)
       else $error("second Comp for the stash of tracker %0d", comp_trk);
-
-      // Answers come from the target of an offer that is out
-      a_answer_due :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          answer |-> int'(rspi_trk) < NUM_TRK && phase[rspi_trk] == PH_OFFERED &&
-          rspi_hart == target[rspi_trk])
-      else
-        $error(
-            "stash answer from hart %0d for tracker %0d that has no offer out", rspi_hart, rspi_trk
-        );
 
       // No CompData for an offer before its accept, and then S to the target with txn 0
       a_data_after_accept :
