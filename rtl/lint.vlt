@@ -45,13 +45,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/mem/apl_mem_wdp.v" -match "*'mem_rd_gran
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/apl_regs.v" -match "*'s_apb_pprot'*" // Protection attributes do not change any access
 lint_off -rule UNUSEDSIGNAL -file "*rtl/regs/apl_regs.v" -match "*'rg_sel_rec'*" // The count of reports that shared the first one's cycle is already in ERR_COUNT
 lint_off -rule UNUSEDSIGNAL -file "*rtl/stash/apl_stash.v" -match "*'rspo_flit_i'*" // Only the opcode, hart, transaction and tracker of a response leaving the slice are read
-lint_off -rule UNUSEDSIGNAL -file "*rtl/stash/apl_stash.v" -match "*'ig_rsp_i'*" // Only the opcode and tracker of an inbound response event are read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/stash/apl_stash.v" -match "*'ig_rsp_i'*" // Only the opcode, hart and tracker of an inbound response event are read
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/apl_slice.v" -match "*'hm_st_snp_ready'*" // With STASH_EN at 0 the stash engine is absent, so the home's ready outputs toward it go unread
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/apl_slice.v" -match "*'hm_xdone_ready'*" // With STASH_EN at 0 the stash engine is absent, so the home's ready outputs toward it go unread
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/apl_slice.v" -match "*'mem_err_addr'*" // The byte offset of a reported line address is always zero
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/apl_slice.v" -match "*'dt_busy'*" // The data array is never busy to the registers, and an injection request that finds the data side still armed is dropped, which the specification leaves open
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/apl_slice.v" -match "*'dt_inject_ready'*" // The data array is never busy to the registers, and an injection request that finds the data side still armed is dropped, which the specification leaves open
-lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk.v" -match "*'ig_rsp_i'*" // Only the opcode and tracker of a response are used
+lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk.v" -match "*'ig_rsp_i'*" // Only the opcode, hart and tracker of a response are used
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk.v" -match "*'trk_hold'*" // Tracker state for the checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk.v" -match "*'trk_startable'*" // Tracker state for the checker
 lint_off -rule UNUSEDSIGNAL -file "*rtl/trk/apl_trk.v" -match "*'trk_mem_wait'*" // Tracker state for the checker
