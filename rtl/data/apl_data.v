@@ -23,6 +23,7 @@ module apl_data #(
     dt_ddone_o,
     dt_drsp_valid_o,
     dt_drsp_o,
+    hm_snp_exp_i,
     ig_dat_valid_i,
     dt_dat_ready_o,
     ig_dat_i,
@@ -111,6 +112,9 @@ module apl_data #(
   output wire [DDONE_W-1:0] dt_ddone_o;
   output wire dt_drsp_valid_o;
   output wire [DRSP_W-1:0] dt_drsp_o;
+
+  // Snoop answers that the collector waits for, indexed {tracker, hart}
+  input wire [NUM_TRK*NUM_HARTS-1:0] hm_snp_exp_i;
 
   input wire ig_dat_valid_i;
   output wire dt_dat_ready_o;
@@ -285,6 +289,8 @@ module apl_data #(
   wire dt_in_use_wbb;
   wire dt_in_use_arr;
   wire dt_in_use_amo;
+  wire dt_in_take;
+  wire dt_pull_set;
   wire [DEST_W-1:0] dt_in_in_dest;
   wire dt_i_wbb_wait;
   wire dt_i_want;
@@ -380,6 +386,7 @@ module apl_data #(
   assign dt_fdest_set_a = dt_trk_exp && (dt_trk_kind == DJK_EXP_FILL);
   assign dt_fdest_set_b = dt_ev_exp && (dt_ev_kind == DJK_EXP_FILL);
   assign dt_amo_exp_set = dt_trk_exp && (dt_trk_kind == DJK_EXP_AMO);
+  assign dt_pull_set = dt_amo_exp_set || (dt_arr_set_a && trk_djob_i[DJF_PULL_LSB]);
 
   assign dt_trk_adest[ADF_SET_LSB+:SET_W] = trk_djob_i[DJF_LINE_LSB+SLICE_W+:SET_W];
   assign dt_trk_adest[ADF_WAY_LSB+:WAY_W] = trk_djob_i[DJF_WAY_LSB+:WAY_W];
@@ -406,7 +413,7 @@ module apl_data #(
   assign dt_ev_fdest[FDF_ERR_LSB] = ev_djob_i[DJF_ERR_LSB];
 
   // Clear an array destination on its last beat, or when a drop says no data will come
-  assign dt_arr_in_clear = dt_in_accept && dt_in_in_last && dt_in_use_arr;
+  assign dt_arr_in_clear = dt_in_accept && dt_in_take && dt_in_in_last && dt_in_use_arr;
   assign dt_arr_clear = {dt_arr_drop, dt_arr_in_clear};
   assign dt_arr_clear_id = {trk_djob_i[DJF_TRK_LSB+:TRK_W], dt_in_in_trk};
 
@@ -432,7 +439,7 @@ module apl_data #(
   );
 
   // Clear a writeback destination on its last beat, or when a drop says no data will come
-  assign dt_wbb_in_clear = dt_in_accept && dt_in_in_last && dt_in_use_wbb;
+  assign dt_wbb_in_clear = dt_in_accept && dt_in_take && dt_in_in_last && dt_in_use_wbb;
   assign dt_wbb_clear = {dt_wbb_drop_b, dt_wbb_drop_a, dt_wbb_in_clear};
   assign dt_wbb_clear_id = {
     ev_djob_i[DJF_TRK_LSB+:TRK_W], trk_djob_i[DJF_TRK_LSB+:TRK_W], dt_in_in_trk
@@ -634,6 +641,11 @@ module apl_data #(
       .dt_arr_look_i      (dt_arr_look),
       .dt_wbb_look_i      (dt_wbb_look),
       .dt_vic_unread_i    (dt_vic_unread_pad),
+      .dt_pull_set_i      (dt_pull_set),
+      .dt_pull_trk_i      (trk_djob_i[DJF_TRK_LSB+:TRK_W]),
+      .dt_pull_hart_i     (trk_djob_i[DJF_HART_LSB+:HART_W]),
+      .hm_snp_exp_i       (hm_snp_exp_i),
+      .dt_in_take_o       (dt_in_take),
       .dt_in_grant_i      (dt_in_grant),
       .dt_rd_wbb_write_i  (dt_rd_wbb_write),
       .dt_amo_write_i     (dt_amo_write),
@@ -836,7 +848,7 @@ module apl_data #(
           .ig_amo_attr_i       (ig_amo_attr_i),
           .dt_amo_exp_set_i    (dt_amo_exp_set),
           .dt_amo_exp_trk_i    (trk_djob_i[DJF_TRK_LSB+:TRK_W]),
-          .dt_amo_exp_clear_i  (dt_in_accept && dt_in_use_amo),
+          .dt_amo_exp_clear_i  (dt_in_accept && dt_in_take && dt_in_use_amo),
           .dt_amo_look_id_i    (dt_in_in_trk),
           .dt_amo_look_valid_o (dt_amo_look_valid),
           .dt_amo_opnd_valid_i (dt_amo_opnd_valid),

@@ -12,6 +12,11 @@ module apl_data_in #(
     dt_arr_look_i,
     dt_wbb_look_i,
     dt_vic_unread_i,
+    dt_pull_set_i,
+    dt_pull_trk_i,
+    dt_pull_hart_i,
+    hm_snp_exp_i,
+    dt_in_take_o,
     dt_in_grant_i,
     dt_rd_wbb_write_i,
     dt_amo_write_i,
@@ -50,8 +55,12 @@ module apl_data_in #(
   localparam integer INF_DEST_LSB = INF_FLIT_LSB + DATI_FLIT_W;
   localparam integer INF_ADEST_LSB = INF_DEST_LSB + DEST_W;
   localparam integer INF_WBB_LSB = INF_ADEST_LSB + ADEST_W;
-  localparam integer INF_HOLD_LSB = INF_WBB_LSB + WBB_W;
+  localparam integer INF_TAKE_LSB = INF_WBB_LSB + WBB_W;
+  localparam integer INF_HOLD_LSB = INF_TAKE_LSB + 1;
   localparam integer IN_ENTRY_W = INF_HOLD_LSB + 1;
+
+  // Answer records, padded to every tracker number
+  localparam integer TRK_SLOTS = 1 << TRK_W;
 
   input wire clk;
   input wire rst_n;
@@ -66,6 +75,15 @@ module apl_data_in #(
 
   // Victim beats not yet read out, indexed {tracker, beat}
   input wire [(1<<TRK_W)*BEATS_PER_LINE-1:0] dt_vic_unread_i;
+
+  // WriteData expectations as their jobs are taken, and the snoop answers still awaited
+  input wire dt_pull_set_i;
+  input wire [TRK_W-1:0] dt_pull_trk_i;
+  input wire [HART_W-1:0] dt_pull_hart_i;
+  input wire [NUM_TRK*NUM_HARTS-1:0] hm_snp_exp_i;
+
+  // The beat at the input is an awaited answer
+  output wire dt_in_take_o;
 
   // Bank grant, the ports that the head shares and completion space
   input wire dt_in_grant_i;
@@ -95,7 +113,34 @@ module apl_data_in #(
 
   wire [IN_ENTRY_W-1:0] dt_in_entry;
   wire [TRK_W-1:0] dt_in_in_trk;
+  wire [HART_W-1:0] dt_in_in_hart;
   wire dt_in_in_last;
+  wire dt_in_in_snp;
+  wire dt_in_accept;
+  wire [BEATS_PER_LINE-1:0] dt_in_in_beat;
+  reg [NUM_TRK_ALL*BEATS_PER_LINE-1:0] dt_pull_wait_q;
+  reg [NUM_TRK_ALL*HART_W-1:0] dt_pull_hart_q;
+  reg [NUM_TRK*BEATS_PER_LINE-1:0] dt_snp_taken_q;
+  reg [NUM_TRK*HART_W-1:0] dt_snp_hart_q;
+  wire [TRK_SLOTS*BEATS_PER_LINE-1:0] dt_pull_wait_pad;
+  wire [TRK_SLOTS*HART_W-1:0] dt_pull_hart_pad;
+  wire [TRK_SLOTS*BEATS_PER_LINE-1:0] dt_snp_taken_pad;
+  wire [TRK_SLOTS*HART_W-1:0] dt_snp_hart_pad;
+  wire [TRK_SLOTS*NUM_HARTS-1:0] dt_snp_exp_pad;
+  wire [BEATS_PER_LINE-1:0] dt_pull_wait_look;
+  wire [HART_W-1:0] dt_pull_hart_look;
+  wire [BEATS_PER_LINE-1:0] dt_snp_taken_look;
+  wire [HART_W-1:0] dt_snp_hart_look;
+  wire dt_snp_exp_look;
+  wire dt_in_pull_ok;
+  wire dt_in_snp_ok;
+  wire dt_in_take_now;
+  reg dt_in_wait_q;
+  reg dt_in_take_q;
+  wire dt_in_take;
+  wire dt_i_take;
+  reg dt_drsp_take_q;
+  wire dt_snp_release;
   wire dt_in_use_amo;
   wire [1:0] dt_in_q_count;
   wire dt_i_valid;
@@ -130,9 +175,127 @@ module apl_data_in #(
   reg dt_drsp_valid_q;
   reg [DRSP_W-1:0] dt_drsp_q;
 
-  // Queue the flit with its destination
+  // Look up what the tracker named in the beat waits for
+  assign dt_in_in_trk = ig_dat_i[DATIF_TRK_LSB+:TRK_W];
+  assign dt_in_in_hart = ig_dat_i[DATIF_HART_LSB+:HART_W];
+  assign dt_in_in_last = ig_dat_i[DATIF_BEAT_LSB];
+  assign dt_in_in_snp = (ig_dat_i[DATIF_OP_LSB+:DATI_OP_W] == DATI_SNP_RESP_DATA);
+  assign dt_in_in_beat = {{(BEATS_PER_LINE - 1) {1'b0}}, 1'b1} << dt_in_in_last;
+  assign dt_in_accept = ig_dat_valid_i && dt_dat_ready_o;
+
+  assign dt_pull_wait_pad = {
+    {((TRK_SLOTS - NUM_TRK_ALL) * BEATS_PER_LINE) {1'b0}}, dt_pull_wait_q
+  };
+  assign dt_pull_hart_pad = {{((TRK_SLOTS - NUM_TRK_ALL) * HART_W) {1'b0}}, dt_pull_hart_q};
+  assign dt_snp_taken_pad = {{((TRK_SLOTS - NUM_TRK) * BEATS_PER_LINE) {1'b0}}, dt_snp_taken_q};
+  assign dt_snp_hart_pad = {{((TRK_SLOTS - NUM_TRK) * HART_W) {1'b0}}, dt_snp_hart_q};
+  assign dt_snp_exp_pad = {{((TRK_SLOTS - NUM_TRK) * NUM_HARTS) {1'b0}}, hm_snp_exp_i};
+
+  assign dt_pull_wait_look = dt_pull_wait_pad[dt_in_in_trk*BEATS_PER_LINE+:BEATS_PER_LINE];
+  assign dt_pull_hart_look = dt_pull_hart_pad[dt_in_in_trk*HART_W+:HART_W];
+  assign dt_snp_taken_look = dt_snp_taken_pad[dt_in_in_trk*BEATS_PER_LINE+:BEATS_PER_LINE];
+  assign dt_snp_hart_look = dt_snp_hart_pad[dt_in_in_trk*HART_W+:HART_W];
+  assign dt_snp_exp_look = dt_snp_exp_pad[{dt_in_in_trk, dt_in_in_hart}];
+
+  // Take WriteData only from the pulled hart, and snoop data only from a snooped hart that has
+  // not answered, each beat once. The collector's bit clears only when the answer is stored,
+  // so a beat already taken is dropped by the answer record until then.
+  assign dt_in_pull_ok = !dt_in_in_snp && dt_pull_wait_look[dt_in_in_last] &&
+      (dt_pull_hart_look == dt_in_in_hart);
+  assign dt_in_snp_ok = dt_in_in_snp && dt_snp_exp_look &&
+      !(dt_snp_taken_look[dt_in_in_last] && (dt_snp_hart_look == dt_in_in_hart));
+  assign dt_in_take_now = dt_in_pull_ok || dt_in_snp_ok;
+
+  // Keep the choice made for a beat that waits at the input, so that it and its destination
+  // hold even when a snoop or an expectation for its tracker goes out meanwhile
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dt_in_wait_q <= 1'b0;
+      dt_in_take_q <= 1'b0;
+    end else begin
+      dt_in_wait_q <= ig_dat_valid_i && !dt_dat_ready_o;
+      dt_in_take_q <= dt_in_take;
+    end
+  end
+
+  assign dt_in_take = dt_in_wait_q ? dt_in_take_q : dt_in_take_now;
+  assign dt_in_take_o = dt_in_take;
+
+  // Record WriteData expectations, cleared beat by beat and at once by an operand
+  genvar entry;
+
+  generate
+    for (entry = 0; entry < NUM_TRK_ALL; entry = entry + 1) begin : g_pull
+      localparam [TRK_W-1:0] ENTRY_TRK = entry;
+
+      wire entry_set;
+      wire entry_take;
+
+      assign entry_set = dt_pull_set_i && (dt_pull_trk_i == ENTRY_TRK);
+      assign entry_take = dt_in_accept && dt_in_take && !dt_in_in_snp &&
+          (dt_in_in_trk == ENTRY_TRK);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dt_pull_wait_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE] <= {BEATS_PER_LINE{1'b0}};
+        end else if (entry_set) begin
+          dt_pull_wait_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE] <= {BEATS_PER_LINE{1'b1}};
+        end else if (entry_take) begin
+          dt_pull_wait_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE] <= dt_in_use_amo ?
+              {BEATS_PER_LINE{1'b0}} :
+              (dt_pull_wait_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE] & ~dt_in_in_beat);
+        end
+      end
+
+      always @(posedge clk) begin
+        if (entry_set) begin
+          dt_pull_hart_q[entry*HART_W+:HART_W] <= dt_pull_hart_i;
+        end
+      end
+    end
+  endgenerate
+
+  // Record the beats taken of one snoop answer per tracker until the collector has it
+  assign dt_snp_release = dt_drsp_valid_q && dt_drsp_take_q;
+
+  generate
+    for (entry = 0; entry < NUM_TRK; entry = entry + 1) begin : g_snp
+      localparam [TRK_W-1:0] ENTRY_TRK = entry;
+
+      wire [BEATS_PER_LINE-1:0] entry_taken;
+      wire entry_release;
+      wire entry_record;
+
+      assign entry_taken = dt_snp_taken_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE];
+      assign entry_release = dt_snp_release &&
+          (dt_drsp_q[DRF_TRK_LSB+:TRK_W] == ENTRY_TRK) &&
+          (dt_drsp_q[DRF_HART_LSB+:HART_W] == dt_snp_hart_q[entry*HART_W+:HART_W]);
+      assign entry_record = dt_in_accept && dt_in_take && dt_in_in_snp &&
+          (dt_in_in_trk == ENTRY_TRK) && (entry_release || !(|entry_taken) ||
+          (dt_snp_hart_q[entry*HART_W+:HART_W] == dt_in_in_hart));
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dt_snp_taken_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE] <= {BEATS_PER_LINE{1'b0}};
+        end else if (entry_release || entry_record) begin
+          dt_snp_taken_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE] <=
+              (entry_release ? {BEATS_PER_LINE{1'b0}} : entry_taken) |
+              (entry_record ? dt_in_in_beat : {BEATS_PER_LINE{1'b0}});
+        end
+      end
+
+      always @(posedge clk) begin
+        if (entry_record) begin
+          dt_snp_hart_q[entry*HART_W+:HART_W] <= dt_in_in_hart;
+        end
+      end
+    end
+  endgenerate
+
+  // Queue the flit with its destination, none for a beat that nothing waits for
   assign dt_in_entry[INF_FLIT_LSB+:DATI_FLIT_W] = ig_dat_i;
-  assign dt_in_entry[INF_DEST_LSB+:DEST_W] = dt_in_in_dest_i;
+  assign dt_in_entry[INF_DEST_LSB+:DEST_W] = dt_in_take ? dt_in_in_dest_i : DEST_NONE;
+  assign dt_in_entry[INF_TAKE_LSB] = dt_in_take;
   // Clear the array and buffer fields of an operand, whose tracker can add a deposit
   // destination while the flit waits for the queue
   assign dt_in_entry[INF_ADEST_LSB+:ADEST_W] = dt_in_use_amo ? {ADEST_W{1'b0}} : dt_arr_look_i;
@@ -140,12 +303,13 @@ module apl_data_in #(
   assign dt_in_entry[INF_HOLD_LSB] = dt_vic_unread_i[{dt_in_in_trk, dt_in_in_last}];
 
   assign dt_in_use_amo = (dt_in_in_dest_i == DEST_AMO);
-  assign dt_in_in_trk = ig_dat_i[DATIF_TRK_LSB+:TRK_W];
-  assign dt_in_in_last = ig_dat_i[DATIF_BEAT_LSB];
 
+  // The hold bit of a waiting beat can fall as its victim beat is read out, and apl_data_chk
+  // checks that the rest of the entry holds
   apl_fifo #(
-      .WIDTH(IN_ENTRY_W),
-      .DEPTH(IN_DEPTH)
+      .WIDTH        (IN_ENTRY_W),
+      .DEPTH        (IN_DEPTH),
+      .IN_MAY_CHANGE(1)
   ) u_in_q (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -166,6 +330,7 @@ module apl_data_in #(
   assign dt_i_trk   = dt_i_flit[DATIF_TRK_LSB+:TRK_W];
   assign dt_i_last  = dt_i_flit[DATIF_BEAT_LSB];
   assign dt_i_amo   = (dt_i_dest == DEST_AMO);
+  assign dt_i_take  = dt_i_entry[INF_TAKE_LSB];
   apl_data_place #(
       .SETS(SETS)
   ) u_in_place (
@@ -231,13 +396,16 @@ module apl_data_in #(
   assign dt_in_done_push_o = dt_in_done_push;
   assign dt_in_done_o = dt_in_done;
 
-  // Report snoop data once both beats are stored
+  // Report snoop data once both beats are stored. A dropped answer goes to the collector too,
+  // which finds no snoop waiting for it and logs it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dt_drsp_valid_q <= 1'b0;
+      dt_drsp_take_q  <= 1'b0;
     end else begin
       dt_drsp_valid_q <= dt_i_go && dt_i_last &&
           (dt_i_flit[DATIF_OP_LSB+:DATI_OP_W] == DATI_SNP_RESP_DATA);
+      dt_drsp_take_q <= dt_i_take;
     end
   end
 

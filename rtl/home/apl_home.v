@@ -26,7 +26,8 @@ module apl_home (
     hm_sdone_o,
     hm_err_valid_o,
     hm_err_trk_o,
-    hm_err_hart_o
+    hm_err_hart_o,
+    hm_snp_exp_o
 );
 
   `include "apl_cfg.vh"
@@ -61,23 +62,22 @@ module apl_home (
   output wire hm_xdone_ready_o;
   input wire [XDONE_W-1:0] st_xdone_i;
 
-  // SNP channel
+  // SNP channel and answers
   output wire hm_snp_valid_o;
   input wire ig_snp_ready_i;
   output wire [SNP_FLIT_W-1:0] hm_snp_flit_o;
-
-  // Answers
   input wire ig_rsp_valid_i;
   input wire [REVT_W-1:0] ig_rsp_i;
   input wire dt_drsp_valid_i;
   input wire [DRSP_W-1:0] dt_drsp_i;
 
-  // Completions and protocol errors
+  // Completions, protocol errors and the answers still awaited
   output wire hm_sdone_valid_o;
   output wire [SDONE_W-1:0] hm_sdone_o;
   output wire hm_err_valid_o;
   output wire [TRK_W-1:0] hm_err_trk_o;
   output wire [HART_W-1:0] hm_err_hart_o;
+  output wire [NUM_TRK*NUM_HARTS-1:0] hm_snp_exp_o;
 
   // Queue heads
   wire [SOURCES-1:0] hm_head_valid;
@@ -293,7 +293,8 @@ module apl_home (
       .hm_sdone_o      (hm_sdone_o),
       .hm_err_valid_o  (hm_err_valid_o),
       .hm_err_trk_o    (hm_err_trk_o),
-      .hm_err_hart_o   (hm_err_hart_o)
+      .hm_err_hart_o   (hm_err_hart_o),
+      .hm_exp_o        (hm_snp_exp_o)
   );
 
 endmodule

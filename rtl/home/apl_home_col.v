@@ -22,7 +22,8 @@ module apl_home_col (
     hm_sdone_o,
     hm_err_valid_o,
     hm_err_trk_o,
-    hm_err_hart_o
+    hm_err_hart_o,
+    hm_exp_o
 );
 
   `include "apl_cfg.vh"
@@ -62,6 +63,9 @@ module apl_home_col (
   output wire hm_err_valid_o;
   output wire [TRK_W-1:0] hm_err_trk_o;
   output wire [HART_W-1:0] hm_err_hart_o;
+
+  // Snoops sent and not answered, indexed {tracker, hart}
+  output wire [NUM_TRK*NUM_HARTS-1:0] hm_exp_o;
 
   // Per-tracker collection state
   reg [NUM_TRK-1:0] hm_pend_q;
@@ -302,5 +306,6 @@ module apl_home_col (
   assign hm_err_valid_o = hm_err_valid_q;
   assign hm_err_trk_o   = hm_err_trk_q;
   assign hm_err_hart_o  = hm_err_hart_q;
+  assign hm_exp_o       = hm_exp_q;
 
 endmodule

@@ -120,7 +120,9 @@ localparam integer DJF_ERR_LSB = DJF_GRANT_LSB + GRANT_W;
 localparam integer DJF_WBB_LSB = DJF_ERR_LSB + 1;
 localparam integer DJF_TO_HART_LSB = DJF_WBB_LSB + WBB_W;
 localparam integer DJF_TO_ARRAY_LSB = DJF_TO_HART_LSB + 1;
-localparam integer DJOB_W = DJF_TO_ARRAY_LSB + 1;
+// An array expectation that also waits for WriteData from the job's hart
+localparam integer DJF_PULL_LSB = DJF_TO_ARRAY_LSB + 1;
+localparam integer DJOB_W = DJF_PULL_LSB + 1;
 
 // Data completion fields (kind repeats the job kind)
 localparam integer DDF_KIND_LSB = 0;

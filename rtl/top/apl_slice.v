@@ -313,6 +313,7 @@ module apl_slice #(
   wire [DDONE_W-1:0] dt_ddone;
   wire dt_drsp_valid;
   wire [DRSP_W-1:0] dt_drsp;
+  wire [NUM_TRK*NUM_HARTS-1:0] hm_snp_exp;
 
   // Memory jobs and data streams
   wire trk_mjob_valid;
@@ -599,7 +600,8 @@ module apl_slice #(
       .hm_sdone_o        (hm_sdone),
       .hm_err_valid_o    (hm_err_valid),
       .hm_err_trk_o      (hm_err_trk),
-      .hm_err_hart_o     (hm_err_hart)
+      .hm_err_hart_o     (hm_err_hart),
+      .hm_snp_exp_o      (hm_snp_exp)
   );
 
   // Trackers
@@ -698,6 +700,7 @@ module apl_slice #(
       .dt_ddone_o         (dt_ddone),
       .dt_drsp_valid_o    (dt_drsp_valid),
       .dt_drsp_o          (dt_drsp),
+      .hm_snp_exp_i       (hm_snp_exp),
       .ig_dat_valid_i     (ig_dat_valid),
       .dt_dat_ready_o     (dt_dat_ready),
       .ig_dat_i           (ig_dat),

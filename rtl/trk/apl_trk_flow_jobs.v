@@ -187,6 +187,7 @@ module apl_trk_flow_jobs #(
       DSEL_EXP_ARRAY: begin
         trk_djob_o[DJF_KIND_LSB+:DJK_W] = DJK_EXP_ARRAY;
         trk_djob_o[DJF_TO_ARRAY_LSB] = 1'b1;
+        trk_djob_o[DJF_PULL_LSB] = fl_need_i[NEED_PULL];
       end
       DSEL_EXP_FILL: begin
         trk_djob_o[DJF_KIND_LSB+:DJK_W] = DJK_EXP_FILL;
