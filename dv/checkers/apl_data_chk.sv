@@ -79,7 +79,14 @@ module apl_data_chk #(
     dt_rd_hart_s2_q,
     dt_rd_amo_s1_q,
     dt_amo_push,
-    dt_out_pend_q
+    dt_out_pend_q,
+    hm_snp_exp_i,
+    dt_in_take,
+    dt_in_entry,
+    dt_i_go,
+    dt_i_take,
+    dt_i_wbb_write,
+    dt_in_done_push
 );
 
   `include "apl_cfg.vh"
@@ -93,6 +100,10 @@ module apl_data_chk #(
   localparam int ROW_ADDR_W = SET_W + WAY_W + BEAT_W - BANK_W;
   localparam int DEST_W = 2;
   localparam logic [DEST_W-1:0] DEST_NONE = 2'd0;
+  localparam logic [DEST_W-1:0] DEST_AMO = 2'd3;
+
+  // Inbound queue entry, whose top bit is the hold bit looked up while the beat waits
+  localparam int IN_ENTRY_W = DATI_FLIT_W + DEST_W + SET_W + WAY_W + 1 + WBB_W + 2;
 
   // Inbound data waits at most this long for banks and completion space
   localparam int IN_WAIT_MAX = 32;
@@ -159,6 +170,13 @@ module apl_data_chk #(
   input logic [ROW_ADDR_W-1:0] dt_rd_row;
   input logic dt_rd_amo_s2_q;
   input logic dt_amo_opnd_valid;
+  input logic [NUM_TRK*NUM_HARTS-1:0] hm_snp_exp_i;
+  input logic dt_in_take;
+  input logic [IN_ENTRY_W-1:0] dt_in_entry;
+  input logic dt_i_go;
+  input logic dt_i_take;
+  input logic dt_i_wbb_write;
+  input logic dt_in_done_push;
   input logic [TRK_W-1:0] dt_i_trk;
   input logic dt_amo_valid_s5;
   input logic dt_amo_fail_s5;
@@ -271,9 +289,11 @@ module apl_data_chk #(
   a_amo_done_space :
   assert property (@(posedge clk) disable iff (!rst_n) dt_amo_valid_s5 |-> dt_amo_done_ready);
 
-  // Inbound data always has a registered destination, and a fill beat moves only with one
+  // Inbound data that is taken always has a registered destination, and a fill beat moves only
+  // with one
   a_dat_in_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) dt_in_accept |-> dt_in_in_dest != DEST_NONE);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_in_accept && dt_in_take |-> dt_in_in_dest != DEST_NONE);
 
   a_fill_expected :
   assert property (@(posedge clk) disable iff (!rst_n) dt_f_go |-> dt_fhead_look_valid);
@@ -414,6 +434,75 @@ module apl_data_chk #(
 
   a_dat_in_progress :
   assert property (@(posedge clk) disable iff (!rst_n) in_wait <= IN_WAIT_MAX);
+
+  // A waiting inbound beat keeps its flit, destination and choice, and only its hold bit can
+  // change as its victim beat is read out
+  a_in_entry_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ig_dat_valid_i && !dt_dat_ready_o |=> $stable(dt_in_entry[IN_ENTRY_W-2:0]));
+
+  // Follow WriteData owed per tracker, set by the expectations of trackers that pull
+  logic [BEATS_PER_LINE-1:0] pull_owed[NUM_TRK_ALL];
+  logic [HART_W-1:0] pull_hart[NUM_TRK_ALL];
+  logic pull_take;
+  logic [TRK_W-1:0] in_trk;
+  logic [HART_W-1:0] in_hart;
+  logic in_last;
+  logic in_snp;
+  logic in_pull_due;
+  logic in_snp_due;
+
+  assign pull_take = trk_djob_valid_i && dt_trk_djob_ready_o &&
+      (trk_djob_i[DJF_KIND_LSB+:DJK_W] == DJK_EXP_AMO ||
+       (trk_djob_i[DJF_KIND_LSB+:DJK_W] == DJK_EXP_ARRAY && trk_djob_i[DJF_PULL_LSB]));
+  assign in_trk = ig_dat_i[DATIF_TRK_LSB+:TRK_W];
+  assign in_hart = ig_dat_i[DATIF_HART_LSB+:HART_W];
+  assign in_last = ig_dat_i[DATIF_BEAT_LSB];
+  assign in_snp = ig_dat_i[DATIF_OP_LSB+:DATI_OP_W] == DATI_SNP_RESP_DATA;
+  assign in_pull_due = !in_snp && int'(in_trk) < NUM_TRK_ALL && pull_owed[in_trk][in_last] &&
+      pull_hart[in_trk] == in_hart;
+  assign in_snp_due = in_snp && int'(in_trk) < NUM_TRK &&
+      hm_snp_exp_i[int'(in_trk)*NUM_HARTS+int'(in_hart)];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int trk = 0; trk < NUM_TRK_ALL; trk++) begin
+        pull_owed[trk] <= '0;
+      end
+    end else begin
+      if (dt_in_accept && dt_in_take && !in_snp && int'(in_trk) < NUM_TRK_ALL) begin
+        pull_owed[in_trk] <= (dt_in_in_dest == DEST_AMO) ? '0 :
+            pull_owed[in_trk] & ~(BEATS_PER_LINE'(1) << in_last);
+      end
+      if (pull_take) begin
+        pull_owed[trk_job_trk] <= '1;
+        pull_hart[trk_job_trk] <= trk_djob_i[DJF_HART_LSB+:HART_W];
+      end
+    end
+  end
+
+  // WriteData is taken only from the pulled hart while its beat is owed, and snoop data only
+  // from a hart whose answer the collector waits for
+  a_in_pull_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_in_accept && dt_in_take && !in_snp |-> in_pull_due)
+  else $error("WriteData of hart %0d taken for tracker %0d, which does not wait for it", in_hart, in_trk);
+
+  a_in_pull_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_in_accept && !$past(ig_dat_valid_i && !dt_dat_ready_o) && in_pull_due |-> dt_in_take)
+  else $error("owed WriteData of hart %0d for tracker %0d dropped", in_hart, in_trk);
+
+  a_in_snp_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_in_accept && dt_in_take && in_snp |-> in_snp_due)
+  else $error("snoop data of hart %0d taken for tracker %0d, which did not snoop it", in_hart, in_trk);
+
+  // A dropped beat writes nothing and completes nothing
+  a_in_drop_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dt_i_go && !dt_i_take |->
+      !dt_i_write && !dt_i_wbb_write && !dt_amo_opnd_valid && !dt_in_done_push);
 
   // Count accepted jobs per kind and tracker so that every completion matches one, for request
   // and eviction trackers alike. A drop is not counted itself, it retires the tracker's
