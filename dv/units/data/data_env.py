@@ -62,14 +62,20 @@ class DataEnv:
         self.read_claims = []
         self.ecc_events = []
         self.scrub_writes = []
+        self.snp_waiting = set()
+        self.snp_answers = []
+        self.snp_strays = []
+        self.in_hold_fell = 0
+        self._in_hold_prev = None
         self._took = {"trk": False, "ev": False, "fill": False, "dat": False}
 
     def line(self, set_index, tag=1):
         return (tag << (self.slice_w + (self.sets - 1).bit_length())) | (set_index << self.slice_w)
 
     @staticmethod
-    def djob(kind, trk, line, way, wbb=0, hart=0, txn=0, to_hart=0, to_array=0, err=0):
-        return ((err << P.DJF_ERR_LSB) | (kind << P.DJF_KIND_LSB) | (trk << P.DJF_TRK_LSB) | (line << P.DJF_LINE_LSB)
+    def djob(kind, trk, line, way, wbb=0, hart=0, txn=0, to_hart=0, to_array=0, err=0, pull=0):
+        pull_lsb = getattr(P, "DJF_PULL_LSB", None)
+        return ((pull << pull_lsb if pull_lsb is not None else 0) | (err << P.DJF_ERR_LSB) | (kind << P.DJF_KIND_LSB) | (trk << P.DJF_TRK_LSB) | (line << P.DJF_LINE_LSB)
                 | (way << P.DJF_WAY_LSB) | (hart << P.DJF_HART_LSB) | (txn << P.DJF_TXN_LSB)
                 | (wbb << P.DJF_WBB_LSB) | (to_hart << P.DJF_TO_HART_LSB)
                 | (to_array << P.DJF_TO_ARRAY_LSB))
@@ -78,6 +84,15 @@ class DataEnv:
     def write_data(trk, beat, data, hart=0):
         return ((P.DATI_WRITE_DATA << P.DATIF_OP_LSB) | (hart << P.DATIF_HART_LSB) | (trk << P.DATIF_TRK_LSB)
                 | (beat << P.DATIF_BEAT_LSB) | ((data & DATA_MASK) << P.DATIF_DATA_LSB))
+
+    @staticmethod
+    def snoop_data(trk, beat, data, hart, state=0, dirty=1, fwd=0):
+        return ((P.DATI_SNP_RESP_DATA << P.DATIF_OP_LSB) | (hart << P.DATIF_HART_LSB) | (trk << P.DATIF_TRK_LSB)
+                | (beat << P.DATIF_BEAT_LSB) | (state << P.DATIF_STATE_LSB) | (dirty << P.DATIF_DIRTY_LSB)
+                | (fwd << P.DATIF_FWD_LSB) | ((data & DATA_MASK) << P.DATIF_DATA_LSB))
+
+    def snoop_exp(self):
+        return sum(1 << (trk * P.NUM_HARTS + hart) for trk, hart in self.snp_waiting)
 
     @staticmethod
     def fill(trk, beat, data):
@@ -141,6 +156,8 @@ class DataEnv:
             dut.tp_start_i.value = self.start_next or 0
             self.start_next = None
             dut.ig_dato_ready_i.value = self.dato_ready
+            if hasattr(dut, "hm_snp_exp_i"):
+                dut.hm_snp_exp_i.value = self.snoop_exp()
 
             await ReadOnly()
             self._took["trk"] = bool(self.trk_jobs) and bool(dut.dt_trk_djob_ready_o.value)
@@ -177,6 +194,24 @@ class DataEnv:
                                             field(flit, P.DATOF_BEAT_LSB, 1),
                                             field(flit, P.DATOF_DATA_LSB, P.DATA_W),
                                             field(flit, P.DATOF_ERR_LSB, 1)))
+            # Count snoop data answers as the collector does, from the snoops still waiting
+            if int(dut.dt_drsp_valid_o.value):
+                report = int(dut.dt_drsp_o.value)
+                answer = (field(report, P.DRF_TRK_LSB, P.TRK_W), field(report, P.DRF_HART_LSB, P.HART_W))
+                if answer in self.snp_waiting:
+                    self.snp_waiting.discard(answer)
+                    self.snp_answers.append((self.cycle, *answer))
+                else:
+                    self.snp_strays.append((self.cycle, *answer))
+
+            # Note a beat waiting at the queue input whose hold bit falls
+            waiting = int(dut.ig_dat_valid_i.value) and not int(dut.dt_dat_ready_o.value)
+            hold = int(str(dut.u_in.dt_in_entry.value)[0] == "1") if waiting else 0
+            if waiting and self._in_hold_prev is not None and self._in_hold_prev[0] == self.dats[0] and \
+                    self._in_hold_prev[1] == 1 and hold == 0:
+                self.in_hold_fell += 1
+            self._in_hold_prev = (self.dats[0], hold) if waiting else None
+
             if int(dut.dt_ddone_valid_o.value):
                 done = int(dut.dt_ddone_o.value)
                 self.ddones.append((self.cycle, field(done, P.DDF_KIND_LSB, P.DJK_W),

@@ -160,8 +160,9 @@ async def test_inbound_waits_for_readout(dut):
 
     # Queue the read-out, then the expectation and both data beats at once, and a later write behind them
     env.ev_jobs.append(env.djob(P.DJK_RD_WBB, 2, vic_line, way, wbb=wbb))
-    env.trk_jobs.append(env.djob(P.DJK_EXP_ARRAY, 2, env.line(set_index, tag=2), way, to_array=1))
-    env.trk_jobs.append(env.djob(P.DJK_EXP_ARRAY, 3, env.line(11), 1, to_array=1))
+    env.trk_jobs.append(env.djob(P.DJK_EXP_ARRAY, 2, env.line(set_index, tag=2), way, hart=6, to_array=1,
+                                 pull=1))
+    env.trk_jobs.append(env.djob(P.DJK_EXP_ARRAY, 3, env.line(11), 1, hart=7, to_array=1, pull=1))
     await env.cycles(1)
     for beat in range(BEATS):
         env.dats.append(env.write_data(2, beat, new[beat], hart=6))
@@ -543,3 +544,188 @@ async def test_double_beside_single_not_written_back(dut):
     flits, events = await read_beats(env, readers, set_index, way)
     assert flits == {0: (beats[0], 0), 1: (beats[1], 0)} and not events, f"after the write-back: events {events}"
     env.log.info("cycle %d: three single-bit errors corrected and written back", env.cycle)
+
+
+# Answers that no tracker waits for
+
+def dones(env, kind, trk):
+    return [c for c, k, t in env.ddones if k == kind and t == trk]
+
+
+async def expect_line(env, trk, set_index, way, beats, what):
+    got = await env.read_line(trk, set_index, way)
+    assert got == beats, f"{what}: the array holds {[hex(b)[:12] for b in got]}"
+
+
+@cocotb.test()
+async def test_deposit_ignores_stray_answers(dut):
+    """Snoop data from a hart that was not snooped, WriteData with no DataPull and a repeated answer do not land"""
+    env = await setup(dut)
+    set_index, way, trk = 3, 4, 5
+    await env.write_line(1, set_index, way, [pattern(0x10), pattern(0x11)])
+
+    # Deposit of a read by hart 17, with hart 4 snooped
+    env.trk_jobs.append(env.djob(P.DJK_EXP_ARRAY, trk, env.line(set_index), way, hart=17, to_array=1))
+    await env.until(lambda: not env.trk_jobs, 20, "expectation taken")
+    env.snp_waiting.add((trk, 4))
+
+    # Hart 29 answers unasked, hart 17 writes without a DataPull, then hart 4 answers twice
+    real = [pattern(0x40), pattern(0x41)]
+    for beat in range(BEATS):
+        env.dats.append(env.snoop_data(trk, beat, pattern(0x29 + beat), hart=29))
+    for beat in range(BEATS):
+        env.dats.append(env.write_data(trk, beat, pattern(0x17 + beat), hart=17))
+    for beat in range(BEATS):
+        env.dats.append(env.snoop_data(trk, beat, real[beat], hart=4, state=1, fwd=1))
+    for beat in range(BEATS):
+        env.dats.append(env.snoop_data(trk, beat, pattern(0x44 + beat), hart=4, state=1, fwd=1))
+    await env.until(lambda: not env.dats, 100, "inbound beats taken")
+    await env.cycles(20)
+    env.log.info("cycle %d: answers %s, strays %s, dones %s", env.cycle, env.snp_answers, env.snp_strays,
+                 dones(env, P.DJK_EXP_ARRAY, trk))
+
+    assert [(t, h) for _, t, h in env.snp_answers] == [(trk, 4)], "hart 4's answer was not counted once"
+    assert sorted((t, h) for _, t, h in env.snp_strays) == [(trk, 4), (trk, 29)], \
+        "the stray and the repeated answer must each reach the collector once"
+    assert len(dones(env, P.DJK_EXP_ARRAY, trk)) == 1, "the deposit must complete exactly once"
+    await expect_line(env, 20, set_index, way, real, "deposit")
+
+
+@cocotb.test()
+async def test_writeback_ignores_stray_answers(dut):
+    """An eviction tracker's WriteBack completes only on WriteData from its own hart"""
+    env = await setup(dut)
+    set_index, way, trk = 4, 6, 50
+    await env.write_line(1, set_index, way, [pattern(0x20), pattern(0x21)])
+    env.trk_jobs.append(env.djob(P.DJK_EXP_ARRAY, trk, env.line(set_index), way, hart=8, to_array=1, pull=1))
+    await env.until(lambda: not env.trk_jobs, 20, "expectation taken")
+
+    # Snoop data that names the tracker, and WriteData of another hart
+    for beat in range(BEATS):
+        env.dats.append(env.snoop_data(trk, beat, pattern(0x29 + beat), hart=29))
+    for beat in range(BEATS):
+        env.dats.append(env.write_data(trk, beat, pattern(0x09 + beat), hart=9))
+    await env.until(lambda: not env.dats, 100, "stray beats taken")
+    await env.cycles(30)
+    env.log.info("cycle %d: stray beats passed, %d array writes", env.cycle, len(env.second_writes))
+    assert not dones(env, P.DJK_EXP_ARRAY, trk), "the WriteBack completed on data of another hart"
+    assert not env.second_writes, "stray data was written into the array"
+
+    # The hart's own data lands
+    data = [pattern(0x80), pattern(0x81)]
+    for beat in range(BEATS):
+        env.dats.append(env.write_data(trk, beat, data[beat], hart=8))
+    await env.until(lambda: dones(env, P.DJK_EXP_ARRAY, trk), 100, "WriteBack data")
+    await env.cycles(10)
+    assert len(dones(env, P.DJK_EXP_ARRAY, trk)) == 1, "the WriteBack must complete exactly once"
+    assert [(t, h) for _, t, h in env.snp_strays] == [(trk, 29)], "the stray snoop data must be reported once"
+    await expect_line(env, 21, set_index, way, data, "WriteBack")
+
+
+@cocotb.test()
+async def test_stash_ignores_second_copies(dut):
+    """A second copy of WriteData after its last beat does not land in the tracker's next destination"""
+    env = await setup(dut)
+    trk = 6
+    stash_set, stash_way = 9, 1
+    next_set, next_way = 10, 2
+    await env.write_line(1, next_set, next_way, [pattern(0x30), pattern(0x31)])
+
+    # The producer's data lands once
+    stash = [pattern(0x60), pattern(0x61)]
+    env.trk_jobs.append(env.djob(P.DJK_EXP_ARRAY, trk, env.line(stash_set), stash_way, hart=3, to_array=1,
+                                 pull=1))
+    await env.until(lambda: not env.trk_jobs, 20, "stash expectation taken")
+    for beat in range(BEATS):
+        env.dats.append(env.write_data(trk, beat, stash[beat], hart=3))
+    await env.until(lambda: dones(env, P.DJK_EXP_ARRAY, trk), 100, "stash data")
+
+    # The tracker's next flow deposits hart 12's answer, and the producer repeats its data first
+    env.trk_jobs.append(env.djob(P.DJK_EXP_ARRAY, trk, env.line(next_set), next_way, hart=14, to_array=1))
+    await env.until(lambda: not env.trk_jobs, 20, "deposit expectation taken")
+    env.snp_waiting.add((trk, 12))
+    for beat in range(BEATS):
+        env.dats.append(env.write_data(trk, beat, pattern(0x66 + beat), hart=3))
+    deposit = [pattern(0x70), pattern(0x71)]
+    for beat in range(BEATS):
+        env.dats.append(env.snoop_data(trk, beat, deposit[beat], hart=12))
+    await env.until(lambda: len(dones(env, P.DJK_EXP_ARRAY, trk)) >= 2, 100, "deposit data")
+    await env.cycles(20)
+    env.log.info("cycle %d: dones %s, answers %s", env.cycle, dones(env, P.DJK_EXP_ARRAY, trk), env.snp_answers)
+    assert len(dones(env, P.DJK_EXP_ARRAY, trk)) == 2, "each expectation must complete exactly once"
+    assert [(t, h) for _, t, h in env.snp_answers] == [(trk, 12)], "hart 12's answer was not counted"
+    await expect_line(env, 22, stash_set, stash_way, stash, "stash")
+    await expect_line(env, 23, next_set, next_way, deposit, "deposit")
+
+
+@cocotb.test()
+async def test_operand_waits_for_its_hart(dut):
+    """An atomic's operand store takes only the first WriteData of the pulled hart"""
+    env = await setup(dut)
+    set_index, way = 11, 5
+    beats = [pattern(0x90), pattern(0x91)]
+    await env.write_line(1, set_index, way, beats)
+    atomic = Atomic(7, set_index, way, "add", 8, 8, 0x1234, beats, hart=3)
+
+    # A wrong hart and a snoop answer come first, then the real operand and a second copy
+    env.attr_next = (atomic.trk, atomic.attr())
+    env.trk_jobs.append(env.djob(P.DJK_EXP_AMO, atomic.trk, 0, 0, hart=atomic.hart))
+    await env.cycles(3)
+    env.dats.append(env.write_data(atomic.trk, 0, 0x5555, hart=9))
+    env.dats.append(env.snoop_data(atomic.trk, 0, 0x6666, hart=atomic.hart))
+    env.dats.append(env.snoop_data(atomic.trk, 1, 0x6666, hart=atomic.hart))
+    await env.until(lambda: not env.dats, 50, "stray beats taken")
+    await env.cycles(20)
+    assert not done_since(env, P.DJK_EXP_AMO, atomic.trk, 0), "the operand store took a stray beat"
+    env.dats.append(env.write_data(atomic.trk, 0, atomic.operand, hart=atomic.hart))
+    env.dats.append(env.write_data(atomic.trk, 0, 0x7777, hart=atomic.hart))
+    await env.until(lambda: done_since(env, P.DJK_EXP_AMO, atomic.trk, 0), 50, "operand")
+    await env.cycles(20)
+    assert len(done_since(env, P.DJK_EXP_AMO, atomic.trk, 0)) == 1, "the operand must complete exactly once"
+    start_atomic(env, atomic)
+    await finish_atomic(env, atomic)
+    check_atomic(env, atomic)
+
+
+@cocotb.test()
+async def test_waiting_beat_hold_bit_falls(dut):
+    """A beat waiting at the queue input keeps its entry while its victim beat's read-out clears its hold bit"""
+    env = await setup(dut)
+    set_index, way, wbb = 12, 7, 2
+    hit_set, hit_way = 13, 3
+    old = [pattern(0xE0), pattern(0xE1)]
+    new = [pattern(0xE8), pattern(0xE9)]
+    await env.write_line(1, set_index, way, old)
+    await env.write_line(4, hit_set, hit_way, [pattern(0xEA), pattern(0xEB)])
+    vic_line = env.line(set_index, tag=1)
+    env.start(2, vic_line, way, P.HST_M)
+    await env.cycles(1)
+
+    # Hold the read-out behind hit reads on a stalled DAT out
+    env.dato_ready = 0
+    hits = list(range(10, 16))
+    for trk in hits:
+        env.trk_jobs.append(env.djob(P.DJK_RD_HART, trk, env.line(hit_set), hit_way, hart=2, txn=trk, to_hart=1))
+    await env.until(lambda: not env.trk_jobs, 40, "hit read jobs taken")
+    await env.cycles(4)
+
+    # Queue the victim's first beat and another write, so that its second beat waits at the input
+    env.ev_jobs.append(env.djob(P.DJK_RD_WBB, 2, vic_line, way, wbb=wbb))
+    env.trk_jobs.append(env.djob(P.DJK_EXP_ARRAY, 2, env.line(set_index, tag=2), way, hart=6, to_array=1,
+                                 pull=1))
+    env.trk_jobs.append(env.djob(P.DJK_EXP_ARRAY, 3, env.line(14), 1, hart=7, to_array=1, pull=1))
+    await env.cycles(1)
+    env.dats.append(env.write_data(2, 0, new[0], hart=6))
+    env.dats.append(env.write_data(3, 0, pattern(0xEC), hart=7))
+    env.dats.append(env.write_data(2, 1, new[1], hart=6))
+    env.dats.append(env.write_data(3, 1, pattern(0xED), hart=7))
+    await env.cycles(20)
+    env.dato_ready = 1
+    await env.until(lambda: env.done(P.DJK_RD_WBB, 2) and env.done(P.DJK_EXP_ARRAY, 2)
+                    and env.done(P.DJK_EXP_ARRAY, 3), 300, "read-out and inbound data")
+    env.log.info("cycle %d: hold bit fell %d times under a waiting beat", env.cycle, env.in_hold_fell)
+    assert env.in_hold_fell >= 1, "no beat waited at the input while its victim beat was read out"
+    written = {beat: data for _, entry, beat, data in env.wbb_writes if entry == wbb}
+    assert written == {0: old[0], 1: old[1]}, "the read-out did not return the victim's data"
+    await expect_line(env, 20, set_index, way, new, "inbound line")
+    await expect_line(env, 21, 14, 1, [pattern(0xEC), pattern(0xED)], "later write")
