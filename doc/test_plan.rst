@@ -782,6 +782,48 @@ assertions beside the reference model.
        of the second write. The test fails when no round had the first write
        still outstanding at the clean's arrival.
 
+Inbound answers at the data array
+---------------------------------
+
+The data unit bench (suite ``data``) drives DAT in beats that no tracker waits
+for between the real answers. The bench sets the collector's bits of awaited
+snoop answers itself and clears each one when its answer is reported, as the
+collector does. It checks the array contents with reads of its own, the data
+completions, and which answers reach the collector as counted or as strays.
+
+.. list-table:: Stray inbound beats
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - What it checks
+   * - ``test_deposit_ignores_stray_answers``
+     - A deposit gets snoop data from a hart that was never snooped, WriteData
+       from the requester with no DataPull, the snooped hart's answer and a
+       second copy of it. Only the snooped hart's first answer lands, the
+       deposit completes once, and the stray and the copy each reach the
+       collector once as strays
+   * - ``test_writeback_ignores_stray_answers``
+     - An eviction tracker (number 50) waiting for WriteData gets snoop data
+       and WriteData of another hart. Neither writes the array or completes
+       the WriteBack, which completes once on its own hart's data
+   * - ``test_stash_ignores_second_copies``
+     - A second copy of a Stash's WriteData arrives after the tracker has
+       moved on to a deposit. The copy is dropped and the deposit holds the
+       snooped hart's data
+   * - ``test_operand_waits_for_its_hart``
+     - An atomic's operand store ignores WriteData of another hart, snoop
+       data of the pulled hart and a second operand flit
+   * - ``test_waiting_beat_hold_bit_falls``
+     - A WriteData beat waits at the queue input while the read-out of its
+       victim beat clears its hold bit. The test fails when that never
+       happens, and the queue checks pass
+
+Each of these tests fails on the RTL before the data array compared the hart
+and the kind of a beat with what its tracker waits for (seed 1). The first four
+found stray data in the array, an early completion or a stray operand, and the
+last one failed ``a_in_hold`` of the inbound queue.
+
 Ping-pong grid
 --------------
 
