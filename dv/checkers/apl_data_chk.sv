@@ -475,8 +475,8 @@ module apl_data_chk #(
             pull_owed[in_trk] & ~(BEATS_PER_LINE'(1) << in_last);
       end
       if (pull_take) begin
-        pull_owed[trk_job_trk] <= '1;
-        pull_hart[trk_job_trk] <= trk_djob_i[DJF_HART_LSB+:HART_W];
+        pull_owed[trk_djob_i[DJF_TRK_LSB+:TRK_W]] <= '1;
+        pull_hart[trk_djob_i[DJF_TRK_LSB+:TRK_W]] <= trk_djob_i[DJF_HART_LSB+:HART_W];
       end
     end
   end
