@@ -671,6 +671,44 @@ memory latency of 20 cycles.
        beat, chosen at random, to a random slice and a random tracker number
        from 0 to 63. One SnpRespData is sent to each slice alone before the
        traffic, so the first error of each log is known.
+   * - ``test_early_snoop_answer``
+     - Hart 4 holds line X in M. The slice keeps one SNP credit, which is
+       held and spent on another snoop, so the snoop of an Atomic ADD from
+       hart 17 on X waits inside the slice. Once the DataPull names the
+       tracker, hart 4 sends a SnpRespData (I, dirty) with other data naming
+       it. The snoop is then let out and hart 4 answers for real. The forged
+       answer must be dropped and logged, and the Atomic must use hart 4's
+       data. X ends M{}. With ``hold=True`` the DAT in queue is held as
+       described below, so both answers wait inside the slice while the snoop
+       leaves. The reduced build checks the Atomic's decode error only.
+   * - ``test_early_write_data``
+     - Hart 4 writes back line X while the slice's one RSP out credit is held,
+       so the DataPull waits inside the slice. Once the WriteBack is in the
+       slice, hart 4 sends WriteData with other data naming eviction trackers
+       48 to 51 and those that two earlier WriteBacks took. The WriteBack must
+       take one of them, every forged beat must be dropped without a log
+       event, and X must end M{} with the data sent after the DataPull. With
+       ``hold=True`` the DAT in queue is held as well (default build only).
+   * - ``test_fanout_second_answer``
+     - Line X is O{0, 9} and line Y is E{4} with dirty data. Hart 17 sends
+       ReadUnique X and hart 14 CleanInvalid Y. Once hart 0 has answered its
+       SnpInvalid with SnpResp, hart 0 sends a SnpRespData naming the same
+       tracker, with its beats interleaved at the port with those of hart 4's
+       answer for Y, while hart 9's SnpResp is held. The forged answer must be
+       dropped and logged with hart 0, and both lines must end as the model
+       says.
+
+The DAT in queue is held with a Stash. Harts 14 and 31 get way mask 0x0001,
+hart 14 leaves dirty data in way 0 of a set, and eight other lines of the
+slice are made M{}. With the DAT out credits held, harts 0 and 9 read the eight
+lines, so some reads wait for credits, and hart 27 then stashes a line of the
+same set to hart 31. Its WriteData waits at the head of the DAT in queue until
+the victim's read-out, which waits behind the reads, has passed, and every
+beat behind it waits as well. The credits are released 200 cycles after the
+snoop or the DataPull has left.
+
+A hart holds an owned line alone, so the owner of
+``test_fanout_second_answer`` answers the snoop of a second tracker.
 
 The seeds are in ``dv/tests/cases/stray_answers.txt``.
 

@@ -55,3 +55,33 @@ def unreturned_dat_credits(env):
         if missing or channel.queue:
             owed[index] = missing
     return owed
+
+
+class PortTimes(Listener):
+    """Cycles of the flits that one slice took in and sent out"""
+
+    def __init__(self, env, slice_index):
+        self.slice_index = slice_index
+        self.taken = []
+        self.sent = []
+        env.mesh.listeners.append(self)
+
+    def on_slice_in(self, slice_index, msg):
+        if slice_index == self.slice_index:
+            self.taken.append(msg)
+
+    def on_slice_out(self, slice_index, msg):
+        if slice_index == self.slice_index:
+            self.sent.append(msg)
+
+    @staticmethod
+    def _pick(msgs, ch, op=None, hart=None, trk=None, line=None):
+        return [msg for msg in msgs if msg.ch == ch and (op is None or msg.op == op) and
+                (hart is None or msg.hart == hart) and (trk is None or msg.trk == trk) and
+                (line is None or getattr(msg, "line", None) == line)]
+
+    def ins(self, ch, **fields):
+        return self._pick(self.taken, ch, **fields)
+
+    def outs(self, ch, **fields):
+        return self._pick(self.sent, ch, **fields)

@@ -17,13 +17,15 @@ class MeshConfig:
     """Latency and stall settings; every range is inclusive"""
 
     def __init__(self, latency=(1, 12), stall_chance=0.05, stall_cycles=(1, 20), out_depth=8,
-                 credit_delay=(0, 4), first_credit_delay=(1, 30)):
+                 credit_delay=(0, 4), first_credit_delay=(1, 30), out_depths=None):
         self.latency = latency
         self.stall_chance = stall_chance
         self.stall_cycles = stall_cycles
         self.out_depth = out_depth
         self.credit_delay = credit_delay
         self.first_credit_delay = first_credit_delay
+        # Buffer depth of single outbound channels, by channel name, where it differs from out_depth
+        self.out_depths = dict(out_depths or {})
 
 
 class Gate:
@@ -327,7 +329,7 @@ class Mesh:
         for link in self.links:
             for channel in link.outbound.values():
                 first = self.sched.now() + self.rng.randint(*self.config.first_credit_delay)
-                for count in range(self.config.out_depth):
+                for count in range(self.config.out_depths.get(channel.ch, self.config.out_depth)):
                     channel.give_credit(first + count)
 
     # Latency

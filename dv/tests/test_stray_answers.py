@@ -15,8 +15,9 @@ from tb.memory import MemoryConfig  # noqa: E402
 from tb.mesh import MeshConfig  # noqa: E402
 from tb.params import P  # noqa: E402
 from tb.reg_access import clear_log, expect_model_log  # noqa: E402
-from tb.scenario import directed_config, gate_from_hart, read_cases, start  # noqa: E402
-from tb.forge import send_stray, unreturned_dat_credits  # noqa: E402
+from tb.model_stash import PortLog  # noqa: E402
+from tb.scenario import States, directed_config, gate_from_hart, read_cases, set_masks, start  # noqa: E402
+from tb.forge import PortTimes, send_stray, unreturned_dat_credits  # noqa: E402
 from tb.traffic import DEFAULT_MIX, RandomTraffic  # noqa: E402
 
 SEEDS = {row[0]: int(row[1]) for row in read_cases("stray_answers.txt")}
@@ -375,4 +376,305 @@ async def test_random_strays(dut):
     await check_quiet(env, since)
     agents = env.agents()
     await read_back(env, lines, agents[0], agents[1])
+    await env.finish()
+
+
+# Harts that hold the inbound data queue of a slice, and the hart that spends a snoop credit
+PLACER, FILLER, PRODUCER, TARGET = 14, 23, 27, 31
+HIT_READERS = (0, 9)
+SPENDER = 9
+EARLY_HARTS = (OWNER, READER, 0, 9, PLACER, FILLER, PRODUCER, TARGET)
+
+# Hit reads sent while the DAT out credits are held, twice as many as fit in the credits
+HIT_READS = 8
+
+# Cycles that the inbound queue stays held once the snoop or the DataPull has left
+QUEUE_HOLD = 200
+
+# Eviction trackers, from the first, that the early WriteData names
+EARLY_CANDIDATES = 4
+
+
+def early_config(seed):
+    """One SNP and one RSP out credit, so a snoop or a DataPull can be kept inside the slice"""
+    config = quiet_config(seed, EARLY_HARTS)
+    config.mesh.out_depths = {flits.SNP: 1, flits.RSPO: 1}
+    return config
+
+
+def check(condition, text):
+    if not condition:
+        raise AssertionError(text)
+
+
+class InboundHold:
+    """The slice's DAT in queue held behind a Stash's WriteData for a dirty victim's way"""
+
+    def __init__(self, env, slice_index, set_index):
+        self.env = env
+        self.slice_index = slice_index
+        self.set_index = set_index
+        self.credits = None
+        self.reads = []
+        self.stash = None
+
+    async def prepare(self):
+        env, slice_index, set_index = self.env, self.slice_index, self.set_index
+        states = States(env)
+        placer, filler = agent(env, PLACER), agent(env, FILLER)
+        await set_masks(env, [placer, agent(env, TARGET)], 0x0001)
+        self.victim = env.line(slice_index, set_index, 2000)
+        self.stashed = env.line(slice_index, set_index, 2001)
+        self.hits = [env.line(slice_index, set_index + 1 + k, 2100 + k) for k in range(HIT_READS)]
+        env.preload([self.victim, self.stashed] + self.hits)
+
+        # Put dirty data in way 0 and the hit lines in the next sets
+        await states.make(self.victim, "M{}", [placer, filler])
+        for hit in self.hits:
+            await states.make(hit, "M{}", [filler, placer])
+        await env.drain()
+
+    async def engage(self):
+        env, slice_index = self.env, self.slice_index
+        log, ports = PortLog(env), PortTimes(env, slice_index)
+        readers = [agent(env, hart) for hart in HIT_READERS]
+
+        # Hold the DAT out credits so the hit reads, and the victim's read-out behind them, wait
+        self.credits = env.mesh.hold_credits(slice_index, flits.DATO)
+        since = env.sched.now()
+        self.reads = [readers[k % 2].op_load(hit) for k, hit in enumerate(self.hits)]
+        await env.wait_for(lambda: self.credits.at_slice == 0, limit=2000)
+        await env.sched.cycles(30)
+        waiting = sum(1 for read in self.reads if not read.done.is_set())
+        check(waiting >= 2, f"only {waiting} hit reads wait for DAT out credits")
+        self.since = since
+
+        # Send the Stash and wait for its WriteData to come in behind the victim's read-out
+        self.stash = agent(env, PRODUCER).op_stash(self.stashed, TARGET)
+        await env.wait_for(lambda: len(ports.ins(flits.DATI, op=flits.WRITE_DATA, hart=PRODUCER)) == 2,
+                           limit=3000)
+        taken = cycles_of(ports.ins(flits.DATI, op=flits.WRITE_DATA, hart=PRODUCER))
+        check(log.write_count(self.victim, since) == 0,
+              f"the victim {self.victim:#x} was written before the Stash's WriteData came in")
+        env.log.info(f"DAT in of slice {slice_index} held: Stash WriteData taken at cycles {taken}, {waiting} hit "
+                     f"reads wait for DAT out credits, victim {self.victim:#x} not read out")
+
+    async def release(self):
+        env = self.env
+        env.log.info(f"cycle {env.sched.now()}: DAT out credits of slice {self.slice_index} released")
+        self.credits.release()
+        await env.done(self.reads + [self.stash])
+
+
+async def prepare_hold(env, slice_index, set_index, hold):
+    if not hold:
+        return None
+    if not env.stash_en:
+        env.log.info("no stash engine in this build, so the DAT in queue is not held and the case runs without it")
+        return None
+    inbound = InboundHold(env, slice_index, set_index)
+    await inbound.prepare()
+    return inbound
+
+
+async def bound_trk(env, slice_index, hart, txn, limit=3000):
+    """Tracker of a transaction once the model has seen its DataPull"""
+    key = (slice_index, hart, txn.txn)
+    await env.wait_for(lambda: key in env.model.txns and env.model.txns[key].trk is not None, limit=limit)
+    return env.model.txns[key].trk
+
+
+def cycles_of(msgs):
+    return [msg.cycle for msg in msgs]
+
+
+@cocotb.test()
+@cocotb.parametrize(hold=(False, True))
+async def test_early_snoop_answer(dut, hold):
+    """A forged SnpRespData that reaches the slice before the snoop of its hart, then the real answer"""
+    env = await begin(dut, "early_answer", early_config(SEEDS["early_answer"]))
+    since = env.model.now()
+    owner, requester, holder, spender = (agent(env, hart) for hart in (OWNER, READER, 0, SPENDER))
+    slice_index = 1
+    line = env.line(slice_index, 160, 1600)
+    spare = env.line(slice_index, 161, 1601)
+    env.preload([line, spare])
+
+    # Owner writes the line, and a spare line is held for the snoop that spends the SNP credit
+    await env.done(owner.op_read_unique(line, store=True))
+    await env.done(holder.op_read_unique(spare))
+    if not env.amo_en:
+        atomic = requester.op_atomic(line, P.AMO_ADD, flits.AMO_SIZE_8, 8, 0x1234)
+        await env.done(atomic)
+        check(atomic.err, "an Atomic without the atomic unit was answered without error")
+        env.log.info("no atomic unit in this build: the Atomic was refused at decode, no tracker to forge for")
+        await check_quiet(env, since)
+        await env.finish()
+        return
+    inbound = await prepare_hold(env, slice_index, 200, hold)
+    if inbound is not None:
+        await inbound.engage()
+    ports = PortTimes(env, slice_index)
+
+    # Keep every further snoop of the slice inside it
+    snoops = env.mesh.hold_credits(slice_index, flits.SNP)
+    if snoops.at_slice:
+        spender.op_read_unique(spare)
+        await env.wait_for(lambda: snoops.at_slice == 0, limit=2000)
+    env.log.info(f"cycle {env.sched.now()}: SNP credits of slice {slice_index} used up and held")
+
+    # Send the Atomic and forge the owner's answer once its tracker is known from the DataPull
+    atomic = requester.op_atomic(line, P.AMO_ADD, flits.AMO_SIZE_8, 8, 0x1234)
+    trk = await bound_trk(env, slice_index, READER, atomic)
+    forge_answer(env, slice_index, trk, line, "SnpRespData", hart=OWNER,
+                 flags=(flits.RESP_I, 1, 0))
+    forged = lambda: ports.ins(flits.DATI, op=flits.SNP_RESP_DATA, hart=OWNER, trk=trk)  # noqa: E731
+    await env.wait_for(lambda: len(forged()) == 2, limit=2000)
+    early = cycles_of(forged())
+    sent = ports.outs(flits.SNP, hart=OWNER, line=line)
+    check(not sent, f"the snoop of hart {OWNER} left at {cycles_of(sent)}, before the forged answer came in")
+    env.log.info(f"forged SnpRespData beats naming tracker {trk} taken at cycles {early}, no snoop sent yet")
+
+    # Let the snoop go and the owner answer for real
+    snoops.release()
+    await env.wait_for(lambda: ports.outs(flits.SNP, hart=OWNER, line=line), limit=2000)
+    snooped = cycles_of(ports.outs(flits.SNP, hart=OWNER, line=line))
+    if inbound is not None:
+        await env.sched.cycles(QUEUE_HOLD)
+        check(not atomic.done.is_set(), "the Atomic ended while the DAT in queue was held")
+        await inbound.release()
+    await env.done(atomic)
+    real = cycles_of(forged())[2:]
+    env.log.info(f"snoop of hart {OWNER} sent at {snooped}, forged beats in at {early}, real beats in at {real}")
+    check(len(real) == 2, f"the owner's real SnpRespData came in {len(real)} beats")
+    await check_quiet(env, since)
+
+    # The line ends M{} with the owner's data and the Atomic's sum
+    await States(env).expect(line, "M", set())
+    await expect_hits(env, [line], holder, holder)
+    await env.finish()
+
+
+@cocotb.test()
+@cocotb.parametrize(hold=(False, True))
+async def test_early_write_data(dut, hold):
+    """WriteData forged by a WriteBack's requester before the DataPull leaves the slice, then the real data"""
+    env = await begin(dut, "early_write_data", early_config(SEEDS["early_write_data"]))
+    since = env.model.now()
+    owner, spender, reader = agent(env, OWNER), agent(env, READER), agent(env, 0)
+    slice_index = 0
+    lines = [env.line(slice_index, 170 + k, 1700 + k) for k in range(3)]
+    env.preload(lines)
+    inbound = await prepare_hold(env, slice_index, 210, hold)
+
+    # See which eviction trackers WriteBacks of a quiet slice take
+    trackers = []
+    for line in lines[:2]:
+        await env.done(owner.op_read_unique(line, store=True))
+        writeback = owner.op_evict(line)
+        await env.done(writeback)
+        trackers.append(model_trk(env, slice_index, OWNER, writeback))
+    candidates = sorted(set(range(48, 48 + EARLY_CANDIDATES)) | set(trackers))
+    env.log.info(f"WriteBacks took trackers {trackers}, forged WriteData will name trackers {candidates}")
+
+    line = lines[2]
+    await env.done(owner.op_read_unique(line, store=True))
+    if inbound is not None:
+        await inbound.engage()
+    ports = PortTimes(env, slice_index)
+
+    # Keep every further RSP out message of the slice inside it
+    responses = env.mesh.hold_credits(slice_index, flits.RSPO)
+    if responses.at_slice:
+        spender.op_mask(0xFFFF)
+        await env.wait_for(lambda: responses.at_slice == 0, limit=2000)
+    env.log.info(f"cycle {env.sched.now()}: RSP out credits of slice {slice_index} used up and held")
+
+    # Send the WriteBack and forge its WriteData once the request is in the slice
+    writeback = owner.op_evict(line)
+    check(writeback is not None and writeback.op == flits.WRITE_BACK, "the owner did not send a WriteBack")
+    await env.wait_for(lambda: ports.ins(flits.REQ, op=flits.WRITE_BACK, hart=OWNER), limit=2000)
+    sent_at = env.sched.now()
+    # Name every likely tracker, because the choice of a free tracker is not specified
+    for serial, candidate in enumerate(candidates):
+        send_stray(env, slice_index, OWNER, candidate, flits.WRITE_DATA, unique_value(line, OWNER, 1900 + serial))
+    forged = lambda: [msg for msg in ports.ins(flits.DATI, op=flits.WRITE_DATA, hart=OWNER)  # noqa: E731
+                      if msg.cycle >= sent_at]
+    await env.wait_for(lambda: len(forged()) == 2 * len(candidates), limit=2000)
+    early = cycles_of(forged())
+    pulls = ports.outs(flits.RSPO, op=flits.DATA_PULL, hart=OWNER)
+    check(not pulls, f"the DataPull left at {cycles_of(pulls)}, before the forged WriteData came in")
+    env.log.info(f"forged WriteData naming trackers {candidates} taken at cycles {early}, no DataPull sent yet")
+
+    # Let the DataPull go, and the owner send its real data
+    responses.release()
+    trk = await bound_trk(env, slice_index, OWNER, writeback)
+    check(trk in candidates, f"the WriteBack took tracker {trk}, which no forged beat named")
+    pulled = cycles_of(ports.outs(flits.RSPO, op=flits.DATA_PULL, hart=OWNER))
+    if inbound is not None:
+        await env.sched.cycles(QUEUE_HOLD)
+        check(not writeback.done.is_set(), "the WriteBack ended while the DAT in queue was held")
+        await inbound.release()
+    await env.done(writeback)
+    real = cycles_of(forged())[2 * len(candidates):]
+    env.log.info(f"DataPull sent at {pulled}, forged beats in at {early}, real beats in at {real}")
+    check(len(real) == 2, f"the real WriteData came in {len(real)} beats")
+    await check_quiet(env, since)
+
+    # The line ends M{} with the data sent after the DataPull
+    await States(env).expect(line, "M", set())
+    await expect_hits(env, [line], reader, reader)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_fanout_second_answer(dut):
+    """A sharer's forged SnpRespData after its real SnpResp, interleaved with an owner's SnpRespData beats"""
+    env = await begin(dut, "fanout_answer", quiet_config(SEEDS["fanout_answer"]))
+    since = env.model.now()
+    first, second, owner = agent(env, 0), agent(env, 9), agent(env, OWNER)
+    requester, cleaner, reader = agent(env, READER), agent(env, 14), agent(env, 23)
+    slice_index = 1
+    line = env.line(slice_index, 180, 1800)
+    other = env.line(slice_index, 181, 1801)
+    states = States(env)
+    await states.make(line, "O{X}", [first, second])
+    await states.make(other, "E{B}dirty", [owner, reader])
+    ports = PortTimes(env, slice_index)
+
+    # Hold the second sharer's SnpResp and each beat of the owner's SnpRespData
+    late = env.mesh.hold(lambda kind, msg, src, dst: kind == flits.RSPI and src == second.hart and
+                         msg.op == flits.SNP_RESP, "SnpResp of the second sharer")
+    beats = [env.mesh.hold(lambda kind, msg, src, dst, beat=beat: kind == flits.DATI and src == OWNER and
+                           msg.op == flits.SNP_RESP_DATA and msg.beat == beat, f"owner beat {beat}")
+             for beat in (0, 1)]
+    read = requester.op_read_unique(line)
+    clean = cleaner.op_clean_invalid(other)
+    answered = lambda: ports.ins(flits.RSPI, op=flits.SNP_RESP, hart=first.hart)  # noqa: E731
+    await env.wait_for(lambda: answered() and beats[0].count and beats[1].count and late.count, limit=3000)
+    trk = answered()[0].trk
+    env.log.info(f"cycle {env.sched.now()}: sharer {first.hart} answered tracker {trk}, sharer {second.hart} and "
+                 f"owner {OWNER} held")
+
+    # Interleave the owner's beats with a forged second answer of the first sharer
+    value = unique_value(line, first.hart, 1950)
+    for beat in (0, 1):
+        beats[beat].release()
+        send_stray(env, slice_index, first.hart, trk, flits.SNP_RESP_DATA, value, beats=(beat,),
+                   state=flits.RESP_I, dirty=1)
+        await env.sched.cycles(1)
+    await env.wait_for(lambda: len(ports.ins(flits.DATI, op=flits.SNP_RESP_DATA)) == 4, limit=2000)
+    order = [(msg.cycle, msg.hart, msg.beat) for msg in ports.ins(flits.DATI, op=flits.SNP_RESP_DATA)]
+    env.log.info(f"SnpRespData beats in as (cycle, hart, beat): {order}")
+    check([hart for _, hart, _ in order] != [OWNER, OWNER, first.hart, first.hart],
+          "the forged beats did not interleave with the owner's")
+    await env.sched.cycles(HOLD_CYCLES)
+    late.release()
+    await env.done([read, clean])
+    await check_quiet(env, since)
+
+    # The requester's copy goes, so the read back hits the slice copy
+    await env.done(requester.op_evict(line))
+    await expect_hits(env, [line], reader, reader)
+    await read_back(env, [other], reader, reader)
     await env.finish()
