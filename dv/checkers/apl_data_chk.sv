@@ -81,6 +81,9 @@ module apl_data_chk #(
     dt_amo_push,
     dt_out_pend_q,
     hm_snp_exp_i,
+    rspo_valid_i,
+    rspo_op_i,
+    rspo_trk_i,
     dt_in_take,
     dt_in_entry,
     dt_i_go,
@@ -124,6 +127,9 @@ module apl_data_chk #(
   input logic ig_dat_valid_i;
   input logic dt_dat_ready_o;
   input logic [DATI_FLIT_W-1:0] ig_dat_i;
+  input logic rspo_valid_i;
+  input logic [RSPO_OP_W-1:0] rspo_op_i;
+  input logic [TRK_W-1:0] rspo_trk_i;
   input logic mem_fill_valid_i;
   input logic dt_fill_ready_o;
   input logic [FILL_W-1:0] mem_fill_i;
@@ -444,7 +450,9 @@ module apl_data_chk #(
   // Follow WriteData owed per tracker, set by the expectations of trackers that pull
   logic [BEATS_PER_LINE-1:0] pull_owed[NUM_TRK_ALL];
   logic [HART_W-1:0] pull_hart[NUM_TRK_ALL];
+  logic pull_sent[NUM_TRK_ALL];
   logic pull_take;
+  logic pull_out;
   logic [TRK_W-1:0] in_trk;
   logic [HART_W-1:0] in_hart;
   logic in_last;
@@ -455,12 +463,13 @@ module apl_data_chk #(
   assign pull_take = trk_djob_valid_i && dt_trk_djob_ready_o &&
       (trk_djob_i[DJF_KIND_LSB+:DJK_W] == DJK_EXP_AMO ||
        (trk_djob_i[DJF_KIND_LSB+:DJK_W] == DJK_EXP_ARRAY && trk_djob_i[DJF_PULL_LSB]));
+  assign pull_out = rspo_valid_i && rspo_op_i == RSPO_DATA_PULL && int'(rspo_trk_i) < NUM_TRK_ALL;
   assign in_trk = ig_dat_i[DATIF_TRK_LSB+:TRK_W];
   assign in_hart = ig_dat_i[DATIF_HART_LSB+:HART_W];
   assign in_last = ig_dat_i[DATIF_BEAT_LSB];
   assign in_snp = ig_dat_i[DATIF_OP_LSB+:DATI_OP_W] == DATI_SNP_RESP_DATA;
   assign in_pull_due = !in_snp && int'(in_trk) < NUM_TRK_ALL && pull_owed[in_trk][in_last] &&
-      pull_hart[in_trk] == in_hart;
+      pull_sent[in_trk] && pull_hart[in_trk] == in_hart;
   assign in_snp_due = in_snp && int'(in_trk) < NUM_TRK &&
       hm_snp_exp_i[int'(in_trk)*NUM_HARTS+int'(in_hart)];
 
@@ -468,21 +477,26 @@ module apl_data_chk #(
     if (!rst_n) begin
       for (int trk = 0; trk < NUM_TRK_ALL; trk++) begin
         pull_owed[trk] <= '0;
+        pull_sent[trk] <= 1'b0;
       end
     end else begin
+      if (pull_out) begin
+        pull_sent[rspo_trk_i] <= 1'b1;
+      end
       if (dt_in_accept && dt_in_take && !in_snp && int'(in_trk) < NUM_TRK_ALL) begin
         pull_owed[in_trk] <= (dt_in_in_dest == DEST_AMO) ? '0 :
             pull_owed[in_trk] & ~(BEATS_PER_LINE'(1) << in_last);
       end
       if (pull_take) begin
         pull_owed[trk_djob_i[DJF_TRK_LSB+:TRK_W]] <= '1;
+        pull_sent[trk_djob_i[DJF_TRK_LSB+:TRK_W]] <= 1'b0;
         pull_hart[trk_djob_i[DJF_TRK_LSB+:TRK_W]] <= trk_djob_i[DJF_HART_LSB+:HART_W];
       end
     end
   end
 
-  // WriteData is taken only from the pulled hart while its beat is owed, and snoop data only
-  // from a hart whose answer the collector waits for
+  // WriteData is taken only from the pulled hart after its DataPull while its beat is owed, and
+  // snoop data only from a hart whose answer the collector waits for
   a_in_pull_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
       dt_in_accept && dt_in_take && !in_snp |-> in_pull_due)

@@ -24,6 +24,9 @@ module apl_data #(
     dt_drsp_valid_o,
     dt_drsp_o,
     hm_snp_exp_i,
+    rspo_valid_i,
+    rspo_op_i,
+    rspo_trk_i,
     ig_dat_valid_i,
     dt_dat_ready_o,
     ig_dat_i,
@@ -115,6 +118,11 @@ module apl_data #(
 
   // Snoop answers that the collector waits for, indexed {tracker, hart}
   input wire [NUM_TRK*NUM_HARTS-1:0] hm_snp_exp_i;
+
+  // RSP out flits leaving the slice
+  input wire rspo_valid_i;
+  input wire [RSPO_OP_W-1:0] rspo_op_i;
+  input wire [TRK_W-1:0] rspo_trk_i;
 
   input wire ig_dat_valid_i;
   output wire dt_dat_ready_o;
@@ -645,6 +653,9 @@ module apl_data #(
       .dt_pull_trk_i      (trk_djob_i[DJF_TRK_LSB+:TRK_W]),
       .dt_pull_hart_i     (trk_djob_i[DJF_HART_LSB+:HART_W]),
       .hm_snp_exp_i       (hm_snp_exp_i),
+      .rspo_valid_i       (rspo_valid_i),
+      .rspo_op_i          (rspo_op_i),
+      .rspo_trk_i         (rspo_trk_i),
       .dt_in_take_o       (dt_in_take),
       .dt_in_grant_i      (dt_in_grant),
       .dt_rd_wbb_write_i  (dt_rd_wbb_write),

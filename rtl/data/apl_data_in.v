@@ -15,6 +15,9 @@ module apl_data_in #(
     dt_pull_set_i,
     dt_pull_trk_i,
     dt_pull_hart_i,
+    rspo_valid_i,
+    rspo_op_i,
+    rspo_trk_i,
     hm_snp_exp_i,
     dt_in_take_o,
     dt_in_grant_i,
@@ -82,6 +85,11 @@ module apl_data_in #(
   input wire [HART_W-1:0] dt_pull_hart_i;
   input wire [NUM_TRK*NUM_HARTS-1:0] hm_snp_exp_i;
 
+  // RSP out flits as they leave the slice, for DataPull
+  input wire rspo_valid_i;
+  input wire [RSPO_OP_W-1:0] rspo_op_i;
+  input wire [TRK_W-1:0] rspo_trk_i;
+
   // The beat at the input is an awaited answer
   output wire dt_in_take_o;
 
@@ -120,18 +128,25 @@ module apl_data_in #(
   wire [BEATS_PER_LINE-1:0] dt_in_in_beat;
   reg [NUM_TRK_ALL*BEATS_PER_LINE-1:0] dt_pull_wait_q;
   reg [NUM_TRK_ALL*HART_W-1:0] dt_pull_hart_q;
+  reg [NUM_TRK_ALL-1:0] dt_pull_sent_q;
+  wire dt_pull_out;
+  wire [TRK_W-1:0] dt_pull_out_trk;
   reg [NUM_TRK*BEATS_PER_LINE-1:0] dt_snp_taken_q;
   reg [NUM_TRK*HART_W-1:0] dt_snp_hart_q;
   wire [TRK_SLOTS*BEATS_PER_LINE-1:0] dt_pull_wait_pad;
   wire [TRK_SLOTS*HART_W-1:0] dt_pull_hart_pad;
+  wire [TRK_SLOTS-1:0] dt_pull_sent_pad;
   wire [TRK_SLOTS*BEATS_PER_LINE-1:0] dt_snp_taken_pad;
   wire [TRK_SLOTS*HART_W-1:0] dt_snp_hart_pad;
   wire [TRK_SLOTS*NUM_HARTS-1:0] dt_snp_exp_pad;
   wire [BEATS_PER_LINE-1:0] dt_pull_wait_look;
   wire [HART_W-1:0] dt_pull_hart_look;
+  wire dt_pull_sent_look;
   wire [BEATS_PER_LINE-1:0] dt_snp_taken_look;
   wire [HART_W-1:0] dt_snp_hart_look;
   wire dt_snp_exp_look;
+  wire dt_snp_first_ok;
+  wire dt_snp_second_ok;
   wire dt_in_pull_ok;
   wire dt_in_snp_ok;
   wire dt_in_take_now;
@@ -139,7 +154,6 @@ module apl_data_in #(
   reg dt_in_take_q;
   wire dt_in_take;
   wire dt_i_take;
-  reg dt_drsp_take_q;
   wire dt_snp_release;
   wire dt_in_use_amo;
   wire [1:0] dt_in_q_count;
@@ -187,23 +201,29 @@ module apl_data_in #(
     {((TRK_SLOTS - NUM_TRK_ALL) * BEATS_PER_LINE) {1'b0}}, dt_pull_wait_q
   };
   assign dt_pull_hart_pad = {{((TRK_SLOTS - NUM_TRK_ALL) * HART_W) {1'b0}}, dt_pull_hart_q};
+  assign dt_pull_sent_pad = {{(TRK_SLOTS - NUM_TRK_ALL) {1'b0}}, dt_pull_sent_q};
   assign dt_snp_taken_pad = {{((TRK_SLOTS - NUM_TRK) * BEATS_PER_LINE) {1'b0}}, dt_snp_taken_q};
   assign dt_snp_hart_pad = {{((TRK_SLOTS - NUM_TRK) * HART_W) {1'b0}}, dt_snp_hart_q};
   assign dt_snp_exp_pad = {{((TRK_SLOTS - NUM_TRK) * NUM_HARTS) {1'b0}}, hm_snp_exp_i};
 
   assign dt_pull_wait_look = dt_pull_wait_pad[dt_in_in_trk*BEATS_PER_LINE+:BEATS_PER_LINE];
   assign dt_pull_hart_look = dt_pull_hart_pad[dt_in_in_trk*HART_W+:HART_W];
+  assign dt_pull_sent_look = dt_pull_sent_pad[dt_in_in_trk];
   assign dt_snp_taken_look = dt_snp_taken_pad[dt_in_in_trk*BEATS_PER_LINE+:BEATS_PER_LINE];
   assign dt_snp_hart_look = dt_snp_hart_pad[dt_in_in_trk*HART_W+:HART_W];
   assign dt_snp_exp_look = dt_snp_exp_pad[{dt_in_in_trk, dt_in_in_hart}];
 
-  // Take WriteData only from the pulled hart, and snoop data only from a snooped hart that has
-  // not answered, each beat once. The collector's bit clears only when the answer is stored,
-  // so a beat already taken is dropped by the answer record until then.
-  assign dt_in_pull_ok = !dt_in_in_snp && dt_pull_wait_look[dt_in_in_last] &&
+  // Take WriteData only from the pulled hart once its DataPull has left
+  assign dt_in_pull_ok = !dt_in_in_snp && dt_pull_sent_look && dt_pull_wait_look[dt_in_in_last] &&
       (dt_pull_hart_look == dt_in_in_hart);
-  assign dt_in_snp_ok = dt_in_in_snp && dt_snp_exp_look &&
-      !(dt_snp_taken_look[dt_in_in_last] && (dt_snp_hart_look == dt_in_in_hart));
+
+  // Take snoop data only from a snooped hart that has not answered, beat 0 into a free record
+  // and beat 1 after its own beat 0. Only one hart can hold dirty data, so a second hart's
+  // data to the same tracker is dropped rather than mixed into the line.
+  assign dt_snp_first_ok = !dt_in_in_last && (dt_snp_taken_look == {BEATS_PER_LINE{1'b0}});
+  assign dt_snp_second_ok = dt_in_in_last && (dt_snp_taken_look == {{(BEATS_PER_LINE - 1) {1'b0}}, 1'b1}) &&
+      (dt_snp_hart_look == dt_in_in_hart);
+  assign dt_in_snp_ok = dt_in_in_snp && dt_snp_exp_look && (dt_snp_first_ok || dt_snp_second_ok);
   assign dt_in_take_now = dt_in_pull_ok || dt_in_snp_ok;
 
   // Keep the choice made for a beat that waits at the input, so that it and its destination
@@ -221,6 +241,10 @@ module apl_data_in #(
   assign dt_in_take = dt_in_wait_q ? dt_in_take_q : dt_in_take_now;
   assign dt_in_take_o = dt_in_take;
 
+  // Watch for DataPull leaving the slice
+  assign dt_pull_out = rspo_valid_i && (rspo_op_i == RSPO_DATA_PULL);
+  assign dt_pull_out_trk = rspo_trk_i;
+
   // Record WriteData expectations, cleared beat by beat and at once by an operand
   genvar entry;
 
@@ -230,8 +254,10 @@ module apl_data_in #(
 
       wire entry_set;
       wire entry_take;
+      wire entry_sent;
 
       assign entry_set = dt_pull_set_i && (dt_pull_trk_i == ENTRY_TRK);
+      assign entry_sent = dt_pull_out && (dt_pull_out_trk == ENTRY_TRK);
       assign entry_take = dt_in_accept && dt_in_take && !dt_in_in_snp &&
           (dt_in_in_trk == ENTRY_TRK);
 
@@ -247,6 +273,17 @@ module apl_data_in #(
         end
       end
 
+      // The expectation's job is taken before its DataPull goes out
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          dt_pull_sent_q[entry] <= 1'b0;
+        end else if (entry_set) begin
+          dt_pull_sent_q[entry] <= 1'b0;
+        end else if (entry_sent) begin
+          dt_pull_sent_q[entry] <= 1'b1;
+        end
+      end
+
       always @(posedge clk) begin
         if (entry_set) begin
           dt_pull_hart_q[entry*HART_W+:HART_W] <= dt_pull_hart_i;
@@ -256,23 +293,31 @@ module apl_data_in #(
   endgenerate
 
   // Record the beats taken of one snoop answer per tracker until the collector has it
-  assign dt_snp_release = dt_drsp_valid_q && dt_drsp_take_q;
+  assign dt_snp_release = dt_drsp_valid_q && dt_drsp_q[DRF_TAKE_LSB];
 
   generate
     for (entry = 0; entry < NUM_TRK; entry = entry + 1) begin : g_snp
       localparam [TRK_W-1:0] ENTRY_TRK = entry;
 
       wire [BEATS_PER_LINE-1:0] entry_taken;
+      wire [HART_W-1:0] entry_hart;
+      wire [NUM_HARTS-1:0] entry_exp;
+      wire entry_answered;
       wire entry_release;
       wire entry_record;
 
       assign entry_taken = dt_snp_taken_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE];
-      assign entry_release = dt_snp_release &&
+      assign entry_hart = dt_snp_hart_q[entry*HART_W+:HART_W];
+      assign entry_exp = hm_snp_exp_i[entry*NUM_HARTS+:NUM_HARTS];
+
+      // Free the record once the collector stops waiting for its hart, so that a beat 0
+      // whose beat 1 never came does not block the tracker's later snoops
+      assign entry_answered = !entry_exp[entry_hart];
+      assign entry_release = (dt_snp_release &&
           (dt_drsp_q[DRF_TRK_LSB+:TRK_W] == ENTRY_TRK) &&
-          (dt_drsp_q[DRF_HART_LSB+:HART_W] == dt_snp_hart_q[entry*HART_W+:HART_W]);
+          (dt_drsp_q[DRF_HART_LSB+:HART_W] == entry_hart)) || entry_answered;
       assign entry_record = dt_in_accept && dt_in_take && dt_in_in_snp &&
-          (dt_in_in_trk == ENTRY_TRK) && (entry_release || !(|entry_taken) ||
-          (dt_snp_hart_q[entry*HART_W+:HART_W] == dt_in_in_hart));
+          (dt_in_in_trk == ENTRY_TRK);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -396,16 +441,14 @@ module apl_data_in #(
   assign dt_in_done_push_o = dt_in_done_push;
   assign dt_in_done_o = dt_in_done;
 
-  // Report snoop data once both beats are stored. A dropped answer goes to the collector too,
-  // which finds no snoop waiting for it and logs it.
+  // Report snoop data once both beats are stored. A dropped answer is reported too, flagged so
+  // that the collector logs it even when its snoop has gone out since the drop.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dt_drsp_valid_q <= 1'b0;
-      dt_drsp_take_q  <= 1'b0;
     end else begin
       dt_drsp_valid_q <= dt_i_go && dt_i_last &&
           (dt_i_flit[DATIF_OP_LSB+:DATI_OP_W] == DATI_SNP_RESP_DATA);
-      dt_drsp_take_q <= dt_i_take;
     end
   end
 
@@ -416,6 +459,7 @@ module apl_data_in #(
       dt_drsp_q[DRF_STATE_LSB] <= dt_i_flit[DATIF_STATE_LSB];
       dt_drsp_q[DRF_DIRTY_LSB] <= dt_i_flit[DATIF_DIRTY_LSB];
       dt_drsp_q[DRF_FWD_LSB] <= dt_i_flit[DATIF_FWD_LSB];
+      dt_drsp_q[DRF_TAKE_LSB] <= dt_i_take;
     end
   end
 

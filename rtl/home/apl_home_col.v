@@ -87,6 +87,7 @@ module apl_home_col (
   wire [NUM_TRK-1:0] hm_rsp_due;
   wire hm_rsp_ok;
   wire hm_rsp_bad;
+  wire hm_drsp_take;
   wire [TRK_W-1:0] hm_drsp_trk;
   wire [HART_W-1:0] hm_drsp_hart;
   wire [NUM_HARTS-1:0] hm_drsp_hart_oh;
@@ -129,10 +130,12 @@ module apl_home_col (
   assign hm_rsp_hart_oh = {{(NUM_HARTS - 1) {1'b0}}, 1'b1} << hm_rsp_hart;
   assign hm_rsp_trk_oh = trk_one_hot(hm_rsp_valid, hm_rsp_trk);
 
+  // Data that the array dropped is a stray whatever has gone out since
+  assign hm_drsp_take = dt_drsp_i[DRF_TAKE_LSB];
   assign hm_drsp_trk = dt_drsp_i[DRF_TRK_LSB+:TRK_W];
   assign hm_drsp_hart = dt_drsp_i[DRF_HART_LSB+:HART_W];
   assign hm_drsp_hart_oh = {{(NUM_HARTS - 1) {1'b0}}, 1'b1} << hm_drsp_hart;
-  assign hm_drsp_trk_oh = trk_one_hot(dt_drsp_valid_i, hm_drsp_trk);
+  assign hm_drsp_trk_oh = trk_one_hot(dt_drsp_valid_i && hm_drsp_take, hm_drsp_trk);
 
   assign hm_start_oh = trk_one_hot(hm_start_i, hm_start_trk_i);
   assign hm_sent_oh = trk_one_hot(hm_sent_i, hm_sent_trk_i);

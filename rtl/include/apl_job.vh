@@ -142,7 +142,8 @@ localparam integer DRF_HART_LSB = DRF_TRK_LSB + TRK_W;
 localparam integer DRF_STATE_LSB = DRF_HART_LSB + HART_W;
 localparam integer DRF_DIRTY_LSB = DRF_STATE_LSB + 1;
 localparam integer DRF_FWD_LSB = DRF_DIRTY_LSB + 1;
-localparam integer DRSP_W = DRF_FWD_LSB + 1;
+localparam integer DRF_TAKE_LSB = DRF_FWD_LSB + 1;
+localparam integer DRSP_W = DRF_TAKE_LSB + 1;
 
 // Inbound RSP event fields
 localparam integer REF_OP_LSB = 0;
