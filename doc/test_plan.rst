@@ -991,11 +991,30 @@ completions, and which answers reach the collector as counted or as strays.
      - A WriteData beat waits at the queue input while the read-out of its
        victim beat clears its hold bit. The test fails when that never
        happens, and the queue checks pass
+   * - ``test_stray_snoop_data_report_dropped``
+     - Snoop data from hart 9 waits at the queue input behind a held queue
+       head, and the snoop to hart 9 goes out before it is reported. The
+       report is flagged as dropped and counts as a stray, nothing lands, and
+       hart 9's real answer that follows is counted and lands
+   * - ``test_second_hart_snoop_data_dropped``
+     - Hart 4 and hart 12 are both snooped and send snoop data whose beats
+       interleave, with hart 4's beat 0 repeated. Only hart 4's line lands,
+       the deposit completes once, and hart 12's data reaches the collector
+       as a stray
+   * - ``test_write_data_waits_for_data_pull``
+     - WriteData from the pulled hart arrives after the expectation is taken
+       but before its DataPull leaves on RSP out. It is dropped, and the same
+       data sent after the DataPull lands and completes once
 
 Each of these tests fails on the RTL before the data array compared the hart
 and the kind of a beat with what its tracker waits for (seed 1). The first four
 found stray data in the array, an early completion or a stray operand, and the
 last one failed ``a_in_hold`` of the inbound queue.
+
+The last three tests fail on the RTL before the snoop data report carried the
+array's decision and before WriteData waited for its DataPull (seed 1). Only
+one hart can hold a line dirty, so two snooped harts never both send snoop
+data to one tracker legitimately, and the second hart's data is dropped.
 
 Ping-pong grid
 --------------
@@ -1816,8 +1835,9 @@ Proofs
    * - ``home_snoop`` (``apl_home``)
      - Every snoop goes out once, to a target of its job. A job completes
        exactly once, and only after every target has answered. An answer
-       with no snoop waiting for it is reported as a protocol error in the
-       next cycle, is never counted, and nothing else is reported
+       with no snoop waiting for it, or snoop data that the data array
+       dropped, is reported as a protocol error in the next cycle, is never
+       counted, and nothing else is reported
      - 2 trackers, 2 harts
      - Full proof (PDR)
    * - ``tagpipe_mask`` (``apl_tagpipe``)

@@ -65,9 +65,13 @@ class DataEnv:
         self.snp_waiting = set()
         self.snp_answers = []
         self.snp_strays = []
+        self.auto_pull = True
+        self.pulls = deque()
+        self.pull_due = set()
+        self.pulls_sent = []
         self.in_hold_fell = 0
         self._in_hold_prev = None
-        self._took = {"trk": False, "ev": False, "fill": False, "dat": False}
+        self._took = {"trk": False, "ev": False, "fill": False, "dat": False, "pull": False}
 
     def line(self, set_index, tag=1):
         return (tag << (self.slice_w + (self.sets - 1).bit_length())) | (set_index << self.slice_w)
@@ -90,6 +94,19 @@ class DataEnv:
         return ((P.DATI_SNP_RESP_DATA << P.DATIF_OP_LSB) | (hart << P.DATIF_HART_LSB) | (trk << P.DATIF_TRK_LSB)
                 | (beat << P.DATIF_BEAT_LSB) | (state << P.DATIF_STATE_LSB) | (dirty << P.DATIF_DIRTY_LSB)
                 | (fwd << P.DATIF_FWD_LSB) | ((data & DATA_MASK) << P.DATIF_DATA_LSB))
+
+    def data_pull(self, trk, hart):
+        """Send a DataPull naming the tracker on RSP out, as the slice does once the expectation is taken"""
+        self.pulls.append((trk, hart))
+        self.pull_due.add(trk)
+
+    def _write_data_waits(self):
+        """True while the head beat is WriteData for a tracker whose DataPull has not left yet"""
+        if not self.dats:
+            return False
+        flit = self.dats[0]
+        return (field(flit, P.DATIF_OP_LSB, P.DATI_OP_W) == P.DATI_WRITE_DATA
+                and field(flit, P.DATIF_TRK_LSB, P.TRK_W) in self.pull_due)
 
     def snoop_exp(self):
         return sum(1 << (trk * P.NUM_HARTS + hart) for trk, hart in self.snp_waiting)
@@ -114,6 +131,10 @@ class DataEnv:
                      "rg_inject_valid_i", "rg_inject_pos0_i", "rg_inject_pos1_i", "rg_inject_two_i",
                      "rg_inject_pos2_i", "rg_inject_three_i"):
             getattr(dut, name).value = 0
+        if hasattr(dut, "rspo_valid_i"):
+            dut.rspo_valid_i.value = 0
+            dut.rspo_op_i.value = 0
+            dut.rspo_trk_i.value = 0
         dut.ig_dato_ready_i.value = 1
         for _ in range(5):
             await RisingEdge(dut.clk)
@@ -129,7 +150,17 @@ class DataEnv:
 
             # Retire what the edge took
             if self._took["trk"]:
-                self.trk_jobs.popleft()
+                job = self.trk_jobs.popleft()
+                kind = field(job, P.DJF_KIND_LSB, P.DJK_W)
+                pull_lsb = getattr(P, "DJF_PULL_LSB", None)
+                pulls = kind == P.DJK_EXP_AMO or (kind == P.DJK_EXP_ARRAY and pull_lsb is not None
+                                                   and field(job, pull_lsb, 1))
+                if pulls and self.auto_pull:
+                    self.data_pull(field(job, P.DJF_TRK_LSB, P.TRK_W), field(job, P.DJF_HART_LSB, P.HART_W))
+            if self._took["pull"]:
+                trk, hart = self.pulls.popleft()
+                self.pull_due.discard(trk)
+                self.pulls_sent.append((self.cycle, trk, hart))
             if self._took["ev"]:
                 self.ev_taken.append((self.cycle, self.ev_jobs.popleft()))
             if self._took["dat"]:
@@ -146,8 +177,14 @@ class DataEnv:
             dut.ev_djob_i.value = self.ev_jobs[0] if self.ev_jobs else 0
             dut.mem_fill_valid_i.value = int(bool(self.fills))
             dut.mem_fill_i.value = self.fills[0] if self.fills else 0
-            dut.ig_dat_valid_i.value = int(bool(self.dats))
+            # Hold WriteData back until its DataPull has left, one cycle at least
+            dat_valid = bool(self.dats) and not self._write_data_waits()
+            dut.ig_dat_valid_i.value = int(dat_valid)
             dut.ig_dat_i.value = self.dats[0] if self.dats else 0
+            if hasattr(dut, "rspo_valid_i"):
+                dut.rspo_valid_i.value = int(bool(self.pulls))
+                dut.rspo_op_i.value = P.RSPO_DATA_PULL
+                dut.rspo_trk_i.value = self.pulls[0][0] if self.pulls else 0
             dut.ig_amo_attr_valid_i.value = int(self.attr_next is not None)
             dut.ig_amo_attr_trk_i.value = self.attr_next[0] if self.attr_next else 0
             dut.ig_amo_attr_i.value = self.attr_next[1] if self.attr_next else 0
@@ -163,7 +200,8 @@ class DataEnv:
             self._took["trk"] = bool(self.trk_jobs) and bool(dut.dt_trk_djob_ready_o.value)
             self._took["ev"] = bool(self.ev_jobs) and bool(dut.dt_ev_djob_ready_o.value)
             self._took["fill"] = bool(self.fills) and bool(dut.dt_fill_ready_o.value)
-            self._took["dat"] = bool(self.dats) and bool(dut.dt_dat_ready_o.value)
+            self._took["dat"] = dat_valid and bool(dut.dt_dat_ready_o.value)
+            self._took["pull"] = bool(self.pulls)
             if self.fills and not int(dut.dt_fill_ready_o.value):
                 self.fill_ready_low += 1
             if int(dut.dt_rd_issue.value):
@@ -194,11 +232,14 @@ class DataEnv:
                                             field(flit, P.DATOF_BEAT_LSB, 1),
                                             field(flit, P.DATOF_DATA_LSB, P.DATA_W),
                                             field(flit, P.DATOF_ERR_LSB, 1)))
-            # Count snoop data answers as the collector does, from the snoops still waiting
+            # Count snoop data answers as the collector does, from the snoops still waiting and the
+            # array's own decision
             if int(dut.dt_drsp_valid_o.value):
                 report = int(dut.dt_drsp_o.value)
                 answer = (field(report, P.DRF_TRK_LSB, P.TRK_W), field(report, P.DRF_HART_LSB, P.HART_W))
-                if answer in self.snp_waiting:
+                take_lsb = getattr(P, "DRF_TAKE_LSB", None)
+                taken = take_lsb is None or field(report, take_lsb, 1)
+                if taken and answer in self.snp_waiting:
                     self.snp_waiting.discard(answer)
                     self.snp_answers.append((self.cycle, *answer))
                 else:

@@ -729,3 +729,118 @@ async def test_waiting_beat_hold_bit_falls(dut):
     assert written == {0: old[0], 1: old[1]}, "the read-out did not return the victim's data"
     await expect_line(env, 20, set_index, way, new, "inbound line")
     await expect_line(env, 21, 14, 1, [pattern(0xEC), pattern(0xED)], "later write")
+
+
+@cocotb.test()
+async def test_stray_snoop_data_report_dropped(dut):
+    """Snoop data dropped before its hart is snooped stays a stray when the snoop goes out while it waits"""
+    env = await setup(dut)
+    set_index, way, wbb = 15, 8, 1
+    hit_set, hit_way = 16, 2
+    deposit_set, deposit_way, trk = 17, 6, 3
+    await env.write_line(1, set_index, way, [pattern(0xA0), pattern(0xA1)])
+    await env.write_line(4, hit_set, hit_way, [pattern(0xA2), pattern(0xA3)])
+    await env.write_line(5, deposit_set, deposit_way, [pattern(0xA4), pattern(0xA5)])
+    vic_line = env.line(set_index, tag=1)
+    env.start(2, vic_line, way, P.HST_M)
+    await env.cycles(1)
+
+    # Hold the queue head behind a victim read-out that hit reads keep on a stalled DAT out
+    env.dato_ready = 0
+    hits = list(range(10, 16))
+    for hit in hits:
+        env.trk_jobs.append(env.djob(P.DJK_RD_HART, hit, env.line(hit_set), hit_way, hart=2, txn=hit, to_hart=1))
+    await env.until(lambda: not env.trk_jobs, 40, "hit read jobs taken")
+    await env.cycles(4)
+    env.ev_jobs.append(env.djob(P.DJK_RD_WBB, 2, vic_line, way, wbb=wbb))
+    env.trk_jobs.append(env.djob(P.DJK_EXP_ARRAY, 2, env.line(set_index, tag=2), way, hart=6, to_array=1,
+                                 pull=1))
+    env.trk_jobs.append(env.djob(P.DJK_EXP_ARRAY, trk, env.line(deposit_set), deposit_way, hart=20,
+                                 to_array=1))
+    await env.until(lambda: not env.trk_jobs, 40, "expectations taken")
+    for beat in range(BEATS):
+        env.dats.append(env.write_data(2, beat, pattern(0xA8 + beat), hart=6))
+
+    # Hart 9 answers tracker 3 before its snoop goes out, then the snoop goes out while the answer waits
+    for beat in range(BEATS):
+        env.dats.append(env.snoop_data(trk, beat, pattern(0xB0 + beat), hart=9, state=1, fwd=1))
+    await env.until(lambda: len(env.dats) == BEATS, 60, "WriteData queued")
+    await env.cycles(3)
+    assert len(env.dats) == BEATS, "the queue was not held"
+    env.snp_waiting.add((trk, 9))
+    env.log.info("cycle %d: snoop to hart 9 out with the stray still queued", env.cycle)
+    await env.cycles(5)
+    assert not env.snp_strays and not env.snp_answers, "the stray was reported before the snoop went out"
+
+    # Drain, then the real answer follows
+    env.dato_ready = 1
+    await env.until(lambda: env.snp_strays or env.snp_answers, 300, "report of the stray")
+    await env.cycles(5)
+    env.log.info("cycle %d: answers %s, strays %s", env.cycle, env.snp_answers, env.snp_strays)
+    assert [(t, h) for _, t, h in env.snp_strays] == [(trk, 9)], "the dropped answer was not reported as a stray"
+    assert not env.snp_answers, "the dropped answer was counted as hart 9's answer"
+    real = [pattern(0xC0), pattern(0xC1)]
+    for beat in range(BEATS):
+        env.dats.append(env.snoop_data(trk, beat, real[beat], hart=9, state=0, fwd=0))
+    await env.until(lambda: env.snp_answers, 100, "hart 9's answer")
+    await env.cycles(10)
+    assert [(t, h) for _, t, h in env.snp_answers] == [(trk, 9)], "hart 9's answer was not counted once"
+    await expect_line(env, 22, deposit_set, deposit_way, real, "deposit")
+
+
+@cocotb.test()
+async def test_second_hart_snoop_data_dropped(dut):
+    """Beats of two harts' snoop data to one tracker interleave, and only the first hart's line lands"""
+    env = await setup(dut)
+    set_index, way, trk = 18, 3, 7
+    await env.write_line(1, set_index, way, [pattern(0xD0), pattern(0xD1)])
+    env.trk_jobs.append(env.djob(P.DJK_EXP_ARRAY, trk, env.line(set_index), way, hart=20, to_array=1))
+    await env.until(lambda: not env.trk_jobs, 20, "expectation taken")
+    env.snp_waiting.update({(trk, 4), (trk, 12)})
+
+    # Interleave the beats of hart 4 and hart 12, with hart 4's beat 0 repeated
+    first = [pattern(0xD4), pattern(0xD5)]
+    second = [pattern(0xDC), pattern(0xDD)]
+    env.dats.append(env.snoop_data(trk, 0, first[0], hart=4))
+    env.dats.append(env.snoop_data(trk, 0, second[0], hart=12))
+    env.dats.append(env.snoop_data(trk, 0, pattern(0xD6), hart=4))
+    env.dats.append(env.snoop_data(trk, 1, first[1], hart=4))
+    env.dats.append(env.snoop_data(trk, 1, second[1], hart=12))
+    await env.until(lambda: not env.dats, 60, "inbound beats taken")
+    await env.cycles(20)
+    env.log.info("cycle %d: answers %s, strays %s, dones %s", env.cycle, env.snp_answers, env.snp_strays,
+                 dones(env, P.DJK_EXP_ARRAY, trk))
+    assert [(t, h) for _, t, h in env.snp_answers] == [(trk, 4)], "hart 4's answer was not counted once"
+    assert [(t, h) for _, t, h in env.snp_strays] == [(trk, 12)], "hart 12's data was not reported as a stray"
+    assert len(dones(env, P.DJK_EXP_ARRAY, trk)) == 1, "the deposit must complete exactly once"
+    await expect_line(env, 23, set_index, way, first, "deposit")
+
+
+@cocotb.test()
+async def test_write_data_waits_for_data_pull(dut):
+    """WriteData that arrives after the expectation but before its DataPull is dropped"""
+    env = await setup(dut)
+    set_index, way, trk, hart = 19, 5, 8, 6
+    await env.write_line(1, set_index, way, [pattern(0xF0), pattern(0xF1)])
+    env.auto_pull = False
+    env.trk_jobs.append(env.djob(P.DJK_EXP_ARRAY, trk, env.line(set_index), way, hart=hart, to_array=1, pull=1))
+    await env.until(lambda: not env.trk_jobs, 20, "expectation taken")
+
+    # Early data from the right hart
+    for beat in range(BEATS):
+        env.dats.append(env.write_data(trk, beat, pattern(0xF4 + beat), hart=hart))
+    await env.until(lambda: not env.dats, 40, "early beats taken")
+    await env.cycles(20)
+    env.log.info("cycle %d: early WriteData passed, %d array writes", env.cycle, len(env.second_writes))
+    assert not dones(env, P.DJK_EXP_ARRAY, trk), "WriteData before the DataPull completed the expectation"
+    assert not env.second_writes, "WriteData before the DataPull was written"
+
+    # The DataPull leaves, then the data lands once
+    env.data_pull(trk, hart)
+    data = [pattern(0xF8), pattern(0xF9)]
+    for beat in range(BEATS):
+        env.dats.append(env.write_data(trk, beat, data[beat], hart=hart))
+    await env.until(lambda: dones(env, P.DJK_EXP_ARRAY, trk), 100, "WriteData after the DataPull")
+    await env.cycles(10)
+    assert len(dones(env, P.DJK_EXP_ARRAY, trk)) == 1, "the expectation must complete exactly once"
+    await expect_line(env, 24, set_index, way, data, "WriteBack")
