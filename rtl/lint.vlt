@@ -1,6 +1,5 @@
 // Lint waivers for Verilator
 `verilator_config
-lint_off -rule SYNCASYNCNET -file "*rtl/common/apl_rst_sync.v" -match "*sync_chain_q*" // The last stage of the synchronizer chain drives asynchronous resets while the earlier stages feed it as data, as every reset synchronizer does
 lint_off -rule SYNCASYNCNET -file "*dv/checkers/*_chk.sv" // A checker's disable iff samples the asynchronous reset on the clock to stop its assertions during reset, which is a read in simulation only and builds no flop
 lint_off -rule UNUSEDSIGNAL -file "*dv/checkers/*_chk.sv" // A checker is bound with .* to whole jobs and flits and reads only the fields that its properties need
 lint_off -rule UNUSEDSIGNAL -file "*rtl/data/apl_data.v" -match "*'dt_out_ready'*" // Reservations keep these queues from overflowing, so their ready and count serve the checker

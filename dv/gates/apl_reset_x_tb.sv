@@ -69,6 +69,17 @@ module apl_reset_x_slice_tb;
 
   `APL_RESET_X_BENCH("apl_slice")
 
+  // First reset stage, which the top level holds outside the slice
+  reg rst_meta_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rst_meta_q <= 1'b0;
+    end else begin
+      rst_meta_q <= 1'b1;
+    end
+  end
+
   // Control outputs
   wire req_crd_o;
   wire rspi_crd_o;
@@ -114,7 +125,8 @@ module apl_reset_x_slice_tb;
   // Idle inputs, with every partition at the full quota
   apl_slice u_slice (
       .clk(clk),
-      .rst_n(rst_n),
+      .rst_async_n(rst_n),
+      .rst_meta_n(rst_meta_q),
       .req_valid_i(1'b0),
       .req_flit_i({REQ_FLIT_W{1'b0}}),
       .req_crd_o(req_crd_o),

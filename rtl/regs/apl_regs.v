@@ -9,7 +9,8 @@ module apl_regs #(
     parameter integer AMO_EN = 1
 ) (
     clk,
-    rst_n,
+    rst_async_n,
+    rst_meta_n,
     s_apb_psel,
     s_apb_penable,
     s_apb_pwrite,
@@ -60,7 +61,8 @@ module apl_regs #(
   localparam [4:0] SLICE_LIMIT = NUM_SLICES[4:0];
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_async_n;
+  input wire rst_meta_n;
 
   // APB4 slave
   input wire s_apb_psel;
@@ -112,6 +114,16 @@ module apl_regs #(
   input wire [NUM_SLICES-1:0] mt_flush_done_i;
 
   output wire irq_o;
+
+  // Release this unit's reset
+  wire rst_n;
+
+  apl_rst_release u_rst_release (
+      .clk(clk),
+      .rst_n_i(rst_async_n),
+      .rst_meta_n_i(rst_meta_n),
+      .rst_n_o(rst_n)
+  );
 
   // Register addresses
   localparam [APB_ADDR_W-1:0] RG_ADDR_ID = 16'h0000;

@@ -150,7 +150,7 @@ module apl_llc #(
   output wire s_apb_pslverr;
   output wire irq_o;
 
-  wire rst_sync_n;
+  wire rst_meta_n;
   wire [NUM_HARTS*PART_W-1:0] cfg_hart_part;
   wire [NUM_PARTS*TRK_W-1:0] cfg_quota;
 
@@ -179,10 +179,12 @@ module apl_llc #(
   wire [NUM_SLICES-1:0] mt_flush_done;
 
   // Synchronize the reset release
-  apl_rst_sync u_rst_sync (
+  // Only the first stage is here. The register block and every slice hold
+  // their own second stage, so each release is timed inside its unit.
+  apl_rst_meta u_rst_meta (
       .clk(clk),
       .rst_n_i(rst_n),
-      .rst_n_o(rst_sync_n)
+      .rst_meta_n_o(rst_meta_n)
   );
 
   // Registers
@@ -195,7 +197,8 @@ module apl_llc #(
       .AMO_EN(AMO_EN)
   ) u_regs (
       .clk(clk),
-      .rst_n(rst_sync_n),
+      .rst_async_n(rst_n),
+      .rst_meta_n(rst_meta_n),
       .s_apb_psel(s_apb_psel),
       .s_apb_penable(s_apb_penable),
       .s_apb_pwrite(s_apb_pwrite),
@@ -247,7 +250,8 @@ module apl_llc #(
           .AMO_EN(AMO_EN)
       ) u_slice (
           .clk(clk),
-          .rst_n(rst_sync_n),
+          .rst_async_n(rst_n),
+          .rst_meta_n(rst_meta_n),
           .req_valid_i(req_valid_i[slice]),
           .req_flit_i(req_flit_i[slice*REQ_FLIT_W+:REQ_FLIT_W]),
           .req_crd_o(req_crd_o[slice]),

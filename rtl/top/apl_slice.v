@@ -10,7 +10,8 @@ module apl_slice #(
     parameter integer AMO_EN = 1
 ) (
     clk,
-    rst_n,
+    rst_async_n,
+    rst_meta_n,
     req_valid_i,
     req_flit_i,
     req_crd_o,
@@ -100,7 +101,8 @@ module apl_slice #(
   localparam integer INJ_POS_W = $clog2(DATA_W + DATA_ECC_W);
 
   input wire clk;
-  input wire rst_n;
+  input wire rst_async_n;
+  input wire rst_meta_n;
 
   // Mesh endpoint
   input wire req_valid_i;
@@ -187,6 +189,16 @@ module apl_slice #(
   input wire m_axi_rlast;
   input wire m_axi_rvalid;
   output wire m_axi_rready;
+
+  // Release this unit's reset
+  wire rst_n;
+
+  apl_rst_release u_rst_release (
+      .clk(clk),
+      .rst_n_i(rst_async_n),
+      .rst_meta_n_i(rst_meta_n),
+      .rst_n_o(rst_n)
+  );
 
   // Quota as the trackers see it
   reg [NUM_PARTS*TRK_W-1:0] cfg_quota_q;
