@@ -10,7 +10,7 @@ foreach word $argv {
   }
   dict set settings [string range $word 0 [expr {$split_at - 1}]] [string range $word [expr {$split_at + 1}] end]
 }
-foreach key {top out lists libs sdc} {
+foreach key {top out lists libs sdc resets} {
   if {![dict exists $settings $key] || [string trim [dict get $settings $key]] eq ""} {
     puts stderr "syn: $key= is missing"
     exit 2
@@ -88,7 +88,7 @@ foreach assignment [dict get $settings params] {
 }
 read_rtl {*}$read_words {*}$sources
 set_design_rules -no_loops -same_polarity
-set_reset_inputs rst_n
+set_reset_inputs {*}[dict get $settings resets]
 foreach sdc_file [dict get $settings sdc] {
   read_sdc $sdc_file
 }
