@@ -80,26 +80,48 @@ def check_layout(verdict, build, log_dir):
     drc = metrics.get("detailedroute__route__drc_errors")
     verdict.judge("router DRC violations", None if drc is None else float(drc), lambda value: value == 0)
 
-    # Opens and slack at each corner
+    # Opens, slack, reset release and ports at each corner
+    slack_keys = ("setup_slack", "hold_slack", "release_recovery_slack", "release_removal_slack",
+                  "input_setup_slack", "input_hold_slack", "output_setup_slack", "output_hold_slack")
+    count_keys = ("release_stages", "release_reached", "release_foreign")
     for corner in ("WC", "BC"):
-        values = read_keys(verdict, build / f"signoff_{corner}.rpt", ("wiring_faults", "setup_slack", "hold_slack"))
+        values = read_keys(verdict, build / f"signoff_{corner}.rpt", ("wiring_faults",) + count_keys + slack_keys)
         if values is None:
             continue
         try:
             faults = float(values["wiring_faults"])
-            slacks = {check: values[f"{check}_slack"].split() for check in ("setup", "hold")}
-            for check, words in slacks.items():
+            numbers = {}
+            for key in count_keys + slack_keys:
+                words = values[key].split()
                 if len(words) != 2 or words[0] != corner:
-                    raise ValueError(f"{check} slack is not for {corner}")
-            slacks = {check: float(words[1]) for check, words in slacks.items()}
+                    raise ValueError(f"{key} is not for {corner}")
+                numbers[key] = None if words[1] == "none" else float(words[1])
         except ValueError as error:
             verdict.record(False, f"sign-off at {corner}", f"not understood: {error}")
             continue
         verdict.judge(f"wiring faults at {corner} (opens, dead ends, rings)", faults, lambda value: value == 0)
-        for check, value in slacks.items():
-            if abs(value) >= 1e29:
+        verdict.judge(f"reset release stages at {corner}", numbers["release_stages"], lambda value: value == 1)
+        verdict.judge(f"reset pins that the release reaches at {corner}", numbers["release_reached"],
+                      lambda value: value > 0)
+        verdict.judge(f"reset pins reached from elsewhere at {corner}", numbers["release_foreign"],
+                      lambda value: value == 0)
+        for key in slack_keys:
+            value = numbers[key]
+            if value is not None and abs(value) >= 1e29:
                 value = None
-            verdict.judge(f"{check} slack at {corner} (ps)", value, lambda slack: slack >= 0)
+            label = key.replace("release_", "reset release ").replace("_slack", " slack").replace("_", " ")
+            verdict.judge(f"{label} at {corner} (ps)", value, lambda slack: slack >= 0)
+
+
+def check_port_constraints(verdict, sdc):
+    # The routed design must still carry the port loads and drivers
+    if not sdc.is_file():
+        verdict.record(False, str(sdc), "missing")
+        return
+    text = sdc.read_text()
+    for command in ("set_load", "set_driving_cell"):
+        count = len(re.findall(rf"^\s*{command}\b", text, re.M))
+        verdict.record(count > 0, f"{command} lines in the routed constraints", str(count))
 
 
 def check_equivalence(verdict, build):
@@ -201,13 +223,14 @@ def check_steps(verdict, build):
 
 
 def main():
-    if len(sys.argv) != 4:
-        print("usage: pnr_check.py PNR_BUILD FLOW_LOG_DIR GATE_TEST", file=sys.stderr)
+    if len(sys.argv) != 5:
+        print("usage: pnr_check.py PNR_BUILD FLOW_LOG_DIR GATE_TEST ROUTED_SDC", file=sys.stderr)
         return 2
     build = Path(sys.argv[1])
     verdict = Verdict()
 
     check_layout(verdict, build, Path(sys.argv[2]))
+    check_port_constraints(verdict, Path(sys.argv[4]))
     check_equivalence(verdict, build)
     check_gate_test(verdict, build, sys.argv[3])
     check_reset_x(verdict, build)

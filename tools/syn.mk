@@ -199,6 +199,7 @@ pnr-reset-x: $(PNR_PLATFORM_ENV)
 # One verdict from every report
 pnr-check: $(PNR_PLATFORM_ENV)
 	@source $(PNR_PLATFORM_ENV); \
-	python3 tools/pnr_check.py $(PNR_BUILD) $(PNR_BUILD)/flow/$$LOG_DIR $(PNR_GATES_SUITE).$(PNR_GATES_TEST)
+	python3 tools/pnr_check.py $(PNR_BUILD) $(PNR_BUILD)/flow/$$LOG_DIR $(PNR_GATES_SUITE).$(PNR_GATES_TEST) \
+	  $(PNR_BUILD)/flow/$$RESULTS_DIR/6_final.sdc
 
 .DEFAULT_GOAL := $(syn_default_goal)
