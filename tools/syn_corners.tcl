@@ -37,10 +37,34 @@ foreach corner {WC BC} {
 }
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/limits_corners.rpt
 
+# Time the first reset stage into every second stage
+# Only a design that holds the first stage has these paths.
+set reset_meta [get_cells -quiet u_rst_meta.rst_meta_q*]
+set reset_stage_lines {}
+if {[llength $reset_meta] == 1} {
+  set meta_output [get_pins -of_objects $reset_meta -filter "direction == output"]
+  set stage_ends [get_fanout -from $meta_output -endpoints_only]
+  lappend reset_stage_lines "reset_stage_ends [llength $stage_ends]"
+  foreach corner {WC BC} {
+    foreach {check delay} {setup max hold min} {
+      set ends [find_timing_paths -from $reset_meta -path_delay $delay -scenes $corner -group_path_count 1]
+      set slack none
+      if {[llength $ends] > 0} {
+        set slack [get_property [lindex $ends 0] slack]
+      }
+      lappend reset_stage_lines "reset_stage_${check}_slack $corner $slack"
+    }
+    report_checks -from $reset_meta -path_delay min_max -scenes $corner -digits 1 > $out/reset_stage_$corner.rpt
+  }
+}
+
 set summary [open $out/corners.rpt w]
 foreach corner {WC BC} {
   puts $summary "setup_slack $corner [worst_slack -max -scene $corner]"
   puts $summary "hold_slack $corner [worst_slack -min -scene $corner]"
+}
+foreach line $reset_stage_lines {
+  puts $summary $line
 }
 close $summary
 puts "syn: corners done"

@@ -33,6 +33,15 @@ def number(text):
     return value
 
 
+def holds_first_reset_stage(folder):
+    # Look for the first reset stage in the netlist, a line at a time
+    for netlist in folder.glob("*.v"):
+        with netlist.open(errors="replace") as text:
+            if any("u_rst_meta." in line for line in text):
+                return True
+    return False
+
+
 def summarize(folder):
     info = {}
     problems = []
@@ -98,6 +107,19 @@ def summarize(folder):
     for report in ("setup_WC.rpt", "hold_WC.rpt", "setup_BC.rpt", "hold_BC.rpt"):
         find(r"slack \((MET|VIOLATED)\)", read(folder, report), report)
 
+    # First reset stage into the second stages, in a design that holds it
+    match = re.search(r"^reset_stage_ends (\d+)$", corners, re.M)
+    info["reset_stage_ends"] = int(match.group(1)) if match else 0
+    if info["reset_stage_ends"] == 0 and holds_first_reset_stage(folder):
+        problems.append("the first reset stage reaches no second stage in the corner timing")
+    if info["reset_stage_ends"]:
+        for check in ("setup", "hold"):
+            for corner in ("WC", "BC"):
+                text = find(rf"^reset_stage_{check}_slack {corner} (\S+)$", corners, "corners.rpt", re.M).group(1)
+                if text == "none":
+                    raise Incomplete(f"no timed path from the first reset stage at {corner}")
+                info[f"reset_stage_{check}_{corner}_ps"] = number(text)
+
     # Judge setup
     # Hold is repaired in layout, once the clock tree exists, so a hold miss
     # here is listed for layout to fix and does not fail the run.
@@ -108,6 +130,9 @@ def summarize(folder):
         value = info[f"setup_{corner}_ps"]
         if value < 0:
             misses.append(f"setup at {corner} {value:.0f} ps")
+        value = info.get(f"reset_stage_setup_{corner}_ps", 0)
+        if value < 0:
+            misses.append(f"setup of the reset stages at {corner} {value:.0f} ps")
     holds = [f"{corner} {info[f'hold_{corner}_ps']:.0f} ps" for corner in ("WC", "BC") if info[f"hold_{corner}_ps"] < 0]
     info["hold_to_repair"] = ", ".join(holds) if holds else "none"
     info["timing"] = "met" if not misses else "missed: " + ", ".join(misses)
