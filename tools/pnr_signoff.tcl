@@ -18,7 +18,21 @@ foreach lib $::env(PNR_LIBS) {
   read_liberty $lib
 }
 read_db $::env(PNR_ODB)
-read_sdc $::env(PNR_SDC)
+
+# Read the routed constraints without library names
+# The flow writes each driving cell with the slow corner's library, which
+# the fast corner does not load, so the cell is looked up by name alone.
+set routed_sdc [open $::env(PNR_SDC) r]
+set corner_sdc [open $out/signoff_$corner.sdc w]
+foreach line [split [read $routed_sdc] \n] {
+  if {[string match set_driving_cell* $line]} {
+    regsub { -library \S+} $line {} line
+  }
+  puts $corner_sdc $line
+}
+close $routed_sdc
+close $corner_sdc
+read_sdc $out/signoff_$corner.sdc
 set_propagated_clock [get_clocks clk]
 source $::env(SET_RC_TCL)
 
@@ -36,7 +50,12 @@ report_checks -path_delay min -group_path_count 10 -digits 1 > $out/signoff_hold
 # that is not tied, and the raw reset port reaches the stage alone. Every
 # other register output and input port is walked forward to find any pin that
 # the release does not own.
-set release_stage [get_cells -quiet u_rst_release.rst_release_q*]
+set release_stage {}
+foreach cell [all_registers -cells] {
+  if {[string match u_rst_release.rst_release_q* [get_full_name $cell]]} {
+    lappend release_stage $cell
+  }
+}
 set async_pins [all_registers -async_pins]
 set release_reached {}
 set release_foreign {}

@@ -39,7 +39,12 @@ report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/limi
 
 # Time the first reset stage into every second stage
 # Only a design that holds the first stage has these paths.
-set reset_meta [get_cells -quiet u_rst_meta.rst_meta_q*]
+set reset_meta {}
+foreach cell [all_registers -cells] {
+  if {[string match u_rst_meta.rst_meta_q* [get_full_name $cell]]} {
+    lappend reset_meta $cell
+  }
+}
 set reset_stage_lines {}
 if {[llength $reset_meta] == 1} {
   set meta_output [get_pins -of_objects $reset_meta -filter "direction == output"]
