@@ -387,6 +387,14 @@ of the bench never makes.
    * - ``test_wfail_queued_make_invalid``
      - As above with a MakeInvalid queued. Only the first clean's Comp may
        carry err.
+   * - ``test_wfail_before_first_lookup``
+     - A CleanShared and a CleanInvalid are each taken with their first
+       lookup held back until 6 cycles after the take, once completing at
+       S4 and once active. A failed write of the line is reported in one
+       cycle from the take cycle up to the lookup cycle, and every case uses
+       its own line (28 cases). Every Comp must carry err, and the checker's
+       ``a_clean_write_error`` and ``a_clean_write_error_done`` follow the
+       failures from the take.
 
 A clean can wait only for its line in this bench, because cleans allocate no
 way and claim no writeback entry before they are active, so the set and

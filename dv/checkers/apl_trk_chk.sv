@@ -17,6 +17,7 @@ module apl_trk_chk #(
     ig_take_granted_i,
     ig_take_part_i,
     ig_take_hart_i,
+    ig_take_line_i,
     ig_evt_take_i,
     ig_refuse_i,
     ig_refuse_hart_i,
@@ -128,6 +129,7 @@ module apl_trk_chk #(
   input logic ig_take_granted_i;
   input logic [PART_W-1:0] ig_take_part_i;
   input logic [HART_W-1:0] ig_take_hart_i;
+  input logic [LINE_W-1:0] ig_take_line_i;
   input logic ig_evt_take_i;
   input logic ig_refuse_i;
   input logic [HART_W-1:0] ig_refuse_hart_i;
@@ -232,11 +234,9 @@ module apl_trk_chk #(
   logic start_evict_trk;
   logic [NUM_TRK_ALL-1:0] clean_active;
   logic [NUM_TRK_ALL-1:0] write_failed;
-  logic look_new;
-  logic [TRK_W-1:0] look_trk;
-  logic [NUM_TRK_ALL-1:0] looked;
-  logic [LINE_W-1:0] looked_line[NUM_TRK_ALL];
-  logic [NUM_TRK_ALL-1:0] failed_since_look;
+  logic [NUM_TRK_ALL-1:0] took;
+  logic [LINE_W-1:0] took_line[NUM_TRK_ALL];
+  logic [NUM_TRK_ALL-1:0] failed_since_take;
   logic [NUM_TRK_ALL-1:0] clean_write;
   logic start_clean_write;
   logic [HART_W-1:0] ack_requester[NUM_TRK_ALL];
@@ -409,42 +409,39 @@ module apl_trk_chk #(
     end
   end
 
-  // Note every failed write of a tracker's line from its first lookup until it is taken again.
-  // A CleanShared or CleanInvalid keeps these failures up to its Comp, whatever it waited for.
-  assign look_new = tp_cam_valid_s1_i && !tp_cam_replay_s1_i;
-  assign look_trk = tp_cam_trk_s1_i;
+  // Note every failed write of a request's line from its decode, the take by apl_ingress,
+  // until its tracker is taken again. A report in the take cycle counts. A CleanShared or
+  // CleanInvalid keeps these failures up to its Comp, whatever it waited for. Walk operations
+  // have no decode, so they are not followed.
   assign start_clean_write = (start_op == REQ_CLEAN_SHARED) || (start_op == REQ_CLEAN_INVALID);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      looked <= '0;
-      failed_since_look <= '0;
+      took <= '0;
+      failed_since_take <= '0;
       clean_write <= '0;
       for (int t = 0; t < NUM_TRK_ALL; t++) begin
-        looked_line[t] <= '0;
+        took_line[t] <= '0;
       end
     end else begin
       for (int t = 0; t < NUM_TRK_ALL; t++) begin
-        if (mem_wfail_valid_i && ((looked[t] && looked_line[t] == mem_wfail_line_i) ||
-            (look_new && look_trk == TRK_W'(t) && tp_cam_line_s1_i == mem_wfail_line_i))) begin
-          failed_since_look[t] <= 1'b1;
+        if (mem_wfail_valid_i && took[t] && took_line[t] == mem_wfail_line_i) begin
+          failed_since_take[t] <= 1'b1;
         end
-      end
-      if (look_new) begin
-        looked[look_trk] <= 1'b1;
-        looked_line[look_trk] <= tp_cam_line_s1_i;
       end
       if (start_new) begin
         clean_write[start_trk] <= start_clean_write;
       end
       if (take) begin
-        looked[trk_free_id_o] <= 1'b0;
-        failed_since_look[trk_free_id_o] <= 1'b0;
+        took[trk_free_id_o] <= ig_take_i;
+        took_line[trk_free_id_o] <= ig_take_line_i;
+        failed_since_take[trk_free_id_o] <= ig_take_i && mem_wfail_valid_i &&
+            (ig_take_line_i == mem_wfail_line_i);
         clean_write[trk_free_id_o] <= 1'b0;
       end
       if (ig_evt_take_i) begin
-        looked[evt_free_id_o] <= 1'b0;
-        failed_since_look[evt_free_id_o] <= 1'b0;
+        took[evt_free_id_o] <= 1'b0;
+        failed_since_take[evt_free_id_o] <= 1'b0;
         clean_write[evt_free_id_o] <= 1'b0;
       end
     end
@@ -865,7 +862,7 @@ module apl_trk_chk #(
   for (genvar t = 0; t < NUM_TRK_ALL; t++) begin : g_clean
     a_clean_write_error :
     assert property (@(posedge clk) disable iff (!rst_n)
-        trk_rspo_load[t] && (write_failed[t] || (clean_write[t] && failed_since_look[t])) &&
+        trk_rspo_load[t] && (write_failed[t] || (clean_write[t] && failed_since_take[t])) &&
         (trk_rspo_data[t*RSPO_FLIT_W+RSPOF_OP_LSB+:RSPO_OP_W] == RSPO_COMP) |->
         trk_rspo_data[t*RSPO_FLIT_W+RSPOF_ERR_LSB])
     else $error("Comp without the error flag for a clean whose line had a write fail");
@@ -873,7 +870,7 @@ module apl_trk_chk #(
 
   a_clean_write_error_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_done_direct && start_clean_write && failed_since_look[start_trk] |->
+      trk_done_direct && start_clean_write && failed_since_take[start_trk] |->
       trk_done_flit[RSPOF_ERR_LSB])
   else $error("Comp at S4 without the error flag for a clean whose line had a write fail");
 

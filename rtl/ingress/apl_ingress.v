@@ -42,6 +42,7 @@ module apl_ingress #(
     ig_take_granted_o,
     ig_take_part_o,
     ig_take_hart_o,
+    ig_take_line_o,
     ig_evt_take_o,
     ig_refuse_o,
     ig_refuse_hart_o,
@@ -116,6 +117,7 @@ module apl_ingress #(
   output wire ig_take_granted_o;
   output wire [PART_W-1:0] ig_take_part_o;
   output wire [HART_W-1:0] ig_take_hart_o;
+  output wire [LINE_W-1:0] ig_take_line_o;
   output wire ig_evt_take_o;
   output wire ig_refuse_o;
   output wire [HART_W-1:0] ig_refuse_hart_o;
@@ -244,6 +246,7 @@ module apl_ingress #(
       .ig_take_granted_o  (ig_take_granted_o),
       .ig_take_part_o     (ig_take_part_o),
       .ig_take_hart_o     (ig_take_hart_o),
+      .ig_take_line_o     (ig_take_line_o),
       .ig_evt_take_o      (ig_evt_take_o),
       .ig_refuse_o        (ig_refuse_o),
       .ig_refuse_hart_o   (ig_refuse_hart_o),

@@ -23,6 +23,7 @@ module apl_ingress_req #(
     ig_take_granted_o,
     ig_take_part_o,
     ig_take_hart_o,
+    ig_take_line_o,
     ig_evt_take_o,
     ig_refuse_o,
     ig_refuse_hart_o,
@@ -66,6 +67,7 @@ module apl_ingress_req #(
   output wire ig_take_granted_o;
   output wire [PART_W-1:0] ig_take_part_o;
   output wire [HART_W-1:0] ig_take_hart_o;
+  output wire [LINE_W-1:0] ig_take_line_o;
   output wire ig_evt_take_o;
   output wire ig_refuse_o;
   output wire [HART_W-1:0] ig_refuse_hart_o;
@@ -319,6 +321,7 @@ module apl_ingress_req #(
   assign ig_take_granted_o = ig_granted_d1;
   assign ig_take_part_o = ig_part_d1;
   assign ig_take_hart_o = ig_hart_d1;
+  assign ig_take_line_o = ig_line_d1;
   assign ig_evt_take_o = ig_valid_d1 && ig_fire_evt_d1;
 
   // Hand a valid atomic's fields to its operand store entry

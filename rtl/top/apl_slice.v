@@ -208,6 +208,7 @@ module apl_slice #(
   wire ig_take_granted;
   wire [PART_W-1:0] ig_take_part;
   wire [HART_W-1:0] ig_take_hart;
+  wire [LINE_W-1:0] ig_take_line;
   wire ig_evt_take;
   wire ig_refuse;
   wire [HART_W-1:0] ig_refuse_hart;
@@ -479,6 +480,7 @@ module apl_slice #(
       .ig_take_granted_o  (ig_take_granted),
       .ig_take_part_o     (ig_take_part),
       .ig_take_hart_o     (ig_take_hart),
+      .ig_take_line_o     (ig_take_line),
       .ig_evt_take_o      (ig_evt_take),
       .ig_refuse_o        (ig_refuse),
       .ig_refuse_hart_o   (ig_refuse_hart),
@@ -623,6 +625,7 @@ module apl_slice #(
       .ig_take_granted_i   (ig_take_granted),
       .ig_take_part_i      (ig_take_part),
       .ig_take_hart_i      (ig_take_hart),
+      .ig_take_line_i      (ig_take_line),
       .ig_evt_take_i       (ig_evt_take),
       .ig_refuse_i         (ig_refuse),
       .ig_refuse_hart_i    (ig_refuse_hart),

@@ -20,6 +20,7 @@ module apl_trk #(
     ig_take_granted_i,
     ig_take_part_i,
     ig_take_hart_i,
+    ig_take_line_i,
     ig_evt_take_i,
     ig_refuse_i,
     ig_refuse_hart_i,
@@ -113,6 +114,7 @@ module apl_trk #(
   input wire ig_take_granted_i;
   input wire [PART_W-1:0] ig_take_part_i;
   input wire [HART_W-1:0] ig_take_hart_i;
+  input wire [LINE_W-1:0] ig_take_line_i;
   input wire ig_evt_take_i;
   input wire ig_refuse_i;
   input wire [HART_W-1:0] ig_refuse_hart_i;
@@ -236,9 +238,14 @@ module apl_trk #(
   wire trk_wfail_start;
   wire [NUM_TRK_ALL-1:0] trk_wfail;
 
-  // First lookups, and failed writes kept by each tracker since its first lookup
-  wire [NUM_TRK_ALL-1:0] trk_look_oh;
-  wire trk_wfail_look;
+  // Takes from apl_ingress, registered for the CAM line, and failed writes kept by each
+  // tracker since its take
+  reg trk_take_q;
+  reg [TRK_W-1:0] trk_take_id_q;
+  reg [LINE_W-1:0] trk_take_line_q;
+  reg trk_take_wfail_q;
+  wire [NUM_TRK_ALL-1:0] trk_take_load;
+  wire trk_wfail_take;
   wire [NUM_TRK_ALL-1:0] trk_wfail_seen;
   wire trk_start_clean_write;
   wire trk_done_wfail;
@@ -452,6 +459,8 @@ module apl_trk #(
       .tp_start_i           (tp_start_i),
       .trk_done_direct_i    (trk_done_direct),
       .trk_start_first_o    (trk_start_first),
+      .trk_take_load_i      (trk_take_load[NUM_TRK-1:0]),
+      .trk_take_line_i      (trk_take_line_q),
       .trk_drel_valid_i     (trk_drel_valid_q && trk_drel_line_q),
       .trk_drel_id_i        (trk_drel_id_q),
       .trk_rel_valid_i      (trk_rel_valid),
@@ -517,9 +526,29 @@ module apl_trk #(
 
   assign trk_wfail[NUM_TRK+:NUM_EVT] = {NUM_EVT{1'b0}};
 
-  // Match failed writes with the line of a first lookup, which the CAM holds from the next cycle
-  assign trk_look_oh = trk_all_one_hot(tp_cam_valid_s1_i && !tp_cam_replay_s1_i, tp_cam_trk_s1_i);
-  assign trk_wfail_look = mem_wfail_valid_i && (tp_cam_line_s1_i == mem_wfail_line_i);
+  // Register each take from apl_ingress with its tracker and line. The take and the offered
+  // tracker arrive late, so the CAM writes the line a cycle later from these registers.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_take_q <= 1'b0;
+      trk_take_id_q <= {TRK_W{1'b0}};
+      trk_take_wfail_q <= 1'b0;
+    end else begin
+      trk_take_q <= ig_take_i;
+      trk_take_id_q <= trk_free_id_o;
+      trk_take_wfail_q <= mem_wfail_valid_i && (ig_take_line_i == mem_wfail_line_i);
+    end
+  end
+
+  always @(posedge clk) begin
+    trk_take_line_q <= ig_take_line_i;
+  end
+
+  // Match the failed writes of the take cycle and the cycle after with the take's line, which
+  // the CAM holds from the cycle after that. Walk takes carry no line here.
+  assign trk_take_load = {{NUM_EVT{1'b0}}, trk_one_hot(trk_take_q, trk_take_id_q)};
+  assign trk_wfail_take = trk_take_wfail_q ||
+      (mem_wfail_valid_i && (trk_take_line_q == mem_wfail_line_i));
 
   // Match write retirements with the line of every request tracker
   generate
@@ -638,7 +667,7 @@ module apl_trk #(
           .trk_wake_line_i (trk_wake_line[entry]),
           .trk_wake_set_i  (trk_wake_set[entry]),
           .trk_wake_wbb_i  (trk_wake_wbb[entry]),
-          .trk_look_i      (trk_look_oh[entry]),
+          .trk_take_load_i (trk_take_load[entry]),
           .trk_ack_i       (trk_ack_oh[entry]),
           .trk_sdone_i     (trk_sdone_oh[entry]),
           .hm_sdone_i      (hm_sdone_i),
@@ -653,7 +682,7 @@ module apl_trk #(
           .trk_read_direct_i(trk_read_direct_oh[entry]),
           .trk_wfail_i     (trk_wfail[entry]),
           .trk_wfail_start_i(trk_wfail_start),
-          .trk_wfail_look_i(trk_wfail_look),
+          .trk_wfail_take_i(trk_wfail_take),
           .trk_ret_i       (trk_ret[entry]),
           .mem_ret_err_i   (mem_ret_err_i),
           .trk_op_req_o    (trk_op_req[entry]),

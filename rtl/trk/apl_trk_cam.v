@@ -17,6 +17,8 @@ module apl_trk_cam #(
     tp_start_i,
     trk_done_direct_i,
     trk_start_first_o,
+    trk_take_load_i,
+    trk_take_line_i,
     trk_drel_valid_i,
     trk_drel_id_i,
     trk_rel_valid_i,
@@ -59,6 +61,11 @@ module apl_trk_cam #(
   input wire [START_W-1:0] tp_start_i;
   input wire trk_done_direct_i;
   output wire trk_start_first_o;
+
+  // Line of a request tracker taken in the previous cycle
+  input wire [NUM_TRK-1:0] trk_take_load_i;
+  input wire [LINE_W-1:0] trk_take_line_i;
+
   input wire trk_drel_valid_i;
   input wire [TRK_W-1:0] trk_drel_id_i;
   input wire trk_rel_valid_i;
@@ -155,7 +162,7 @@ module apl_trk_cam #(
   wire cm_init_line;
   wire cm_init_set;
   wire cm_init_wbb;
-  wire [NUM_TRK_ALL-1:0] cm_look_new_oh;
+  wire [NUM_TRK_ALL-1:0] cm_take_oh;
 
   genvar trk;
 
@@ -170,7 +177,6 @@ module apl_trk_cam #(
   // Compare every request and victim line with the lookup
   assign cm_look_set = set_of(tp_cam_line_s1_i);
   assign cm_self = trk_all_one_hot(1'b1, tp_cam_trk_s1_i);
-  assign cm_look_new_oh = trk_all_one_hot(tp_cam_valid_s1_i && !tp_cam_replay_s1_i, tp_cam_trk_s1_i);
 
   generate
     for (trk = 0; trk < NUM_TRK_ALL; trk = trk + 1) begin : g_look
@@ -261,6 +267,7 @@ module apl_trk_cam #(
 
   assign cm_rel_oh = trk_all_one_hot(trk_rel_valid_i, trk_rel_id_i);
   assign cm_drel_oh = trk_all_one_hot(trk_drel_valid_i, trk_drel_id_i);
+  assign cm_take_oh = {{NUM_EVT{1'b0}}, trk_take_load_i};
   assign cm_vrel_oh = trk_one_hot(trk_vrel_valid_i, trk_vrel_id_i);
 
   // Update the entries
@@ -290,14 +297,14 @@ module apl_trk_cam #(
         end
       end
 
-      // Write the line at the first lookup as well, so failed writes of it are matched before
-      // the start. The entry is not valid until its start, so no compare sees the early line.
+      // Write the line after the take as well, so failed writes of it are matched before the
+      // start. The entry is not valid until its start, so no compare sees the early line.
       always @(posedge clk) begin
         if (cm_start_oh[trk]) begin
           cm_req_line_q[trk*LINE_W+:LINE_W] <= tp_start_i[STF_LINE_LSB+:LINE_W];
           cm_way_q[trk*WAY_W+:WAY_W] <= tp_start_i[STF_WAY_LSB+:WAY_W];
-        end else if (cm_look_new_oh[trk]) begin
-          cm_req_line_q[trk*LINE_W+:LINE_W] <= tp_cam_line_s1_i;
+        end else if (cm_take_oh[trk]) begin
+          cm_req_line_q[trk*LINE_W+:LINE_W] <= trk_take_line_i;
         end
       end
 

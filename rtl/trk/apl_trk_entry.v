@@ -14,7 +14,7 @@ module apl_trk_entry #(
     trk_wake_line_i,
     trk_wake_set_i,
     trk_wake_wbb_i,
-    trk_look_i,
+    trk_take_load_i,
     trk_ack_i,
     trk_sdone_i,
     hm_sdone_i,
@@ -29,7 +29,7 @@ module apl_trk_entry #(
     trk_read_direct_i,
     trk_wfail_i,
     trk_wfail_start_i,
-    trk_wfail_look_i,
+    trk_wfail_take_i,
     trk_ret_i,
     mem_ret_err_i,
     trk_op_req_o,
@@ -95,8 +95,8 @@ module apl_trk_entry #(
   input wire trk_wake_set_i;
   input wire trk_wake_wbb_i;
 
-  // First lookup of the request, which names the tracker's line
-  input wire trk_look_i;
+  // Take's line loaded into the CAM, in the cycle after the take
+  input wire trk_take_load_i;
 
   // Completions
   input wire trk_ack_i;
@@ -113,10 +113,10 @@ module apl_trk_entry #(
   input wire trk_read_direct_i;
 
   // Failed write of the tracker's line, of the line of this cycle's start, and of the line of
-  // this cycle's first lookup
+  // the previous cycle's take
   input wire trk_wfail_i;
   input wire trk_wfail_start_i;
-  input wire trk_wfail_look_i;
+  input wire trk_wfail_take_i;
 
   // Retirement of a write of the tracker's line, and its result
   input wire trk_ret_i;
@@ -147,7 +147,7 @@ module apl_trk_entry #(
   output wire trk_ack_wait_o;
   output wire [HART_W-1:0] trk_ack_hart_o;
 
-  // Failed write of the line seen since the first lookup
+  // Failed write of the line seen since the take
   output wire trk_wfail_seen_o;
 
   // State for the checker
@@ -321,9 +321,10 @@ module apl_trk_entry #(
     end
   end
 
-  // Note every failed write of the line from the first lookup on. The CAM holds the line from
-  // the cycle after that lookup, so the lookup cycle is matched against the lookup's own line.
-  assign en_wfail_now = (trk_look_i && trk_wfail_look_i) || (en_line_known_q && trk_wfail_i);
+  // Note every failed write of the line from the take on, the take cycle included. The CAM
+  // holds the line from the second cycle after the take, so the two cycles before are matched
+  // against the take's own line.
+  assign en_wfail_now = (trk_take_load_i && trk_wfail_take_i) || (en_line_known_q && trk_wfail_i);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -333,7 +334,7 @@ module apl_trk_entry #(
       en_line_known_q <= 1'b0;
       en_wfail_q <= 1'b0;
     end else begin
-      if (trk_look_i) begin
+      if (trk_take_load_i) begin
         en_line_known_q <= 1'b1;
       end
       if (en_wfail_now) begin
@@ -345,7 +346,7 @@ module apl_trk_entry #(
   assign trk_wfail_seen_o = en_wfail_q || en_wfail_now;
 
   // Fail the Comp of a clean whose line had a write fail while the clean may wait for it. A
-  // CleanShared or CleanInvalid carries every failure since its lookup into each plan, because
+  // CleanShared or CleanInvalid carries every failure since its take into each plan, because
   // the flow loads its error afresh at every start. A MakeInvalid fails only on a write that
   // its own active start waits for.
   assign en_start_op = tp_start_i[STF_OP_LSB+:REQ_OP_W];

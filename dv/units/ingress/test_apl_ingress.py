@@ -101,6 +101,10 @@ class IngressEnv:
         for _ in range(DECISION_LIMIT):
             await ReadOnly()
             if int(dut.ig_take_o.value):
+                # The trackers get the request's line with the take
+                line = field(flit, P.REQF_LINE_LSB, P.LINE_W)
+                took = int(dut.ig_take_line_o.value)
+                assert took == line, f"take names line {took:#x}, the request has {line:#x}"
                 attributes = None
                 if int(dut.ig_amo_attr_valid_o.value):
                     attributes = (int(dut.ig_amo_attr_trk_o.value), int(dut.ig_amo_attr_o.value))

@@ -1004,3 +1004,57 @@ async def test_wfail_queued_clean_invalid_done(dut):
 async def test_wfail_queued_make_invalid(dut):
     """A MakeInvalid waiting for its line gets no err from a write that failed meanwhile"""
     check_err_comps(await queued_clean(dut, 44, MI, True), 1)
+
+
+# Failed writes reported between a clean's take and its first lookup
+
+TAKE_TO_S1 = 5
+
+
+@cocotb.test()
+async def test_wfail_before_first_lookup(dut):
+    """A CleanShared or CleanInvalid gets err from a write of its line that fails in its take cycle
+    or in any cycle up to its first lookup, whether it completes at S4 or starts active"""
+    env = await start(dut, 45, generate=False)
+    env.p_fence = 0.0
+    env.p_flush_err = 0.0
+    env.p_mem_wait = 0.0
+    env.p_ret_noise = 0.0
+    env.delays["mem"] = (10, 20)
+    env.take_to_s1 = TAKE_TO_S1
+    # The first lookup comes one cycle after the request is ready for S1
+    window = TAKE_TO_S1 + 1
+    hart = HARTS[2]
+    cases = []
+    tag = 1
+    for op in (CS, CI):
+        for active in (False, True):
+            for offset in range(window + 1):
+                line = env.amap.line_of(0, tag % 4, 1 + tag // 4)
+                tag += 1
+                cases.append((op, active, offset, line))
+
+    # Run each case on its own line, with the failure at its offset from the take
+    for op, active, offset, line in cases:
+        env.p_look = 1.0 if active else 0.0
+        env.fail_after_take[line] = (offset,)
+        env.request(hart, op, line)
+        env.log.info("%s of line %#x, %s, write fails %d cycles after the take", OP_NAMES[op], line,
+                     "active" if active else "done at S4", offset)
+        await env.drain()
+
+    # Check the window and every Comp
+    missed = []
+    for op, active, offset, line in cases:
+        takes = env.take_cycles.get(line, [])
+        looks = env.look_cycles.get(line, [])
+        assert len(takes) == 1 and len(looks) == 1, f"line {line:#x}: takes {takes}, first lookups {looks}"
+        assert looks[0] - takes[0] == window, f"line {line:#x}: first lookup {looks[0] - takes[0]} cycles " \
+                                              f"after the take, expected {window}"
+        errs = env.comp_errs.get(line, [])
+        assert len(errs) == 1, f"line {line:#x}: Comps with err {errs}"
+        if not errs[0]:
+            missed.append(f"{OP_NAMES[op]} {'active' if active else 'done'} offset {offset}")
+    report(env, "comps")
+    assert not missed, f"Comps without err: {', '.join(missed)}"
+    check_err_comps(env, len(cases))

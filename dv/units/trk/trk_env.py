@@ -20,8 +20,8 @@ CLOCK_NS = 2
 HARTS = (0, 5, 9, 14, 18, 23, 27, 31)
 
 INPUT_ZERO = (
-    "ig_take_i", "ig_take_granted_i", "ig_take_part_i", "ig_take_hart_i", "ig_evt_take_i", "ig_refuse_i",
-    "ig_refuse_hart_i",
+    "ig_take_i", "ig_take_granted_i", "ig_take_part_i", "ig_take_hart_i", "ig_take_line_i", "ig_evt_take_i",
+    "ig_refuse_i", "ig_refuse_hart_i",
     "ig_refuse_part_i", "tp_cam_valid_s1_i", "tp_cam_line_s1_i", "tp_cam_trk_s1_i", "tp_cam_replay_s1_i",
     "tp_start_valid_i", "tp_start_i", "tp_trk_op_ready_i", "ig_rspo_ready_i", "ig_rsp_valid_i", "ig_rsp_i",
     "hm_trk_snp_ready_i", "hm_sdone_valid_i", "hm_sdone_i", "dt_trk_djob_ready_i", "dt_ddone_valid_i",
@@ -132,6 +132,15 @@ class TrkEnv:
         self.resend_delay = (1, 12)
         self.hold_acks = set()
         self.held_acks = {}
+        # Cycles from a take until its request may enter S1, and failed writes of a line planned
+        # at offsets from the take of a request on it
+        self.take_to_s1 = 1
+        self.fail_after_take = {}
+        # Cycles of the take and the first lookup, and the err of each Comp, by line
+        self.txn_lines = {}
+        self.take_cycles = {}
+        self.look_cycles = {}
+        self.comp_errs = {}
 
         # Ingress stand-in
         self.req_fifo = deque()
@@ -369,7 +378,8 @@ class TrkEnv:
             if res["evt_free"]:
                 self.req_fifo.popleft()
                 head.part = part
-                self.drive.update(ig_evt_take_i=1, ig_take_part_i=part, ig_take_hart_i=head.hart)
+                self.drive.update(ig_evt_take_i=1, ig_take_part_i=part, ig_take_hart_i=head.hart,
+                                  ig_take_line_i=head.line)
                 self.pending_take = (res["evt_free_id"], head)
                 self.stats.add("evt_takes")
             else:
@@ -388,8 +398,12 @@ class TrkEnv:
             self.req_fifo.popleft()
             head.part = part
             self.drive.update(ig_take_i=1, ig_take_granted_i=head.granted, ig_take_part_i=part,
-                              ig_take_hart_i=head.hart)
+                              ig_take_hart_i=head.hart, ig_take_line_i=head.line)
             self.pending_take = (res["free_id"], head)
+            self.take_cycles.setdefault(head.line, []).append(self.cycle)
+            self.txn_lines[(head.hart, head.txn)] = head.line
+            for offset in self.fail_after_take.pop(head.line, ()):
+                self.fail_write(head.line, self.cycle + offset)
 
     # Tag pipeline stand-in
 
@@ -421,6 +435,8 @@ class TrkEnv:
                 self.moving = op1
                 if op1["kind"] != P.OPK_DIRUPD:
                     self.looked = op1
+                    if op1["kind"] == P.OPK_NEW:
+                        self.look_cycles.setdefault(op1["op"]["line"], []).append(self.cycle)
                     self.drive.update(tp_cam_valid_s1_i=1, tp_cam_line_s1_i=op1["op"]["line"],
                                       tp_cam_trk_s1_i=op1["op"]["trk"],
                                       tp_cam_replay_s1_i=int(op1["kind"] == P.OPK_REPLAY))
@@ -631,7 +647,7 @@ class TrkEnv:
             self.trk_req[ident] = req
             op = dict(kind=P.OPK_NEW, op=req.op, hart=req.hart, txn=req.txn, line=req.line, granted=req.granted,
                       target=req.hart, part=req.part, apart=req.part, mask=req.mask, trk=ident)
-            self.new_ops.append(dict(kind=P.OPK_NEW, op=op, ready_at=now + 1))
+            self.new_ops.append(dict(kind=P.OPK_NEW, op=op, ready_at=now + self.take_to_s1))
         if refuse is not None:
             model.refuse(*refuse)
 
@@ -934,3 +950,6 @@ class TrkEnv:
             self.stats.add("comps")
             if flit["err"]:
                 self.stats.add("error_comps")
+            line = self.txn_lines.get((flit["hart"], flit["txn"]))
+            if line is not None:
+                self.comp_errs.setdefault(line, []).append(flit["err"])
