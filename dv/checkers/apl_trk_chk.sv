@@ -235,6 +235,7 @@ module apl_trk_chk #(
   logic [NUM_TRK_ALL-1:0] clean_active;
   logic [NUM_TRK_ALL-1:0] write_failed;
   logic [NUM_TRK_ALL-1:0] took;
+  logic [1:0] took_wait[NUM_TRK_ALL];
   logic [LINE_W-1:0] took_line[NUM_TRK_ALL];
   logic [NUM_TRK_ALL-1:0] failed_since_take;
   logic [NUM_TRK_ALL-1:0] clean_write;
@@ -409,10 +410,11 @@ module apl_trk_chk #(
     end
   end
 
-  // Note every failed write of a request's line from its decode, the take by apl_ingress,
-  // until its tracker is taken again. A report in the take cycle counts. A CleanShared or
-  // CleanInvalid keeps these failures up to its Comp, whatever it waited for. Walk operations
-  // have no decode, so they are not followed.
+  // Note every failed write of a request's line whose B response came after its decode, the
+  // take by apl_ingress, until its tracker is taken again. The memory port reports a failure
+  // three cycles after its B response, so reports count from the fourth cycle after the take.
+  // A CleanShared or CleanInvalid keeps these failures up to its Comp, whatever it waited for.
+  // Walk operations have no decode, so they are not followed.
   assign start_clean_write = (start_op == REQ_CLEAN_SHARED) || (start_op == REQ_CLEAN_INVALID);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -422,10 +424,14 @@ module apl_trk_chk #(
       clean_write <= '0;
       for (int t = 0; t < NUM_TRK_ALL; t++) begin
         took_line[t] <= '0;
+        took_wait[t] <= '0;
       end
     end else begin
       for (int t = 0; t < NUM_TRK_ALL; t++) begin
-        if (mem_wfail_valid_i && took[t] && took_line[t] == mem_wfail_line_i) begin
+        if (took_wait[t] != '0) begin
+          took_wait[t] <= took_wait[t] - 2'd1;
+        end
+        if (mem_wfail_valid_i && took[t] && took_wait[t] == '0 && took_line[t] == mem_wfail_line_i) begin
           failed_since_take[t] <= 1'b1;
         end
       end
@@ -435,8 +441,8 @@ module apl_trk_chk #(
       if (take) begin
         took[trk_free_id_o] <= ig_take_i;
         took_line[trk_free_id_o] <= ig_take_line_i;
-        failed_since_take[trk_free_id_o] <= ig_take_i && mem_wfail_valid_i &&
-            (ig_take_line_i == mem_wfail_line_i);
+        took_wait[trk_free_id_o] <= 2'd3;
+        failed_since_take[trk_free_id_o] <= 1'b0;
         clean_write[trk_free_id_o] <= 1'b0;
       end
       if (ig_evt_take_i) begin

@@ -524,6 +524,12 @@ module trk_holder (
     // Direct release flags
     if (dut.trk_drel_line_q && !dut.trk_drel_valid_q) inv_state = 1'b0;
 
+    // A registered take names the request tracker it reserved, which is not in the CAM yet
+    if (dut.trk_take_q && (dut.trk_take_id_q >= NUM_TRK ||
+        state[dut.trk_take_id_q*STATE_W+:STATE_W] != ST_RSV)) begin
+      inv_state = 1'b0;
+    end
+
     // Tracker indices held in registers name trackers that exist, and a victim hold a request
     // tracker
     for (one = 0; one < NUM_TRK_ALL; one = one + 1) begin

@@ -4,6 +4,7 @@
 `define TRK_FREE_PORTS \
     ig_take_part_i, \
     ig_take_hart_i, \
+    ig_take_line_i, \
     ig_rspo_ready_i, \
     ig_rsp_valid_i, \
     ig_rsp_i, \
@@ -30,6 +31,7 @@
 `define TRK_FREE_INPUTS \
   input wire [PART_W-1:0] ig_take_part_i; \
   input wire [HART_W-1:0] ig_take_hart_i; \
+  input wire [LINE_W-1:0] ig_take_line_i; \
   input wire ig_rspo_ready_i; \
   input wire ig_rsp_valid_i; \
   input wire [REVT_W-1:0] ig_rsp_i; \
@@ -63,6 +65,7 @@
       .ig_take_granted_i   (1'b0), \
       .ig_take_part_i      (ig_take_part_i), \
       .ig_take_hart_i      (ig_take_hart_i), \
+      .ig_take_line_i      (ig_take_line_i), \
       .ig_refuse_i         (1'b0), \
       .ig_refuse_hart_i    ({HART_W{1'b0}}), \
       .ig_refuse_part_i    ({PART_W{1'b0}}), \

@@ -243,9 +243,7 @@ module apl_trk #(
   reg trk_take_q;
   reg [TRK_W-1:0] trk_take_id_q;
   reg [LINE_W-1:0] trk_take_line_q;
-  reg trk_take_wfail_q;
   wire [NUM_TRK_ALL-1:0] trk_take_load;
-  wire trk_wfail_take;
   wire [NUM_TRK_ALL-1:0] trk_wfail_seen;
   wire trk_start_clean_write;
   wire trk_done_wfail;
@@ -532,11 +530,9 @@ module apl_trk #(
     if (!rst_n) begin
       trk_take_q <= 1'b0;
       trk_take_id_q <= {TRK_W{1'b0}};
-      trk_take_wfail_q <= 1'b0;
     end else begin
       trk_take_q <= ig_take_i;
       trk_take_id_q <= trk_free_id_o;
-      trk_take_wfail_q <= mem_wfail_valid_i && (ig_take_line_i == mem_wfail_line_i);
     end
   end
 
@@ -544,11 +540,8 @@ module apl_trk #(
     trk_take_line_q <= ig_take_line_i;
   end
 
-  // Match the failed writes of the take cycle and the cycle after with the take's line, which
-  // the CAM holds from the cycle after that. Walk takes carry no line here.
+  // Walk takes carry no line here
   assign trk_take_load = {{NUM_EVT{1'b0}}, trk_one_hot(trk_take_q, trk_take_id_q)};
-  assign trk_wfail_take = trk_take_wfail_q ||
-      (mem_wfail_valid_i && (trk_take_line_q == mem_wfail_line_i));
 
   // Match write retirements with the line of every request tracker
   generate
@@ -682,7 +675,6 @@ module apl_trk #(
           .trk_read_direct_i(trk_read_direct_oh[entry]),
           .trk_wfail_i     (trk_wfail[entry]),
           .trk_wfail_start_i(trk_wfail_start),
-          .trk_wfail_take_i(trk_wfail_take),
           .trk_ret_i       (trk_ret[entry]),
           .mem_ret_err_i   (mem_ret_err_i),
           .trk_op_req_o    (trk_op_req[entry]),

@@ -29,7 +29,6 @@ module apl_trk_entry #(
     trk_read_direct_i,
     trk_wfail_i,
     trk_wfail_start_i,
-    trk_wfail_take_i,
     trk_ret_i,
     mem_ret_err_i,
     trk_op_req_o,
@@ -66,6 +65,9 @@ module apl_trk_entry #(
   `include "apl_job.vh"
 
   localparam [TRK_W-1:0] SELF = ENTRY[TRK_W-1:0];
+
+  // Cycles from a B response on the memory port to its failed-write report
+  localparam integer WFAIL_LAG = 3;
 
   // Tracker states
   localparam integer EST_W = 4;
@@ -112,11 +114,9 @@ module apl_trk_entry #(
   input wire trk_rel_fast_i;
   input wire trk_read_direct_i;
 
-  // Failed write of the tracker's line, of the line of this cycle's start, and of the line of
-  // the previous cycle's take
+  // Failed write of the tracker's line, and of the line of this cycle's start
   input wire trk_wfail_i;
   input wire trk_wfail_start_i;
-  input wire trk_wfail_take_i;
 
   // Retirement of a write of the tracker's line, and its result
   input wire trk_ret_i;
@@ -185,6 +185,7 @@ module apl_trk_entry #(
   wire en_clean;
   wire en_start_keep;
   wire en_wfail;
+  reg [WFAIL_LAG-2:0] en_known_wait_q;
   reg en_line_known_q;
   reg en_wfail_q;
   wire en_wfail_now;
@@ -321,20 +322,23 @@ module apl_trk_entry #(
     end
   end
 
-  // Note every failed write of the line from the take on, the take cycle included. The CAM
-  // holds the line from the second cycle after the take, so the two cycles before are matched
-  // against the take's own line.
-  assign en_wfail_now = (trk_take_load_i && trk_wfail_take_i) || (en_line_known_q && trk_wfail_i);
+  // Note the failed writes of the line from the fourth cycle after the take on. A failure is
+  // reported WFAIL_LAG cycles after its B response, so an earlier report belongs to a response
+  // taken by the decode, which the request does not wait for. The CAM holds the line by then.
+  assign en_wfail_now = en_line_known_q && trk_wfail_i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      en_known_wait_q <= {(WFAIL_LAG - 1) {1'b0}};
       en_line_known_q <= 1'b0;
       en_wfail_q <= 1'b0;
     end else if (trk_taken_i) begin
+      en_known_wait_q <= {(WFAIL_LAG - 1) {1'b0}};
       en_line_known_q <= 1'b0;
       en_wfail_q <= 1'b0;
     end else begin
-      if (trk_take_load_i) begin
+      en_known_wait_q <= {en_known_wait_q[WFAIL_LAG-3:0], trk_take_load_i};
+      if (en_known_wait_q[WFAIL_LAG-2]) begin
         en_line_known_q <= 1'b1;
       end
       if (en_wfail_now) begin

@@ -3,7 +3,7 @@
 import cocotb
 
 from trk_env import HARTS, TrkEnv
-from trk_model import AT, CI, CS, CU, E, EC, I, M, MI, O, OP_NAMES, RS, RU, S, STATE_NAMES, WB, P
+from trk_model import AT, CI, CS, CU, E, EC, I, M, MI, O, OP_NAMES, RS, RU, S, STATE_NAMES, WB, WFAIL_LAG, P
 
 SEED_BASE = 0x7C4
 
@@ -1013,8 +1013,9 @@ TAKE_TO_S1 = 5
 
 @cocotb.test()
 async def test_wfail_before_first_lookup(dut):
-    """A CleanShared or CleanInvalid gets err from a write of its line that fails in its take cycle
-    or in any cycle up to its first lookup, whether it completes at S4 or starts active"""
+    """A CleanShared or CleanInvalid gets err from a write of its line whose failure is reported
+    from the fourth cycle after its take up to its first lookup, and none from a report that
+    answers a B response taken by its decode, whether it completes at S4 or starts active"""
     env = await start(dut, 45, generate=False)
     env.p_fence = 0.0
     env.p_flush_err = 0.0
@@ -1043,8 +1044,9 @@ async def test_wfail_before_first_lookup(dut):
                      "active" if active else "done at S4", offset)
         await env.drain()
 
-    # Check the window and every Comp
-    missed = []
+    # Check the window and every Comp. A report more than WFAIL_LAG cycles after the take
+    # answers a B response taken after the decode.
+    wrong = []
     for op, active, offset, line in cases:
         takes = env.take_cycles.get(line, [])
         looks = env.look_cycles.get(line, [])
@@ -1053,8 +1055,9 @@ async def test_wfail_before_first_lookup(dut):
                                               f"after the take, expected {window}"
         errs = env.comp_errs.get(line, [])
         assert len(errs) == 1, f"line {line:#x}: Comps with err {errs}"
-        if not errs[0]:
-            missed.append(f"{OP_NAMES[op]} {'active' if active else 'done'} offset {offset}")
+        expected = int(offset > WFAIL_LAG)
+        if errs[0] != expected:
+            wrong.append(f"{OP_NAMES[op]} {'active' if active else 'done'} offset {offset}: err {errs[0]}")
     report(env, "comps")
-    assert not missed, f"Comps without err: {', '.join(missed)}"
-    check_err_comps(env, len(cases))
+    assert not wrong, f"Comps with the wrong err: {', '.join(wrong)}"
+    check_err_comps(env, sum(1 for case in cases if case[2] > WFAIL_LAG))

@@ -15,6 +15,8 @@ READS = (RS, RU, CU)
 EVICTIONS = (WB, EC)
 # Comps of requests completed at S4 that the slice queues after freeing their trackers
 DONE_DEPTH = 4
+# Cycles from a B response on the memory port (accept, match, error take) to its failed-write report
+WFAIL_LAG = 3
 OP_NAMES = {RS: "ReadShared", RU: "ReadUnique", CU: "CleanUnique", WB: "WriteBack", EC: "EvictClean",
             CS: "CleanShared", CI: "CleanInvalid", MI: "MakeInvalid", AT: "Atomic"}
 STATE_NAMES = {I: "I", S: "S", E: "E", O: "O", M: "M"}
@@ -1147,8 +1149,12 @@ class TrackerModel:
 
     def write_failed(self, ident, op, cycle):
         """A write of the line of a held tracker failed. A CleanShared or CleanInvalid keeps the
-        error from its decode to its Comp, and a MakeInvalid only while it is active."""
+        error from its decode to its Comp, and a MakeInvalid only while it is active. A report
+        comes WFAIL_LAG cycles after its B response, so one reported by the take's cycle plus
+        WFAIL_LAG answers a write taken by the decode, which the request did not wait for."""
         tracker = self.trk[ident]
+        if cycle - tracker.taken_at <= WFAIL_LAG:
+            return
         if op in (CS, CI):
             tracker.write_err = True
         if op in (CS, CI, MI) and tracker.state == "active" and tracker.flow is not None:
