@@ -392,9 +392,11 @@ of the bench never makes.
        lookup held back until 6 cycles after the take, once completing at
        S4 and once active. A failed write of the line is reported in one
        cycle from the take cycle up to the lookup cycle, and every case uses
-       its own line (28 cases). Every Comp must carry err, and the checker's
-       ``a_clean_write_error`` and ``a_clean_write_error_done`` follow the
-       failures from the take.
+       its own line (28 cases). A failure is reported 3 cycles after its B
+       response, so the Comp must carry err exactly when the report comes 4
+       or more cycles after the take. The checker's ``a_clean_write_error``
+       and ``a_clean_write_error_done`` follow the failures from the same
+       cycle.
 
 A clean can wait only for its line in this bench, because cleans allocate no
 way and claim no writeback entry before they are active, so the set and
