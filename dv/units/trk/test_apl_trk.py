@@ -3,7 +3,7 @@
 import cocotb
 
 from trk_env import HARTS, TrkEnv
-from trk_model import AT, CI, CS, CU, E, EC, I, M, MI, O, OP_NAMES, RS, RU, S, STATE_NAMES, WB, P
+from trk_model import AT, CI, CS, CU, E, EC, I, M, MI, O, OP_NAMES, RS, RU, S, STATE_NAMES, WB, WFAIL_LAG, P
 
 SEED_BASE = 0x7C4
 
@@ -1004,3 +1004,60 @@ async def test_wfail_queued_clean_invalid_done(dut):
 async def test_wfail_queued_make_invalid(dut):
     """A MakeInvalid waiting for its line gets no err from a write that failed meanwhile"""
     check_err_comps(await queued_clean(dut, 44, MI, True), 1)
+
+
+# Failed writes reported between a clean's take and its first lookup
+
+TAKE_TO_S1 = 5
+
+
+@cocotb.test()
+async def test_wfail_before_first_lookup(dut):
+    """A CleanShared or CleanInvalid gets err from a write of its line whose failure is reported
+    from the fourth cycle after its take up to its first lookup, and none from a report that
+    answers a B response taken by its decode, whether it completes at S4 or starts active"""
+    env = await start(dut, 45, generate=False)
+    env.p_fence = 0.0
+    env.p_flush_err = 0.0
+    env.p_mem_wait = 0.0
+    env.p_ret_noise = 0.0
+    env.delays["mem"] = (10, 20)
+    env.take_to_s1 = TAKE_TO_S1
+    # The first lookup comes one cycle after the request is ready for S1
+    window = TAKE_TO_S1 + 1
+    hart = HARTS[2]
+    cases = []
+    tag = 1
+    for op in (CS, CI):
+        for active in (False, True):
+            for offset in range(window + 1):
+                line = env.amap.line_of(0, tag % 4, 1 + tag // 4)
+                tag += 1
+                cases.append((op, active, offset, line))
+
+    # Run each case on its own line, with the failure at its offset from the take
+    for op, active, offset, line in cases:
+        env.p_look = 1.0 if active else 0.0
+        env.fail_after_take[line] = (offset,)
+        env.request(hart, op, line)
+        env.log.info("%s of line %#x, %s, write fails %d cycles after the take", OP_NAMES[op], line,
+                     "active" if active else "done at S4", offset)
+        await env.drain()
+
+    # Check the window and every Comp. A report more than WFAIL_LAG cycles after the take
+    # answers a B response taken after the decode.
+    wrong = []
+    for op, active, offset, line in cases:
+        takes = env.take_cycles.get(line, [])
+        looks = env.look_cycles.get(line, [])
+        assert len(takes) == 1 and len(looks) == 1, f"line {line:#x}: takes {takes}, first lookups {looks}"
+        assert looks[0] - takes[0] == window, f"line {line:#x}: first lookup {looks[0] - takes[0]} cycles " \
+                                              f"after the take, expected {window}"
+        errs = env.comp_errs.get(line, [])
+        assert len(errs) == 1, f"line {line:#x}: Comps with err {errs}"
+        expected = int(offset > WFAIL_LAG)
+        if errs[0] != expected:
+            wrong.append(f"{OP_NAMES[op]} {'active' if active else 'done'} offset {offset}: err {errs[0]}")
+    report(env, "comps")
+    assert not wrong, f"Comps with the wrong err: {', '.join(wrong)}"
+    check_err_comps(env, sum(1 for case in cases if case[2] > WFAIL_LAG))
