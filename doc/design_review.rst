@@ -29,6 +29,8 @@ Cases 50 to 52 are faults of the tree with far atomics that were found while
 it was built and were listed with it, and cases 53 and 54 are two cases of
 the atomic plan's review that the RTL already handled and no test showed. No
 new review was held for them.
+Cases 55 to 59 are faults of release 1.1 that were found after it landed,
+each with a failing case at the ports or in a sign-off run.
 
 The table gives each case, its severity, the fix now in the design or the fix
 still needed, and the test or run that covers it. Every test named here runs
@@ -754,3 +756,87 @@ in ``make test``, and ``make model`` runs outside CI.
      - ``test_atomics.test_atomic_double_and_single_error``, and
        ``test_apl_data.test_double_beside_single_not_written_back`` (data
        unit suite)
+   * - 55
+     - Hart A holds line X dirty and is snooped by tracker t for hart B's
+       read. Hart C, which was never snooped, sends a SnpRespData naming t
+       before A answers. The data array chose the destination of a DAT in
+       beat from its tracker number alone, so C's data went into the slice
+       copy, and later hits and the memory write returned it. The same stray
+       named to a WriteBack's or Stash's tracker was taken as its WriteData,
+       so the Comp left before the hart's own data, and one named to an
+       Atomic's tracker was taken as its operand.
+     - High
+     - A DAT in beat is taken as WriteData only from the hart that received
+       the tracker's DataPull, after the DataPull has left, and as
+       SnpRespData only from a hart that the tracker snooped and that has
+       not answered yet. Every other beat is dropped with no write and no
+       completion, and the collector counts a snoop answer only when the data
+       array took its data, logging a dropped one as ``PROTOCOL`` (Errors).
+     - ``test_stray_answers`` (every test), and
+       ``test_apl_data.test_deposit_ignores_stray_answers``,
+       ``test_writeback_ignores_stray_answers``,
+       ``test_stash_ignores_second_copies``,
+       ``test_operand_waits_for_its_hart``,
+       ``test_stray_snoop_data_report_dropped``,
+       ``test_second_hart_snoop_data_dropped`` and
+       ``test_write_data_waits_for_data_pull`` (data unit suite)
+   * - 56
+     - Hart A's ReadShared of X misses and A holds its CompAck. Hart C sends a
+       CompAck naming A's tracker, and the tracker releases the line, so hart
+       D's ReadUnique snoops A before A has acknowledged its CompData. A
+       StashAccept or StashDecline from a hart other than the target likewise
+       decided the target's offer.
+     - High
+     - A tracker takes a CompAck only while it waits for one and only from
+       the requester of its read, or from the target of an accepted
+       StashOffer. The stash engine takes a StashAccept or StashDecline only
+       from the target of the tracker's outstanding offer. Others are dropped
+       and not logged (Errors).
+     - ``test_races.test_unawaited_comp_ack``,
+       ``test_stash.test_unawaited_stash_answer``, and
+       ``test_apl_trk.test_stray_ack_wrong_hart`` and
+       ``test_apl_trk.test_stray_ack_not_waiting`` (tracker unit suite)
+   * - 57
+     - Line Y is evicted dirty and its memory write will fail. Hart A's
+       CleanShared of Y finds the write pending and waits, and hart B's
+       CleanShared of Y is decoded 20 cycles later and waits behind A's. The
+       failed B response reached only a clean that was active or starting in
+       that cycle, so B's Comp carried no err although memory does not hold
+       the line.
+     - Medium
+     - The trackers get a request's line at its decode, and a CleanShared or
+       CleanInvalid keeps every failed write of its line reported from its
+       decode to its Comp, whatever it waits for. A MakeInvalid gets err only
+       when its own lookup finds the failed write pending (Waits for writes).
+     - ``test_errors.test_queued_clean_write_error``, ``test_random_faults``
+       cases ``fault_a``, ``fault_b`` and ``fault_e``, and
+       ``test_apl_trk.test_wfail_queued_clean_shared_active``,
+       ``test_wfail_queued_clean_invalid_active``,
+       ``test_wfail_queued_clean_shared_done``,
+       ``test_wfail_queued_clean_invalid_done``,
+       ``test_wfail_queued_make_invalid`` and
+       ``test_wfail_before_first_lookup`` (tracker unit suite)
+   * - 58
+     - One synchronizer in ``apl_llc`` released the reset of the register
+       block and of every slice, about 614,000 registers. Synthesis cut every
+       path to an asynchronous pin and the layout gave the slice's reset port
+       the general input budget, so no run checked that the release reached
+       every register within the clock period.
+     - Medium
+     - The first stage stays in ``apl_llc``, and each slice and the register
+       block has its own second stage, which drives only its own registers.
+       Every unit is released at the same edge. The first stage to the nine
+       second stages is timed by the synthesis of the full design, and the
+       recovery and removal of every register of the slice from its second
+       stage by the layout (Reset and link-up).
+     - ``make pnr`` (recovery and removal at both corners) and ``make synth``
+       (first stage to second stages)
+   * - 59
+     - The port constraints set no load on the outputs and no driving cell on
+       the inputs, so the layout timed every output cell driving no wire and
+       every input with an ideal edge.
+     - Low
+     - Every output drives a load and every input is driven by a cell of the
+       library, by port group (mesh, AXI, APB), with the far side's pins and
+       wire as the reason.
+     - ``make pnr`` (port slack at both corners)

@@ -365,11 +365,17 @@ following ports besides them.
      - in
      - 1
      - Clock
-   * - ``rst_n``
+   * - ``rst_async_n``
      - in
      - 1
-     - Reset, active low, already synchronized to ``clk`` (asserted
-       asynchronously, released synchronously)
+     - Reset, active low, asserted and released asynchronously (the
+       ``apl_llc`` port ``rst_n``)
+   * - ``rst_meta_n``
+     - in
+     - 1
+     - First stage of the reset release, active low, released synchronously
+       to ``clk``. The slice registers it once more and releases its logic
+       one clock edge later
    * - ``cfg_hart_part_i``
      - in
      - 96
@@ -527,7 +533,10 @@ asserted holds unknown data until it is next written.
 
 ``rst_n`` is asserted asynchronously. ``apl_llc`` releases its internal reset
 at the second rising edge of ``clk`` at which ``rst_n`` is high, and the block
-is in reset until then. While the block is in reset:
+is in reset until then. The release passes two register stages: the first in
+``apl_llc``, and the second in each slice and in the register block, each of
+which drives the reset of its own unit alone. Every unit leaves reset at the
+same edge. While the block is in reset:
 
 * every inbound flit is ignored and no credit is returned,
 * no flit is sent and every ``link_up_o`` bit is low,
