@@ -1043,11 +1043,24 @@ completions, and which answers reach the collector as counted or as strays.
      - WriteData from the pulled hart arrives after the expectation is taken
        but before its DataPull leaves on RSP out. It is dropped, and the same
        data sent after the DataPull lands and completes once
+   * - ``test_answers_early_at_arrival_dropped``
+     - WriteData and snoop data that the ingress marked as not due at arrival
+       reach the queue input after their DataPull or snoop has gone out. Both
+       are dropped, the snoop data counts as a stray, and the real answers
+       that follow land and complete once
 
 Each of these tests fails on the RTL before the data array compared the hart
 and the kind of a beat with what its tracker waits for (seed 1). The first four
 found stray data in the array, an early completion or a stray operand, and the
 last one failed ``a_in_hold`` of the inbound queue.
+
+``test_answers_early_at_arrival_dropped`` fails on the RTL before the ingress
+marked each beat at arrival (seed 1), where the early snoop data was taken as
+the hart's answer. The ingress bench's ``test_answers_checked_at_arrival``
+covers the marking itself. It holds eleven beats and three SnpResp, sent before,
+during and after the cycle their snoop or DataPull leaves, in the DAT in buffer
+while the snoops go out, and compares each mark with the answer records at
+arrival.
 
 The last three tests fail on the RTL before the snoop data report carried the
 array's decision and before WriteData waited for its DataPull (seed 1). Only

@@ -22,6 +22,7 @@ module apl_data_chk #(
     ig_dat_valid_i,
     dt_dat_ready_o,
     ig_dat_i,
+    ig_dat_elig_i,
     mem_fill_valid_i,
     dt_fill_ready_o,
     mem_fill_i,
@@ -127,6 +128,7 @@ module apl_data_chk #(
   input logic ig_dat_valid_i;
   input logic dt_dat_ready_o;
   input logic [DATI_FLIT_W-1:0] ig_dat_i;
+  input logic ig_dat_elig_i;
   input logic rspo_valid_i;
   input logic [RSPO_OP_W-1:0] rspo_op_i;
   input logic [TRK_W-1:0] rspo_trk_i;
@@ -496,20 +498,22 @@ module apl_data_chk #(
   end
 
   // WriteData is taken only from the pulled hart after its DataPull while its beat is owed, and
-  // snoop data only from a hart whose answer the collector waits for
+  // snoop data only from a hart whose answer the collector waits for. Both must also have been
+  // due when the beat reached the slice.
   a_in_pull_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dt_in_accept && dt_in_take && !in_snp |-> in_pull_due)
+      dt_in_accept && dt_in_take && !in_snp |-> in_pull_due && ig_dat_elig_i)
   else $error("WriteData of hart %0d taken for tracker %0d, which does not wait for it", in_hart, in_trk);
 
   a_in_pull_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dt_in_accept && !$past(ig_dat_valid_i && !dt_dat_ready_o) && in_pull_due |-> dt_in_take)
+      dt_in_accept && !$past(ig_dat_valid_i && !dt_dat_ready_o) && in_pull_due && ig_dat_elig_i |->
+      dt_in_take)
   else $error("owed WriteData of hart %0d for tracker %0d dropped", in_hart, in_trk);
 
   a_in_snp_matches :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dt_in_accept && dt_in_take && in_snp |-> in_snp_due)
+      dt_in_accept && dt_in_take && in_snp |-> in_snp_due && ig_dat_elig_i)
   else $error("snoop data of hart %0d taken for tracker %0d, which did not snoop it", in_hart, in_trk);
 
   // A dropped beat writes nothing and completes nothing

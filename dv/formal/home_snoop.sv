@@ -121,7 +121,7 @@ module home_snoop (
   reg [NUM_TRK*NUM_HARTS-1:0] answered_q;
   reg [NUM_TRK-1:0] offer_out_q;
 
-  wire rsp_due = (rsp_trk < NUM_TRK) && job_out_q[rsp_trk] &&
+  wire rsp_due = ig_rsp_i[REF_ELIG_LSB] && (rsp_trk < NUM_TRK) && job_out_q[rsp_trk] &&
       sent_q[rsp_trk*NUM_HARTS+rsp_hart] && !answered_q[rsp_trk*NUM_HARTS+rsp_hart];
   wire drsp_twin = rsp_take && (rsp_trk == drsp_trk) && (rsp_hart == drsp_hart);
   wire drsp_take = dt_drsp_i[DRF_TAKE_LSB];

@@ -30,6 +30,10 @@ module apl_data #(
     ig_dat_valid_i,
     dt_dat_ready_o,
     ig_dat_i,
+    ig_dat_elig_i,
+    dt_pull_sent_o,
+    dt_pull_wait_o,
+    dt_pull_hart_o,
     mem_fill_valid_i,
     dt_fill_ready_o,
     mem_fill_i,
@@ -127,6 +131,12 @@ module apl_data #(
   input wire ig_dat_valid_i;
   output wire dt_dat_ready_o;
   input wire [DATI_FLIT_W-1:0] ig_dat_i;
+  input wire ig_dat_elig_i;
+
+  // WriteData records for the ingress
+  output wire [NUM_TRK_ALL-1:0] dt_pull_sent_o;
+  output wire [NUM_TRK_ALL*BEATS_PER_LINE-1:0] dt_pull_wait_o;
+  output wire [NUM_TRK_ALL*HART_W-1:0] dt_pull_hart_o;
 
   input wire mem_fill_valid_i;
   output wire dt_fill_ready_o;
@@ -645,6 +655,7 @@ module apl_data #(
       .ig_dat_valid_i     (ig_dat_valid_i),
       .dt_dat_ready_o     (dt_dat_ready_o),
       .ig_dat_i           (ig_dat_i),
+      .ig_dat_elig_i      (ig_dat_elig_i),
       .dt_in_in_dest_i    (dt_in_in_dest),
       .dt_arr_look_i      (dt_arr_look),
       .dt_wbb_look_i      (dt_wbb_look),
@@ -656,6 +667,9 @@ module apl_data #(
       .rspo_valid_i       (rspo_valid_i),
       .rspo_op_i          (rspo_op_i),
       .rspo_trk_i         (rspo_trk_i),
+      .dt_pull_sent_o     (dt_pull_sent_o),
+      .dt_pull_wait_o     (dt_pull_wait_o),
+      .dt_pull_hart_o     (dt_pull_hart_o),
       .dt_in_take_o       (dt_in_take),
       .dt_in_grant_i      (dt_in_grant),
       .dt_rd_wbb_write_i  (dt_rd_wbb_write),

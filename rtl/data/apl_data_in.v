@@ -8,6 +8,7 @@ module apl_data_in #(
     ig_dat_valid_i,
     dt_dat_ready_o,
     ig_dat_i,
+    ig_dat_elig_i,
     dt_in_in_dest_i,
     dt_arr_look_i,
     dt_wbb_look_i,
@@ -19,6 +20,9 @@ module apl_data_in #(
     rspo_op_i,
     rspo_trk_i,
     hm_snp_exp_i,
+    dt_pull_sent_o,
+    dt_pull_wait_o,
+    dt_pull_hart_o,
     dt_in_take_o,
     dt_in_grant_i,
     dt_rd_wbb_write_i,
@@ -72,6 +76,7 @@ module apl_data_in #(
   input wire ig_dat_valid_i;
   output wire dt_dat_ready_o;
   input wire [DATI_FLIT_W-1:0] ig_dat_i;
+  input wire ig_dat_elig_i;
   input wire [DEST_W-1:0] dt_in_in_dest_i;
   input wire [ADEST_W-1:0] dt_arr_look_i;
   input wire [WBB_W-1:0] dt_wbb_look_i;
@@ -89,6 +94,11 @@ module apl_data_in #(
   input wire rspo_valid_i;
   input wire [RSPO_OP_W-1:0] rspo_op_i;
   input wire [TRK_W-1:0] rspo_trk_i;
+
+  // WriteData records for the look-up at the DAT in port
+  output wire [NUM_TRK_ALL-1:0] dt_pull_sent_o;
+  output wire [NUM_TRK_ALL*BEATS_PER_LINE-1:0] dt_pull_wait_o;
+  output wire [NUM_TRK_ALL*HART_W-1:0] dt_pull_hart_o;
 
   // The beat at the input is an awaited answer
   output wire dt_in_take_o;
@@ -224,7 +234,10 @@ module apl_data_in #(
   assign dt_snp_second_ok = dt_in_in_last && (dt_snp_taken_look == {{(BEATS_PER_LINE - 1) {1'b0}}, 1'b1}) &&
       (dt_snp_hart_look == dt_in_in_hart);
   assign dt_in_snp_ok = dt_in_in_snp && dt_snp_exp_look && (dt_snp_first_ok || dt_snp_second_ok);
-  assign dt_in_take_now = dt_in_pull_ok || dt_in_snp_ok;
+
+  // Drop a beat that nothing waited for when it reached the slice, even if its snoop or
+  // DataPull has left since while it waited in the ingress buffer
+  assign dt_in_take_now = ig_dat_elig_i && (dt_in_pull_ok || dt_in_snp_ok);
 
   // Keep the choice made for a beat that waits at the input, so that it and its destination
   // hold even when a snoop or an expectation for its tracker goes out meanwhile
@@ -244,6 +257,10 @@ module apl_data_in #(
   // Watch for DataPull leaving the slice
   assign dt_pull_out = rspo_valid_i && (rspo_op_i == RSPO_DATA_PULL);
   assign dt_pull_out_trk = rspo_trk_i;
+
+  assign dt_pull_sent_o = dt_pull_sent_q;
+  assign dt_pull_wait_o = dt_pull_wait_q;
+  assign dt_pull_hart_o = dt_pull_hart_q;
 
   // Record WriteData expectations, cleared beat by beat and at once by an operand
   genvar entry;

@@ -128,7 +128,7 @@ module apl_home_col (
   assign hm_rsp_trk = ig_rsp_i[REF_TRK_LSB+:TRK_W];
   assign hm_rsp_hart = ig_rsp_i[REF_HART_LSB+:HART_W];
   assign hm_rsp_hart_oh = {{(NUM_HARTS - 1) {1'b0}}, 1'b1} << hm_rsp_hart;
-  assign hm_rsp_trk_oh = trk_one_hot(hm_rsp_valid, hm_rsp_trk);
+  assign hm_rsp_trk_oh = trk_one_hot(hm_rsp_valid && ig_rsp_i[REF_ELIG_LSB], hm_rsp_trk);
 
   // Data that the array dropped is a stray whatever has gone out since
   assign hm_drsp_take = dt_drsp_i[DRF_TAKE_LSB];
@@ -141,7 +141,7 @@ module apl_home_col (
   assign hm_sent_oh = trk_one_hot(hm_sent_i, hm_sent_trk_i);
   assign hm_sent_hart_oh = {{(NUM_HARTS - 1) {1'b0}}, 1'b1} << hm_sent_hart_i;
 
-  // An answer counts only for a snoop that went out and is not answered yet
+  // An answer counts only for a snoop that went out before it arrived and is not answered yet
   assign hm_rsp_ok = |hm_rsp_due;
   assign hm_rsp_bad = hm_rsp_valid && !hm_rsp_ok;
 

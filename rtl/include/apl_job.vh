@@ -151,7 +151,8 @@ localparam integer REF_HART_LSB = REF_OP_LSB + RSPI_OP_W;
 localparam integer REF_TRK_LSB = REF_HART_LSB + HART_W;
 localparam integer REF_STATE_LSB = REF_TRK_LSB + TRK_W;
 localparam integer REF_FWD_LSB = REF_STATE_LSB + 1;
-localparam integer REVT_W = REF_FWD_LSB + 1;
+localparam integer REF_ELIG_LSB = REF_FWD_LSB + 1;
+localparam integer REVT_W = REF_ELIG_LSB + 1;
 
 // Snoop job fields
 localparam integer SJF_TRK_LSB = 0;

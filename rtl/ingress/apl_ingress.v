@@ -54,6 +54,11 @@ module apl_ingress #(
     ig_dat_valid_o,
     dt_dat_ready_i,
     ig_dat_o,
+    ig_dat_elig_o,
+    hm_snp_exp_i,
+    dt_pull_sent_i,
+    dt_pull_wait_i,
+    dt_pull_hart_i,
     hm_snp_valid_i,
     ig_snp_ready_o,
     hm_snp_flit_i,
@@ -132,6 +137,13 @@ module apl_ingress #(
   output wire ig_dat_valid_o;
   input wire dt_dat_ready_i;
   output wire [DATI_FLIT_W-1:0] ig_dat_o;
+  output wire ig_dat_elig_o;
+
+  // Answers awaited, for the check at arrival
+  input wire [NUM_TRK*NUM_HARTS-1:0] hm_snp_exp_i;
+  input wire [NUM_TRK_ALL-1:0] dt_pull_sent_i;
+  input wire [NUM_TRK_ALL*BEATS_PER_LINE-1:0] dt_pull_wait_i;
+  input wire [NUM_TRK_ALL*HART_W-1:0] dt_pull_hart_i;
 
   // Outbound sources
   input wire hm_snp_valid_i;
@@ -151,6 +163,12 @@ module apl_ingress #(
   localparam integer REQ_COUNT_W = $clog2(REQ_BUF_DEPTH + 1);
   localparam integer DAT_COUNT_W = $clog2(DAT_BUF_DEPTH + 1);
   localparam [RSPO_IDX_W-1:0] RSPO_SRC_OWN_INDEX = 1'b1;
+  localparam integer TRK_SLOTS = 1 << TRK_W;
+
+  // Inbound DAT buffer entry
+  localparam integer DBF_FLIT_LSB = 0;
+  localparam integer DBF_ELIG_LSB = DBF_FLIT_LSB + DATI_FLIT_W;
+  localparam integer DBUF_W = DBF_ELIG_LSB + 1;
 
   reg ig_link_up_q;
 
@@ -171,6 +189,27 @@ module apl_ingress #(
   reg [REVT_W-1:0] ig_rsp_q;
 
   wire ig_dat_pop;
+  wire [DBUF_W-1:0] ig_dat_entry;
+  wire [DBUF_W-1:0] ig_dat_head;
+
+  // Answer check at arrival
+  wire [TRK_SLOTS*NUM_HARTS-1:0] ig_snp_exp_pad;
+  wire [TRK_SLOTS-1:0] ig_pull_sent_pad;
+  wire [TRK_SLOTS*BEATS_PER_LINE-1:0] ig_pull_wait_pad;
+  wire [TRK_SLOTS*HART_W-1:0] ig_pull_hart_pad;
+  wire ig_snp_out;
+  wire [TRK_W-1:0] ig_snp_out_trk;
+  wire [HART_W-1:0] ig_snp_out_hart;
+  wire [TRK_W-1:0] ig_rsp_in_trk;
+  wire [HART_W-1:0] ig_rsp_in_hart;
+  wire ig_rsp_in_elig;
+  wire [TRK_W-1:0] ig_dat_in_trk;
+  wire [HART_W-1:0] ig_dat_in_hart;
+  wire ig_dat_in_last;
+  wire ig_dat_in_snp;
+  wire ig_dat_snp_elig;
+  wire ig_dat_pull_elig;
+  wire ig_dat_in_elig;
 
   wire ig_own_valid;
   wire ig_own_ready;
@@ -274,6 +313,26 @@ module apl_ingress #(
   assign ig_rsp_pop  = rspi_valid_i;
   assign ig_rsp_head = rspi_flit_i;
 
+  // Pad the answer records to every tracker number
+  assign ig_snp_exp_pad = {{((TRK_SLOTS - NUM_TRK) * NUM_HARTS) {1'b0}}, hm_snp_exp_i};
+  assign ig_pull_sent_pad = {{(TRK_SLOTS - NUM_TRK_ALL) {1'b0}}, dt_pull_sent_i};
+  assign ig_pull_wait_pad = {
+    {((TRK_SLOTS - NUM_TRK_ALL) * BEATS_PER_LINE) {1'b0}}, dt_pull_wait_i
+  };
+  assign ig_pull_hart_pad = {{((TRK_SLOTS - NUM_TRK_ALL) * HART_W) {1'b0}}, dt_pull_hart_i};
+
+  // Mask the snoop on the SNP port this cycle. The collector marks a snoop the cycle it
+  // reaches the port, while its hart can answer only from the next cycle.
+  assign ig_snp_out = snp_valid_o && (snp_flit_o[SNPF_OP_LSB+:SNP_OP_W] != SNP_STASH_OFFER);
+  assign ig_snp_out_trk = snp_flit_o[SNPF_TRK_LSB+:TRK_W];
+  assign ig_snp_out_hart = snp_flit_o[SNPF_HART_LSB+:HART_W];
+
+  // Check a snoop answer against the snoops out at arrival
+  assign ig_rsp_in_trk = ig_rsp_head[RSPIF_TRK_LSB+:TRK_W];
+  assign ig_rsp_in_hart = ig_rsp_head[RSPIF_HART_LSB+:HART_W];
+  assign ig_rsp_in_elig = ig_snp_exp_pad[{ig_rsp_in_trk, ig_rsp_in_hart}] &&
+      !(ig_snp_out && (ig_snp_out_trk == ig_rsp_in_trk) && (ig_snp_out_hart == ig_rsp_in_hart));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ig_rsp_valid_q <= 1'b0;
@@ -289,27 +348,49 @@ module apl_ingress #(
       ig_rsp_q[REF_TRK_LSB+:TRK_W] <= ig_rsp_head[RSPIF_TRK_LSB+:TRK_W];
       ig_rsp_q[REF_STATE_LSB] <= ig_rsp_head[RSPIF_STATE_LSB];
       ig_rsp_q[REF_FWD_LSB] <= ig_rsp_head[RSPIF_FWD_LSB];
+      ig_rsp_q[REF_ELIG_LSB] <= ig_rsp_in_elig;
     end
   end
 
   assign ig_rsp_valid_o = ig_rsp_valid_q;
   assign ig_rsp_o = ig_rsp_q;
 
-  // Buffer inbound DAT
+  // Check each beat at arrival against the snoops and DataPulls out. A beat can wait in the
+  // buffer while its snoop or DataPull leaves, and the data array takes it only if it was due
+  // here as well as at its own input.
+  assign ig_dat_in_trk = dati_flit_i[DATIF_TRK_LSB+:TRK_W];
+  assign ig_dat_in_hart = dati_flit_i[DATIF_HART_LSB+:HART_W];
+  assign ig_dat_in_last = dati_flit_i[DATIF_BEAT_LSB];
+  assign ig_dat_in_snp = (dati_flit_i[DATIF_OP_LSB+:DATI_OP_W] == DATI_SNP_RESP_DATA);
+
+  assign ig_dat_snp_elig = ig_snp_exp_pad[{ig_dat_in_trk, ig_dat_in_hart}] &&
+      !(ig_snp_out && (ig_snp_out_trk == ig_dat_in_trk) && (ig_snp_out_hart == ig_dat_in_hart));
+  assign ig_dat_pull_elig = ig_pull_sent_pad[ig_dat_in_trk] &&
+      ig_pull_wait_pad[{ig_dat_in_trk, ig_dat_in_last}] &&
+      (ig_pull_hart_pad[ig_dat_in_trk*HART_W+:HART_W] == ig_dat_in_hart);
+  assign ig_dat_in_elig = ig_dat_in_snp ? ig_dat_snp_elig : ig_dat_pull_elig;
+
+  // Buffer inbound DAT with the check
+  assign ig_dat_entry[DBF_FLIT_LSB+:DATI_FLIT_W] = dati_flit_i;
+  assign ig_dat_entry[DBF_ELIG_LSB] = ig_dat_in_elig;
+
   apl_fifo #(
-      .WIDTH(DATI_FLIT_W),
+      .WIDTH(DBUF_W),
       .DEPTH(DAT_BUF_DEPTH)
   ) u_dat_buf (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid_i(dati_valid_i),
       .in_ready_o(ig_dat_buf_ready),
-      .in_data_i(dati_flit_i),
+      .in_data_i(ig_dat_entry),
       .out_valid_o(ig_dat_valid_o),
       .out_ready_i(dt_dat_ready_i),
-      .out_data_o(ig_dat_o),
+      .out_data_o(ig_dat_head),
       .count_o(ig_dat_buf_count)
   );
+
+  assign ig_dat_o = ig_dat_head[DBF_FLIT_LSB+:DATI_FLIT_W];
+  assign ig_dat_elig_o = ig_dat_head[DBF_ELIG_LSB];
 
   apl_ingress_crd #(
       .DEPTH(DAT_BUF_DEPTH)

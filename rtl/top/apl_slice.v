@@ -236,6 +236,10 @@ module apl_slice #(
   wire ig_dat_valid;
   wire dt_dat_ready;
   wire [DATI_FLIT_W-1:0] ig_dat;
+  wire ig_dat_elig;
+  wire [NUM_TRK_ALL-1:0] dt_pull_sent;
+  wire [NUM_TRK_ALL*BEATS_PER_LINE-1:0] dt_pull_wait;
+  wire [NUM_TRK_ALL*HART_W-1:0] dt_pull_hart;
 
   // Outbound sources
   wire hm_snp_valid;
@@ -504,6 +508,11 @@ module apl_slice #(
       .ig_dat_valid_o     (ig_dat_valid),
       .dt_dat_ready_i     (dt_dat_ready),
       .ig_dat_o           (ig_dat),
+      .ig_dat_elig_o      (ig_dat_elig),
+      .hm_snp_exp_i       (hm_snp_exp),
+      .dt_pull_sent_i     (dt_pull_sent),
+      .dt_pull_wait_i     (dt_pull_wait),
+      .dt_pull_hart_i     (dt_pull_hart),
       .hm_snp_valid_i     (hm_snp_valid),
       .ig_snp_ready_o     (ig_snp_ready),
       .hm_snp_flit_i      (hm_snp_flit),
@@ -719,6 +728,10 @@ module apl_slice #(
       .ig_dat_valid_i     (ig_dat_valid),
       .dt_dat_ready_o     (dt_dat_ready),
       .ig_dat_i           (ig_dat),
+      .ig_dat_elig_i      (ig_dat_elig),
+      .dt_pull_sent_o     (dt_pull_sent),
+      .dt_pull_wait_o     (dt_pull_wait),
+      .dt_pull_hart_o     (dt_pull_hart),
       .mem_fill_valid_i   (mem_fill_valid),
       .dt_fill_ready_o    (dt_fill_ready),
       .mem_fill_i         (mem_fill),

@@ -14,6 +14,10 @@ CLOCK_NS = 2
 DATA_MASK = (1 << P.DATA_W) - 1
 
 
+class Early(int):
+    """A DAT in beat that nothing waited for when it reached the slice"""
+
+
 def field(value, lsb, width):
     return (value >> lsb) & ((1 << width) - 1)
 
@@ -180,7 +184,9 @@ class DataEnv:
             # Hold WriteData back until its DataPull has left, one cycle at least
             dat_valid = bool(self.dats) and not self._write_data_waits()
             dut.ig_dat_valid_i.value = int(dat_valid)
-            dut.ig_dat_i.value = self.dats[0] if self.dats else 0
+            dut.ig_dat_i.value = int(self.dats[0]) if self.dats else 0
+            if hasattr(dut, "ig_dat_elig_i"):
+                dut.ig_dat_elig_i.value = int(bool(self.dats) and not isinstance(self.dats[0], Early))
             if hasattr(dut, "rspo_valid_i"):
                 dut.rspo_valid_i.value = int(bool(self.pulls))
                 dut.rspo_op_i.value = P.RSPO_DATA_PULL

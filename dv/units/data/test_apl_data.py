@@ -2,7 +2,7 @@
 
 import cocotb
 
-from data_env import DataEnv, P, field
+from data_env import DataEnv, Early, P, field
 
 READ_SLOTS = 2
 OUT_DEPTH = 4
@@ -844,3 +844,53 @@ async def test_write_data_waits_for_data_pull(dut):
     await env.cycles(10)
     assert len(dones(env, P.DJK_EXP_ARRAY, trk)) == 1, "the expectation must complete exactly once"
     await expect_line(env, 24, set_index, way, data, "WriteBack")
+
+
+@cocotb.test()
+async def test_answers_early_at_arrival_dropped(dut):
+    """Beats that reached the slice before their DataPull or snoop left are dropped at the queue input"""
+    env = await setup(dut)
+    set_index, way, trk, hart = 20, 4, 9, 5
+    snp_set, snp_way, snp_trk, snp_hart = 21, 7, 10, 13
+    await env.write_line(1, set_index, way, [pattern(0x60), pattern(0x61)])
+    await env.write_line(2, snp_set, snp_way, [pattern(0x62), pattern(0x63)])
+    env.auto_pull = False
+    env.trk_jobs.append(env.djob(P.DJK_EXP_ARRAY, trk, env.line(set_index), way, hart=hart, to_array=1, pull=1))
+    env.trk_jobs.append(env.djob(P.DJK_EXP_ARRAY, snp_trk, env.line(snp_set), snp_way, hart=20, to_array=1))
+    await env.until(lambda: not env.trk_jobs, 20, "expectations taken")
+
+    # Forged WriteData waits until the DataPull has left, then meets a record that wants it
+    for beat in range(BEATS):
+        env.dats.append(Early(env.write_data(trk, beat, pattern(0x64 + beat), hart=hart)))
+    await env.cycles(3)
+    env.data_pull(trk, hart)
+    await env.until(lambda: not env.dats, 40, "early WriteData passed")
+    await env.cycles(10)
+    env.log.info("cycle %d: early WriteData passed, %d array writes", env.cycle, len(env.second_writes))
+    assert not dones(env, P.DJK_EXP_ARRAY, trk), "WriteData from before the DataPull completed the expectation"
+    assert not env.second_writes, "WriteData from before the DataPull was written"
+
+    # Forged snoop data meets a snoop that has gone out since
+    env.snp_waiting.add((snp_trk, snp_hart))
+    for beat in range(BEATS):
+        env.dats.append(Early(env.snoop_data(snp_trk, beat, pattern(0x68 + beat), hart=snp_hart)))
+    await env.until(lambda: env.snp_strays or env.snp_answers, 60, "report of the early snoop data")
+    await env.cycles(5)
+    env.log.info("cycle %d: answers %s, strays %s", env.cycle, env.snp_answers, env.snp_strays)
+    assert not env.snp_answers, "snoop data from before the snoop was taken as the answer"
+    assert [(t, h) for _, t, h in env.snp_strays] == [(snp_trk, snp_hart)], "the early snoop data was not a stray"
+    assert not dones(env, P.DJK_EXP_ARRAY, snp_trk), "snoop data from before the snoop completed the deposit"
+
+    # The real answers land once
+    data = [pattern(0x6A), pattern(0x6B)]
+    answer = [pattern(0x6C), pattern(0x6D)]
+    for beat in range(BEATS):
+        env.dats.append(env.write_data(trk, beat, data[beat], hart=hart))
+    for beat in range(BEATS):
+        env.dats.append(env.snoop_data(snp_trk, beat, answer[beat], hart=snp_hart))
+    await env.until(lambda: dones(env, P.DJK_EXP_ARRAY, trk) and env.snp_answers, 100, "the real answers")
+    await env.cycles(10)
+    assert len(dones(env, P.DJK_EXP_ARRAY, trk)) == 1, "the WriteBack must complete exactly once"
+    assert [(t, h) for _, t, h in env.snp_answers] == [(snp_trk, snp_hart)], "the snoop answer was not counted once"
+    await expect_line(env, 25, set_index, way, data, "WriteBack")
+    await expect_line(env, 26, snp_set, snp_way, answer, "deposit")

@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 from tb.params import Params, load
 
@@ -31,6 +31,7 @@ TIED_LOW = ("req_valid_i", "req_flit_i", "rspi_valid_i", "rspi_flit_i", "dati_va
             "snp_crd_i", "rspo_crd_i", "dato_crd_i", "mt_init_done_i", "cfg_hart_part_i", "trk_part_full_i",
             "trk_hart_owed_i", "hm_snp_valid_i", "hm_snp_flit_i", "trk_rspo_valid_i", "trk_rspo_flit_i",
             "dt_dato_valid_i", "dt_dato_flit_i", "trk_free_id_i", "evt_free_id_i")
+ANSWER_STATE = ("hm_snp_exp_i", "dt_pull_sent_i", "dt_pull_wait_i", "dt_pull_hart_i")
 TIED_HIGH = ("tp_req_ready_i", "trk_free_i", "trk_free_any_i", "evt_free_i", "dt_dat_ready_i")
 
 # RSP out credits that the mesh holds out at the start
@@ -67,6 +68,9 @@ class IngressEnv:
             getattr(dut, name).value = 0
         for name in TIED_HIGH:
             getattr(dut, name).value = 1
+        for name in ANSWER_STATE:
+            if hasattr(dut, name):
+                getattr(dut, name).value = 0
         dut.rst_n.value = 0
         for _ in range(4):
             await RisingEdge(dut.clk)
@@ -172,3 +176,126 @@ async def test_atomic_decode(dut):
         assert min(counts.get(k, 0) for k in ("taken", "refused", "error Comp")) > 10, f"counts {counts}"
     else:
         assert counts == {"error Comp": len(cases)}, f"counts {counts}"
+
+
+def dat_flit(op, hart, trk, beat):
+    return (op << P.DATIF_OP_LSB) | (hart << P.DATIF_HART_LSB) | (trk << P.DATIF_TRK_LSB) | \
+        (beat << P.DATIF_BEAT_LSB) | ((0x5A00 | hart << 4 | beat) << P.DATIF_DATA_LSB)
+
+
+@cocotb.test()
+async def test_answers_checked_at_arrival(dut):
+    """DAT in beats and SnpResp are marked due only for a snoop or DataPull that left before they
+    arrived, and a beat keeps its mark while it waits in the buffer"""
+    env = IngressEnv(dut)
+    await env.start()
+    dut.dt_dat_ready_i.value = 0
+
+    # The answer records as the collector and the data array keep them
+    snp_exp = set()
+    pull = {}
+
+    def drive_state():
+        dut.hm_snp_exp_i.value = sum(1 << (t * P.NUM_HARTS + h) for t, h in snp_exp)
+        dut.dt_pull_sent_i.value = sum(1 << t for t, (sent, _, _) in pull.items() if sent)
+        dut.dt_pull_wait_i.value = sum(wait << (t * P.BEATS_PER_LINE) for t, (_, wait, _) in pull.items())
+        dut.dt_pull_hart_i.value = sum(h << (t * P.HART_W) for t, (_, _, h) in pull.items())
+
+    def due(op, hart, trk, beat, leaving):
+        if op == P.DATI_SNP_RESP_DATA:
+            return int((trk, hart) in snp_exp and (trk, hart) not in leaving)
+        sent, wait, pulled = pull.get(trk, (0, 0, 0))
+        return int(bool(sent and (wait >> beat) & 1 and pulled == hart))
+
+    # Give SNP credits and wait for the DAT credits
+    dut.snp_crd_i.value = 1
+    await env.idle(4)
+    dut.snp_crd_i.value = 0
+    await env.idle(20)
+    await ReadOnly()
+    await Timer(100, "ps")
+
+    sent_beats = []
+    rsp_marks = []
+
+    async def cycle(beat=None, rsp=None, snoop=None):
+        """Drive one cycle: a snoop offered to the channel, a DAT in beat and a SnpResp on the ports"""
+        leaving = set()
+        if int(dut.snp_valid_o.value):
+            flit = int(dut.snp_flit_o.value)
+            leaving.add((field(flit, P.SNPF_TRK_LSB, P.TRK_W), field(flit, P.SNPF_HART_LSB, P.HART_W)))
+        # The collector marks a snoop the cycle it reaches the port
+        snp_exp.update(leaving)
+        drive_state()
+        dut.hm_snp_valid_i.value = int(snoop is not None)
+        if snoop is not None:
+            dut.hm_snp_flit_i.value = (P.SNP_INVALID << P.SNPF_OP_LSB) | (snoop[1] << P.SNPF_HART_LSB) | \
+                (snoop[0] << P.SNPF_TRK_LSB)
+        dut.dati_valid_i.value = int(beat is not None)
+        if beat is not None:
+            dut.dati_flit_i.value = dat_flit(*beat)
+            sent_beats.append((dat_flit(*beat), due(*beat, leaving)))
+        dut.rspi_valid_i.value = int(rsp is not None)
+        if rsp is not None:
+            trk, hart = rsp
+            dut.rspi_flit_i.value = (P.RSPI_SNP_RESP << P.RSPIF_OP_LSB) | (hart << P.RSPIF_HART_LSB) | \
+                (trk << P.RSPIF_TRK_LSB)
+            rsp_marks.append((rsp, int((trk, hart) in snp_exp and (trk, hart) not in leaving)))
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.ig_rsp_valid_o.value):
+            event = int(dut.ig_rsp_o.value)
+            rsp_seen.append(((field(event, P.REF_TRK_LSB, P.TRK_W), field(event, P.REF_HART_LSB, P.HART_W)),
+                             field(event, P.REF_ELIG_LSB, 1)))
+        await Timer(100, "ps")
+
+    rsp_seen = []
+    snp, wd = P.DATI_SNP_RESP_DATA, P.DATI_WRITE_DATA
+
+    # Snoop data and a SnpResp before their snoops, then the snoops go out while the beats wait
+    await cycle(beat=(snp, 9, 5, 0), rsp=(7, 11))
+    await cycle(beat=(snp, 9, 5, 1), snoop=(5, 9))
+    await cycle(snoop=(7, 11))
+    # A beat and a SnpResp in the cycle their snoop leaves
+    await cycle(beat=(snp, 10, 6, 0), rsp=(7, 11), snoop=(6, 10))
+    await cycle(beat=(snp, 10, 6, 0))
+    for _ in range(3):
+        await cycle()
+    # Answers after their snoops
+    await cycle(beat=(snp, 9, 5, 0), rsp=(7, 11))
+    await cycle(beat=(snp, 10, 6, 1))
+
+    # WriteData before its DataPull, then after it, and from the wrong hart
+    pull[12] = (0, 3, 4)
+    await cycle(beat=(wd, 4, 12, 0))
+    pull[12] = (1, 3, 4)
+    await cycle(beat=(wd, 4, 12, 1))
+    await cycle(beat=(wd, 8, 12, 0))
+    pull[12] = (1, 1, 4)
+    await cycle(beat=(wd, 4, 12, 1))
+    await cycle(beat=(wd, 4, 12, 0))
+    await cycle()
+    await cycle()
+
+    # Release the buffer and compare every beat's mark with the state at its arrival
+    expected = list(sent_beats)
+    dut._log.info("%d beats sent, %d due at arrival", len(expected), sum(e for _, e in expected))
+    seen = []
+    dut.dt_dat_ready_i.value = 1
+    for _ in range(4 * len(expected)):
+        await ReadOnly()
+        if int(dut.ig_dat_valid_o.value):
+            seen.append((int(dut.ig_dat_o.value), int(dut.ig_dat_elig_o.value)))
+        await RisingEdge(dut.clk)
+        if len(seen) == len(expected):
+            break
+    for index, ((flit, mark), (want_flit, want_mark)) in enumerate(zip(seen, expected)):
+        what = (f"beat {index} (hart {field(want_flit, P.DATIF_HART_LSB, P.HART_W)}, "
+                f"tracker {field(want_flit, P.DATIF_TRK_LSB, P.TRK_W)})")
+        assert flit == want_flit, f"{what}: buffer gave flit {flit:#x}"
+        assert mark == want_mark, f"{what}: marked {mark}, due at arrival {want_mark}"
+    assert len(seen) == len(expected), f"{len(seen)} of {len(expected)} beats left the buffer"
+    assert [mark for _, mark in expected] == [0, 0, 0, 0, 1, 1, 0, 1, 0, 0, 1], "the case list lost its mix"
+    dut._log.info("SnpResp marks %s", rsp_seen)
+    assert rsp_seen == [(rsp, mark) for rsp, mark in rsp_marks], f"SnpResp marks {rsp_seen}, expected {rsp_marks}"
+    assert [mark for _, mark in rsp_marks] == [0, 0, 1], "the SnpResp cases lost their mix"
