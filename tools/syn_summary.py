@@ -33,11 +33,11 @@ def number(text):
     return value
 
 
-def holds_first_reset_stage(folder):
-    # Look for the first reset stage in the netlist, a line at a time
+def holds_in_netlist(folder, name):
+    # Look for a register name in the netlist, a line at a time
     for netlist in folder.glob("*.v"):
         with netlist.open(errors="replace") as text:
-            if any("u_rst_meta." in line for line in text):
+            if any(name in line for line in text):
                 return True
     return False
 
@@ -110,7 +110,7 @@ def summarize(folder):
     # First reset stage into the second stages, in a design that holds it
     match = re.search(r"^reset_stage_ends (\d+)$", corners, re.M)
     info["reset_stage_ends"] = int(match.group(1)) if match else 0
-    if info["reset_stage_ends"] == 0 and holds_first_reset_stage(folder):
+    if info["reset_stage_ends"] == 0 and holds_in_netlist(folder, "u_rst_meta."):
         problems.append("the first reset stage reaches no second stage in the corner timing")
     if info["reset_stage_ends"]:
         for check in ("setup", "hold"):
@@ -119,6 +119,25 @@ def summarize(folder):
                 if text == "none":
                     raise Incomplete(f"no timed path from the first reset stage at {corner}")
                 info[f"reset_stage_{check}_{corner}_ps"] = number(text)
+
+    # Second reset stages into the reset pins of their units
+    # The section is missing when the corner timing found no second stage.
+    if holds_in_netlist(folder, "u_rst_release.rst_release_q"):
+        match = find(r"^release_stages (\d+)$", corners, "corners.rpt", re.M)
+        info["release_stages"] = int(match.group(1))
+        if info["release_stages"] == 0:
+            raise Incomplete("the corner timing found no second reset stage in a netlist that holds one")
+        info["release_ends"] = int(find(r"^release_ends (\d+)$", corners, "corners.rpt", re.M).group(1))
+        if info["release_ends"] == 0:
+            raise Incomplete("the second reset stages reach no reset pin in the corner timing")
+        for check in ("recovery", "removal"):
+            for corner in ("WC", "BC"):
+                text = find(rf"^release_{check}_slack {corner} (\S+)$", corners, "corners.rpt", re.M).group(1)
+                if text == "none":
+                    raise Incomplete(f"no timed {check} path from the second reset stages at {corner}")
+                info[f"release_{check}_{corner}_ps"] = number(text)
+        for corner in ("WC", "BC"):
+            read(folder, f"release_{corner}.rpt")
 
     # Judge setup
     # Hold is repaired in layout, once the clock tree exists, so a hold miss
@@ -133,7 +152,16 @@ def summarize(folder):
         value = info.get(f"reset_stage_setup_{corner}_ps", 0)
         if value < 0:
             misses.append(f"setup of the reset stages at {corner} {value:.0f} ps")
+        value = info.get(f"release_recovery_{corner}_ps", 0)
+        if value < 0:
+            misses.append(f"recovery of the reset release at {corner} {value:.0f} ps")
     holds = [f"{corner} {info[f'hold_{corner}_ps']:.0f} ps" for corner in ("WC", "BC") if info[f"hold_{corner}_ps"] < 0]
+    # The buffer tree of the release adds delay, which only helps removal
+    holds += [
+        f"removal of the reset release at {corner} {info[f'release_removal_{corner}_ps']:.0f} ps"
+        for corner in ("WC", "BC")
+        if info.get(f"release_removal_{corner}_ps", 0) < 0
+    ]
     info["hold_to_repair"] = ", ".join(holds) if holds else "none"
     info["timing"] = "met" if not misses else "missed: " + ", ".join(misses)
     info["problems"] = "; ".join(problems) if problems else "none"
