@@ -387,6 +387,16 @@ of the bench never makes.
    * - ``test_wfail_queued_make_invalid``
      - As above with a MakeInvalid queued. Only the first clean's Comp may
        carry err.
+   * - ``test_wfail_before_first_lookup``
+     - A CleanShared and a CleanInvalid are each taken with their first
+       lookup held back until 6 cycles after the take, once completing at
+       S4 and once active. A failed write of the line is reported in one
+       cycle from the take cycle up to the lookup cycle, and every case uses
+       its own line (28 cases). A failure is reported 3 cycles after its B
+       response, so the Comp must carry err exactly when the report comes 4
+       or more cycles after the take. The checker's ``a_clean_write_error``
+       and ``a_clean_write_error_done`` follow the failures from the same
+       cycle.
 
 A clean can wait only for its line in this bench, because cleans allocate no
 way and claim no writeback entry before they are active, so the set and

@@ -14,7 +14,7 @@ module apl_trk_entry #(
     trk_wake_line_i,
     trk_wake_set_i,
     trk_wake_wbb_i,
-    trk_look_i,
+    trk_take_load_i,
     trk_ack_i,
     trk_sdone_i,
     hm_sdone_i,
@@ -29,7 +29,6 @@ module apl_trk_entry #(
     trk_read_direct_i,
     trk_wfail_i,
     trk_wfail_start_i,
-    trk_wfail_look_i,
     trk_ret_i,
     mem_ret_err_i,
     trk_op_req_o,
@@ -67,6 +66,9 @@ module apl_trk_entry #(
 
   localparam [TRK_W-1:0] SELF = ENTRY[TRK_W-1:0];
 
+  // Cycles from a B response on the memory port to its failed-write report
+  localparam integer WFAIL_LAG = 3;
+
   // Tracker states
   localparam integer EST_W = 4;
   localparam [EST_W-1:0] EST_FREE = 4'd0;
@@ -95,8 +97,8 @@ module apl_trk_entry #(
   input wire trk_wake_set_i;
   input wire trk_wake_wbb_i;
 
-  // First lookup of the request, which names the tracker's line
-  input wire trk_look_i;
+  // Take's line loaded into the CAM, in the cycle after the take
+  input wire trk_take_load_i;
 
   // Completions
   input wire trk_ack_i;
@@ -112,11 +114,9 @@ module apl_trk_entry #(
   input wire trk_rel_fast_i;
   input wire trk_read_direct_i;
 
-  // Failed write of the tracker's line, of the line of this cycle's start, and of the line of
-  // this cycle's first lookup
+  // Failed write of the tracker's line, and of the line of this cycle's start
   input wire trk_wfail_i;
   input wire trk_wfail_start_i;
-  input wire trk_wfail_look_i;
 
   // Retirement of a write of the tracker's line, and its result
   input wire trk_ret_i;
@@ -147,7 +147,7 @@ module apl_trk_entry #(
   output wire trk_ack_wait_o;
   output wire [HART_W-1:0] trk_ack_hart_o;
 
-  // Failed write of the line seen since the first lookup
+  // Failed write of the line seen since the take
   output wire trk_wfail_seen_o;
 
   // State for the checker
@@ -185,6 +185,7 @@ module apl_trk_entry #(
   wire en_clean;
   wire en_start_keep;
   wire en_wfail;
+  reg [WFAIL_LAG-2:0] en_known_wait_q;
   reg en_line_known_q;
   reg en_wfail_q;
   wire en_wfail_now;
@@ -321,19 +322,23 @@ module apl_trk_entry #(
     end
   end
 
-  // Note every failed write of the line from the first lookup on. The CAM holds the line from
-  // the cycle after that lookup, so the lookup cycle is matched against the lookup's own line.
-  assign en_wfail_now = (trk_look_i && trk_wfail_look_i) || (en_line_known_q && trk_wfail_i);
+  // Note the failed writes of the line from the fourth cycle after the take on. A failure is
+  // reported WFAIL_LAG cycles after its B response, so an earlier report belongs to a response
+  // taken by the decode, which the request does not wait for. The CAM holds the line by then.
+  assign en_wfail_now = en_line_known_q && trk_wfail_i;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      en_known_wait_q <= {(WFAIL_LAG - 1) {1'b0}};
       en_line_known_q <= 1'b0;
       en_wfail_q <= 1'b0;
     end else if (trk_taken_i) begin
+      en_known_wait_q <= {(WFAIL_LAG - 1) {1'b0}};
       en_line_known_q <= 1'b0;
       en_wfail_q <= 1'b0;
     end else begin
-      if (trk_look_i) begin
+      en_known_wait_q <= {en_known_wait_q[WFAIL_LAG-3:0], trk_take_load_i};
+      if (en_known_wait_q[WFAIL_LAG-2]) begin
         en_line_known_q <= 1'b1;
       end
       if (en_wfail_now) begin
@@ -345,7 +350,7 @@ module apl_trk_entry #(
   assign trk_wfail_seen_o = en_wfail_q || en_wfail_now;
 
   // Fail the Comp of a clean whose line had a write fail while the clean may wait for it. A
-  // CleanShared or CleanInvalid carries every failure since its lookup into each plan, because
+  // CleanShared or CleanInvalid carries every failure since its take into each plan, because
   // the flow loads its error afresh at every start. A MakeInvalid fails only on a write that
   // its own active start waits for.
   assign en_start_op = tp_start_i[STF_OP_LSB+:REQ_OP_W];
