@@ -1522,7 +1522,14 @@ commit in place of its own.
      - Passed
 
 The change of 0891517 alone removes the failure from the traffic that showed
-it. From 91acf56 on, the data unit's timing changes this seed's traffic, so
+it, but the assertion was the fault. It required the whole queue entry to
+hold while the entry waited, and the entry carries a hold bit that is looked
+up every cycle from the victim beats not yet read out, so the bit could fall
+while the beat waited for a correct reason. The inbound queue's checker now
+lets that bit change and ``a_in_entry_hold`` of the data checker requires
+every other bit to hold, which
+``test_apl_data.test_waiting_beat_hold_bit_falls`` shows with a beat that waits
+while its victim's read-out reads it. From 91acf56 on, the data unit's timing changes this seed's traffic, so
 the later RTL need not meet the case on this seed, and b7bed6f did not meet
 it on any of the 20 seeds. The
 whole tree of cd04acf was also run on runner seeds 1 and 3 to 20 of both

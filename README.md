@@ -220,11 +220,11 @@ Weaknesses found and not yet mended:
 * The outcome of a random case can depend on the cases that ran before it in the same simulation, and the error targets of `test_random_faults` come from the model's view of the traffic, so a model change can change what a seed of that test does. The random, fault and error suites run as pieces side by side in CI (see [Test plan](doc/test_plan.rst), CI run), so a case now follows fewer cases than before, and each piece was run once after the split.
 * Mutation rows M14 and M27 are waived by argument (`dv/mutants/waivers.tsv`), which uses both waivers allowed. M14 changes only snoop fields that the specification lets the sender drive freely, so no test can catch it and the ports are not strictly equal. An equivalence proof of M27 was tried on `apl_evict` alone and did not finish.
 * Line coverage counts Verilator's statement blocks. The random, model-check, performance, isolation and grid suites do not run in `make coverage`, nor do `stash`, `races`, `tagpipe`, `trk`, `trk_noquota` and the other reduced suites, so the coverage figures leave them out. The random and model-check suites were tried under `make coverage` and would each take about half an hour on Verilator, which is the aim for the whole CI run.
-* Verilator reports SYNCASYNCNET once per reset net, at one synchronous use, and drops the report when that use is waived. The waivers for the checkers' `disable iff` and for the reset synchronizer can therefore hide a synchronous use of a reset in the design from the two full-build runs of `make lint`. The slice run reads no checkers and covers every unit, but not the logic of `apl_llc` itself.
+* Verilator reports SYNCASYNCNET once per reset net, at one synchronous use, and drops the report when that use is waived. The waiver for the checkers' `disable iff` can therefore hide a synchronous use of a reset in the design from the two full-build runs of `make lint`. The slice run reads no checkers and covers every unit, but not the logic of `apl_llc` itself.
 * The line of a Stash that waits for a way can be evicted by another miss or Stash in its set (see [Appleby-LLC interface](doc/interface.rst), Stash). Its holders then get SnpInvalid and dirty data is written to memory, although the Stash will replace the line. In `test_stash.test_stash_relocation_swap` one of the two lines is written each time, and in `test_stash.test_stash_relocation_chain` one or two of the three. Emptying the line's way with SnpMakeInvalid before the Stash waits would save that write, but it needs a tracker step that turns an active tracker back into a waiting one, and it was not built.
 * The testbench mesh returns its credits only after the block leaves reset, which the specification allows but does not require.
 * After the walk takes the last unreserved tracker by its wait, it cannot take another last unreserved tracker that way until a request other than a granted resend takes a tracker, or the walk takes one while another is free. With the REQ buffer empty and one unreserved tracker free, the walk therefore waits for a second tracker to come free. This follows from the rule and was not probed by a test.
-* `test_atomics.test_reset_mid_atomics` and `test_atomic_races` passed on runner seeds 1 to 20 of both builds outside CI (`dv/run_tests.py atomics atomics_reduced --filter test_reset_mid_atomics --seed N` and `dv/run_tests.py atomic_races atomic_races_reduced --seed N`), after a fault of the reference model that failed seeds 3, 8 and 16 of the reset test was mended (it took the first value read after reset as memory's value when an Atomic with an unknown old value had changed the slice copy). The FIFO checker failure of the data array's inbound queue (`a_in_hold` on `g_slice[0].u_slice.u_data.u_in_q`) seen once with runner seed 2 reproduces on the RTL where it was first seen, and with only the change that holds an operand's queue entry steady applied to that data array the same seed passes on the same traffic, so that change mends it. The RTL just before the change did not show it on seeds 1 to 20 of either build, because earlier data array changes had moved that seed's traffic (see [Test plan](doc/test_plan.rst), Runs on runner seeds).
+* `test_atomics.test_reset_mid_atomics` and `test_atomic_races` passed on runner seeds 1 to 20 of both builds outside CI (`dv/run_tests.py atomics atomics_reduced --filter test_reset_mid_atomics --seed N` and `dv/run_tests.py atomic_races atomic_races_reduced --seed N`), after a fault of the reference model that failed seeds 3, 8 and 16 of the reset test was mended (it took the first value read after reset as memory's value when an Atomic with an unknown old value had changed the slice copy). The FIFO checker failure of the data array's inbound queue (`a_in_hold` on `g_slice[0].u_slice.u_data.u_in_q`) seen once with runner seed 2 came from the assertion, which required the entry's looked-up hold bit to stay put while the beat waited. The queue's checker now lets that bit change, and the data checker requires every other bit of a waiting entry to hold (see [Test plan](doc/test_plan.rst), Runs on runner seeds).
 * `apl_regs.v` holds about 510 lines of logic, near the split guideline, after `INJ_WAYS` and `INJ_BIT2` added 16 each.
 * `test_evictions.test_evict_twice_forward` passed in all 16 rounds on the RTL from before only the newest buffer entry of a line forwarded it, with the entry of the first write still holding the line in 15 of them. A longer run of the test there, with 62 more rounds that read the line 0 to 30 cycles after the fill that evicts it the second time, with and without the write responses held, passed as well. The test has therefore not shown the fault that the change mends. It fails when a read returns the data of an older entry.
 * `test_errors.test_poison_clear_during_read` with a double-bit data error gave both beats the same flag at every offset of the clear from 21 cycles before beat 0 to 25 cycles after it, with beat 1 right behind beat 0 and 16 cycles behind it, on the RTL from before both beats were given one flag. A run with reads of other harts hitting the slice during the sweep saw no split either. The split that the earlier RTL was said to make was therefore not reproduced, and the test shows only that the present RTL keeps one flag. The variant with a failed write could not run on that RTL, which did not poison such lines.
