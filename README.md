@@ -44,7 +44,7 @@ For example, with 8 slices the address 0x0000_1234_5678 has `L` = 0x48D159. Its 
 The features below are in the RTL, and `make test` exercises each of them.
 
 * Eight slices by default (`NUM_SLICES`), each with 2,048 sets (`SETS`) of 16 ways and a directory row per set holding state, tag, sharer vector, 2-bit RRPV and allocating partition of every way.
-* One endpoint of the chip's coherent protocol per slice, with REQ, RSP and DAT in and SNP, RSP and DAT out, 256-bit data flits and credits per channel.
+* One endpoint of the chip's coherent protocol per slice, with REQ, RSP and DAT in and SNP, RSP and DAT out, 256-bit data flits and credits per channel. Every answer is taken only from the hart, and of the kind, that its tracker waits for, judged against the snoops and DataPulls that had left the slice when it arrived. Any other answer is dropped with its credit returned, and a dropped snoop answer is logged.
 * MOESI home: ReadShared, ReadUnique, CleanUnique (with the rule for a hart that lost its copy), WriteBack with DataPull, EvictClean, forwarding of exclusive lines with deposit into O, the forwarded flag and its fallbacks, back-invalidation of every victim's sharers, and CleanShared, CleanInvalid and MakeInvalid by address, completed after the memory write response.
 * A five-stage tag pipeline that accepts one operation per cycle, with a whole-row read-modify-write, a write queue, a bypass of registered rows and a same-set hold, and masked SRRIP victim choice.
 * 48 request trackers and 16 eviction trackers per slice, with per-line serialization in arrival order across both classes, set and writeback-entry waits with race-free wakeups, reservation at decode, per-partition quotas of request trackers set over APB, RetryAck and CreditGrant with at most 47 grant reservations. EvictClean and WriteBack take an eviction tracker, are never refused and count against no quota, and a request that the tag pipeline completes at S4 frees its tracker at once while its Comp waits in a queue of four.
@@ -55,6 +55,7 @@ The features below are in the RTL, and `make test` exercises each of them.
 * An AXI4 master per slice with ARID per tracker and AWID per writeback entry, out-of-order reads, a 16-entry writeback buffer that forwards to later reads of the line, and a 32-entry pending-write table. A read or clean that finds a pending write of its line waits in its own tracker and is woken by the memory port's announcement of each write response, and a read with nothing pending goes from S4 to AR in 3 cycles.
 * A miss issues its AXI read at its start also when its victim is dirty. Victim read-outs go ahead of hit reads on the data array's read path, and a fill beat or an inbound beat (WriteData, snoop data kept by the slice or Stash data) for a way whose victim beat has not been read out yet waits at the head of its queue.
 * SECDED on directory ways, with a 4-entry fence table that takes every way of a row found with a double-bit error while it has room, and an 8-entry poisoned-line table for double-bit errors in lines written to memory and for lines whose memory write failed. An OKAY response to a later write of the line's sound data takes the line out of the table.
+* A reset whose release passes a first stage in `apl_llc` and a second stage in each slice and in the register block, so that every unit leaves reset at the same edge and the release of each unit is timed from its own stage.
 * A partition flush walk per slice, started over APB, that cleans or flushes the lines of one partition or of chosen ways alongside requests, using trackers by the same rules as requests.
 * One APB4 register block with identification, configuration, the hart-to-partition map, the tracker quotas, a per-slice error log that drives `irq_o`, error injection of up to three bit flips into one or several ways of the next directory write or into the next data write, fence and poisoned-line clearing, partition flush controls, and per-slice, per-partition hit, miss and occupancy counters. Software sees the block through the register header `sw/apl_llc_regs.h`, from which the testbench also reads its offsets.
 * Build options, each 1 by default. CI lints and tests the default build and the build with all four at 0.
