@@ -129,8 +129,8 @@ The figures of this section, except where a row or paragraph names another run, 
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
-| Line coverage of the RTL, at least 90% | 99.7% merged (2,939 of 2,948), 99.7% in the default build, 96.3% in the reduced build. `apl_regs` in the reduced build (89.4%) misses 90% (see the known issues) | `make coverage` |
-| Branch coverage of the RTL, at least 90% | 99.8% merged (1,100 of 1,102), 99.7% in the default build, 92.8% in the reduced build. `apl_regs` (80.2%) and `apl_trk` (88.3%) in the reduced build miss 90% (see the known issues). The shared pieces met it in every build and slice | `make coverage` |
+| Line coverage of the RTL, at least 90% | 99.7% merged (3,020 of 3,029), 99.7% in the default build, 96.4% in the reduced build. `apl_regs` in the reduced build (89.4%) misses 90% (see the known issues) | `make coverage` |
+| Branch coverage of the RTL, at least 90% | 99.8% merged (1,130 of 1,132), 99.7% in the default build, 92.9% in the reduced build. `apl_regs` (80.2%) and `apl_trk` (88.7%) in the reduced build miss 90% (see the known issues). The shared pieces met it in every build and slice | `make coverage` |
 | Cover points of the test plan | 115 of 115 hit | `make coverage` |
 | No two trackers hold one line | full proof, 5 request and 2 eviction trackers, 4 sets, with Atomics started, 61 s of processor time, assuming the victim relation of the next row, which it takes from the same check (`trk_lines`) that `trk_victim` asserts | `make formal` (`trk_holder`) |
 | A victim is never a held line or another tracker's victim, on the trackers and the tag pipeline together | bounded proof, 15 cycles, 6 request trackers and 1 eviction tracker, 8 sets of 4 ways, with Atomics started (an Atomic reaches its job within the 15 cycles and its release only from cycle 19), without walk operations or ECC, 88 s of processor time | `make formal` (`trk_victim`) |
@@ -179,7 +179,7 @@ Missed targets and checks, with their best figures:
 * With the reset quota of 48, a partition whose trackers are all held has its reads refused with RetryAck rather than queued, so some REQ slots in the stream tests carry refused reads and resends, and grant reservations hold trackers for a round trip.
 * Coverage shortfalls of single builds and slices (`make coverage`), against 90% for each. Every merged figure meets the target.
   * Lines (89.4%) and branches (80.2%) of `apl_regs` in the reduced build. Error injection, fence clearing, the read-out of fenced ways and poisoned lines and the ECC error records are built without ECC but cannot be reached, which accounts for most of the missed branches and lines, and `INJ_BIT2` added to them. No reduced suite clears a poisoned-line entry in the way that one branch needs.
-  * Branches (88.3%) of `apl_trk` in the reduced build. The Atomic steps of the tracker entries are built only with `AMO_EN`, but the Atomic arm of the data job choice in the tracker flow is still built with `AMO_EN` at 0, and the later pass after a read of the slice copy with a double-bit error needs ECC, so neither can be reached there, beside the branches that only a Stash or the quotas reach.
+  * Branches (88.7%) of `apl_trk` in the reduced build. The Atomic steps of the tracker entries are built only with `AMO_EN`, but the Atomic arm of the data job choice in the tracker flow is still built with `AMO_EN` at 0, and the later pass after a read of the slice copy with a double-bit error needs ECC, so neither can be reached there, beside the branches that only a Stash or the quotas reach.
   * The branches of the shared pieces in `rtl/common` met 90% in every build and slice in the last two runs, and their four lines were taken off `dv/known_failures.txt`, so a run that misses it again fails `make coverage`. The design's only FIFO over 4,096 bits, the DAT in buffer of `apl_ingress`, seldom holds more than two flits, so its RAM path in `apl_fifo` may not be taken in a single build or slice.
 * A WriteBack from the listed owner releases its eviction tracker through its Comp and the release port, 5 cycles after the data unit reports its second beat written when no other tracker contends (5 to 6 cycles in `test_apl_trk.test_release_cycles`), rather than when the beat is written. A request completed at S4 while the Comp queue has room leaves its state and its line in the decision cycle D and D+1, and its count and free-list bit come back at the end of D+1 through a second release register, so it can be taken by a request decoded in D+3. The specification (Trackers, retry and credit grants) gives these cycles. Returning the count and free-list bit at the end of D was built and taken out again after two top-level cases failed with it (`test_flush.test_walks_stashes_quotas` case `walk_clean` and `test_random` case `mixed_g`). Rebuilt on the present RTL, both pass with it, and both failures were traced to the reference model. In `mixed_g` the model took the memory write of a victim that came before the queued Comp of an EvictClean completed at S4 as a second eviction, which the model has handled since. In `walk_clean` it left a flush walk's SnpInvalid on a line requested during the walk open, so the next clean walk reported the line, which the model now settles and `test_flush.test_clean_after_line_taken_during_flush` covers. The early return was not kept: it would make a tracker reusable one cycle sooner, and its timing cost was not measured.
 * The specification bounds the release of an eviction tracker at 428 cycles with an RSP out credit, counted from port events. The tracker checker (`a_evict_release_bound`) checks the same figure from internal events, counting only the cycles in which RSP out has a credit and the tag pipeline takes an offered re-entry, so it does not check the specification's count exactly. The figure is the worst case of the re-entry, response and release ports, far above the 10 counted cycles measured at most in the unit tests. Holds of the tag pipeline between S1 and S4 are counted in it and have no bound of their own.
