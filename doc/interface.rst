@@ -2701,7 +2701,11 @@ exist only with ``ECC_EN`` = 1.
        that received its DataPull while it waits for that data, a CompAck only
        from the requester of its read or the target of its accepted
        StashOffer while it waits for the CompAck, and a StashAccept or
-       StashDecline only from the target of its outstanding StashOffer. Any other answer is dropped and changes
+       StashDecline only from the target of its outstanding StashOffer. A
+       SnpResp, SnpRespData or WriteData is judged in the cycle in which it
+       arrives at the slice, so one that arrives before its snoop or DataPull
+       has left the slice is dropped, even if it is still queued in the slice
+       when they leave. Any other answer is dropped and changes
        nothing (no data is written and no tracker moves on), and its credit
        is returned as usual. A dropped SnpResp or SnpRespData is logged with
        the hart and the tracker named in it. A dropped WriteData, CompAck,
