@@ -25,6 +25,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Repair hold with a margin of 15 ps. Without it the routed slice missed hold at the fast
+# corner by up to 3.2 ps on short paths between neighbouring registers, whose clock skew
+# grew after the repair.
+export HOLD_SLACK_MARGIN = 15
+
 # Floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
