@@ -69,9 +69,11 @@ The features below are in the RTL, and `make test` exercises each of them.
 
 ## Release
 
-The present release is 1.1. It has every feature above, far atomics included, and its known issues hold no case of data corruption or hang. They list missed targets, coverage shortfalls of single builds, limits of the checks, and the error containment limits that the specification names and logs as uncontained (a memory write error while the poisoned-line table is full, and a hart's copy of a line whose directory way a double-bit error emptied). `make pnr` passed on it with every sign-off check (see the results).
+The present release is 1.2. It has every feature above, far atomics included, and its known issues hold no case of data corruption or hang by a hart that keeps the protocol. They list missed targets, coverage shortfalls of single builds, limits of the checks, the error containment limits that the specification names and logs as uncontained (a memory write error while the poisoned-line table is full, and a hart's copy of a line whose directory way a double-bit error emptied), and what a hart that breaks its own obligations can still do to its own answers. `make pnr` passed on it with every sign-off check (see the results).
 
-Since release 1.0 the slice has gained far atomics (`apl_amo`, build option `AMO_EN`) and 16 eviction trackers beside its 48 request trackers. It holds the waits for pending writes in the trackers instead of the memory port's eight shared waiters, issues a miss's AXI read at its start beside a dirty victim, and precomputes the quota room and grant picks of the tracker allocation and the writeback buffer's next offers. It fences every damaged directory way of a row and logs each, puts a line whose memory write failed into the poisoned-line table, gives both beats of a forwarded read one error flag, takes a way mask and a third bit for error injection (`INJ_WAYS`, `INJ_BIT2`), and keeps the flush walk from holding the last unreserved tracker against the request at the head of the REQ buffer. A read that finds a double-bit error in the slice copy now takes its requester off the line before its tracker is released, an inbound beat for a dirty victim's way waits until the victim's read-out has read it, and an OKAY response to a write of a poisoned line's sound data takes the line out of the poisoned-line table. The first two closed cases that could lose or corrupt data after a double-bit error or behind a held read-out. Both streaming targets are met. The hit target is missed on one seed at the test size and the clean stream target on one seed at 2,048 sets, both outside CI (see the known issues).
+Release 1.2 mends faults of release 1.1. The slice took an inbound answer by its tracker number alone, so a hart that was never asked could put its data into a line, complete a WriteBack, Stash or Atomic with it, or end a read's wait for its CompAck or a Stash's offer. Every answer is now taken only from the hart, and of the kind, that its tracker waits for, judged in the cycle of its arrival. A CleanShared or CleanInvalid queued behind another transaction of its line now gets err from a memory write of the line that fails after its decode. The reset release passes a second stage in each slice and in the register block and is timed by synthesis and layout, the layout drives and loads every port, and the inbound queue's assertion no longer fails on a correct hold bit.
+
+Between releases 1.0 and 1.1 the slice gained far atomics (`apl_amo`, build option `AMO_EN`) and 16 eviction trackers beside its 48 request trackers. It holds the waits for pending writes in the trackers instead of the memory port's eight shared waiters, issues a miss's AXI read at its start beside a dirty victim, and precomputes the quota room and grant picks of the tracker allocation and the writeback buffer's next offers. It fences every damaged directory way of a row and logs each, puts a line whose memory write failed into the poisoned-line table, gives both beats of a forwarded read one error flag, takes a way mask and a third bit for error injection (`INJ_WAYS`, `INJ_BIT2`), and keeps the flush walk from holding the last unreserved tracker against the request at the head of the REQ buffer. A read that finds a double-bit error in the slice copy now takes its requester off the line before its tracker is released, an inbound beat for a dirty victim's way waits until the victim's read-out has read it, and an OKAY response to a write of a poisoned line's sound data takes the line out of the poisoned-line table. The first two closed cases that could lose or corrupt data after a double-bit error or behind a held read-out. Both streaming targets are met. The hit target is missed on one seed at the test size and the clean stream target on one seed at 2,048 sets, both outside CI (see the known issues).
 
 ## Using it
 
@@ -125,7 +127,7 @@ At the specification's slice size of 2,048 sets the three figures were measured 
 
 Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers of both classes held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The hit test also reports, for each slice over its measured window, the S0 cycles by use, the read starts by source, the idle DAT out cycles split by cause, the REQ flits and buffering, and the hart transactions waiting on the slice. A read miss of the clean stream takes 3.0 cycles from S4 to AR and holds its request tracker 91.7 and 95.0 cycles from decode to reservable, in slice 0 and slice 1.
 
-The figures of this section, except where a row or paragraph names another run, come from one run of `.ci/run` on a clean clone of the present RTL with an empty HOME on this 8-core machine, which took 1,997 s while `make pnr` shared the machine, and from the reruns named here. `make lint`, `make elab`, `make mutants` (30 of its 32 rows killed, 2 waived), `make formal` (7 of 7) and `make coverage` (every figure met or listed, 115 of 115 cover points hit) passed in it, and its `make test` passed 468 tests and skipped 34 that do not apply to the reduced build or to the unit benches without ECC (each with its reason). The long random, fault and error suites now run as pieces side by side, which took the run from 2,910 s on a quiet machine to this figure (see [Test plan](doc/test_plan.rst), CI run). A run before it, on the RTL before the last tracker change, failed in three places that were then mended: `test_perf.test_hit_throughput` (86.8% in slice 0, from a read's directory update that waited for its read of the slice copy), the one-holder proofs (a harness path to a register that had moved into the Atomic-only block) and `make coverage` (two reduced-build lines of the slice's directory injection, now built only with ECC, and the reduced build's register lines, now listed). The runs of the CI targets share make's job slots, one a core, and their limits count processor time. On two cores (`taskset -c 0,1`), where `make test` leaves nine long suites to `make test-long`, `.ci/run` took 6,276 s on an earlier tree.
+The figures of this section, except where a row or paragraph names another run, come from one run of `.ci/run` on a clean clone of the present RTL (commit c5b364c, whose later commits change documents, one reason text of `dv/known_failures.txt` and the layout's hold margin only) with an empty HOME on this 8-core machine, which took 1,973 s while `make pnr` shared the machine, and from the reruns named here. `make lint`, `make elab`, `make mutants` (30 of its 32 rows killed, 2 waived), `make formal` (7 of 7) and `make coverage` (every figure met or listed, 115 of 115 cover points hit) passed in it, and its `make test` passed 539 tests and skipped 34 that do not apply to the reduced build or to the unit benches without ECC (each with its reason). The long random, fault and error suites run as pieces side by side (see [Test plan](doc/test_plan.rst), CI run). The runs of the CI targets share make's job slots, one a core, and their limits count processor time. On two cores (`taskset -c 0,1`), where `make test` leaves nine long suites to `make test-long`, `.ci/run` took 6,276 s on an earlier tree.
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
@@ -142,13 +144,16 @@ Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthes
 
 | Run | Figure | Measured by |
 | --- | --- | --- |
-| Full default design, 8 slices of 2 MiB | 3.71 million cells (613,564 registers), no latch, setup met with 23 ps to spare by the layout estimate at the slow corner, and by +313.3 ps (slow) and +899.4 ps (fast) in the corner timing of the netlist, hold +31.6 ps (slow) and -21.1 ps (fast, left to layout to repair); -168.0 ps with ideal clocks and wires by fan-out alone (see the known issues) | `make synth` |
-| One slice at 256 KiB, routed | every net routed (498,239), 0 router DRC violations, no wiring fault at either corner, setup slack +69.7 ps (slow) and +793.2 ps (fast), hold slack +32.2 ps (slow) and +4.4 ps (fast) | `make pnr` |
-| Routed slice against its RTL | equivalent, through the synthesized netlist, with the 100 RAM macros compared at their pins | `make pnr` (`pnr-equiv`) |
+| Full default design, 8 slices of 2 MiB | 3.80 million cells (624,376 registers), no latch, setup met with 29 ps to spare by the layout estimate at the slow corner, and by +361.2 ps (slow) and +903.8 ps (fast) in the corner timing of the netlist, hold +31.7 ps (slow) and -21.0 ps (fast, left to layout to repair); -273.7 ps with ideal clocks and wires by fan-out alone (see the known issues) | `make synth` |
+| Reset release in the full design | the first stage reaches the 9 second stages with setup slack +1,809.5 ps (slow) and +1,904.1 ps (fast) and hold slack +69.6 ps and +25.5 ps. From the second stages to their 180,838 reset pins on an ideal release net, recovery +1,914.6 ps and +1,951.0 ps, removal +11.8 ps and -11.9 ps (fast, left to the buffer tree of layout) | `make synth` |
+| One slice at 256 KiB, routed | 518,771 nets extracted with no wiring fault at either corner, 0 router DRC violations, setup slack +131.3 ps (slow) and +738.1 ps (fast), hold slack +41.7 ps (slow) and +5.7 ps (fast) | `make pnr` |
+| Reset release of the routed slice | one second stage reaches all 21,573 reset pins and no other source reaches any, recovery slack +639.1 ps (slow) and +1,268.2 ps (fast), removal slack +129.5 ps and +48.4 ps | `make pnr` (`pnr-signoff`) |
+| Ports of the routed slice with their loads and driving cells | inputs: setup +131.3 ps (slow), hold +146.5 ps (fast); outputs: setup +357.1 ps (slow), hold +230.2 ps (fast) | `make pnr` (`pnr-signoff`) |
+| Routed slice against its RTL | equivalent, through the synthesized netlist, with the 100 RAM macros and the reset wrapper compared at their pins | `make pnr` (`pnr-equiv`) |
 | Gate-level test on `apl_llc` at the test size | `test_transitions.test_read_unique_rows` passed on the netlist | `make pnr` (`pnr-gates`) |
 | Reset from an unknown state, every register starting unknown | every control output known in the 1,200 cycles after reset, on the routed slice and on the `apl_llc` netlist | `make pnr` (`pnr-reset-x`) |
 
-Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLICES=2`) by `make synth-units` on the present RTL (`apl_trk` and the slice again with `make synth-unit` after the last change of their RTL, which the other units do not contain). Every one of them meets the clock by the layout estimate and by the corner timing of its netlist. With ideal clocks and wires by fan-out alone, only the slice misses it (see the known issues). Slack is in ps, and hold at the fast corner is left to layout.
+Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLICES=2`) by `make synth-units` on the RTL of release 1.1, and every one of them met the clock by the layout estimate and by the corner timing of its netlist. With ideal clocks and wires by fan-out alone, only the slice missed it (see the known issues). The table was not measured again after the answer matching, the clean error rule and the reset stages, which changed `apl_ingress`, `apl_data`, `apl_home`, `apl_trk`, `apl_stash`, `apl_regs` and the slice. Slack is in ps, and hold at the fast corner is left to layout.
 
 | Unit | Cells | Registers | Layout estimate | Ideal clocks | Hold, slow | Hold, fast |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -165,7 +170,7 @@ Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLIC
 | `apl_regs` | 9,866 | 1,776 | +27.0 | +13.6 | +59.1 | +16.9 |
 | `apl_slice` | 413,255 | 76,115 | +1.0 | -57.3 | +31.7 | -21.0 |
 
-`make pnr` took about 43 minutes on the present RTL, beside the CI run for most of it (synthesis 2 minutes, layout 33 minutes, sign-off 3 minutes, equivalence 2 minutes, and the gate-level test 25 minutes with its synthesis, beside the layout), and about 42 minutes on release 1.0 on a quiet machine. `make synth` took about 8 minutes on the present RTL on a quiet machine, with its corner timing, and `make synth-units` about 30 minutes beside the CI run. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
+`make pnr` ran on the present RTL beside the CI run and failed one check, hold at the fast corner by 3.2 ps on ten short paths between neighbouring registers. The layout's hold repair was then given a margin of 15 ps (`syn/config.mk`), and its layout (11 minutes), sign-off, equivalence and reset steps were run again on a quiet machine, with the synthesis of the slice and the gate-level test (38 minutes with its synthesis, beside the first layout) of the first run, which the margin does not change. Every check passed then, with the figures above. `make synth` took about 10 minutes with its corner timing, which needs about 16 GB. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
 
 ## Known issues
 
@@ -175,7 +180,7 @@ Missed targets and checks, with their best figures:
 
 * `test_perf.test_hit_throughput` on seed offset 2 (`APL_PERF_SEED=2`, outside CI): DAT out busy 91.7% and 88.0% against at least 90% per slice, where seeds 0 and 1 meet it in both slices. Counted with `APL_STEPLOG=1`, the lost cycles of slice 1 come from the traffic of that seed. In the measured window slice 1 got 49.2% of the new requests, and slice 0 ran at the limit of its tag pipeline (a new request in 95.6% of cycles, the rest lost to same-set holds, tracker operations and a full directory write queue). Because a hart holds at most 16 requests and most of them waited on slice 0, S0 of slice 1 found nothing to take in 396 cycles (4.0%). The data array, victim read-outs, fills, DAT out credits, tracker availability and the REQ decode cost slice 1 at most 0.2% of cycles. A run of the seed with 32 requests a hart, in a copy of the testbench only, kept both slices fed and gave 90.7% and 89.6%. Slice 1 would reach the target on this traffic only if the same-set hold were nearly removed, which stays because forwarding the row of S4 into S3 cannot close at 480 MHz. At the specification's 2,048 sets the same seed gives 99.0% and 96.0% (see the throughput table of the results), so the target is met at that size. The same-set hold was not counted there.
 * `test_perf.test_stream` on seed offset 2 at 2,048 sets (`APL_PERF_SEED=2 dv/run_tests.py perf --param SETS=2048`, outside CI, on the RTL before the read pass, the inbound hold and the poison clearing of this tree): AXI R busy 89.6% and 89.3% against at least 90%. The same seed at 256 sets gives 94.0% in both slices, and seed offsets 0 and 1 at 2,048 sets meet the target. Slice 0 had no request waiting for a tracker but received fewer requests than at 256 sets (0.895 REQ flits a cycle against 0.942), and why the harts sent fewer was not traced.
-* With ideal clocks and wires by fan-out alone, the full design misses the clock by 168.0 ps (`make synth`), on the write sequence numbers of the pending-write table from the writeback buffer's claim stage (`mem_c2_valid_q`), and by up to 161.4 ps on the tracker allocation's partition counts from its unreserved count and 158.0 ps on tracker entries from the S4 operation register. The path from the data array's atomic stage register that missed by 190.7 ps before is gone, because the operand store's write enables now have a register of their own. At the test size (`make synth-units`) only the slice misses, by 57.3 ps, on the tracker allocation's wait register from its candidate register, and `apl_data` now meets it (+35.8 ps). Every run meets the clock by the layout estimate and by the corner timing of its netlist, and the routed slice meets it (`make pnr`). Synthesis trades spare time for area until its layout estimate is met, so these figures move from run to run by up to about 100 ps on the same RTL. This is the third run of the ideal-clock view since release 1.0 (-202.9 ps then), after the two attempts at it that the rule allows, and its best figures stand as given.
+* With ideal clocks and wires by fan-out alone, the full design misses the clock by 273.7 ps (`make synth` on the present RTL), on the tracker CAM's tail register from the tag pipeline's S1 operation register (`trk_cam_tail_s2_o` from `tp_op_s1_q`), and by up to 216.6 ps on the sharers of tracker entries from the S4 operation register. On the RTL of release 1.1 the worst figure was -168.0 ps on the write sequence numbers of the pending-write table, and whether the CAM's new write of a request's line at its take lengthened the CAM path was not traced. At the test size (`make synth-units`, on the RTL of release 1.1) only the slice missed, by 57.3 ps. Every run meets the clock by the layout estimate and by the corner timing of its netlist, and the routed slice meets it (`make pnr`). Synthesis trades spare time for area until its layout estimate is met, so these figures move from run to run by up to about 100 ps on the same RTL. This view has had the two attempts that the rule allows since release 1.0 (-202.9 ps then), and the miss stands with the figures given.
 * With the reset quota of 48, a partition whose trackers are all held has its reads refused with RetryAck rather than queued, so some REQ slots in the stream tests carry refused reads and resends, and grant reservations hold trackers for a round trip.
 * Coverage shortfalls of single builds and slices (`make coverage`), against 90% for each. Every merged figure meets the target.
   * Lines (89.4%) and branches (80.2%) of `apl_regs` in the reduced build. Error injection, fence clearing, the read-out of fenced ways and poisoned lines and the ECC error records are built without ECC but cannot be reached, which accounts for most of the missed branches and lines, and `INJ_BIT2` added to them. No reduced suite clears a poisoned-line entry in the way that one branch needs.
