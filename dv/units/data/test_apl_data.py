@@ -135,6 +135,17 @@ async def test_readout_ahead_of_hit_reads(dut):
     env.log.info("cycle %d: %d read beats issued", env.cycle, len(env.read_issues))
 
 
+async def stall_hit_reads(env, hit_set, hit_way):
+    """Stall DAT out and send six hit reads, which fill its queue and both read slots"""
+    env.dato_ready = 0
+    hits = list(range(10, 16))
+    for trk in hits:
+        env.trk_jobs.append(env.djob(P.DJK_RD_HART, trk, env.line(hit_set), hit_way, hart=2, txn=trk, to_hart=1))
+    await env.until(lambda: not env.trk_jobs, 40, "hit read jobs taken")
+    await env.cycles(4)
+    return hits
+
+
 @cocotb.test()
 async def test_inbound_waits_for_readout(dut):
     """Stash data into a dirty victim's way waits for a read-out that hit reads hold back on a stalled DAT out"""
@@ -151,12 +162,7 @@ async def test_inbound_waits_for_readout(dut):
     await env.cycles(1)
 
     # Stall DAT out so that hit reads fill its queue and both read slots
-    env.dato_ready = 0
-    hits = list(range(10, 16))
-    for trk in hits:
-        env.trk_jobs.append(env.djob(P.DJK_RD_HART, trk, env.line(hit_set), hit_way, hart=2, txn=trk, to_hart=1))
-    await env.until(lambda: not env.trk_jobs, 40, "hit read jobs taken")
-    await env.cycles(4)
+    hits = await stall_hit_reads(env, hit_set, hit_way)
 
     # Queue the read-out, then the expectation and both data beats at once, and a later write behind them
     env.ev_jobs.append(env.djob(P.DJK_RD_WBB, 2, vic_line, way, wbb=wbb))
@@ -702,12 +708,7 @@ async def test_waiting_beat_hold_bit_falls(dut):
     await env.cycles(1)
 
     # Hold the read-out behind hit reads on a stalled DAT out
-    env.dato_ready = 0
-    hits = list(range(10, 16))
-    for trk in hits:
-        env.trk_jobs.append(env.djob(P.DJK_RD_HART, trk, env.line(hit_set), hit_way, hart=2, txn=trk, to_hart=1))
-    await env.until(lambda: not env.trk_jobs, 40, "hit read jobs taken")
-    await env.cycles(4)
+    await stall_hit_reads(env, hit_set, hit_way)
 
     # Queue the victim's first beat and another write, so that its second beat waits at the input
     env.ev_jobs.append(env.djob(P.DJK_RD_WBB, 2, vic_line, way, wbb=wbb))
@@ -746,12 +747,7 @@ async def test_stray_snoop_data_report_dropped(dut):
     await env.cycles(1)
 
     # Hold the queue head behind a victim read-out that hit reads keep on a stalled DAT out
-    env.dato_ready = 0
-    hits = list(range(10, 16))
-    for hit in hits:
-        env.trk_jobs.append(env.djob(P.DJK_RD_HART, hit, env.line(hit_set), hit_way, hart=2, txn=hit, to_hart=1))
-    await env.until(lambda: not env.trk_jobs, 40, "hit read jobs taken")
-    await env.cycles(4)
+    await stall_hit_reads(env, hit_set, hit_way)
     env.ev_jobs.append(env.djob(P.DJK_RD_WBB, 2, vic_line, way, wbb=wbb))
     env.trk_jobs.append(env.djob(P.DJK_EXP_ARRAY, 2, env.line(set_index, tag=2), way, hart=6, to_array=1,
                                  pull=1))
