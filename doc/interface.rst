@@ -2515,14 +2515,21 @@ The ports show the following, and no more:
   whose AW or first W beat came earlier, which follows from the rule of one
   AXI transaction per line.
 * The Comp of a clean comes after the B response of every write of its line
-  whose AW or first W beat came before the Comp. The clean holds its line, so
-  no other transaction starts a write of the line meanwhile.
+  whose AW or first W beat came before the Comp, except a write started by a
+  later transaction of the line. A clean that the slice completes at its
+  lookup, because its line has no copy to write and no write pending, frees
+  its line then. While its Comp waits for an RSP out credit, a later
+  transaction of the line can take the line and start a write of it, and the
+  Comp does not wait for that write. Any other clean holds its line until its
+  Comp, so no other transaction starts a write of the line meanwhile.
 * A CleanShared or CleanInvalid gets err when a write of its line fails and
   the failed B response is taken after the clean's decode and before its
   Comp, whether the clean is then active or waits behind another transaction
-  of its line. A MakeInvalid gets err only when its own lookup finds the
-  failed write pending. A clean decoded no more than 7 cycles after a failed
-  B response of its line may get err.
+  of its line. A write started by a later transaction of the line gives it no
+  err, because memory held the line's data as of the clean. A MakeInvalid
+  gets err only when its own lookup finds the failed write pending. A clean
+  decoded no more than 7 cycles after a failed B response of its line may get
+  err.
 * The ports do not show which response woke a transaction, whether a read
   waited before it was filled from the writeback buffer (no AR is issued
   either way), or the cycle of a lookup.
