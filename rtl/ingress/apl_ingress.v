@@ -204,14 +204,30 @@ module apl_ingress #(
   wire [HART_W-1:0] ig_snp_out_hart;
   wire [TRK_W-1:0] ig_rsp_in_trk;
   wire [HART_W-1:0] ig_rsp_in_hart;
+  wire ig_rsp_in_snp;
+  wire ig_rsp_in_held;
   wire ig_rsp_in_elig;
   wire [TRK_W-1:0] ig_dat_in_trk;
   wire [HART_W-1:0] ig_dat_in_hart;
   wire ig_dat_in_last;
   wire ig_dat_in_snp;
+  wire ig_dat_snp_due;
+  wire ig_dat_rsp_now;
+  wire ig_dat_rsp_prev;
+  wire ig_dat_first_elig;
+  wire ig_dat_second_elig;
   wire ig_dat_snp_elig;
   wire ig_dat_pull_elig;
   wire ig_dat_in_elig;
+
+  // Snoop data taken, one hart per tracker
+  reg [NUM_TRK-1:0] ig_sdat_valid_q;
+  reg [NUM_TRK*HART_W-1:0] ig_sdat_hart_q;
+  wire [TRK_SLOTS-1:0] ig_sdat_valid_pad;
+  wire [TRK_SLOTS*HART_W-1:0] ig_sdat_hart_pad;
+  wire ig_sdat_valid_look;
+  wire [HART_W-1:0] ig_sdat_hart_look;
+  wire ig_sdat_record;
 
   wire ig_own_valid;
   wire ig_own_ready;
@@ -323,6 +339,8 @@ module apl_ingress #(
     {((TRK_SLOTS - NUM_TRK_ALL) * BEATS_PER_LINE) {1'b0}}, dt_pull_wait_i
   };
   assign ig_pull_hart_pad = {{((TRK_SLOTS - NUM_TRK_ALL) * HART_W) {1'b0}}, dt_pull_hart_i};
+  assign ig_sdat_valid_pad = {{(TRK_SLOTS - NUM_TRK) {1'b0}}, ig_sdat_valid_q};
+  assign ig_sdat_hart_pad = {{((TRK_SLOTS - NUM_TRK) * HART_W) {1'b0}}, ig_sdat_hart_q};
 
   // Mask the snoop on the SNP port this cycle. The collector marks a snoop the cycle it
   // reaches the port, while its hart can answer only from the next cycle.
@@ -330,10 +348,14 @@ module apl_ingress #(
   assign ig_snp_out_trk = snp_flit_o[SNPF_TRK_LSB+:TRK_W];
   assign ig_snp_out_hart = snp_flit_o[SNPF_HART_LSB+:HART_W];
 
-  // Check a snoop answer against the snoops out at arrival
+  // Check a snoop answer against the snoops out at arrival. A SnpResp loses to snoop data
+  // of its hart that the tracker already took.
   assign ig_rsp_in_trk = ig_rsp_head[RSPIF_TRK_LSB+:TRK_W];
   assign ig_rsp_in_hart = ig_rsp_head[RSPIF_HART_LSB+:HART_W];
-  assign ig_rsp_in_elig = ig_snp_exp_pad[{ig_rsp_in_trk, ig_rsp_in_hart}] &&
+  assign ig_rsp_in_snp = (ig_rsp_head[RSPIF_OP_LSB+:RSPI_OP_W] == RSPI_SNP_RESP);
+  assign ig_rsp_in_held = ig_sdat_valid_pad[ig_rsp_in_trk] &&
+      (ig_sdat_hart_pad[ig_rsp_in_trk*HART_W+:HART_W] == ig_rsp_in_hart);
+  assign ig_rsp_in_elig = ig_snp_exp_pad[{ig_rsp_in_trk, ig_rsp_in_hart}] && !ig_rsp_in_held &&
       !(ig_snp_out && (ig_snp_out_trk == ig_rsp_in_trk) && (ig_snp_out_hart == ig_rsp_in_hart));
 
   always @(posedge clk or negedge rst_n) begin
@@ -366,12 +388,72 @@ module apl_ingress #(
   assign ig_dat_in_last = dati_flit_i[DATIF_BEAT_LSB];
   assign ig_dat_in_snp = (dati_flit_i[DATIF_OP_LSB+:DATI_OP_W] == DATI_SNP_RESP_DATA);
 
-  assign ig_dat_snp_elig = ig_snp_exp_pad[{ig_dat_in_trk, ig_dat_in_hart}] &&
+  assign ig_dat_snp_due = ig_snp_exp_pad[{ig_dat_in_trk, ig_dat_in_hart}] &&
       !(ig_snp_out && (ig_snp_out_trk == ig_dat_in_trk) && (ig_snp_out_hart == ig_dat_in_hart));
+
+  // Find a SnpResp of the same hart and tracker at the port or in the event register. At the
+  // port it shares the beat's own look-ups, so matching fields are enough and it wins the tie.
+  // In the register it is taken next, while the awaited answers still show its snoop.
+  assign ig_dat_rsp_now = rspi_valid_i && ig_rsp_in_snp && (ig_rsp_in_trk == ig_dat_in_trk) &&
+      (ig_rsp_in_hart == ig_dat_in_hart);
+  assign ig_dat_rsp_prev = ig_rsp_valid_q && ig_rsp_q[REF_ELIG_LSB] &&
+      (ig_rsp_q[REF_OP_LSB+:RSPI_OP_W] == RSPI_SNP_RESP) &&
+      (ig_rsp_q[REF_TRK_LSB+:TRK_W] == ig_dat_in_trk) &&
+      (ig_rsp_q[REF_HART_LSB+:HART_W] == ig_dat_in_hart);
+
+  // Take beat 0 into a free record only, and beat 1 only from the hart whose beat 0 was taken
+  assign ig_sdat_valid_look = ig_sdat_valid_pad[ig_dat_in_trk];
+  assign ig_sdat_hart_look = ig_sdat_hart_pad[ig_dat_in_trk*HART_W+:HART_W];
+  assign ig_dat_first_elig = !ig_dat_in_last && !ig_sdat_valid_look && !ig_dat_rsp_now &&
+      !ig_dat_rsp_prev;
+  assign ig_dat_second_elig = ig_dat_in_last && ig_sdat_valid_look &&
+      (ig_sdat_hart_look == ig_dat_in_hart);
+  assign ig_dat_snp_elig = ig_dat_snp_due && (ig_dat_first_elig || ig_dat_second_elig);
   assign ig_dat_pull_elig = ig_pull_sent_pad[ig_dat_in_trk] &&
       ig_pull_wait_pad[{ig_dat_in_trk, ig_dat_in_last}] &&
       (ig_pull_hart_pad[ig_dat_in_trk*HART_W+:HART_W] == ig_dat_in_hart);
   assign ig_dat_in_elig = ig_dat_in_snp ? ig_dat_snp_elig : ig_dat_pull_elig;
+
+  // Record taken snoop data
+  assign ig_sdat_record = dati_valid_i && ig_dat_in_snp && !ig_dat_in_last && ig_dat_snp_elig;
+
+  genvar entry;
+
+  generate
+    for (entry = 0; entry < NUM_TRK; entry = entry + 1) begin : g_sdat
+      localparam [TRK_W-1:0] ENTRY_TRK = entry;
+
+      wire [NUM_HARTS-1:0] entry_exp;
+      wire entry_set;
+      wire entry_load;
+      wire entry_free;
+
+      assign entry_exp = hm_snp_exp_i[entry*NUM_HARTS+:NUM_HARTS];
+      assign entry_set = ig_sdat_record && (ig_dat_in_trk == ENTRY_TRK);
+      // Load the hart of every beat 0 into a free record to keep the check off its enable
+      assign entry_load = !ig_sdat_valid_q[entry] && dati_valid_i && !ig_dat_in_last &&
+          (ig_dat_in_trk == ENTRY_TRK);
+      // Free the record once the collector stops waiting for its hart, as the data array does
+      assign entry_free = ig_sdat_valid_q[entry] &&
+          !entry_exp[ig_sdat_hart_q[entry*HART_W+:HART_W]];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ig_sdat_valid_q[entry] <= 1'b0;
+        end else if (entry_set) begin
+          ig_sdat_valid_q[entry] <= 1'b1;
+        end else if (entry_free) begin
+          ig_sdat_valid_q[entry] <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (entry_load) begin
+          ig_sdat_hart_q[entry*HART_W+:HART_W] <= ig_dat_in_hart;
+        end
+      end
+    end
+  endgenerate
 
   // Buffer inbound DAT with the check
   assign ig_dat_entry[DBF_FLIT_LSB+:DATI_FLIT_W] = dati_flit_i;
