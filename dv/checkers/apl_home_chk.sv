@@ -134,15 +134,15 @@ module apl_home_chk (
   logic any_data[NUM_TRK];
   logic any_dirty[NUM_TRK];
 
-  // An answer is due when its snoop went out and it has not been answered, and snoop data
-  // also only when the data array took it
+  // An answer is due when its snoop went out and it has not been answered, a SnpResp also only
+  // when the ingress judged it due at arrival, and snoop data only when the data array took it
   logic rsp_due;
   logic drsp_due;
   logic rsp_bad;
   logic drsp_bad;
 
-  assign rsp_due = int'(rsp_trk) < NUM_TRK && job_out[rsp_trk] && sent[rsp_trk][rsp_hart] &&
-      !answered[rsp_trk][rsp_hart];
+  assign rsp_due = ig_rsp_i[REF_ELIG_LSB] && int'(rsp_trk) < NUM_TRK && job_out[rsp_trk] &&
+      sent[rsp_trk][rsp_hart] && !answered[rsp_trk][rsp_hart];
   assign drsp_due = dt_drsp_i[DRF_TAKE_LSB] && int'(drsp_trk) < NUM_TRK && job_out[drsp_trk] &&
       sent[drsp_trk][drsp_hart] && !answered[drsp_trk][drsp_hart] &&
       !(rsp_take && rsp_trk == drsp_trk && rsp_hart == drsp_hart);

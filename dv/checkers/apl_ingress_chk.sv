@@ -8,8 +8,10 @@ module apl_ingress_chk #(
     req_valid_i,
     req_crd_o,
     rspi_valid_i,
+    rspi_flit_i,
     rspi_crd_o,
     dati_valid_i,
+    dati_flit_i,
     dati_crd_o,
     snp_valid_o,
     snp_crd_i,
@@ -65,7 +67,10 @@ module apl_ingress_chk #(
     stage_op,
     stage_amo_attr,
     own_push,
-    own_rec
+    own_rec,
+    hm_snp_exp_i,
+    ig_rsp_in_elig,
+    ig_dat_in_elig
 );
 
   `include "apl_cfg.vh"
@@ -81,8 +86,10 @@ module apl_ingress_chk #(
   input wire req_valid_i;
   input wire req_crd_o;
   input wire rspi_valid_i;
+  input wire [RSPI_FLIT_W-1:0] rspi_flit_i;
   input wire rspi_crd_o;
   input wire dati_valid_i;
+  input wire [DATI_FLIT_W-1:0] dati_flit_i;
   input wire dati_crd_o;
   input wire snp_valid_o;
   input wire snp_crd_i;
@@ -139,6 +146,9 @@ module apl_ingress_chk #(
   input wire [AMO_ATTR_W-1:0] stage_amo_attr;
   input wire own_push;
   input wire [RSPO_FLIT_W-1:0] own_rec;
+  input wire [NUM_TRK*NUM_HARTS-1:0] hm_snp_exp_i;
+  input wire ig_rsp_in_elig;
+  input wire ig_dat_in_elig;
 
   localparam integer CRD_MAX = (1 << CRD_W) - 1;
 
@@ -397,6 +407,49 @@ module apl_ingress_chk #(
       (own_rec[RSPOF_TRK_LSB+:TRK_W] == {TRK_W{1'b0}}))
   else $error("invalid atomic not answered with an error Comp");
 
+  // Snoop answers judged due at arrival: a SnpResp, or beat 0 of a SnpRespData
+  wire [TRK_W-1:0] rsp_trk = rspi_flit_i[RSPIF_TRK_LSB+:TRK_W];
+  wire [HART_W-1:0] rsp_hart = rspi_flit_i[RSPIF_HART_LSB+:HART_W];
+  wire [TRK_W-1:0] dat_trk = dati_flit_i[DATIF_TRK_LSB+:TRK_W];
+  wire [HART_W-1:0] dat_hart = dati_flit_i[DATIF_HART_LSB+:HART_W];
+  wire rsp_answer = rspi_valid_i && (rspi_flit_i[RSPIF_OP_LSB+:RSPI_OP_W] == RSPI_SNP_RESP) &&
+      ig_rsp_in_elig;
+  wire dat_answer = dati_valid_i && (dati_flit_i[DATIF_OP_LSB+:DATI_OP_W] == DATI_SNP_RESP_DATA) &&
+      !dati_flit_i[DATIF_BEAT_LSB] && ig_dat_in_elig;
+
+  // Mark each snoop answered until the collector stops waiting for it
+  logic [NUM_HARTS-1:0] answered[NUM_TRK];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int trk = 0; trk < NUM_TRK; trk++) begin
+        answered[trk] <= '0;
+      end
+    end else begin
+      for (int trk = 0; trk < NUM_TRK; trk++) begin
+        for (int hart = 0; hart < NUM_HARTS; hart++) begin
+          answered[trk][hart] <= hm_snp_exp_i[trk*NUM_HARTS+hart] && (answered[trk][hart] ||
+              (rsp_answer && int'(rsp_trk) == trk && int'(rsp_hart) == hart) ||
+              (dat_answer && int'(dat_trk) == trk && int'(dat_hart) == hart));
+        end
+      end
+    end
+  end
+
+  // One answer of a hart to a snoop is due, whichever channel it comes on
+  a_answer_once_same_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_answer && dat_answer |-> (rsp_trk != dat_trk) || (rsp_hart != dat_hart))
+  else $error("SnpResp and SnpRespData of hart %0d to tracker %0d both due", rsp_hart, rsp_trk);
+  a_answer_once_rsp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_answer |-> int'(rsp_trk) < NUM_TRK && !answered[rsp_trk][rsp_hart])
+  else $error("SnpResp of hart %0d to tracker %0d due after its answer", rsp_hart, rsp_trk);
+  a_answer_once_dat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dat_answer |-> int'(dat_trk) < NUM_TRK && !answered[dat_trk][dat_hart])
+  else $error("SnpRespData of hart %0d to tracker %0d due after its answer", dat_hart, dat_trk);
+
   // Reach the special cases
   c_refuse :
   cover property (@(posedge clk) disable iff (!rst_n) ig_refuse_o);
@@ -414,5 +467,8 @@ module apl_ingress_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) stage_atomic && !stage_amo_ok && req_decode);
   c_rspo_contended :
   cover property (@(posedge clk) disable iff (!rst_n) trk_rspo_valid_i && ig_own_valid);
+  c_answer_both_channels :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rspi_valid_i && dati_valid_i && (rsp_trk == dat_trk) && (rsp_hart == dat_hart));
 
 endmodule
