@@ -205,9 +205,16 @@ async def test_answers_checked_at_arrival(dut):
         dut.dt_pull_wait_i.value = sum(wait << (t * P.BEATS_PER_LINE) for t, (_, wait, _) in pull.items())
         dut.dt_pull_hart_i.value = sum(h << (t * P.HART_W) for t, (_, _, h) in pull.items())
 
+    # Snoop data taken, the hart of its beat 0 per tracker
+    taken = {}
+
     def due(op, hart, trk, beat, leaving):
         if op == P.DATI_SNP_RESP_DATA:
-            return int((trk, hart) in snp_exp and (trk, hart) not in leaving)
+            awaited = (trk, hart) in snp_exp and (trk, hart) not in leaving
+            if beat == 0 and awaited and trk not in taken:
+                taken[trk] = hart
+                return 1
+            return int(beat == 1 and awaited and taken.get(trk) == hart)
         sent, wait, pulled = pull.get(trk, (0, 0, 0))
         return int(bool(sent and (wait >> beat) & 1 and pulled == hart))
 
@@ -265,7 +272,7 @@ async def test_answers_checked_at_arrival(dut):
     await cycle(beat=(snp, 10, 6, 0))
     for _ in range(3):
         await cycle()
-    # Answers after their snoops
+    # Answers after their snoops, and a beat 1 whose beat 0 came before its snoop
     await cycle(beat=(snp, 9, 5, 0), rsp=(7, 11))
     await cycle(beat=(snp, 10, 6, 1))
 
@@ -299,7 +306,170 @@ async def test_answers_checked_at_arrival(dut):
         assert flit == want_flit, f"{what}: buffer gave flit {flit:#x}"
         assert mark == want_mark, f"{what}: marked {mark}, due at arrival {want_mark}"
     assert len(seen) == len(expected), f"{len(seen)} of {len(expected)} beats left the buffer"
-    assert [mark for _, mark in expected] == [0, 0, 0, 0, 1, 1, 0, 1, 0, 0, 1], "the case list lost its mix"
+    assert [mark for _, mark in expected] == [0, 0, 0, 0, 1, 0, 0, 1, 0, 0, 1], "the case list lost its mix"
     dut._log.info("SnpResp marks %s", rsp_seen)
     assert rsp_seen == [(rsp, mark) for rsp, mark in rsp_marks], f"SnpResp marks {rsp_seen}, expected {rsp_marks}"
     assert [mark for _, mark in rsp_marks] == [0, 0, 1], "the SnpResp cases lost their mix"
+
+
+class AnswerBench:
+    """Drives snoop answers on RSP in and DAT in, plays the collector's awaited answers and reads
+    the marks that the ingress gives them"""
+
+    # The collector takes a SnpResp from the event register and clears its bit the cycle after
+    RSP_CLEAR_CYCLES = 2
+
+    def __init__(self, dut, env):
+        self.dut = dut
+        self.env = env
+        self.awaited = set()
+        self.clear_at = {}
+        self.cycle_count = 0
+        self.rsp_marks = []
+        self.dat_marks = []
+        self.expected_rsp = []
+        self.expected_dat = []
+
+    async def start(self):
+        dut = self.dut
+        await self.env.start()
+        dut.dt_dat_ready_i.value = 1
+        self.drive_awaited()
+        # Wait for the link and the inbound credits
+        await self.env.idle(20)
+        cocotb.start_soon(self._monitor())
+
+    def drive_awaited(self):
+        self.dut.hm_snp_exp_i.value = sum(1 << (trk * P.NUM_HARTS + hart) for trk, hart in self.awaited)
+
+    async def _monitor(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(dut.ig_rsp_valid_o.value):
+                event = int(dut.ig_rsp_o.value)
+                self.rsp_marks.append(((field(event, P.REF_TRK_LSB, P.TRK_W),
+                                        field(event, P.REF_HART_LSB, P.HART_W)), field(event, P.REF_ELIG_LSB, 1)))
+            if int(dut.ig_dat_valid_o.value) and int(dut.dt_dat_ready_i.value):
+                flit = int(dut.ig_dat_o.value)
+                self.dat_marks.append(((field(flit, P.DATIF_TRK_LSB, P.TRK_W),
+                                        field(flit, P.DATIF_HART_LSB, P.HART_W),
+                                        field(flit, P.DATIF_BEAT_LSB, 1)), int(dut.ig_dat_elig_o.value)))
+
+    async def cycle(self, rsp=None, beat=None, expect_rsp=None, expect_beat=None):
+        """One cycle with a SnpResp (tracker, hart) and a SnpRespData beat (tracker, hart, beat)"""
+        dut = self.dut
+        for answer, due in list(self.clear_at.items()):
+            if due <= self.cycle_count:
+                self.awaited.discard(answer)
+                del self.clear_at[answer]
+        self.drive_awaited()
+        dut.rspi_valid_i.value = int(rsp is not None)
+        if rsp is not None:
+            trk, hart = rsp
+            dut.rspi_flit_i.value = (P.RSPI_SNP_RESP << P.RSPIF_OP_LSB) | (hart << P.RSPIF_HART_LSB) | \
+                (trk << P.RSPIF_TRK_LSB)
+            self.expected_rsp.append((rsp, expect_rsp))
+            if expect_rsp:
+                self.clear_at[rsp] = self.cycle_count + self.RSP_CLEAR_CYCLES
+        dut.dati_valid_i.value = int(beat is not None)
+        if beat is not None:
+            trk, hart, number = beat
+            dut.dati_flit_i.value = dat_flit(P.DATI_SNP_RESP_DATA, hart, trk, number)
+            self.expected_dat.append((beat, expect_beat))
+        self.cycle_count += 1
+        await RisingEdge(dut.clk)
+        dut.rspi_valid_i.value = 0
+        dut.dati_valid_i.value = 0
+
+    async def collect(self, trk, hart):
+        """The collector takes the data answer and stops waiting for its hart"""
+        self.awaited.discard((trk, hart))
+        self.drive_awaited()
+        await self.env.idle(1)
+
+    async def check(self, case):
+        await self.env.idle(8)
+        await ReadOnly()
+        self.dut._log.info("%s: SnpResp marks %s, beat marks %s", case, self.rsp_marks, self.dat_marks)
+        assert self.rsp_marks == self.expected_rsp, f"{case}: SnpResp marks {self.rsp_marks}, " \
+            f"expected {self.expected_rsp}"
+        assert self.dat_marks == self.expected_dat, f"{case}: beat marks {self.dat_marks}, " \
+            f"expected {self.expected_dat}"
+
+
+async def answer_bench(dut, awaited):
+    bench = AnswerBench(dut, IngressEnv(dut))
+    bench.awaited = set(awaited)
+    await bench.start()
+    return bench
+
+
+@cocotb.test()
+async def test_answer_same_cycle(dut):
+    """A SnpResp and beat 0 of a SnpRespData of one hart to one snoop in one cycle: the SnpResp is
+    due and the whole SnpRespData is not"""
+    bench = await answer_bench(dut, {(1, 7)})
+    await bench.cycle(rsp=(1, 7), beat=(1, 7, 0), expect_rsp=1, expect_beat=0)
+    await bench.cycle(beat=(1, 7, 1), expect_beat=0)
+    await bench.check("same cycle")
+
+
+@cocotb.test()
+async def test_answer_data_first(dut):
+    """Beat 0 one cycle before the SnpResp and beat 1 beside it: the SnpRespData is due whole and
+    the SnpResp is not"""
+    bench = await answer_bench(dut, {(2, 7)})
+    await bench.cycle(beat=(2, 7, 0), expect_beat=1)
+    await bench.cycle(rsp=(2, 7), beat=(2, 7, 1), expect_rsp=0, expect_beat=1)
+    await bench.collect(2, 7)
+    await bench.check("data first")
+
+
+@cocotb.test()
+async def test_answer_data_after(dut):
+    """Beat 0 one cycle after the SnpResp, while the collector still shows the snoop awaited: the
+    SnpResp is due and neither beat is"""
+    bench = await answer_bench(dut, {(3, 7)})
+    await bench.cycle(rsp=(3, 7), expect_rsp=1)
+    await bench.cycle(beat=(3, 7, 0), expect_beat=0)
+    await bench.cycle(beat=(3, 7, 1), expect_beat=0)
+    await bench.check("data after")
+
+
+@cocotb.test()
+async def test_answer_record_freed(dut):
+    """Taken snoop data holds its tracker against other harts' data and its own SnpResp until the
+    collector stops waiting for the hart, and then frees it"""
+    bench = await answer_bench(dut, {(4, 7), (4, 9)})
+    await bench.cycle(beat=(4, 7, 0), expect_beat=1)
+    await bench.cycle(beat=(4, 9, 0), expect_beat=0)
+    await bench.cycle(beat=(4, 7, 1), expect_beat=1)
+    await bench.cycle(beat=(4, 9, 1), expect_beat=0)
+    await bench.cycle(rsp=(4, 7), expect_rsp=0)
+    await bench.collect(4, 7)
+    await bench.env.idle(1)
+
+    # Hart 9 answers again with data, then the tracker snoops hart 7 once more
+    await bench.cycle(beat=(4, 9, 0), expect_beat=1)
+    await bench.cycle(beat=(4, 9, 1), expect_beat=1)
+    await bench.collect(4, 9)
+    await bench.env.idle(1)
+    bench.awaited.add((4, 7))
+    await bench.cycle(rsp=(4, 7), expect_rsp=1)
+    await bench.check("record freed")
+
+
+@cocotb.test()
+async def test_answer_second_hart(dut):
+    """A second hart's beat 0 to a tracker that holds snoop data is not due, whole, and that hart's
+    SnpResp still is"""
+    bench = await answer_bench(dut, {(5, 7), (5, 9)})
+    await bench.cycle(beat=(5, 7, 0), expect_beat=1)
+    await bench.cycle(beat=(5, 9, 0), expect_beat=0)
+    await bench.cycle(rsp=(5, 9), beat=(5, 7, 1), expect_rsp=1, expect_beat=1)
+    await bench.cycle(beat=(5, 9, 1), expect_beat=0)
+    await bench.cycle(rsp=(5, 7), expect_rsp=0)
+    await bench.collect(5, 7)
+    await bench.check("second hart")
