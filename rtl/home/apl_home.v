@@ -27,6 +27,7 @@ module apl_home (
     hm_err_valid_o,
     hm_err_trk_o,
     hm_err_hart_o,
+    hm_err_more_o,
     hm_snp_exp_o
 );
 
@@ -77,6 +78,7 @@ module apl_home (
   output wire hm_err_valid_o;
   output wire [TRK_W-1:0] hm_err_trk_o;
   output wire [HART_W-1:0] hm_err_hart_o;
+  output wire hm_err_more_o;
   output wire [NUM_TRK*NUM_HARTS-1:0] hm_snp_exp_o;
 
   // Queue heads
@@ -294,6 +296,7 @@ module apl_home (
       .hm_err_valid_o  (hm_err_valid_o),
       .hm_err_trk_o    (hm_err_trk_o),
       .hm_err_hart_o   (hm_err_hart_o),
+      .hm_err_more_o   (hm_err_more_o),
       .hm_exp_o        (hm_snp_exp_o)
   );
 

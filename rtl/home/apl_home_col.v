@@ -23,6 +23,7 @@ module apl_home_col (
     hm_err_valid_o,
     hm_err_trk_o,
     hm_err_hart_o,
+    hm_err_more_o,
     hm_exp_o
 );
 
@@ -63,6 +64,7 @@ module apl_home_col (
   output wire hm_err_valid_o;
   output wire [TRK_W-1:0] hm_err_trk_o;
   output wire [HART_W-1:0] hm_err_hart_o;
+  output wire hm_err_more_o;
 
   // Snoops sent and not answered, indexed {tracker, hart}
   output wire [NUM_TRK*NUM_HARTS-1:0] hm_exp_o;
@@ -112,6 +114,7 @@ module apl_home_col (
   reg hm_err_valid_q;
   reg [TRK_W-1:0] hm_err_trk_q;
   reg [HART_W-1:0] hm_err_hart_q;
+  reg hm_err_more_q;
 
   // Record of the granted tracker
   reg [SJS_W-1:0] hm_sel_src;
@@ -287,12 +290,14 @@ module apl_home_col (
   assign hm_sdone_valid_o = hm_sdone_valid_q;
   assign hm_sdone_o = hm_sdone_q;
 
-  // Report an answer that was not due, the one without data first
+  // Report an answer that was not due, the one without data in full when both are
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hm_err_valid_q <= 1'b0;
+      hm_err_more_q  <= 1'b0;
     end else begin
       hm_err_valid_q <= hm_rsp_bad || hm_drsp_bad;
+      hm_err_more_q  <= hm_rsp_bad && hm_drsp_bad;
     end
   end
 
@@ -309,6 +314,7 @@ module apl_home_col (
   assign hm_err_valid_o = hm_err_valid_q;
   assign hm_err_trk_o   = hm_err_trk_q;
   assign hm_err_hart_o  = hm_err_hart_q;
+  assign hm_err_more_o  = hm_err_more_q;
   assign hm_exp_o       = hm_exp_q;
 
 endmodule

@@ -28,6 +28,7 @@ module apl_regs_report #(
     hm_err_valid_i,
     hm_err_trk_i,
     hm_err_hart_i,
+    hm_err_more_i,
     tp_evt_valid_i,
     tp_evt_hit_i,
     tp_evt_part_i,
@@ -83,10 +84,11 @@ module apl_regs_report #(
   input wire mem_err_write_i;
   input wire [LINE_W-1:0] mem_err_line_i;
 
-  // Home
+  // Home, with a second protocol error of the same cycle
   input wire hm_err_valid_i;
   input wire [TRK_W-1:0] hm_err_trk_i;
   input wire [HART_W-1:0] hm_err_hart_i;
+  input wire hm_err_more_i;
 
   // Tag pipeline counter events
   input wire tp_evt_valid_i;
@@ -122,12 +124,16 @@ module apl_regs_report #(
   assign rp_src[SRC_PROTOCOL] = hm_err_valid_i;
 
   // Count the reports that lose to the first, with the other damaged ways of a directory row
+  // and the home's second protocol error
   always @* begin
     rp_extra = {ERR_EXTRA_W{1'b0}};
     for (index = 0; index < SOURCES; index = index + 1) begin
       rp_extra = rp_extra + {{(ERR_EXTRA_W - 1) {1'b0}}, rp_src[index]};
     end
     rp_extra = rp_extra - {{(ERR_EXTRA_W - 1) {1'b0}}, |rp_src};
+    if (hm_err_valid_i && hm_err_more_i) begin
+      rp_extra = rp_extra + {{(ERR_EXTRA_W - 1) {1'b0}}, 1'b1};
+    end
     if (tp_ecc_valid_i) begin
       rp_extra = rp_extra + {{(ERR_EXTRA_W - WAY_W) {1'b0}}, tp_ecc_more_i};
     end

@@ -378,6 +378,7 @@ module apl_slice #(
   wire hm_err_valid;
   wire [TRK_W-1:0] hm_err_trk;
   wire [HART_W-1:0] hm_err_hart;
+  wire hm_err_more;
   wire mem_err_valid;
   wire mem_err_write;
   // The byte offset of a reported line address is always zero
@@ -624,6 +625,7 @@ module apl_slice #(
       .hm_err_valid_o    (hm_err_valid),
       .hm_err_trk_o      (hm_err_trk),
       .hm_err_hart_o     (hm_err_hart),
+      .hm_err_more_o     (hm_err_more),
       .hm_snp_exp_o      (hm_snp_exp)
   );
 
@@ -946,6 +948,7 @@ module apl_slice #(
       .hm_err_valid_i    (hm_err_valid),
       .hm_err_trk_i      (hm_err_trk),
       .hm_err_hart_i     (hm_err_hart),
+      .hm_err_more_i     (hm_err_more),
       .tp_evt_valid_i    (tp_evt_valid),
       .tp_evt_hit_i      (tp_evt_hit),
       .tp_evt_part_i     (tp_evt_part),
