@@ -12,6 +12,7 @@ bind apl_tagpipe apl_tagpipe_chk #(.NUM_SLICES(NUM_SLICES), .SETS(SETS), .ECC_EN
 bind apl_regs apl_regs_chk #(.NUM_SLICES(NUM_SLICES), .SETS(SETS), .STASH_EN(STASH_EN), .ECC_EN(ECC_EN), .QUOTA_EN(QUOTA_EN), .AMO_EN(AMO_EN)) u_regs_chk (.*, .occ(rg_occ), .log_valid(rg_log_valid), .log_rec(rg_log_rec), .log_count(rg_log_count), .log_clear(rg_log_clear), .irq_enable(rg_irq_enable_q), .flush_busy(rg_flush_busy_q), .flush_ctrl(rg_flush_ctrl_q));
 bind apl_evict apl_evict_chk u_evict_chk (.*);
 bind apl_home apl_home_chk u_home_chk (.*);
+bind apl_regs_report apl_regs_report_chk u_report_chk (.*);
 bind apl_slice apl_stash_chk #(.STASH_EN(STASH_EN)) u_stash_chk (.*);
 bind apl_maint apl_maint_chk u_maint_chk (.*, .flush(mt_flush_q), .out_count(mt_out_q), .left(mt_left_q), .way(mt_way_q), .parts(mt_parts_q));
 bind apl_trk apl_trk_chk #(.NUM_SLICES(NUM_SLICES), .SETS(SETS), .QUOTA_EN(QUOTA_EN)) u_trk_chk (.*, .req_valid(u_cam.cm_req_valid_q), .req_line(u_cam.cm_req_line_q), .vic_valid(u_cam.cm_vic_valid_q), .vic_line(u_cam.cm_vic_line_q), .holder(u_cam.cm_holder_q), .rsv(u_alloc.al_rsv_q), .unrsv(u_alloc.al_unrsv_q), .part_count(u_alloc.al_count_q), .count_dec(u_alloc.al_count_dec), .owed(u_alloc.al_owed_q), .waiting(u_alloc.al_wait_q), .cg_fire(u_alloc.al_cg_fire), .cg_hart(u_alloc.al_cg_hart), .free_list(u_alloc.al_free_q), .free_offered(u_alloc.al_cur_valid_q), .evt_free_list(u_alloc.al_evt_free_q), .evt_free_offered(u_alloc.al_evt_cur_valid_q));

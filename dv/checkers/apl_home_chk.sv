@@ -26,7 +26,8 @@ module apl_home_chk (
     hm_sdone_o,
     hm_err_valid_o,
     hm_err_trk_o,
-    hm_err_hart_o
+    hm_err_hart_o,
+    hm_err_more_o
 );
 
   `include "apl_cfg.vh"
@@ -63,6 +64,7 @@ module apl_home_chk (
   input logic hm_err_valid_o;
   input logic [TRK_W-1:0] hm_err_trk_o;
   input logic [HART_W-1:0] hm_err_hart_o;
+  input logic hm_err_more_o;
 
   // Decode the interfaces
   logic trk_take;
@@ -308,6 +310,19 @@ module apl_home_chk (
     $error(
         "error reported for tracker %0d hart %0d without a bad answer", hm_err_trk_o, hm_err_hart_o
     );
+
+  // Two bad answers of one cycle are both reported, the second as a count
+  a_err_second_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_bad && drsp_bad |-> ##ERR_LATENCY hm_err_valid_o && hm_err_more_o)
+  else $error("second answer that was not due in the cycle is not reported");
+  a_err_second_only_bad :
+  assert property (@(posedge clk) disable iff (!rst_n) hm_err_more_o |-> hm_err_valid_o && $past(
+      rsp_bad && drsp_bad, ERR_LATENCY
+  ))
+  else $error("second error reported without two bad answers");
+  c_err_second :
+  cover property (@(posedge clk) disable iff (!rst_n) rsp_bad && drsp_bad);
 
   // Completion once every target has answered, with the job's source and summary
   a_done_complete :
