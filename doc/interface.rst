@@ -2712,10 +2712,17 @@ exist only with ``ECC_EN`` = 1.
        SnpResp, SnpRespData or WriteData is judged in the cycle in which it
        arrives at the slice, so one that arrives before its snoop or DataPull
        has left the slice is dropped, even if it is still queued in the slice
-       when they leave. Any other answer is dropped and changes
+       when they leave. A hart answers a snoop once, so of its SnpResp
+       and SnpRespData to one snoop the one that arrives first is taken and
+       the other is dropped. A SnpRespData arrives with its beat 0, and a
+       SnpResp that arrives in the same cycle as that beat is taken. Its
+       beat 1 is taken only after its beat 0 was taken, and while a tracker
+       holds beat 0 of one hart's SnpRespData, the SnpRespData of any other
+       hart is dropped. Any other answer is dropped and changes
        nothing (no data is written and no tracker moves on), and its credit
        is returned as usual. A dropped SnpResp or SnpRespData is logged with
-       the hart and the tracker named in it. A dropped WriteData, CompAck,
+       the hart and the tracker named in it, a SnpRespData once, for its
+       beat 1. A dropped WriteData, CompAck,
        StashAccept or StashDecline is not logged
      - 10, ``PROTOCOL``, or not logged
 
@@ -2921,8 +2928,10 @@ registers of the log get the fields that the table names for that kind.
 Fields that the kind does not use read as zero. Every later error of that
 slice only increments ``ERR_COUNT``, which saturates at 0xFFFF. When two
 errors of one slice are reported in one cycle, the one with the lower kind
-number is kept and the other is counted. The order of errors that happen
-within a few cycles of each other is not specified.
+number is kept and the other is counted. Two dropped snoop answers reported
+in one cycle are two errors of one kind, so one is kept (the SnpResp) and the
+other is counted. The order of errors that happen within a few cycles of
+each other is not specified.
 
 A damaged data word is reported on every read of its beat until the beat is
 written again, so one correctable error can be reported more than once (a

@@ -239,7 +239,7 @@ Weaknesses found and not yet mended:
 * An Atomic that finds its line in M{} with no AXI read may have been filled from the writeback buffer after an eviction chosen before it, and only that eviction's memory write, which can come later, shows it. The reference model takes the first memory write of the line after such an Atomic as that eviction when it carries the value from before the Atomic, so that write alone cannot show a lost atomic update. A later read of the line still checks the Atomic's value.
 * The ports show no order between an Atomic's DataPull, its snoops and its AXI read, so the reference model checks that the DataPull comes exactly once and before the AtomicData, but not that it comes at the Atomic's first pass. It knows of a double-bit error in an Atomic's beat only from the test that injects it.
 * A failed write is reported to the trackers 3 cycles after its B response when the memory port's error take is free, and a CleanShared or CleanInvalid counts reports from the fourth cycle after its decode. When the error take waits (failed writes back to back with read errors, or a cancel), the report comes later, so a clean decoded just before such a B response can get Comp with err, which the specification does not give it. No test reaches that timing.
-* A hart that answers one snoop with both SnpResp and SnpRespData, which no private cache may do, can have its data written while its SnpResp is counted as the answer. A SnpResp and a SnpRespData that are both dropped in the same cycle are logged as one, the SnpResp, because the log takes one report a cycle. A beat 0 of SnpRespData with no beat 1 is dropped without a log record, because the data array reports an answer on its last beat. A second snooped hart whose SnpRespData is dropped, which also breaks the private cache's obligations, leaves its tracker waiting for that hart's answer.
+* A beat 0 of SnpRespData with no beat 1 is dropped without a log record, because the data array reports an answer on its last beat. A second snooped hart whose SnpRespData is dropped because its tracker holds another hart's beat 0, which breaks the private cache's obligations, leaves its tracker waiting for that hart's answer unless the hart also sends a SnpResp.
 * The check of a DAT in beat or SnpResp at arrival assumes one outstanding snoop per tracker and hart, which the collector keeps. The ingress unit bench's `test_answers_checked_at_arrival` could fail on the RTL before the check only for the missing ports, and the WriteData half of `test_apl_data.test_answers_early_at_arrival_dropped` did not catch the fault there. The top-level `test_stray_answers.test_early_snoop_answer` and `test_early_write_data` did, with and without the held DAT in queue. `test_early_write_data` forges beats for the eviction trackers that a WriteBack takes in that test, and covers a WriteBack only, not a Stash.
 * The random phase of `test_stray_answers.test_random_strays` forges from the 24 harts outside the traffic, which are never snooped and never get a DataPull, with about 140 strays over 960 operations.
 * The port loads and driving cells of the layout assume 100 um of wire to a mesh router and 150 um to the memory controller and the APB bridge, not figures from a chip floorplan.
