@@ -1,6 +1,7 @@
 # Forged answers on RSP in and DAT in
 
 from . import flits
+from .address import LINE_BYTES
 from .flits import DATI, Msg
 from .params import P
 from .watchers import Listener
@@ -44,6 +45,18 @@ def send_stray(env, slice_index, hart, trk, op, value, beats=(0, 1), state=0, di
                   data=flits.beat_of(value, beat))
         env.model.stray_data.expect(slice_index, msg)
         env.mesh.hart_to_slice(hart, DATI, msg, slice_index)
+
+
+def send_snoop_response(env, slice_index, hart, trk, state, fwd=0):
+    """Send a SnpResp from any hart; the test tells the model beforehand how to judge it"""
+    msg = Msg(flits.RSPI, op=flits.SNP_RESP, hart=hart, trk=trk, state=state, fwd=fwd)
+    env.mesh.hart_to_slice(hart, flits.RSPI, msg, slice_index)
+
+
+def line_in_memory(env, line):
+    """Line value held by the memory model of its slice"""
+    memory = env.memories[env.amap.slice_of(line)]
+    return int.from_bytes(memory.ram.read(line * LINE_BYTES, LINE_BYTES), "little")
 
 
 def unreturned_dat_credits(env):

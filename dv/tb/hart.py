@@ -149,6 +149,10 @@ class HartAgent:
                 self.data[line] = value
         self.checker.agent_state(self.hart, line, state, self.data.get(line))
 
+    def take_copy(self, line, state, value):
+        """Hold the line as the slice's judgement of a doubled snoop answer leaves it"""
+        self._set_state(line, state, value)
+
     def _new_value(self, line):
         self.sequence += 1
         return unique_value(line, self.hart, self.sequence)

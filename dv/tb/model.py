@@ -429,7 +429,9 @@ class HomeModel:
         self.trk_ops = {}
         self.snoop_index = {}
         self.pending_by_trk = collections.defaultdict(set)
-        self.snp_data = {}
+        # SnpRespData answers whose beat 0 a tracker took, and the hart whose data each tracker took
+        self.snp_claims = {}
+        self.snp_data_hart = {}
         self.read_errors = {}
         # Values that a slice copy with an injected double-bit error may hold, as the test names them
         self.copy_damage = {}
@@ -570,7 +572,9 @@ class HomeModel:
         elif msg.ch == RSPI:
             self._on_rspi(slice_index, msg)
         elif msg.ch == DATI:
-            if not self.stray_data.drop(slice_index, msg):
+            if msg.op == flits.SNP_RESP_DATA:
+                self._on_snoop_data(slice_index, msg)
+            elif not self.stray_data.drop(slice_index, msg):
                 self._on_dati(slice_index, msg)
 
     def on_slice_out(self, slice_index, msg):
@@ -829,6 +833,10 @@ class HomeModel:
             self.error(f"{msg} names tracker {msg.trk}, which is not a request tracker")
         snoop = Snoop(msg)
         index_key = (slice_index, msg.trk, msg.hart)
+        tracker = (slice_index, msg.trk)
+        if tracker in self.snp_data_hart and not any(key[:2] == tracker
+                                                     for key in list(self.snoop_index) + list(self.snp_claims)):
+            del self.snp_data_hart[tracker]
         if index_key in self.snoop_index:
             self.error(f"second snoop {msg} to hart {msg.hart} naming tracker {msg.trk} before the first "
                        f"was answered")
@@ -996,23 +1004,43 @@ class HomeModel:
             if len(op.wdata) == 2:
                 self._write_data(op, flits.join_beats(op.wdata[0], op.wdata[1]))
             return
-        key = (slice_index, msg.trk, msg.hart)
-        beats = self.snp_data.setdefault(key, {})
-        if msg.beat in beats:
-            self.error(f"SnpRespData beat {msg.beat} sent twice: {msg}")
-        beats[msg.beat] = msg
-        if len(beats) < 2:
-            return
-        del self.snp_data[key]
-        first, second = beats[0], beats[1]
-        if (first.state, first.dirty, first.fwd) != (second.state, second.dirty, second.fwd):
-            self.error(f"SnpRespData beats disagree: {first} {second}")
-        self._on_answer(slice_index, first, Answer(first.state, first.fwd, first.dirty,
-                                                   flits.join_beats(first.data, second.data)))
+        self.error(f"DAT in message {msg} is neither WriteData nor SnpRespData")
 
-    def _on_answer(self, slice_index, msg, answer):
-        snoop = self.snoop_index.pop((slice_index, msg.trk, msg.hart), None)
-        if snoop is None and self.regs.stray(slice_index, msg):
+    def _on_snoop_data(self, slice_index, msg):
+        """Judge a SnpRespData when its beat 0 arrives, and take its beat 1 only after a taken beat 0
+
+        A tracker takes data from one hart only, and a SnpResp in the cycle of beat 0 is judged first.
+        """
+        key = (slice_index, msg.trk, msg.hart)
+        tracker = (slice_index, msg.trk)
+        if msg.beat == 0:
+            snoop = self.snoop_index.get(key)
+            taker = self.snp_data_hart.get(tracker, msg.hart)
+            if snoop is not None and taker == msg.hart and key not in self.snp_claims:
+                del self.snoop_index[key]
+                self.snp_claims[key] = (snoop, msg)
+                self.snp_data_hart[tracker] = msg.hart
+                self.stray_data.taken(slice_index, msg)
+                return
+            if snoop is not None and taker != msg.hart:
+                self.cover("SnpRespData", "second hart's data dropped")
+            self.stray_data.drop_answer_data(slice_index, msg)
+            return
+        claim = self.snp_claims.pop(key, None)
+        if claim is None:
+            self.stray_data.drop_answer_data(slice_index, msg)
+            return
+        snoop, first = claim
+        self.stray_data.taken(slice_index, msg)
+        if (first.state, first.dirty, first.fwd) != (msg.state, msg.dirty, msg.fwd):
+            self.error(f"SnpRespData beats disagree: {first} {msg}")
+        self._on_answer(slice_index, first, Answer(first.state, first.fwd, first.dirty,
+                                                   flits.join_beats(first.data, msg.data)), snoop)
+
+    def _on_answer(self, slice_index, msg, answer, snoop=None):
+        if snoop is None:
+            snoop = self.snoop_index.pop((slice_index, msg.trk, msg.hart), None)
+        if snoop is None and (self.stray_data.drop_answer(slice_index, msg) or self.regs.stray(slice_index, msg)):
             return
         if snoop is None:
             self.error(f"snoop answer {answer} from hart {msg.hart} naming tracker {msg.trk} matches no "
@@ -1022,6 +1050,7 @@ class HomeModel:
         snoop.answered = self.now()
         rec = self._rec(snoop.line)
         rec.pending_snoop[snoop.hart] -= 1
+        self.stray_data.adopt(slice_index, snoop, answer)
         self._check_answer_form(snoop, answer)
         if snoop.owner is not None:
             snoop.owner.note(f"answer {answer} from hart {snoop.hart}")
@@ -2679,6 +2708,8 @@ class HomeModel:
                 self.error(f"memory write of line {rec.line:#x} that no operation explains")
         for key, snoop in self.snoop_index.items():
             self.error(f"{snoop} for line {snoop.line:#x} was never answered")
+        for key, (snoop, first) in self.snp_claims.items():
+            self.error(f"{snoop} for line {snoop.line:#x} took beat 0 of a SnpRespData, and beat 1 never came")
         for state in self.slices:
             for hart, owed in state.owed.items():
                 if owed:
