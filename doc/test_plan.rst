@@ -619,6 +619,13 @@ has its credit returned as usual. A dropped SnpRespData is logged with kind 10
 (``PROTOCOL``) and the hart and tracker that it names, and a dropped WriteData
 is not logged.
 
+A SnpRespData is judged when its beat 0 arrives, and its beat 1 is taken only
+from the hart whose beat 0 the tracker took. Of a hart's SnpResp and
+SnpRespData to one snoop, the one that arrives first is taken, and the SnpResp
+is taken when both arrive in one cycle. Two dropped answers of one slice that
+reach the log in one cycle both count, so an empty log then keeps one and
+``ERR_COUNT`` reads 1.
+
 ``test_stray_answers.py`` forges such beats with ``send_stray`` from the
 testbench's stray module, which sends them through the mesh with ordinary
 credits and announces each one to the reference model. A hart's real answer is
@@ -707,6 +714,33 @@ memory latency of 20 cycles.
        answer for Y, while hart 9's SnpResp is held. The forged answer must be
        dropped and logged with hart 0, and both lines must end as the model
        says.
+   * - ``test_same_cycle_answers``
+     - Hart 7 reads line X (a miss, CompData E), and hart 18 sends
+       CleanShared of X. Hart 7's SnpResp (S) to the SnpClean and beat 0 of a
+       forged SnpRespData (S, dirty) with other data arrive in one cycle, and
+       beat 1 follows. The CleanShared must end with Comp and no memory
+       write, the log must hold hart 7 and the tracker with a count of 0, and
+       a ReadShared of X from hart 24 must return the line's data, which
+       memory also holds.
+   * - ``test_data_first_answers``
+     - As above, with beat 0 one cycle before the SnpResp and beat 1 beside
+       it. The SnpRespData is taken, so its data must be written to memory
+       and returned to hart 24.
+   * - ``test_answer_order_sweep``
+     - As above, with the SnpResp from 4 cycles before to 4 cycles after
+       beat 0. With ``dirty=True`` hart 7 writes X first and answers with its
+       own SnpRespData, and the SnpResp is forged. The answer that arrives
+       first decides the memory write, the data of memory and of the later
+       read, and the logged answer.
+   * - ``test_two_drops_one_cycle``
+     - With the log of slice 0 empty, hart 11 sends a SnpResp naming idle
+       tracker 5 and hart 28 a SnpRespData naming idle tracker 9, beat 0
+       three cycles before the SnpResp, so both drops reach the log in one
+       cycle. The log must keep one of them and ``ERR_COUNT_0`` must read 1.
+   * - ``test_two_drops_spacing``
+     - As above in slice 1, with beat 0 from 12 cycles before the SnpResp to
+       the same cycle. The kept entry must be the earlier drop when the two
+       are more than 8 cycles apart, and either one otherwise.
 
 The DAT in queue is held with a Stash. Harts 14 and 31 get way mask 0x0001,
 hart 14 leaves dirty data in way 0 of a set, and eight other lines of the
@@ -718,7 +752,14 @@ beat behind it waits as well. The credits are released 200 cycles after the
 snoop or the DataPull has left.
 
 A hart holds an owned line alone, so the owner of
-``test_fanout_second_answer`` answers the snoop of a second tracker.
+``test_fanout_second_answer`` answers the snoop of a second tracker. For the
+same reason a tracker that takes one hart's data has snooped no other hart,
+and no test sends it a second hart's SnpRespData.
+
+The doubled answers are announced to the model, which takes the first and
+drops the other. The line then holds what the taken answer says, the data of a
+dirty SnpRespData or else the data of memory, and hart 7 is made to hold the
+copy that the taken answer leaves it.
 
 The seeds are in ``dv/tests/cases/stray_answers.txt``.
 

@@ -10,14 +10,15 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from tb import flits  # noqa: E402
 from tb.env import HARTS, NUM_SLICES  # noqa: E402
-from tb.hart import HartConfig, I, M, unique_value  # noqa: E402
+from tb.hart import HartConfig, E, I, M, unique_value  # noqa: E402
 from tb.memory import MemoryConfig  # noqa: E402
 from tb.mesh import MeshConfig  # noqa: E402
 from tb.params import P  # noqa: E402
-from tb.reg_access import clear_log, expect_model_log  # noqa: E402
+from tb.model_regs import PROTOCOL  # noqa: E402
+from tb.reg_access import clear_log, expect_empty_log, expect_log, expect_model_log, read_log  # noqa: E402
 from tb.model_stash import PortLog  # noqa: E402
 from tb.scenario import States, directed_config, gate_from_hart, read_cases, set_masks, start  # noqa: E402
-from tb.forge import PortTimes, send_stray, unreturned_dat_credits  # noqa: E402
+from tb.forge import PortTimes, line_in_memory, send_snoop_response, send_stray, unreturned_dat_credits  # noqa: E402
 from tb.traffic import DEFAULT_MIX, RandomTraffic  # noqa: E402
 
 SEEDS = {row[0]: int(row[1]) for row in read_cases("stray_answers.txt")}
@@ -677,4 +678,237 @@ async def test_fanout_second_answer(dut):
     await env.done(requester.op_evict(line))
     await expect_hits(env, [line], reader, reader)
     await read_back(env, [other], reader, reader)
+    await env.finish()
+
+
+# Harts of the doubled answers: the snooped hart, the hart that cleans and the hart that reads last
+SNOOPED, CLEANER, LATE_READER = 7, 18, 24
+DOUBLE_HARTS = (SNOOPED, CLEANER, LATE_READER, 0, 9, 14, 27, 31)
+
+# Arrival of the SnpResp, in cycles after beat 0 of the SnpRespData, for the sweep
+ANSWER_OFFSETS = tuple(range(-4, 5))
+
+# Harts and idle trackers of the two drops in one log
+RESPONDER, DATA_SENDER = 11, 28
+RESPONSE_TRK, DATA_TRK = 5, 9
+
+# Spacings of the two drops, in cycles from beat 0 of the SnpRespData to the SnpResp
+DROP_SPACINGS = tuple(range(12, -1, -1))
+
+# Cycles within which two errors of a slice may be logged in either order
+LOG_ORDER_SLACK = 8
+
+
+def schedule_at(env, cycle, action):
+    """Run an action right after the rising edge of a cycle"""
+    if cycle <= env.sched.now():
+        raise AssertionError(f"cycle {cycle} is already past, at cycle {env.sched.now()}")
+    env.sched.at(cycle, action)
+
+
+def arrivals(ports, hart, trk):
+    """Cycles at which the SnpResp and each SnpRespData beat of a hart naming a tracker reached the slice"""
+    responses = cycles_of(ports.ins(flits.RSPI, op=flits.SNP_RESP, hart=hart, trk=trk))
+    beats = {beat: cycles_of([msg for msg in ports.ins(flits.DATI, op=flits.SNP_RESP_DATA, hart=hart, trk=trk)
+                              if msg.beat == beat]) for beat in (0, 1)}
+    return responses, beats
+
+
+def check_placed(ports, hart, trk, offset):
+    """The SnpResp arrived offset cycles after beat 0, and beat 1 one cycle after beat 0"""
+    responses, beats = arrivals(ports, hart, trk)
+    check(len(responses) == 1 and len(beats[0]) == 1 and len(beats[1]) == 1,
+          f"hart {hart} was to send one SnpResp and one SnpRespData naming tracker {trk}, the slice took "
+          f"SnpResp at {responses} and beats at {beats}")
+    seen = responses[0] - beats[0][0]
+    check(seen == offset and beats[1][0] == beats[0][0] + 1,
+          f"the answers arrived with SnpResp at {responses[0]} and beats at {beats[0][0]} and {beats[1][0]}, "
+          f"not with the SnpResp {offset} cycles after beat 0 and beat 1 after it")
+    return responses[0], beats[0][0], beats[1][0]
+
+
+async def expect_doubled_log(env, slice_index, hart, trk, since):
+    """Exactly one PROTOCOL error with the hart and the tracker, as the model also says"""
+    await expect_log(env, slice_index, PROTOCOL, count=0, hart=hart, trk=trk)
+    await expect_model_log(env, slice_index, since)
+    await clear_log(env, slice_index)
+
+
+async def answer_twice(env, slice_index, set_index, dirty, offset, serial):
+    """Hart 7 answers the SnpClean of a CleanShared from hart 18 with both a SnpResp (S) and a SnpRespData
+    (S, dirty), the SnpResp offset cycles after beat 0
+
+    With dirty unset hart 7 holds the line E and clean, answers SnpResp itself, and the SnpRespData is forged
+    with other data. With dirty set hart 7 holds it M, answers SnpRespData with its data itself, and the
+    SnpResp is forged. The answer that arrives first is taken, the SnpResp when both arrive in one cycle.
+    """
+    since = env.model.now()
+    snooped, cleaner, reader = agent(env, SNOOPED), agent(env, CLEANER), agent(env, LATE_READER)
+    line = env.line(slice_index, set_index, 3000 + serial)
+    env.preload([line])
+    original = line_in_memory(env, line)
+
+    # Fill the line at hart 7 from memory
+    if dirty:
+        await env.done(snooped.op_read_unique(line, store=True))
+        check(snooped.state(line) == M, f"hart {SNOOPED} holds line {line:#x} in {snooped.state(line)}, not M")
+    else:
+        await env.done(snooped.op_load(line))
+        check(snooped.state(line) == E, f"hart {SNOOPED} holds line {line:#x} in {snooped.state(line)}, not E")
+    await States(env).expect(line, "E", {SNOOPED})
+    own = snooped.data[line]
+    forged = unique_value(line, SNOOPED, 3000 + serial)
+    env.log.info(f"line {line:#x} is E{{{SNOOPED}}} at slice {slice_index}, hart {SNOOPED} holds it "
+                 f"{snooped.state(line)}")
+
+    # Hold hart 7's own answer
+    own_op = flits.SNP_RESP_DATA if dirty else flits.SNP_RESP
+    held = gate_from_hart(env, SNOOPED, flits.DATI if dirty else flits.RSPI, own_op)
+    ports = PortTimes(env, slice_index)
+    writes = len(env.model.lines[line].axi_writes)
+    clean = cleaner.op_clean_shared(line)
+    await held.wait_parked(2 if dirty else 1)
+    snoops = ports.outs(flits.SNP, hart=SNOOPED, line=line)
+    check(len(snoops) == 1 and snoops[0].op == flits.SNP_CLEAN,
+          f"hart {SNOOPED} got {snoops} for the CleanShared, not one SnpClean")
+    trk = snoops[0].trk
+    env.log.info(f"cycle {env.sched.now()}: SnpClean to hart {SNOOPED} names tracker {trk}, its "
+                 f"{'SnpRespData' if dirty else 'SnpResp'} is held")
+
+    # Time both answers
+    env.model.stray_data.expect_double(slice_index, SNOOPED, trk, snooped)
+    data_at = env.sched.now() + 4 + max(0, -offset)
+    response_at = data_at + offset
+    if dirty:
+        schedule_at(env, data_at, held.release)
+        schedule_at(env, response_at, lambda: send_snoop_response(env, slice_index, SNOOPED, trk, flits.RESP_S))
+    else:
+        schedule_at(env, response_at, held.release)
+        for beat in (0, 1):
+            schedule_at(env, data_at + beat, lambda beat=beat: send_stray(
+                env, slice_index, SNOOPED, trk, flits.SNP_RESP_DATA, forged, beats=(beat,), state=flits.RESP_S,
+                dirty=1))
+    await env.done(clean)
+    await env.drain()
+    response, first, second = check_placed(ports, SNOOPED, trk, offset)
+
+    # Expect the first answer taken
+    data_taken = first < response
+    taken_value = own if dirty else forged
+    expected = taken_value if data_taken else original
+    env.log.info(f"SnpResp in at cycle {response}, SnpRespData beats in at {first} and {second}: the "
+                 f"{'SnpRespData' if data_taken else 'SnpResp'} must be taken")
+
+    # Check completion, memory and log
+    check(clean.err == 0, "the CleanShared ended with err")
+    written = env.model.lines[line].axi_writes[writes:]
+    check(len(written) == int(data_taken),
+          f"the CleanShared made {len(written)} memory writes, expected {int(data_taken)}")
+    check(line_in_memory(env, line) == expected,
+          f"memory holds {line_in_memory(env, line) & 0xFFFF_FFFF:08x}.. for line {line:#x}, expected "
+          f"{expected & 0xFFFF_FFFF:08x}..")
+    unseen = env.model.stray_data.unseen()
+    check(not unseen, "answers that the model did not judge:\n  " + "\n  ".join(unseen))
+    owed = unreturned_dat_credits(env)
+    check(not owed, f"DAT in credits not returned after the answers, by slice: {owed}")
+    await expect_doubled_log(env, slice_index, SNOOPED, trk, since)
+
+    # Read the slice copy
+    await States(env).expect(line, "S", {SNOOPED})
+    read = await env.done(reader.op_load(line))
+    check(read.err == 0 and reader.data.get(line) == expected,
+          f"hart {LATE_READER} read {reader.data.get(line, 0) & 0xFFFF_FFFF:08x}.. from line {line:#x}, "
+          f"expected {expected & 0xFFFF_FFFF:08x}..")
+    env.log.info(f"hart {LATE_READER} read the data of the taken answer, memory holds it too")
+
+
+@cocotb.test()
+async def test_same_cycle_answers(dut):
+    """A SnpResp and beat 0 of a SnpRespData of one hart in one cycle: the SnpResp is taken"""
+    env = await begin(dut, "same_cycle", quiet_config(SEEDS["same_cycle"], DOUBLE_HARTS))
+    await answer_twice(env, 0, 190, dirty=False, offset=0, serial=0)
+    await env.finish()
+
+
+@cocotb.test()
+async def test_data_first_answers(dut):
+    """Beat 0 of a SnpRespData one cycle before the SnpResp of the same hart: the SnpRespData is taken"""
+    env = await begin(dut, "data_first", quiet_config(SEEDS["data_first"], DOUBLE_HARTS))
+    await answer_twice(env, 0, 191, dirty=False, offset=1, serial=1)
+    await env.finish()
+
+
+@cocotb.test()
+@cocotb.parametrize(dirty=(False, True), offset=ANSWER_OFFSETS)
+async def test_answer_order_sweep(dut, dirty, offset):
+    """The SnpResp from 4 cycles before to 4 cycles after beat 0 of the SnpRespData, on a clean and a dirty line"""
+    env = await begin(dut, "answer_order", quiet_config(SEEDS["answer_order"], DOUBLE_HARTS))
+    await answer_twice(env, 1, 192, dirty=dirty, offset=offset, serial=10 + offset + 20 * int(dirty))
+    await env.finish()
+
+
+async def two_drops(env, slice_index, spacing):
+    """A SnpResp of hart 11 and a SnpRespData of hart 28, each naming an idle tracker, with beat 0 of the
+    SnpRespData spacing cycles before the SnpResp, into an empty log"""
+    since = env.model.now()
+    await expect_empty_log(env, slice_index)
+    ports = PortTimes(env, slice_index)
+    line = env.line(slice_index, 193, 3100)
+    value = unique_value(line, DATA_SENDER, 3100 + spacing)
+
+    # Time both drops
+    env.model.regs.expect_stray(slice_index, RESPONDER, RESPONSE_TRK)
+    data_at = env.sched.now() + 4
+    for beat in (0, 1):
+        schedule_at(env, data_at + beat, lambda beat=beat: send_stray(
+            env, slice_index, DATA_SENDER, DATA_TRK, flits.SNP_RESP_DATA, value, beats=(beat,), state=flits.RESP_I,
+            dirty=1))
+    schedule_at(env, data_at + spacing, lambda: send_snoop_response(env, slice_index, RESPONDER, RESPONSE_TRK,
+                                                                    flits.RESP_I))
+    await env.sched.cycles(spacing + 40)
+    responses = cycles_of(ports.ins(flits.RSPI, op=flits.SNP_RESP, hart=RESPONDER, trk=RESPONSE_TRK))
+    beats = cycles_of(ports.ins(flits.DATI, op=flits.SNP_RESP_DATA, hart=DATA_SENDER, trk=DATA_TRK))
+    check(len(responses) == 1 and len(beats) == 2 and responses[0] - beats[0] == spacing and
+          beats[1] == beats[0] + 1,
+          f"SnpResp arrived at {responses} and the SnpRespData beats at {beats}, not {spacing} cycles apart")
+    env.log.info(f"SnpRespData beats of hart {DATA_SENDER} in at {beats}, SnpResp of hart {RESPONDER} in at "
+                 f"{responses[0]}")
+
+    # Check one kept, one counted
+    await env.drain()
+    unseen = env.model.stray_data.unseen()
+    check(not unseen, "forged beats that the model did not see dropped:\n  " + "\n  ".join(unseen))
+    events = [event for event in env.model.regs.events[slice_index] if event.cycle >= since]
+    check(len(events) == 2 and all(event.kind == PROTOCOL for event in events),
+          f"the model saw {events}, not two PROTOCOL errors")
+    first = min(event.cycle for event in events)
+    kept = {(event.hart, event.trk) for event in events if event.cycle <= first + LOG_ORDER_SLACK}
+    log = await read_log(env, slice_index)
+    wrong = []
+    if log.valid != 1 or log.kind != PROTOCOL:
+        wrong.append(f"VALID {log.valid} and kind {log.kind}, expected 1 and {PROTOCOL}")
+    if (log.hart, log.trk) not in kept:
+        wrong.append(f"hart {log.hart} and tracker {log.trk} kept, expected one of {sorted(kept)}")
+    if log.count != 1:
+        wrong.append(f"ERR_COUNT {log.count}, expected 1")
+    check(not wrong, f"error log of slice {slice_index} after two drops {spacing} cycles apart: "
+          + "; ".join(wrong) + f"; read {log}")
+    env.log.info(f"error log of slice {slice_index}: {log}")
+    await clear_log(env, slice_index)
+
+
+@cocotb.test()
+async def test_two_drops_one_cycle(dut):
+    """A dropped SnpResp and a dropped SnpRespData judged in one cycle both count in the log"""
+    env = await begin(dut, "two_drops", quiet_config(SEEDS["two_drops"], DOUBLE_HARTS))
+    await two_drops(env, 0, 3)
+    await env.finish()
+
+
+@cocotb.test()
+@cocotb.parametrize(spacing=DROP_SPACINGS)
+async def test_two_drops_spacing(dut, spacing):
+    """Two drops into an empty log, from 12 cycles apart to the same cycle, give a kept entry and ERR_COUNT 1"""
+    env = await begin(dut, "drop_spacing", quiet_config(SEEDS["drop_spacing"], DOUBLE_HARTS))
+    await two_drops(env, 1, spacing)
     await env.finish()
