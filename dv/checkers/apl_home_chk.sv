@@ -138,6 +138,7 @@ module apl_home_chk (
 
   // An answer is due when its snoop went out and it has not been answered, a SnpResp also only
   // when the ingress judged it due at arrival, and snoop data only when the data array took it
+  // and no SnpResp of its hart judged due is taken beside it
   logic rsp_due;
   logic drsp_due;
   logic rsp_bad;
@@ -147,7 +148,7 @@ module apl_home_chk (
       sent[rsp_trk][rsp_hart] && !answered[rsp_trk][rsp_hart];
   assign drsp_due = dt_drsp_i[DRF_TAKE_LSB] && int'(drsp_trk) < NUM_TRK && job_out[drsp_trk] &&
       sent[drsp_trk][drsp_hart] && !answered[drsp_trk][drsp_hart] &&
-      !(rsp_take && rsp_trk == drsp_trk && rsp_hart == drsp_hart);
+      !(rsp_take && ig_rsp_i[REF_ELIG_LSB] && rsp_trk == drsp_trk && rsp_hart == drsp_hart);
   assign rsp_bad = rsp_take && !rsp_due;
   assign drsp_bad = dt_drsp_valid_i && !drsp_due;
 

@@ -148,8 +148,9 @@ module apl_home_col (
   assign hm_rsp_ok = |hm_rsp_due;
   assign hm_rsp_bad = hm_rsp_valid && !hm_rsp_ok;
 
-  // Take the data answer as the second when one hart answers twice in a cycle
-  assign hm_drsp_twin = hm_rsp_valid && (hm_rsp_trk == hm_drsp_trk) &&
+  // Take the data answer as the second when one hart answers twice in a cycle. A SnpResp
+  // dropped at arrival does not count, so that the data answer that beat it is still taken.
+  assign hm_drsp_twin = hm_rsp_valid && ig_rsp_i[REF_ELIG_LSB] && (hm_rsp_trk == hm_drsp_trk) &&
       (hm_rsp_hart == hm_drsp_hart);
   assign hm_drsp_ok = |hm_drsp_due && !hm_drsp_twin;
   assign hm_drsp_bad = dt_drsp_valid_i && !hm_drsp_ok;
