@@ -206,6 +206,7 @@ module apl_ingress #(
   wire [HART_W-1:0] ig_rsp_in_hart;
   wire ig_rsp_in_snp;
   wire ig_rsp_in_held;
+  wire ig_rsp_in_again;
   wire ig_rsp_in_elig;
   wire [TRK_W-1:0] ig_dat_in_trk;
   wire [HART_W-1:0] ig_dat_in_hart;
@@ -355,7 +356,13 @@ module apl_ingress #(
   assign ig_rsp_in_snp = (ig_rsp_head[RSPIF_OP_LSB+:RSPI_OP_W] == RSPI_SNP_RESP);
   assign ig_rsp_in_held = ig_sdat_valid_pad[ig_rsp_in_trk] &&
       (ig_sdat_hart_pad[ig_rsp_in_trk*HART_W+:HART_W] == ig_rsp_in_hart);
+  // A repeat of the SnpResp in the event register is a stray, although its snoop still shows
+  assign ig_rsp_in_again = ig_rsp_valid_q && ig_rsp_q[REF_ELIG_LSB] &&
+      (ig_rsp_q[REF_OP_LSB+:RSPI_OP_W] == RSPI_SNP_RESP) && ig_rsp_in_snp &&
+      (ig_rsp_q[REF_TRK_LSB+:TRK_W] == ig_rsp_in_trk) &&
+      (ig_rsp_q[REF_HART_LSB+:HART_W] == ig_rsp_in_hart);
   assign ig_rsp_in_elig = ig_snp_exp_pad[{ig_rsp_in_trk, ig_rsp_in_hart}] && !ig_rsp_in_held &&
+      !ig_rsp_in_again &&
       !(ig_snp_out && (ig_snp_out_trk == ig_rsp_in_trk) && (ig_snp_out_hart == ig_rsp_in_hart));
 
   always @(posedge clk or negedge rst_n) begin

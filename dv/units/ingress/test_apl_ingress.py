@@ -473,3 +473,12 @@ async def test_answer_second_hart(dut):
     await bench.cycle(rsp=(5, 7), expect_rsp=0)
     await bench.collect(5, 7)
     await bench.check("second hart")
+
+
+@cocotb.test()
+async def test_answer_snpresp_repeated(dut):
+    """A hart's SnpResp repeated in the next cycle, while the collector still shows the snoop"""
+    bench = await answer_bench(dut, {(6, 7)})
+    await bench.cycle(rsp=(6, 7), expect_rsp=1)
+    await bench.cycle(rsp=(6, 7), expect_rsp=0)
+    await bench.check("repeated SnpResp")
