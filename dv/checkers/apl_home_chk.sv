@@ -322,6 +322,10 @@ module apl_home_chk (
       rsp_bad && drsp_bad, ERR_LATENCY
   ))
   else $error("second error reported without two bad answers");
+  a_err_first_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) hm_err_more_o |->
+      hm_err_trk_o == $past(rsp_trk, ERR_LATENCY) && hm_err_hart_o == $past(rsp_hart, ERR_LATENCY))
+  else $error("SnpResp not kept in full beside a second error");
   c_err_second :
   cover property (@(posedge clk) disable iff (!rst_n) rsp_bad && drsp_bad);
 
