@@ -30,7 +30,9 @@ it was built and were listed with it, and cases 53 and 54 are two cases of
 the atomic plan's review that the RTL already handled and no test showed. No
 new review was held for them.
 Cases 55 to 59 are faults of release 1.1 that were found after it landed,
-each with a failing case at the ports or in a sign-off run.
+each with a failing case at the ports or in a sign-off run. Cases 60 and 61
+are faults of release 1.2 of the same kind. The mend of case 60 was reviewed
+independently of its design, and that review found case 62.
 
 The table gives each case, its severity, the fix now in the design or the fix
 still needed, and the test or run that covers it. Every test named here runs
@@ -840,3 +842,41 @@ in ``make test``, and ``make model`` runs outside CI.
        library, by port group (mesh, AXI, APB), with the far side's pins and
        wire as the reason.
      - ``make pnr`` (port slack at both corners)
+   * - 60
+     - Hart A holds X clean and is snooped for a CleanShared. In one cycle A
+       sends SnpResp and beat 0 of a SnpRespData with other data. The
+       SnpResp was taken and the CleanShared completed without a memory
+       write, but beat 0 had been written into the slice copy, so a later hit
+       returned it. With beat 0 one to three cycles ahead of the SnpResp, both
+       beats were written and the SnpResp was still taken, so dirty data was
+       held in a line that the slice took as clean.
+     - High
+     - The ingress judges both answer channels together at arrival. Of a
+       hart's two answers to one snoop the first to arrive is taken, the
+       SnpResp on a tie, and a per-tracker record of the hart whose beat 0
+       was taken holds off its SnpResp and any other hart's data (Errors).
+     - ``test_stray_answers.test_same_cycle_answers``,
+       ``test_data_first_answers`` and ``test_answer_order_sweep``, and the
+       ``test_answer_*`` tests of the ingress unit suite
+   * - 61
+     - A dropped SnpResp and a dropped SnpRespData reached the collector in
+       one cycle. The collector reported one protocol error a cycle, so the
+       log kept one and ``ERR_COUNT`` stayed 0.
+     - Low
+     - The collector reports a second protocol error of the cycle, which the
+       log counts (Error log and interrupt).
+     - ``test_stray_answers.test_two_drops_one_cycle`` and
+       ``test_two_drops_spacing``
+   * - 62
+     - With the mend of case 60, hart A's SnpRespData is taken and A's
+       SnpResp, sent three cycles after beat 0, is dropped at arrival. Both
+       reach the collector in one cycle, and the collector dropped a data
+       answer beside any SnpResp of its hart, so both answers were dropped
+       and the tracker waited for ever. A SnpResp repeated in the cycle
+       after the first was also marked due at arrival.
+     - High
+     - The collector drops a data answer only beside a SnpResp that the
+       ingress judged due, and the ingress drops a SnpResp whose twin waits
+       in its event register.
+     - ``test_stray_answers.test_answer_order_sweep`` (offset 3) and
+       ``test_apl_ingress.test_answer_snpresp_repeated``
