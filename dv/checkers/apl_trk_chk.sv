@@ -80,6 +80,8 @@ module apl_trk_chk #(
     req_line,
     vic_valid,
     vic_line,
+    tail_match,
+    vic_match,
     holder,
     rsv,
     unrsv,
@@ -193,6 +195,9 @@ module apl_trk_chk #(
   input logic [NUM_TRK_ALL*LINE_W-1:0] req_line;
   input logic [NUM_TRK-1:0] vic_valid;
   input logic [NUM_TRK*LINE_W-1:0] vic_line;
+  // CAM matches of the lookup, encoded without priority
+  input logic [NUM_TRK_ALL-1:0] tail_match;
+  input logic [NUM_TRK-1:0] vic_match;
   input logic [NUM_TRK_ALL*TRK_W-1:0] holder;
   input logic [NUM_TRK_W-1:0] rsv;
   input logic [NUM_TRK_W-1:0] unrsv;
@@ -756,6 +761,14 @@ module apl_trk_chk #(
   a_replay_head :
   assert property (@(posedge clk) disable iff (!rst_n) !replay_behind)
   else $error("a tracker replays behind an older request on its line");
+
+  a_one_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_cam_valid_s1_i |-> $onehot0(tail_match))
+  else $error("a lookup matches two tail requests on its line");
+
+  a_one_victim :
+  assert property (@(posedge clk) disable iff (!rst_n) tp_cam_valid_s1_i |-> $onehot0(vic_match))
+  else $error("a lookup matches two victim holds on its line");
 
   a_lookup_set :
   assert property (@(posedge clk) disable iff (!rst_n) !(tp_cam_valid_s1_i && same_set))

@@ -128,10 +128,9 @@ module apl_trk_cam #(
   wire [NUM_TRK_ALL-1:0] cm_match_req;
   wire [NUM_TRK-1:0] cm_match_vic;
   wire [NUM_TRK_ALL-1:0] cm_match_tail;
-  wire [NUM_TRK_ALL-1:0] cm_tail_pick;
   wire cm_tail_any;
+  wire cm_vic_any;
   wire cm_hit_d;
-  wire cm_tail_valid;
   wire [TRK_W-1:0] cm_tail_d;
   wire [NUM_TRK_ALL*NUM_WAYS-1:0] cm_way_busy;
   reg [NUM_WAYS-1:0] cm_busy_d;
@@ -166,6 +165,18 @@ module apl_trk_cam #(
 
   genvar trk;
 
+  // Index of a one-hot tracker vector
+  function automatic [TRK_W-1:0] index_of;
+    input [NUM_TRK_ALL-1:0] one_hot;
+    integer position;
+    begin
+      index_of = {TRK_W{1'b0}};
+      for (position = 0; position < NUM_TRK_ALL; position = position + 1) begin
+        index_of = index_of | ({TRK_W{one_hot[position]}} & position[TRK_W-1:0]);
+      end
+    end
+  endfunction
+
   // Only the set bits of a line are used
   function automatic [SET_W-1:0] set_of;
     input [LINE_W-1:0] line;
@@ -199,16 +210,13 @@ module apl_trk_cam #(
   // request queues behind the youngest request on the line, else behind the victim hold.
   assign cm_match_tail = cm_match_req & cm_tail_q;
   assign cm_tail_any = |cm_match_tail;
-  assign cm_tail_pick = cm_tail_any ? cm_match_tail : {{NUM_EVT{1'b0}}, cm_match_vic};
-  assign cm_hit_d = (|cm_match_req) || (|cm_match_vic);
+  assign cm_vic_any = |cm_match_vic;
+  assign cm_hit_d = (|cm_match_req) || cm_vic_any;
 
-  apl_prio_enc #(
-      .WIDTH(NUM_TRK_ALL)
-  ) u_tail_enc (
-      .in_i   (cm_tail_pick),
-      .valid_o(cm_tail_valid),
-      .index_o(cm_tail_d)
-  );
+  // Encode both choices and select late. A line has at most one tail request and one victim
+  // hold, so an OR of the indexes is enough and no priority chain is built.
+  assign cm_tail_d = cm_tail_any ? index_of(cm_match_tail) :
+      index_of({{NUM_EVT{1'b0}}, cm_match_vic});
 
   integer way_trk;
   always @* begin
@@ -234,7 +242,7 @@ module apl_trk_cam #(
       trk_cam_busy_s2_o <= cm_busy_d;
       cm_valid_s2_q <= tp_cam_valid_s1_i;
       cm_trk_s2_q <= tp_cam_trk_s1_i;
-      cm_tail_vic_s2_q <= cm_tail_valid && !cm_tail_any;
+      cm_tail_vic_s2_q <= cm_vic_any && !cm_tail_any;
       cm_set_s2_q <= cm_look_set;
     end
   end
