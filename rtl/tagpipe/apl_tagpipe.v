@@ -185,12 +185,22 @@ module apl_tagpipe #(
   reg [TRK_W-1:0] tp_cam_tail_s4_q;
   reg tp_look_hit_s4_q;
 
+  // S4 kind and start, decoded at S3
+  reg tp_req_s4_q;
+  reg tp_upd_s4_q;
+  reg tp_init_s4_q;
+  reg tp_start_s4_q;
+
   wire [SET_W-1:0] tp_set_s1;
   wire [SET_W-1:0] tp_set_s2;
   wire [SET_W-1:0] tp_set_s3;
   wire [SET_W-1:0] tp_set_s4;
   wire [OPK_W-1:0] tp_kind_s1;
   wire [OPK_W-1:0] tp_kind_s2;
+  wire [OPK_W-1:0] tp_kind_s3;
+  wire tp_req_s3;
+  wire tp_upd_s3;
+  wire tp_start_s3;
   wire tp_hold_s1;
   wire tp_adv_s1;
   wire tp_look_s1;
@@ -267,6 +277,7 @@ module apl_tagpipe #(
   assign tp_set_s4 = tp_op_s4_q[SET_LSB+:SET_W];
   assign tp_kind_s1 = tp_op_s1_q[OPF_KIND_LSB+:OPK_W];
   assign tp_kind_s2 = tp_op_s2_q[OPF_KIND_LSB+:OPK_W];
+  assign tp_kind_s3 = tp_op_s3_q[OPF_KIND_LSB+:OPK_W];
 
   // Hold S1 behind an older operation on the same set
   assign tp_hold_s1 = tp_valid_s1_q && ((tp_valid_s2_q && (tp_set_s2 == tp_set_s1)) ||
@@ -330,6 +341,26 @@ module apl_tagpipe #(
     end
     tp_op_s3_q <= tp_op_s2_q;
     tp_op_s4_q <= tp_op_s3_q;
+  end
+
+  // Decode the S4 kind a cycle early. The start valid and the update flag fan out to every
+  // tracker, the CAM and the stash engine, so they come straight from registers.
+  assign tp_req_s3 = (tp_kind_s3 == OPK_NEW) || (tp_kind_s3 == OPK_REPLAY);
+  assign tp_upd_s3 = (tp_kind_s3 == OPK_DIRUPD);
+  assign tp_start_s3 = tp_valid_s3_q && (tp_req_s3 || tp_upd_s3);
+
+  always @(posedge clk) begin
+    tp_req_s4_q  <= tp_req_s3;
+    tp_upd_s4_q  <= tp_upd_s3;
+    tp_init_s4_q <= (tp_kind_s3 == OPK_INIT);
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tp_start_s4_q <= 1'b0;
+    end else begin
+      tp_start_s4_q <= tp_start_s3;
+    end
   end
 
   // Look up trackers and the writeback buffer as the operation leaves S1
@@ -490,6 +521,10 @@ module apl_tagpipe #(
   ) u_decide (
       .tp_valid_s4_i        (tp_valid_s4_q),
       .tp_op_s4_i           (tp_op_s4_q),
+      .tp_req_s4_i          (tp_req_s4_q),
+      .tp_upd_s4_i          (tp_upd_s4_q),
+      .tp_init_s4_i         (tp_init_s4_q),
+      .tp_start_s4_i        (tp_start_s4_q),
       .tp_cam_hit_s4_i      (tp_cam_hit_s4_q),
       .tp_cam_tail_s4_i     (tp_cam_tail_s4_q),
       .tp_look_hit_s4_i     (tp_look_hit_s4_q),

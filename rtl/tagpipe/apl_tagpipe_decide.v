@@ -9,6 +9,10 @@ module apl_tagpipe_decide #(
 ) (
     tp_valid_s4_i,
     tp_op_s4_i,
+    tp_req_s4_i,
+    tp_upd_s4_i,
+    tp_init_s4_i,
+    tp_start_s4_i,
     tp_cam_hit_s4_i,
     tp_cam_tail_s4_i,
     tp_look_hit_s4_i,
@@ -90,6 +94,12 @@ module apl_tagpipe_decide #(
   // Operation in S4 and its lookups
   input wire tp_valid_s4_i;
   input wire [OP_W-1:0] tp_op_s4_i;
+
+  // Kind of the operation and its start, decoded at S3
+  input wire tp_req_s4_i;
+  input wire tp_upd_s4_i;
+  input wire tp_init_s4_i;
+  input wire tp_start_s4_i;
   input wire tp_cam_hit_s4_i;
   input wire [TRK_W-1:0] tp_cam_tail_s4_i;
   input wire tp_look_hit_s4_i;
@@ -166,7 +176,6 @@ module apl_tagpipe_decide #(
   output wire tp_ecc_unfenced_o;
   output wire [WAY_W-1:0] tp_ecc_more_o;
 
-  wire [OPK_W-1:0] tp_kind;
   wire [REQ_OP_W-1:0] tp_req_op;
   wire tp_is_req;
   wire tp_is_upd;
@@ -232,11 +241,10 @@ module apl_tagpipe_decide #(
   integer position;
 
   // Decode the operation
-  assign tp_kind = tp_op_s4_i[OPF_KIND_LSB+:OPK_W];
   assign tp_req_op = tp_op_s4_i[OPF_OP_LSB+:REQ_OP_W];
-  assign tp_is_req = (tp_kind == OPK_NEW) || (tp_kind == OPK_REPLAY);
-  assign tp_is_upd = (tp_kind == OPK_DIRUPD);
-  assign tp_is_init = (tp_kind == OPK_INIT);
+  assign tp_is_req = tp_req_s4_i;
+  assign tp_is_upd = tp_upd_s4_i;
+  assign tp_is_init = tp_init_s4_i;
   assign tp_checked = tp_is_req || tp_is_upd;
   assign tp_read = (tp_req_op == REQ_READ_SHARED) || (tp_req_op == REQ_READ_UNIQUE) ||
       (tp_req_op == REQ_CLEAN_UNIQUE);
@@ -433,7 +441,7 @@ module apl_tagpipe_decide #(
   end
 
   // Tracker start record
-  assign tp_start_valid_o = tp_valid_s4_i && (tp_is_req || tp_is_upd);
+  assign tp_start_valid_o = tp_start_s4_i;
 
   always @* begin
     tp_start_o = {START_W{1'b0}};
