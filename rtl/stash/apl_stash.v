@@ -68,6 +68,7 @@ module apl_stash (
   wire st_arm;
   wire [TRK_W-1:0] st_arm_trk;
   wire [NUM_TRK-1:0] st_arm_oh;
+  wire [NUM_TRK-1:0] st_start_oh;
 
   // Comp seen at the port, registered
   reg st_comp_valid_q;
@@ -113,6 +114,7 @@ module apl_stash (
       (tp_start_i[STF_OP_LSB+:REQ_OP_W] == REQ_STASH) && !tp_start_i[STF_ERR_LSB];
   assign st_arm_trk = tp_start_i[STF_TRK_LSB+:TRK_W];
   assign st_arm_oh = trk_one_hot(st_arm, st_arm_trk);
+  assign st_start_oh = trk_one_hot(tp_start_valid_i, st_arm_trk);
 
   // Register the Comps leaving the slice and the answers arriving
   assign st_rsp_op = ig_rsp_i[REF_OP_LSB+:RSPI_OP_W];
@@ -163,21 +165,29 @@ module apl_stash (
       assign st_due[trk] = (trk_state == OST_DUE);
       assign st_answered[trk] = (trk_state == OST_ANSWERED);
 
+      // Copy the producer and target at every start of an idle tracker. They are read only
+      // once the tracker is armed, and the arm comes late, so it steers the state alone.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          st_hart_q[trk*HART_W+:HART_W] <= {HART_W{1'b0}};
+          st_txn_q[trk*TXN_W+:TXN_W] <= {TXN_W{1'b0}};
+          st_target_q[trk*HART_W+:HART_W] <= {HART_W{1'b0}};
+        end else if (st_start_oh[trk] && (trk_state == OST_IDLE)) begin
+          st_hart_q[trk*HART_W+:HART_W] <= tp_start_i[STF_HART_LSB+:HART_W];
+          st_txn_q[trk*TXN_W+:TXN_W] <= tp_start_i[STF_TXN_LSB+:TXN_W];
+          st_target_q[trk*HART_W+:HART_W] <= tp_start_i[STF_TARGET_LSB+:HART_W];
+        end
+      end
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           st_state_q[trk*OST_W+:OST_W] <= OST_IDLE;
           st_accept_q[trk] <= 1'b0;
-          st_hart_q[trk*HART_W+:HART_W] <= {HART_W{1'b0}};
-          st_txn_q[trk*TXN_W+:TXN_W] <= {TXN_W{1'b0}};
-          st_target_q[trk*HART_W+:HART_W] <= {HART_W{1'b0}};
         end else begin
           case (trk_state)
             OST_IDLE: begin
               if (st_arm_oh[trk]) begin
                 st_state_q[trk*OST_W+:OST_W] <= OST_ARMED;
-                st_hart_q[trk*HART_W+:HART_W] <= tp_start_i[STF_HART_LSB+:HART_W];
-                st_txn_q[trk*TXN_W+:TXN_W] <= tp_start_i[STF_TXN_LSB+:TXN_W];
-                st_target_q[trk*HART_W+:HART_W] <= tp_start_i[STF_TARGET_LSB+:HART_W];
               end
             end
             OST_ARMED: begin
