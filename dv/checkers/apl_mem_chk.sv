@@ -92,6 +92,8 @@ module apl_mem_chk (
     mem_berr_line_q,
     mem_rd_poison_q,
     mem_fwd,
+    mem_offer,
+    mem_claim,
     mem_fbeat_valid,
     mem_fbeat_ready,
     mem_fbeat,
@@ -201,7 +203,10 @@ module apl_mem_chk (
   input wire mem_wfail_valid_q;
   input wire [LINE_W-1:0] mem_berr_line_q;
   input wire [(1<<AXI_RID_W)-1:0] mem_rd_poison_q;
+  // Forwarding before this cycle's claim, which takes the entry on offer
   input wire [NUM_WBB-1:0] mem_fwd;
+  input wire [NUM_WBB-1:0] mem_offer;
+  input wire mem_claim;
   input wire mem_fbeat_valid;
   input wire mem_fbeat_ready;
   input wire [FILL_W-1:0] mem_fbeat;
@@ -213,6 +218,9 @@ module apl_mem_chk (
 
   wire [WBB_W-1:0] write_wbb = dt_wbb_i[WBF_WBB_LSB+:WBB_W];
   wire [MJK_W-1:0] trk_kind = trk_mjob_i[MJF_KIND_LSB+:MJK_W];
+
+  // Forwarding as a read deciding this cycle sees it
+  wire [NUM_WBB-1:0] fwd_now = mem_claim ? (mem_fwd & ~mem_offer) : mem_fwd;
   wire [MJK_W-1:0] ev_kind = ev_mjob_i[MJF_KIND_LSB+:MJK_W];
   wire [WBB_W-1:0] ev_wbb = ev_mjob_i[MJF_WBB_LSB+:WBB_W];
   wire [WBB_W-1:0] trk_wbb = trk_mjob_i[MJF_WBB_LSB+:WBB_W];
@@ -451,7 +459,7 @@ module apl_mem_chk (
 
   // A read pins only an entry that forwards, which the buffer's offer relies on
   a_pin_forwarding :
-  assert property (@(posedge clk) disable iff (!rst_n) mem_pin_valid |-> mem_fwd[mem_pin_wbb])
+  assert property (@(posedge clk) disable iff (!rst_n) mem_pin_valid |-> fwd_now[mem_pin_wbb])
   else $error("read pins writeback buffer entry %0d, which does not forward", mem_pin_wbb);
 
   // An entry is pinned once at a time
@@ -612,7 +620,7 @@ module apl_mem_chk (
       for (genvar second = first + 1; second < NUM_WBB; second++) begin : g_fwd_decide_second
         a_one_fwd_decide :
         assert property (@(posedge clk) disable iff (!rst_n)
-            !(mem_fwd[first] && mem_fwd[second] &&
+            !(fwd_now[first] && fwd_now[second] &&
               wbb_line[first*LINE_W+:LINE_W] == wbb_line[second*LINE_W+:LINE_W]))
         else $error("reads deciding now find two entries forwarding line %h",
                     wbb_line[first*LINE_W+:LINE_W]);

@@ -239,6 +239,8 @@ module apl_mem #(
   wire mem_unpin;
   wire [WBB_W-1:0] mem_unpin_wbb;
   wire [NUM_WBB-1:0] mem_fwd;
+  wire [NUM_WBB-1:0] mem_offer;
+  wire mem_claim;
   wire [NUM_WBB-1:0] mem_fwd_look;
   wire [NUM_WBB-1:0] mem_wbb_look_eq;
   wire [NUM_WBB-1:0] mem_wbb_job_eq;
@@ -402,6 +404,8 @@ module apl_mem #(
       .mem_unpin_i         (mem_unpin),
       .mem_unpin_wbb_i     (mem_unpin_wbb),
       .mem_fwd_o           (mem_fwd),
+      .mem_offer_o         (mem_offer),
+      .mem_claim_o         (mem_claim),
       .mem_fwd_look_o      (mem_fwd_look),
       .mem_look_line_i     (tp_wbb_look_line_s1_i),
       .mem_look_eq_o       (mem_wbb_look_eq),
@@ -459,6 +463,8 @@ module apl_mem #(
       .mem_job_wbb_eq_i    (mem_wbb_job_eq),
       .mem_job_pwt_eq_i    (mem_pwt_job_eq),
       .mem_fwd_i           (mem_fwd),
+      .mem_offer_i         (mem_offer),
+      .mem_claim_i         (mem_claim),
       .mem_pwt_valid_i     (mem_pwt_valid),
       .mem_pwt_retire_i    (mem_pwt_retire),
       .mem_pwt_replied_i   (mem_pwt_replied),

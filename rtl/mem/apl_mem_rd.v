@@ -13,6 +13,8 @@ module apl_mem_rd (
     mem_job_wbb_eq_i,
     mem_job_pwt_eq_i,
     mem_fwd_i,
+    mem_offer_i,
+    mem_claim_i,
     mem_pwt_valid_i,
     mem_pwt_retire_i,
     mem_pwt_replied_i,
@@ -93,6 +95,8 @@ module apl_mem_rd (
   input wire [NUM_WBB-1:0] mem_job_wbb_eq_i;
   input wire [NUM_PWT-1:0] mem_job_pwt_eq_i;
   input wire [NUM_WBB-1:0] mem_fwd_i;
+  input wire [NUM_WBB-1:0] mem_offer_i;
+  input wire mem_claim_i;
   input wire [NUM_PWT-1:0] mem_pwt_valid_i;
   input wire [NUM_PWT-1:0] mem_pwt_retire_i;
   input wire [NUM_PWT-1:0] mem_pwt_replied_i;
@@ -164,6 +168,11 @@ module apl_mem_rd (
   wire mem_accept;
   wire [CREDIT_W-1:0] mem_credit_d;
   wire [NUM_WBB-1:0] mem_fwd_hit_vec;
+  wire [NUM_WBB-1:0] mem_fwd_kept_vec;
+  wire mem_fwd_any;
+  wire [WBB_W-1:0] mem_fwd_any_wbb;
+  wire mem_fwd_kept;
+  wire [WBB_W-1:0] mem_fwd_kept_wbb;
   wire mem_fwd_hit;
   wire [WBB_W-1:0] mem_fwd_wbb;
   wire mem_to_fwd;
@@ -264,6 +273,7 @@ module apl_mem_rd (
   // A+2 and answers a wait in A+3, and the tracker compares retirements from A+4, which
   // announce the retirements of A+3 onward, so no retirement falls between the two.
   assign mem_fwd_hit_vec = mem_j2_wbb_eq_q & mem_fwd_i;
+  assign mem_fwd_kept_vec = mem_fwd_hit_vec & ~mem_offer_i;
   assign mem_j2_dep = mem_j2_pwt_eq_q & mem_pwt_valid_i & ~mem_pwt_retire_i;
   assign mem_j2_pending = |mem_j2_dep;
 
@@ -273,13 +283,26 @@ module apl_mem_rd (
       (mem_j2_pwt_eq_q & mem_pwt_valid_i & ~mem_j2_replied_q);
   assign mem_j2_err = |(mem_j2_err_dep & mem_pwt_fail_i);
 
+  // Find the forwarding entry with and without the entry on offer, and let this cycle's claim
+  // choose. The claim comes late from S4 of the tag pipeline, so it only selects.
   apl_prio_enc #(
       .WIDTH(NUM_WBB)
   ) u_fwd_enc (
       .in_i   (mem_fwd_hit_vec),
-      .valid_o(mem_fwd_hit),
-      .index_o(mem_fwd_wbb)
+      .valid_o(mem_fwd_any),
+      .index_o(mem_fwd_any_wbb)
   );
+
+  apl_prio_enc #(
+      .WIDTH(NUM_WBB)
+  ) u_fwd_kept_enc (
+      .in_i   (mem_fwd_kept_vec),
+      .valid_o(mem_fwd_kept),
+      .index_o(mem_fwd_kept_wbb)
+  );
+
+  assign mem_fwd_hit = mem_claim_i ? mem_fwd_kept : mem_fwd_any;
+  assign mem_fwd_wbb = mem_claim_i ? mem_fwd_kept_wbb : mem_fwd_any_wbb;
 
   // Forwarding jobs never outnumber the entries they pin, so their queue always has room
   assign mem_to_fwd = mem_j2_valid_q && mem_j2_read_q && mem_fwd_hit;

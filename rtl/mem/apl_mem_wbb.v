@@ -40,6 +40,8 @@ module apl_mem_wbb (
     mem_unpin_i,
     mem_unpin_wbb_i,
     mem_fwd_o,
+    mem_offer_o,
+    mem_claim_o,
     mem_fwd_look_o,
     mem_look_line_i,
     mem_look_eq_o,
@@ -116,7 +118,10 @@ module apl_mem_wbb (
   input wire [WBB_W-1:0] mem_pin_wbb_i;
   input wire mem_unpin_i;
   input wire [WBB_W-1:0] mem_unpin_wbb_i;
+  // Forwarding before this cycle's claim, the entry on offer and the claim, which arrives late
   output wire [NUM_WBB-1:0] mem_fwd_o;
+  output wire [NUM_WBB-1:0] mem_offer_o;
+  output wire mem_claim_o;
   output wire [NUM_WBB-1:0] mem_fwd_look_o;
 
   // Line compares
@@ -254,8 +259,11 @@ module apl_mem_wbb (
   assign mem_claimable_q = ~mem_claimed_q & ~mem_pin_q;
   assign mem_claimable_d = ~mem_claimed_d & ~mem_pin_d;
 
-  // Forwarding as seen by a read deciding this cycle, and from registers alone for lookups
-  assign mem_fwd_o = mem_fwd_d;
+  // Forwarding for a read deciding this cycle, and from registers alone for lookups. The read
+  // leaves out the entry on offer itself when the claim takes it.
+  assign mem_fwd_o = mem_fwd_base;
+  assign mem_offer_o = mem_offer_oh;
+  assign mem_claim_o = mem_claim;
   assign mem_fwd_look_o = (mem_fwd_q & ~mem_c2_clear) | mem_c2_set;
 
   // Compare the claimed line once for every entry it may take
