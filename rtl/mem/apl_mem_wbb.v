@@ -186,7 +186,9 @@ module apl_mem_wbb (
   wire [NUM_WBB-1:0] mem_pin_d;
   wire [NUM_WBB-1:0] mem_fwd_d;
   wire [NUM_WBB-1:0] mem_claimable_q;
-  wire [NUM_WBB-1:0] mem_claimable_d;
+  wire [NUM_WBB-1:0] mem_pin_kept;
+  wire mem_freed_kept;
+  wire mem_freed_unpin;
   wire [NUM_WBB-1:0] mem_claim_eq;
   wire [NUM_WBB-1:0] mem_aw_cand;
   wire [NUM_WBB-1:0] mem_aw_grant;
@@ -257,7 +259,6 @@ module apl_mem_wbb (
   assign mem_pin_d = (mem_pin_q | mem_pin_oh) & ~mem_unpin_oh;
   assign mem_fwd_d = ((mem_fwd_q & ~mem_c2_clear) | mem_c2_set) & ~mem_cancel_oh & ~mem_claim_oh;
   assign mem_claimable_q = ~mem_claimed_q & ~mem_pin_q;
-  assign mem_claimable_d = ~mem_claimed_d & ~mem_pin_d;
 
   // Forwarding for a read deciding this cycle, and from registers alone for lookups. The read
   // leaves out the entry on offer itself when the claim takes it.
@@ -571,12 +572,18 @@ module apl_mem_wbb (
     end
   endgenerate
 
-  // Flag entries freed this cycle
+  // Flag entries freed this cycle. The unpin arrives late, so the flag is worked out with and
+  // without it, from the entry that a register names, and the unpin only selects.
+  assign mem_pin_kept = mem_pin_q | mem_pin_oh;
+  assign mem_freed_kept = |(~mem_claimed_d & ~mem_pin_kept & ~mem_claimable_q);
+  assign mem_freed_unpin = |(~mem_claimed_d & ~(mem_pin_kept & ~mem_unpin_any) & ~mem_claimable_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mem_freed_q <= 1'b0;
     end else begin
-      mem_freed_q <= mem_en_i && ((|(mem_claimable_d & ~mem_claimable_q)) || (|mem_pwt_retire_i));
+      mem_freed_q <= mem_en_i && ((mem_unpin_i ? mem_freed_unpin : mem_freed_kept) ||
+          (|mem_pwt_retire_i));
     end
   end
 
