@@ -667,11 +667,13 @@ class MemEnv:
     # Drives of the next cycle
 
     def _offer_next(self):
-        entries = read_int(self.dut.u_wbb.mem_claimable_d)
+        claimed = read_int(self.dut.u_wbb.mem_claimed_d)
+        pinned = read_int(self.dut.u_wbb.mem_pin_d)
         records = read_int(self.dut.u_pwt.mem_free_any)
         enabled = read_int(self.dut.mem_en_q)
-        if entries is None or records is None or enabled is None:
+        if claimed is None or pinned is None or records is None or enabled is None:
             raise AssertionError("next writeback buffer offer is unknown (X or Z)")
+        entries = ~(claimed | pinned) & ((1 << P.NUM_WBB) - 1)
         return bool(enabled) and bin(entries).count("1") >= 2 and bool(records)
 
     def _decide(self, cycle, s):
