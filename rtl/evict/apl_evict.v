@@ -100,6 +100,7 @@ module apl_evict (
   reg [DST_W-1:0] ev_start_dstate;
   reg [SST_W-1:0] ev_start_sstate;
   wire [NUM_TRK-1:0] ev_start_oh;
+  wire [NUM_TRK-1:0] ev_start_any_oh;
 
   // Completion decode
   wire [DJK_W-1:0] ev_ddone_kind;
@@ -178,6 +179,7 @@ module apl_evict (
   assign ev_start_take = tp_start_valid_i && (tp_start_i[STF_MODE_LSB+:STM_W] == STM_ACTIVE) &&
       tp_start_i[STF_VIC_VALID_LSB];
   assign ev_start_oh = trk_one_hot(ev_start_take, ev_start_trk);
+  assign ev_start_any_oh = trk_one_hot(tp_start_valid_i, ev_start_trk);
 
   // Plan the read-out, the owner data and the back-invalidation
   assign ev_start_dirty = (ev_start_state == HST_M) || (ev_start_state == HST_O);
@@ -380,9 +382,11 @@ module apl_evict (
         end
       end
 
-      // Record the victim
+      // Record the victim at every start of an idle entry. The record is read only through
+      // the grants of a busy entry, and the take depends on the start mode, so it is left to
+      // the state registers.
       always @(posedge clk) begin
-        if (ev_start_oh[entry]) begin
+        if (ev_start_any_oh[entry] && !ev_busy_q[entry]) begin
           ev_line_q[entry*LINE_W+:LINE_W] <= tp_start_i[STF_VIC_LINE_LSB+:LINE_W];
           ev_sharers_q[entry*NUM_HARTS+:NUM_HARTS] <= ev_start_sharers;
           ev_way_q[entry*WAY_W+:WAY_W] <= tp_start_i[STF_WAY_LSB+:WAY_W];
