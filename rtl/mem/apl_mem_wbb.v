@@ -40,6 +40,8 @@ module apl_mem_wbb (
     mem_unpin_i,
     mem_unpin_wbb_i,
     mem_fwd_o,
+    mem_offer_o,
+    mem_claim_o,
     mem_fwd_look_o,
     mem_look_line_i,
     mem_look_eq_o,
@@ -116,7 +118,10 @@ module apl_mem_wbb (
   input wire [WBB_W-1:0] mem_pin_wbb_i;
   input wire mem_unpin_i;
   input wire [WBB_W-1:0] mem_unpin_wbb_i;
+  // Forwarding before this cycle's claim, the entry on offer and the claim, which arrives late
   output wire [NUM_WBB-1:0] mem_fwd_o;
+  output wire [NUM_WBB-1:0] mem_offer_o;
+  output wire mem_claim_o;
   output wire [NUM_WBB-1:0] mem_fwd_look_o;
 
   // Line compares
@@ -181,7 +186,9 @@ module apl_mem_wbb (
   wire [NUM_WBB-1:0] mem_pin_d;
   wire [NUM_WBB-1:0] mem_fwd_d;
   wire [NUM_WBB-1:0] mem_claimable_q;
-  wire [NUM_WBB-1:0] mem_claimable_d;
+  wire [NUM_WBB-1:0] mem_pin_kept;
+  wire mem_freed_kept;
+  wire mem_freed_unpin;
   wire [NUM_WBB-1:0] mem_claim_eq;
   wire [NUM_WBB-1:0] mem_aw_cand;
   wire [NUM_WBB-1:0] mem_aw_grant;
@@ -252,10 +259,12 @@ module apl_mem_wbb (
   assign mem_pin_d = (mem_pin_q | mem_pin_oh) & ~mem_unpin_oh;
   assign mem_fwd_d = ((mem_fwd_q & ~mem_c2_clear) | mem_c2_set) & ~mem_cancel_oh & ~mem_claim_oh;
   assign mem_claimable_q = ~mem_claimed_q & ~mem_pin_q;
-  assign mem_claimable_d = ~mem_claimed_d & ~mem_pin_d;
 
-  // Forwarding as seen by a read deciding this cycle, and from registers alone for lookups
-  assign mem_fwd_o = mem_fwd_d;
+  // Forwarding for a read deciding this cycle, and from registers alone for lookups. The read
+  // leaves out the entry on offer itself when the claim takes it.
+  assign mem_fwd_o = mem_fwd_base;
+  assign mem_offer_o = mem_offer_oh;
+  assign mem_claim_o = mem_claim;
   assign mem_fwd_look_o = (mem_fwd_q & ~mem_c2_clear) | mem_c2_set;
 
   // Compare the claimed line once for every entry it may take
@@ -563,12 +572,18 @@ module apl_mem_wbb (
     end
   endgenerate
 
-  // Flag entries freed this cycle
+  // Flag entries freed this cycle. The unpin arrives late, so the flag is worked out with and
+  // without it, from the entry that a register names, and the unpin only selects.
+  assign mem_pin_kept = mem_pin_q | mem_pin_oh;
+  assign mem_freed_kept = |(~mem_claimed_d & ~mem_pin_kept & ~mem_claimable_q);
+  assign mem_freed_unpin = |(~mem_claimed_d & ~(mem_pin_kept & ~mem_unpin_any) & ~mem_claimable_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mem_freed_q <= 1'b0;
     end else begin
-      mem_freed_q <= mem_en_i && ((|(mem_claimable_d & ~mem_claimable_q)) || (|mem_pwt_retire_i));
+      mem_freed_q <= mem_en_i && ((mem_unpin_i ? mem_freed_unpin : mem_freed_kept) ||
+          (|mem_pwt_retire_i));
     end
   end
 
