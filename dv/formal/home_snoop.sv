@@ -123,7 +123,8 @@ module home_snoop (
 
   wire rsp_due = ig_rsp_i[REF_ELIG_LSB] && (rsp_trk < NUM_TRK) && job_out_q[rsp_trk] &&
       sent_q[rsp_trk*NUM_HARTS+rsp_hart] && !answered_q[rsp_trk*NUM_HARTS+rsp_hart];
-  wire drsp_twin = rsp_take && (rsp_trk == drsp_trk) && (rsp_hart == drsp_hart);
+  wire drsp_twin = rsp_take && ig_rsp_i[REF_ELIG_LSB] && (rsp_trk == drsp_trk) &&
+      (rsp_hart == drsp_hart);
   wire drsp_take = dt_drsp_i[DRF_TAKE_LSB];
   wire drsp_due = drsp_take && (drsp_trk < NUM_TRK) && job_out_q[drsp_trk] &&
       sent_q[drsp_trk*NUM_HARTS+drsp_hart] && !answered_q[drsp_trk*NUM_HARTS+drsp_hart] &&

@@ -613,6 +613,11 @@ module trk_holder (
               req_line[one*LINE_W+:LINE_W] == vic_line[two*LINE_W+:LINE_W]) begin
             inv_vic = 1'b0;
           end
+          // A line is the victim of one tracker at most
+          if (vic_valid[one] && vic_valid[two] &&
+              vic_line[one*LINE_W+:LINE_W] == vic_line[two*LINE_W+:LINE_W]) begin
+            inv_vic = 1'b0;
+          end
         end
       end
     end
