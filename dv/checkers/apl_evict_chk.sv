@@ -19,7 +19,8 @@ module apl_evict_chk (
     mem_ev_mjob_ready_i,
     ev_mjob_o,
     ev_edone_valid_o,
-    ev_edone_o
+    ev_edone_o,
+    ev_busy_q
 );
 
   `include "apl_cfg.vh"
@@ -47,6 +48,9 @@ module apl_evict_chk (
   input logic [MJOB_W-1:0] ev_mjob_o;
   input logic ev_edone_valid_o;
   input logic [EDONE_W-1:0] ev_edone_o;
+
+  // Busy entries of the unit, whose victim record holds
+  input logic [NUM_TRK-1:0] ev_busy_q;
 
   // Decode the interfaces
   logic start_take;
@@ -181,6 +185,11 @@ module apl_evict_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       start_take |-> int'(start_trk) < NUM_TRK && !active[start_trk])
   else $error("victim started for tracker %0d while its last one is in flight", start_trk);
+  // The victim record loads at any start of an idle entry, so a take must find it idle
+  a_start_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_take |-> int'(start_trk) < NUM_TRK && !ev_busy_q[start_trk])
+  else $error("start for tracker %0d while its eviction entry is busy", start_trk);
   a_start_wbb :
   assert property (@(posedge clk) disable iff (!rst_n)
       start_take && (start_state == HST_M || start_state == HST_O || start_state == HST_E) |->

@@ -165,7 +165,7 @@ module apl_stash (
       assign st_due[trk] = (trk_state == OST_DUE);
       assign st_answered[trk] = (trk_state == OST_ANSWERED);
 
-      // Copy the producer and target at every start of an idle tracker. They are read only
+      // Copy the producer, transaction and target at every start of an idle tracker. They are read only
       // once the tracker is armed, and the arm comes late, so it steers the state alone.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
