@@ -10,8 +10,9 @@ COVER_BUILD := $(BUILD)/coverage
 # top-level build at the head so that both models compile at once. The
 # reduced suites are there for the figures of the reduced build, errors for
 # the AXI errors of slice 1, errors_reduced for the error count of the
-# reduced build at its limit, and atomics and atomics_reduced for the atomic
-# unit and the atomic cover points. The random and model-check suites are
+# reduced build at its limit, atomics and atomics_reduced for the atomic
+# unit and the atomic cover points, and stray_answers for the answers that
+# the slice drops and the error log counts. The random and model-check suites are
 # left out, because each would add more time than CI has to spare.
 COVER_SUITES := \
 	errors \
@@ -20,6 +21,7 @@ COVER_SUITES := \
 	atomics_reduced \
 	evictions \
 	evictions_reduced \
+	stray_answers \
 	mem \
 	tagpipe_noecc \
 	flush \
