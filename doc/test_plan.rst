@@ -2759,8 +2759,8 @@ Suites
 ``make coverage`` runs these suites, with four at once:
 
 * on the default build ``evictions``, ``flush``, ``integrity``, ``errors``,
-  ``atomics``, ``transitions``, ``quota``, ``reset``, ``counters`` and
-  ``registers``,
+  ``atomics``, ``transitions``, ``quota``, ``reset``, ``counters``,
+  ``registers`` and ``stray_answers``,
 * on the reduced build ``evictions_reduced``, ``flush_reduced``,
   ``integrity_reduced``, ``errors_reduced``, ``atomics_reduced``,
   ``transitions_reduced``, ``counters_reduced`` and ``registers_reduced``,
@@ -2781,7 +2781,10 @@ from 84.2% to 92.1% on an earlier RTL state. ``errors_reduced`` was added becaus
 ``test_err_count_saturation`` is the only test that takes the error count of
 the reduced build to 0xFFFF. ``atomics`` and ``atomics_reduced`` were added
 for the atomic unit and for the atomic cover points, which no other suite of
-the list reaches. The figures below were measured before they were added.
+the list reaches. ``stray_answers`` was added because it is the only suite
+that drops snoop answers on purpose, so it alone reaches two protocol errors
+of one cycle in the error reporter and the log record of a dropped data
+answer. The figures below were measured before these were added.
 
 On later RTL the lines of apl_regs in slice 1 fell to 86.8%, because the
 only data ECC error of the coverage run in slice 1 came from the random
