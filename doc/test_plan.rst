@@ -1928,8 +1928,9 @@ Proofs
      - Result
    * - ``trk_holder`` (``apl_trk``)
      - No two trackers that hold a line (active, done or releasing) have
-       the same request line, and no holding tracker's request line is
-       another tracker's victim line
+       the same request line, no holding tracker's request line is
+       another tracker's victim line, and no two trackers have the same
+       victim line
      - 5 request and 2 eviction trackers, all usable, 4 harts, 2 slices, 4
        sets, 16 line addresses
      - Full proof (k-induction, depth 2, with helper assertions)
@@ -1969,26 +1970,26 @@ Proofs
      - Wall time
      - Processor time
    * - ``trk_holder``
-     - 109 s
-     - 61 s
+     - 46 s
+     - 43 s
    * - ``trk_holder_cover``
-     - 184 s
-     - 101 s
+     - 84 s
+     - 80 s
    * - ``trk_victim``
-     - 152 s
-     - 88 s
+     - 66 s
+     - 60 s
    * - ``trk_victim_cover``
-     - 139 s
-     - 87 s
+     - 80 s
+     - 76 s
    * - ``home_snoop``
-     - 14 s
-     - 9 s
+     - 13 s
+     - 13 s
    * - ``tagpipe_mask``
-     - 11 s
-     - 7 s
+     - 6 s
+     - 6 s
    * - ``tagpipe_mask_ecc``
-     - 23 s
-     - 14 s
+     - 13 s
+     - 11 s
    * - ``make formal``, two at a time (``FORMAL_JOBS=2``)
      - about 320 s
      -
@@ -2174,7 +2175,7 @@ the proof measurably (110 seconds at five request trackers, 260 seconds at
 six under a load of about 45), and at eight request trackers the proof with
 them was still in the induction step when it reached the former limit of 900
 seconds of processor time. The proof therefore runs at five request trackers,
-where it took 61 seconds of processor time in ``make formal`` with the Atomic
+where it took 43 seconds of processor time in ``make formal`` with the Atomic
 starts. At that size
 smtbmc with yices was still in the induction step after 242 seconds of
 processor time and was stopped, so the proof keeps bitwuzla.
