@@ -165,8 +165,8 @@ module apl_stash (
       assign st_due[trk] = (trk_state == OST_DUE);
       assign st_answered[trk] = (trk_state == OST_ANSWERED);
 
-      // Copy the producer, transaction and target at every start of an idle tracker. They are read only
-      // once the tracker is armed, and the arm comes late, so it steers the state alone.
+      // Copy the producer, transaction and target at every start of an idle tracker. They are
+      // read only once the tracker is armed, and the arm comes late, so it steers the state alone.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           st_hart_q[trk*HART_W+:HART_W] <= {HART_W{1'b0}};
