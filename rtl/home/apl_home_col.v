@@ -174,9 +174,11 @@ module apl_home_col (
       assign trk_drsp = hm_drsp_due[trk] && !hm_drsp_twin;
       assign trk_done = hm_done_any && hm_done_grant[trk];
 
-      // Expect a hart from its snoop's send to its answer
-      assign trk_clear = (trk_rsp ? hm_rsp_hart_oh : {NUM_HARTS{1'b0}}) |
-          (trk_drsp ? hm_drsp_hart_oh : {NUM_HARTS{1'b0}});
+      // Expect a hart from its snoop's send to its answer. An answer can only clear a hart that
+      // is expected, and an expected hart's answer is due, so the clear needs no look-up of the
+      // expectation. Where one hart answers twice, the SnpResp clears the same bit.
+      assign trk_clear = (hm_rsp_trk_oh[trk] ? hm_rsp_hart_oh : {NUM_HARTS{1'b0}}) |
+          (hm_drsp_trk_oh[trk] ? hm_drsp_hart_oh : {NUM_HARTS{1'b0}});
       assign trk_set = hm_sent_oh[trk] ? hm_sent_hart_oh : {NUM_HARTS{1'b0}};
       assign trk_exp_d = (trk_exp & ~trk_clear) | trk_set;
 
@@ -302,11 +304,12 @@ module apl_home_col (
     end
   end
 
+  // The record is read only with the error flag, so a data answer that was due may load it
   always @(posedge clk) begin
     if (hm_rsp_bad) begin
       hm_err_trk_q  <= hm_rsp_trk;
       hm_err_hart_q <= hm_rsp_hart;
-    end else if (hm_drsp_bad) begin
+    end else if (dt_drsp_valid_i) begin
       hm_err_trk_q  <= hm_drsp_trk;
       hm_err_hart_q <= hm_drsp_hart;
     end
