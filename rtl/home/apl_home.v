@@ -72,7 +72,8 @@ module apl_home (
   input wire dt_drsp_valid_i;
   input wire [DRSP_W-1:0] dt_drsp_i;
 
-  // Completions, protocol errors and the answers still awaited
+  // Completions, protocol errors and the answers still awaited. The error's tracker and hart
+  // are valid only with hm_err_valid_o.
   output wire hm_sdone_valid_o;
   output wire [SDONE_W-1:0] hm_sdone_o;
   output wire hm_err_valid_o;

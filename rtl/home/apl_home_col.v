@@ -62,6 +62,8 @@ module apl_home_col (
   output wire hm_sdone_valid_o;
   output wire [SDONE_W-1:0] hm_sdone_o;
   output wire hm_err_valid_o;
+
+  // Tracker and hart of the error, valid only with hm_err_valid_o
   output wire [TRK_W-1:0] hm_err_trk_o;
   output wire [HART_W-1:0] hm_err_hart_o;
   output wire hm_err_more_o;
@@ -174,19 +176,20 @@ module apl_home_col (
       assign trk_drsp = hm_drsp_due[trk] && !hm_drsp_twin;
       assign trk_done = hm_done_any && hm_done_grant[trk];
 
-      // Expect a hart from its snoop's send to its answer. An answer can only clear a hart that
-      // is expected, and an expected hart's answer is due, so the clear needs no look-up of the
-      // expectation. Where one hart answers twice, the SnpResp clears the same bit.
+      // Expect a hart from its snoop's send to its answer. Clear the named hart without looking
+      // up the expectation, to keep the look-up off the path to hm_zero_q. A bit that is already
+      // clear stays clear, and a twin's SnpResp clears the same bit as its data answer.
       assign trk_clear = (hm_rsp_trk_oh[trk] ? hm_rsp_hart_oh : {NUM_HARTS{1'b0}}) |
           (hm_drsp_trk_oh[trk] ? hm_drsp_hart_oh : {NUM_HARTS{1'b0}});
       assign trk_set = hm_sent_oh[trk] ? hm_sent_hart_oh : {NUM_HARTS{1'b0}};
       assign trk_exp_d = (trk_exp & ~trk_clear) | trk_set;
 
-      // Harts that answered I
-      assign trk_gone = ((trk_rsp && (ig_rsp_i[REF_STATE_LSB] == RESP_I)) ?
+      // Harts that answered I. Mask the named hart with the expectation instead of looking it
+      // up, to keep the look-up off the path to hm_imask_q.
+      assign trk_gone = trk_exp & (((hm_rsp_trk_oh[trk] && (ig_rsp_i[REF_STATE_LSB] == RESP_I)) ?
           hm_rsp_hart_oh : {NUM_HARTS{1'b0}}) |
-          ((trk_drsp && (dt_drsp_i[DRF_STATE_LSB] == RESP_I)) ?
-          hm_drsp_hart_oh : {NUM_HARTS{1'b0}});
+          ((hm_drsp_trk_oh[trk] && !hm_drsp_twin && (dt_drsp_i[DRF_STATE_LSB] == RESP_I)) ?
+          hm_drsp_hart_oh : {NUM_HARTS{1'b0}}));
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -304,7 +307,8 @@ module apl_home_col (
     end
   end
 
-  // The record is read only with the error flag, so a data answer that was due may load it
+  // Load the record on any data answer, to keep the due check off its enable. It is read only
+  // with the error flag.
   always @(posedge clk) begin
     if (hm_rsp_bad) begin
       hm_err_trk_q  <= hm_rsp_trk;
