@@ -326,6 +326,11 @@ module apl_home_chk (
   assert property (@(posedge clk) disable iff (!rst_n) hm_err_more_o |->
       hm_err_trk_o == $past(rsp_trk, ERR_LATENCY) && hm_err_hart_o == $past(rsp_hart, ERR_LATENCY))
   else $error("SnpResp not kept in full beside a second error");
+  a_err_record :
+  assert property (@(posedge clk) disable iff (!rst_n) hm_err_valid_o |->
+      hm_err_trk_o == $past(rsp_bad ? rsp_trk : drsp_trk, ERR_LATENCY) &&
+      hm_err_hart_o == $past(rsp_bad ? rsp_hart : drsp_hart, ERR_LATENCY))
+  else $error("error record does not name the bad answer");
   c_err_second :
   cover property (@(posedge clk) disable iff (!rst_n) rsp_bad && drsp_bad);
 
