@@ -85,7 +85,7 @@ module apl_data_chk #(
     rspo_valid_i,
     rspo_op_i,
     rspo_trk_i,
-    dt_in_take,
+    dt_in_take_oh,
     dt_in_entry,
     dt_i_go,
     dt_i_take,
@@ -179,7 +179,7 @@ module apl_data_chk #(
   input logic dt_rd_amo_s2_q;
   input logic dt_amo_opnd_valid;
   input logic [NUM_TRK*NUM_HARTS-1:0] hm_snp_exp_i;
-  input logic dt_in_take;
+  input logic [NUM_TRK_ALL-1:0] dt_in_take_oh;
   input logic [IN_ENTRY_W-1:0] dt_in_entry;
   input logic dt_i_go;
   input logic dt_i_take;
@@ -296,6 +296,18 @@ module apl_data_chk #(
 
   a_amo_done_space :
   assert property (@(posedge clk) disable iff (!rst_n) dt_amo_valid_s5 |-> dt_amo_done_ready);
+
+  // Read the take of a beat at its own tracker, where every other flag must stay low
+  logic [TRK_W-1:0] take_trk;
+  logic dt_in_take;
+
+  assign take_trk = ig_dat_i[DATIF_TRK_LSB+:TRK_W];
+  assign dt_in_take = dt_in_take_oh[take_trk];
+
+  a_in_take_named :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ig_dat_valid_i |-> (dt_in_take_oh & ~(NUM_TRK_ALL'(1) << take_trk)) == '0)
+  else $error("take of a beat for tracker %0d flagged at another tracker", take_trk);
 
   // Inbound data that is taken always has a registered destination, and a fill beat moves only
   // with one

@@ -88,11 +88,11 @@ module apl_data #(
   localparam integer PEND_W = 2;
   localparam [RD_DONE_COUNT_W:0] RD_DONE_LIMIT = RD_DONE_DEPTH[RD_DONE_COUNT_W:0];
 
-  // Writeback destination clears by last beat, tracker drop and eviction drop
-  localparam integer WBB_CLEARS = 3;
+  // Writeback destination clears by tracker drop and eviction drop, the last beat's by entry
+  localparam integer WBB_CLEARS = 2;
 
-  // Array destination clears by last beat and tracker drop
-  localparam integer ARR_CLEARS = 2;
+  // Array destination clears by tracker drop, the last beat's by entry
+  localparam integer ARR_CLEARS = 1;
 
   `include "apl_data.vh"
 
@@ -179,14 +179,14 @@ module apl_data #(
   wire dt_arr_set_a;
   wire dt_arr_set_b;
   wire dt_arr_drop;
-  wire dt_arr_in_clear;
+  wire [NUM_TRK_ALL-1:0] dt_arr_in_clear;
   wire [ARR_CLEARS-1:0] dt_arr_clear;
   wire [ARR_CLEARS*TRK_W-1:0] dt_arr_clear_id;
   wire dt_wbb_set_a;
   wire dt_wbb_set_b;
   wire dt_wbb_drop_a;
   wire dt_wbb_drop_b;
-  wire dt_wbb_in_clear;
+  wire [NUM_TRK-1:0] dt_wbb_in_clear;
   wire [WBB_CLEARS-1:0] dt_wbb_clear;
   wire [WBB_CLEARS*TRK_W-1:0] dt_wbb_clear_id;
   wire dt_fdest_set_a;
@@ -203,6 +203,9 @@ module apl_data #(
   wire [FDEST_W-1:0] dt_fdest_look;
   wire dt_fhead_look_valid;
   wire [FDEST_W-1:0] dt_fhead_look;
+  wire [NUM_TRK_ALL-1:0] dt_arr_valid;
+  wire [NUM_TRK-1:0] dt_wbb_valid;
+  wire [NUM_TRK-1:0] dt_fdest_valid_unused;
 
   // Read slots
   wire dt_trk_rd_valid;
@@ -307,7 +310,10 @@ module apl_data #(
   wire dt_in_use_wbb;
   wire dt_in_use_arr;
   wire dt_in_use_amo;
-  wire dt_in_take;
+  wire [NUM_TRK_ALL-1:0] dt_in_take_oh;
+  wire [NUM_TRK_ALL-1:0] dt_trk_use_wbb;
+  wire [NUM_TRK_ALL-1:0] dt_trk_use_arr;
+  wire [NUM_TRK_ALL-1:0] dt_trk_use_amo;
   wire dt_pull_set;
   wire [DEST_W-1:0] dt_in_in_dest;
   wire dt_i_wbb_wait;
@@ -328,6 +334,8 @@ module apl_data #(
   // Atomic jobs
   wire dt_amo_exp_set;
   wire dt_amo_look_valid;
+  wire [NUM_TRK-1:0] dt_amo_exp;
+  wire [NUM_TRK-1:0] dt_amo_in_clear;
   wire [TRK_W-1:0] dt_amo_look_trk;
   wire am_look_beat;
   wire dt_amo_opnd_valid;
@@ -431,9 +439,10 @@ module apl_data #(
   assign dt_ev_fdest[FDF_ERR_LSB] = ev_djob_i[DJF_ERR_LSB];
 
   // Clear an array destination on its last beat, or when a drop says no data will come
-  assign dt_arr_in_clear = dt_in_accept && dt_in_take && dt_in_in_last && dt_in_use_arr;
-  assign dt_arr_clear = {dt_arr_drop, dt_arr_in_clear};
-  assign dt_arr_clear_id = {trk_djob_i[DJF_TRK_LSB+:TRK_W], dt_in_in_trk};
+  assign dt_arr_in_clear = {NUM_TRK_ALL{dt_in_accept && dt_in_in_last}} & dt_in_take_oh &
+      dt_trk_use_arr;
+  assign dt_arr_clear = dt_arr_drop;
+  assign dt_arr_clear_id = trk_djob_i[DJF_TRK_LSB+:TRK_W];
 
   apl_data_dest #(
       .ENTRIES(NUM_TRK_ALL),
@@ -451,17 +460,18 @@ module apl_data #(
       .dt_set_b_data_i(dt_ev_adest),
       .dt_clear_i     (dt_arr_clear),
       .dt_clear_id_i  (dt_arr_clear_id),
+      .dt_clear_oh_i  (dt_arr_in_clear),
+      .dt_valid_o     (dt_arr_valid),
       .dt_look_id_i   (dt_in_in_trk),
       .dt_look_valid_o(dt_arr_look_valid),
       .dt_look_data_o (dt_arr_look)
   );
 
   // Clear a writeback destination on its last beat, or when a drop says no data will come
-  assign dt_wbb_in_clear = dt_in_accept && dt_in_take && dt_in_in_last && dt_in_use_wbb;
-  assign dt_wbb_clear = {dt_wbb_drop_b, dt_wbb_drop_a, dt_wbb_in_clear};
-  assign dt_wbb_clear_id = {
-    ev_djob_i[DJF_TRK_LSB+:TRK_W], trk_djob_i[DJF_TRK_LSB+:TRK_W], dt_in_in_trk
-  };
+  assign dt_wbb_in_clear = {NUM_TRK{dt_in_accept && dt_in_in_last}} &
+      dt_in_take_oh[NUM_TRK-1:0] & dt_trk_use_wbb[NUM_TRK-1:0];
+  assign dt_wbb_clear = {dt_wbb_drop_b, dt_wbb_drop_a};
+  assign dt_wbb_clear_id = {ev_djob_i[DJF_TRK_LSB+:TRK_W], trk_djob_i[DJF_TRK_LSB+:TRK_W]};
 
   apl_data_dest #(
       .ENTRIES(NUM_TRK),
@@ -479,6 +489,8 @@ module apl_data #(
       .dt_set_b_data_i(ev_djob_i[DJF_WBB_LSB+:WBB_W]),
       .dt_clear_i     (dt_wbb_clear),
       .dt_clear_id_i  (dt_wbb_clear_id),
+      .dt_clear_oh_i  (dt_wbb_in_clear),
+      .dt_valid_o     (dt_wbb_valid),
       .dt_look_id_i   (dt_in_in_trk),
       .dt_look_valid_o(dt_wbb_look_valid),
       .dt_look_data_o (dt_wbb_look)
@@ -501,6 +513,8 @@ module apl_data #(
       .dt_set_b_data_i(dt_ev_fdest),
       .dt_clear_i     (dt_f_go && dt_f_last),
       .dt_clear_id_i  (dt_f_trk),
+      .dt_clear_oh_i  ({NUM_TRK{1'b0}}),
+      .dt_valid_o     (dt_fdest_valid_unused),
       .dt_look_id_i   ({dt_f_trk, dt_fill_in_trk}),
       .dt_look_valid_o({dt_fhead_look_valid, dt_fdest_look_valid}),
       .dt_look_data_o ({dt_fhead_look, dt_fdest_look})
@@ -646,6 +660,14 @@ module apl_data #(
   assign dt_in_in_dest = dt_in_use_amo ? DEST_AMO :
       (dt_in_use_wbb ? DEST_WBB : (dt_in_use_arr ? DEST_ARRAY : DEST_NONE));
 
+  // Choose the same way for every tracker from its own table entries, so that the clears wait
+  // for the decode of the beat's tracker number and not for the look-ups
+  assign dt_trk_use_amo = {{(NUM_TRK_ALL - NUM_TRK) {1'b0}}, dt_amo_exp} &
+      {NUM_TRK_ALL{!dt_in_in_snp}};
+  assign dt_trk_use_wbb = ~dt_trk_use_amo & {{(NUM_TRK_ALL - NUM_TRK) {1'b0}}, dt_wbb_valid} &
+      ({NUM_TRK_ALL{dt_in_in_snp}} | ~dt_arr_valid);
+  assign dt_trk_use_arr = dt_arr_valid & ~dt_trk_use_wbb & ~dt_trk_use_amo;
+
   // Queue inbound beats and move them into the array, the writeback port or the operand store
   apl_data_in #(
       .SETS(SETS)
@@ -670,7 +692,7 @@ module apl_data #(
       .dt_pull_sent_o     (dt_pull_sent_o),
       .dt_pull_wait_o     (dt_pull_wait_o),
       .dt_pull_hart_o     (dt_pull_hart_o),
-      .dt_in_take_o       (dt_in_take),
+      .dt_in_take_oh_o    (dt_in_take_oh),
       .dt_in_grant_i      (dt_in_grant),
       .dt_rd_wbb_write_i  (dt_rd_wbb_write),
       .dt_amo_write_i     (dt_amo_write),
@@ -859,6 +881,10 @@ module apl_data #(
   assign dt_rd_done_s2[DDF_TRK_LSB+:TRK_W] = dt_rd_job_s2_q[DJF_TRK_LSB+:TRK_W];
   assign dt_rd_done_s2[DDF_ERR_LSB] = dt_rd_err_s2;
 
+  // Clear an operand expectation as its operand is taken
+  assign dt_amo_in_clear = {NUM_TRK{dt_in_accept}} & dt_in_take_oh[NUM_TRK-1:0] &
+      dt_trk_use_amo[NUM_TRK-1:0];
+
   // Expect operands and run the atomic job
   generate
     if (AMO_EN != 0) begin : g_amo
@@ -873,7 +899,8 @@ module apl_data #(
           .ig_amo_attr_i       (ig_amo_attr_i),
           .dt_amo_exp_set_i    (dt_amo_exp_set),
           .dt_amo_exp_trk_i    (trk_djob_i[DJF_TRK_LSB+:TRK_W]),
-          .dt_amo_exp_clear_i  (dt_in_accept && dt_in_take && dt_in_use_amo),
+          .dt_amo_exp_clear_i  (dt_amo_in_clear),
+          .dt_amo_exp_o        (dt_amo_exp),
           .dt_amo_look_id_i    (dt_in_in_trk),
           .dt_amo_look_valid_o (dt_amo_look_valid),
           .dt_amo_opnd_valid_i (dt_amo_opnd_valid),
@@ -909,12 +936,14 @@ module apl_data #(
         ig_amo_attr_trk_i,
         ig_amo_attr_i,
         dt_amo_exp_set,
+        dt_amo_in_clear,
         dt_amo_look_trk,
         dt_amo_opnd_valid,
         dt_i_trk,
         dt_done_grant[3]
       };
       assign dt_amo_look_valid = 1'b0;
+      assign dt_amo_exp = {NUM_TRK{1'b0}};
       assign am_look_beat = 1'b0;
       assign dt_amo_push = 1'b0;
       assign dt_amo_flit_s3 = {DATO_FLIT_W{1'b0}};

@@ -17,6 +17,8 @@ module apl_data_dest #(
     input  wire [      WIDTH-1:0] dt_set_b_data_i,
     input  wire [     CLEARS-1:0] dt_clear_i,
     input  wire [CLEARS*ID_W-1:0] dt_clear_id_i,
+    input  wire [    ENTRIES-1:0] dt_clear_oh_i,
+    output wire [    ENTRIES-1:0] dt_valid_o,
     input  wire [ LOOKS*ID_W-1:0] dt_look_id_i,
     output wire [      LOOKS-1:0] dt_look_valid_o,
     output wire [LOOKS*WIDTH-1:0] dt_look_data_o
@@ -46,7 +48,7 @@ module apl_data_dest #(
             (dt_clear_id_i[port*ID_W+:ID_W] == ENTRY_ID[ID_W-1:0]);
       end
 
-      assign dt_clear_hit[entry] = |entry_clear_match;
+      assign dt_clear_hit[entry] = (|entry_clear_match) || dt_clear_oh_i[entry];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -67,6 +69,8 @@ module apl_data_dest #(
       end
     end
   endgenerate
+
+  assign dt_valid_o = dt_valid_q;
 
   // Read by tracker, padding the mux past the last entry
   localparam integer SLOTS = 1 << ID_W;

@@ -23,7 +23,7 @@ module apl_data_in #(
     dt_pull_sent_o,
     dt_pull_wait_o,
     dt_pull_hart_o,
-    dt_in_take_o,
+    dt_in_take_oh_o,
     dt_in_grant_i,
     dt_rd_wbb_write_i,
     dt_amo_write_i,
@@ -50,6 +50,7 @@ module apl_data_in #(
   `include "apl_state.vh"
   `include "apl_msg.vh"
   `include "apl_job.vh"
+  `include "apl_one_hot.vh"
 
   localparam integer SET_W = $clog2(SETS);
   localparam integer ROW_ADDR_W = SET_W + WAY_W + BEAT_W - BANK_W;
@@ -65,9 +66,6 @@ module apl_data_in #(
   localparam integer INF_TAKE_LSB = INF_WBB_LSB + WBB_W;
   localparam integer INF_HOLD_LSB = INF_TAKE_LSB + 1;
   localparam integer IN_ENTRY_W = INF_HOLD_LSB + 1;
-
-  // Answer records, padded to every tracker number
-  localparam integer TRK_SLOTS = 1 << TRK_W;
 
   input wire clk;
   input wire rst_n;
@@ -100,8 +98,8 @@ module apl_data_in #(
   output wire [NUM_TRK_ALL*BEATS_PER_LINE-1:0] dt_pull_wait_o;
   output wire [NUM_TRK_ALL*HART_W-1:0] dt_pull_hart_o;
 
-  // The beat at the input is an awaited answer
-  output wire dt_in_take_o;
+  // The beat at the input is an awaited answer, flagged at its tracker
+  output wire [NUM_TRK_ALL-1:0] dt_in_take_oh_o;
 
   // Bank grant, the ports that the head shares and completion space
   input wire dt_in_grant_i;
@@ -136,6 +134,7 @@ module apl_data_in #(
   wire dt_in_in_snp;
   wire dt_in_accept;
   wire [BEATS_PER_LINE-1:0] dt_in_in_beat;
+  wire [NUM_TRK_ALL-1:0] dt_in_trk_oh;
   reg [NUM_TRK_ALL*BEATS_PER_LINE-1:0] dt_pull_wait_q;
   reg [NUM_TRK_ALL*HART_W-1:0] dt_pull_hart_q;
   reg [NUM_TRK_ALL-1:0] dt_pull_sent_q;
@@ -143,23 +142,11 @@ module apl_data_in #(
   wire [TRK_W-1:0] dt_pull_out_trk;
   reg [NUM_TRK*BEATS_PER_LINE-1:0] dt_snp_taken_q;
   reg [NUM_TRK*HART_W-1:0] dt_snp_hart_q;
-  wire [TRK_SLOTS*BEATS_PER_LINE-1:0] dt_pull_wait_pad;
-  wire [TRK_SLOTS*HART_W-1:0] dt_pull_hart_pad;
-  wire [TRK_SLOTS-1:0] dt_pull_sent_pad;
-  wire [TRK_SLOTS*BEATS_PER_LINE-1:0] dt_snp_taken_pad;
-  wire [TRK_SLOTS*HART_W-1:0] dt_snp_hart_pad;
-  wire [TRK_SLOTS*NUM_HARTS-1:0] dt_snp_exp_pad;
-  wire [BEATS_PER_LINE-1:0] dt_pull_wait_look;
-  wire [HART_W-1:0] dt_pull_hart_look;
-  wire dt_pull_sent_look;
-  wire [BEATS_PER_LINE-1:0] dt_snp_taken_look;
-  wire [HART_W-1:0] dt_snp_hart_look;
-  wire dt_snp_exp_look;
-  wire dt_snp_first_ok;
-  wire dt_snp_second_ok;
-  wire dt_in_pull_ok;
-  wire dt_in_snp_ok;
-  wire dt_in_take_now;
+  wire [NUM_TRK_ALL-1:0] dt_pull_ok_trk;
+  wire [NUM_TRK_ALL-1:0] dt_snp_ok_trk;
+  wire [NUM_TRK_ALL-1:0] dt_in_take_now_trk;
+  wire [NUM_TRK_ALL-1:0] dt_in_take_trk;
+  wire [NUM_TRK_ALL-1:0] dt_in_take_oh;
   reg dt_in_wait_q;
   reg dt_in_take_q;
   wire dt_in_take;
@@ -199,45 +186,59 @@ module apl_data_in #(
   reg dt_drsp_valid_q;
   reg [DRSP_W-1:0] dt_drsp_q;
 
-  // Look up what the tracker named in the beat waits for
+  // Decode the beat
   assign dt_in_in_trk = ig_dat_i[DATIF_TRK_LSB+:TRK_W];
   assign dt_in_in_hart = ig_dat_i[DATIF_HART_LSB+:HART_W];
   assign dt_in_in_last = ig_dat_i[DATIF_BEAT_LSB];
   assign dt_in_in_snp = (ig_dat_i[DATIF_OP_LSB+:DATI_OP_W] == DATI_SNP_RESP_DATA);
   assign dt_in_in_beat = {{(BEATS_PER_LINE - 1) {1'b0}}, 1'b1} << dt_in_in_last;
+  assign dt_in_trk_oh = trk_all_one_hot(1'b1, dt_in_in_trk);
   assign dt_in_accept = ig_dat_valid_i && dt_dat_ready_o;
 
-  assign dt_pull_wait_pad = {
-    {((TRK_SLOTS - NUM_TRK_ALL) * BEATS_PER_LINE) {1'b0}}, dt_pull_wait_q
-  };
-  assign dt_pull_hart_pad = {{((TRK_SLOTS - NUM_TRK_ALL) * HART_W) {1'b0}}, dt_pull_hart_q};
-  assign dt_pull_sent_pad = {{(TRK_SLOTS - NUM_TRK_ALL) {1'b0}}, dt_pull_sent_q};
-  assign dt_snp_taken_pad = {{((TRK_SLOTS - NUM_TRK) * BEATS_PER_LINE) {1'b0}}, dt_snp_taken_q};
-  assign dt_snp_hart_pad = {{((TRK_SLOTS - NUM_TRK) * HART_W) {1'b0}}, dt_snp_hart_q};
-  assign dt_snp_exp_pad = {{((TRK_SLOTS - NUM_TRK) * NUM_HARTS) {1'b0}}, hm_snp_exp_i};
+  // Judge the beat against the records of all trackers in parallel and let its tracker number
+  // select last, because a decision taken after a look-up would reach every record late
+  genvar entry;
 
-  assign dt_pull_wait_look = dt_pull_wait_pad[dt_in_in_trk*BEATS_PER_LINE+:BEATS_PER_LINE];
-  assign dt_pull_hart_look = dt_pull_hart_pad[dt_in_in_trk*HART_W+:HART_W];
-  assign dt_pull_sent_look = dt_pull_sent_pad[dt_in_in_trk];
-  assign dt_snp_taken_look = dt_snp_taken_pad[dt_in_in_trk*BEATS_PER_LINE+:BEATS_PER_LINE];
-  assign dt_snp_hart_look = dt_snp_hart_pad[dt_in_in_trk*HART_W+:HART_W];
-  assign dt_snp_exp_look = dt_snp_exp_pad[{dt_in_in_trk, dt_in_in_hart}];
+  generate
+    for (entry = 0; entry < NUM_TRK_ALL; entry = entry + 1) begin : g_judge
+      wire [BEATS_PER_LINE-1:0] entry_wait;
+      wire [HART_W-1:0] entry_pull_hart;
 
-  // Take WriteData only from the pulled hart once its DataPull has left
-  assign dt_in_pull_ok = !dt_in_in_snp && dt_pull_sent_look && dt_pull_wait_look[dt_in_in_last] &&
-      (dt_pull_hart_look == dt_in_in_hart);
+      assign entry_wait = dt_pull_wait_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE];
+      assign entry_pull_hart = dt_pull_hart_q[entry*HART_W+:HART_W];
 
-  // Take snoop data only from a snooped hart that has not answered, beat 0 into a free record
-  // and beat 1 after its own beat 0. Only one hart can hold dirty data, so a second hart's
-  // data to the same tracker is dropped rather than mixed into the line.
-  assign dt_snp_first_ok = !dt_in_in_last && (dt_snp_taken_look == {BEATS_PER_LINE{1'b0}});
-  assign dt_snp_second_ok = dt_in_in_last && (dt_snp_taken_look == {{(BEATS_PER_LINE - 1) {1'b0}}, 1'b1}) &&
-      (dt_snp_hart_look == dt_in_in_hart);
-  assign dt_in_snp_ok = dt_in_in_snp && dt_snp_exp_look && (dt_snp_first_ok || dt_snp_second_ok);
+      // Take WriteData only from the pulled hart once its DataPull has left
+      assign dt_pull_ok_trk[entry] = !dt_in_in_snp && dt_pull_sent_q[entry] &&
+          entry_wait[dt_in_in_last] && (entry_pull_hart == dt_in_in_hart);
+
+      // Take snoop data only from a snooped hart that has not answered, beat 0 into a free
+      // record and beat 1 after its own beat 0. Only one hart can hold dirty data, so a second
+      // hart's data to the same tracker is dropped rather than mixed into the line.
+      if (entry < NUM_TRK) begin : g_snoop
+        wire [BEATS_PER_LINE-1:0] entry_taken;
+        wire [HART_W-1:0] entry_snp_hart;
+        wire [NUM_HARTS-1:0] entry_exp;
+        wire entry_first_ok;
+        wire entry_second_ok;
+
+        assign entry_taken = dt_snp_taken_q[entry*BEATS_PER_LINE+:BEATS_PER_LINE];
+        assign entry_snp_hart = dt_snp_hart_q[entry*HART_W+:HART_W];
+        assign entry_exp = hm_snp_exp_i[entry*NUM_HARTS+:NUM_HARTS];
+        assign entry_first_ok = !dt_in_in_last && (entry_taken == {BEATS_PER_LINE{1'b0}});
+        assign entry_second_ok = dt_in_in_last &&
+            (entry_taken == {{(BEATS_PER_LINE - 1) {1'b0}}, 1'b1}) &&
+            (entry_snp_hart == dt_in_in_hart);
+        assign dt_snp_ok_trk[entry] = dt_in_in_snp && entry_exp[dt_in_in_hart] &&
+            (entry_first_ok || entry_second_ok);
+      end else begin : g_no_snoop
+        assign dt_snp_ok_trk[entry] = 1'b0;
+      end
+    end
+  endgenerate
 
   // Drop a beat that nothing waited for when it reached the slice, even if its snoop or
   // DataPull has left since while it waited in the ingress buffer
-  assign dt_in_take_now = ig_dat_elig_i && (dt_in_pull_ok || dt_in_snp_ok);
+  assign dt_in_take_now_trk = {NUM_TRK_ALL{ig_dat_elig_i}} & (dt_pull_ok_trk | dt_snp_ok_trk);
 
   // Keep the choice made for a beat that waits at the input, so that it and its destination
   // hold even when a snoop or an expectation for its tracker goes out meanwhile
@@ -251,8 +252,12 @@ module apl_data_in #(
     end
   end
 
-  assign dt_in_take = dt_in_wait_q ? dt_in_take_q : dt_in_take_now;
-  assign dt_in_take_o = dt_in_take;
+  // Select the judgement of the named tracker. Every tracker number has a WriteData record, so
+  // the decode always flags one and a kept choice comes through it too.
+  assign dt_in_take_trk = dt_in_wait_q ? {NUM_TRK_ALL{dt_in_take_q}} : dt_in_take_now_trk;
+  assign dt_in_take_oh = dt_in_trk_oh & dt_in_take_trk;
+  assign dt_in_take = |dt_in_take_oh;
+  assign dt_in_take_oh_o = dt_in_take_oh;
 
   // Watch for DataPull leaving the slice
   assign dt_pull_out = rspo_valid_i && (rspo_op_i == RSPO_DATA_PULL);
@@ -263,8 +268,6 @@ module apl_data_in #(
   assign dt_pull_hart_o = dt_pull_hart_q;
 
   // Record WriteData expectations, cleared beat by beat and at once by an operand
-  genvar entry;
-
   generate
     for (entry = 0; entry < NUM_TRK_ALL; entry = entry + 1) begin : g_pull
       localparam [TRK_W-1:0] ENTRY_TRK = entry;
@@ -275,8 +278,7 @@ module apl_data_in #(
 
       assign entry_set = dt_pull_set_i && (dt_pull_trk_i == ENTRY_TRK);
       assign entry_sent = dt_pull_out && (dt_pull_out_trk == ENTRY_TRK);
-      assign entry_take = dt_in_accept && dt_in_take && !dt_in_in_snp &&
-          (dt_in_in_trk == ENTRY_TRK);
+      assign entry_take = dt_in_accept && dt_in_take_oh[entry] && !dt_in_in_snp;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -333,8 +335,7 @@ module apl_data_in #(
       assign entry_release = (dt_snp_release &&
           (dt_drsp_q[DRF_TRK_LSB+:TRK_W] == ENTRY_TRK) &&
           (dt_drsp_q[DRF_HART_LSB+:HART_W] == entry_hart)) || entry_answered;
-      assign entry_record = dt_in_accept && dt_in_take && dt_in_in_snp &&
-          (dt_in_in_trk == ENTRY_TRK);
+      assign entry_record = dt_in_accept && dt_in_take_oh[entry] && dt_in_in_snp;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -14,6 +14,7 @@ module apl_data_job #(
     dt_amo_exp_clear_i,
     dt_amo_look_id_i,
     dt_amo_look_valid_o,
+    dt_amo_exp_o,
     dt_amo_opnd_valid_i,
     dt_amo_opnd_trk_i,
     dt_amo_opnd_i,
@@ -74,12 +75,13 @@ module apl_data_job #(
   input wire [TRK_W-1:0] ig_amo_attr_trk_i;
   input wire [AMO_ATTR_W-1:0] ig_amo_attr_i;
 
-  // Operand expectations, set by a job and cleared as the operand is taken
+  // Operand expectations, set by a job and cleared by tracker as the operand is taken
   input wire dt_amo_exp_set_i;
   input wire [TRK_W-1:0] dt_amo_exp_trk_i;
-  input wire dt_amo_exp_clear_i;
+  input wire [NUM_TRK-1:0] dt_amo_exp_clear_i;
   input wire [TRK_W-1:0] dt_amo_look_id_i;
   output wire dt_amo_look_valid_o;
+  output wire [NUM_TRK-1:0] dt_amo_exp_o;
 
   // Operand from the inbound queue
   input wire dt_amo_opnd_valid_i;
@@ -118,7 +120,6 @@ module apl_data_job #(
   reg [NUM_TRK-1:0] dt_amo_exp_q;
   wire [(1<<TRK_W)-1:0] dt_amo_exp_pad;
   wire [NUM_TRK-1:0] dt_amo_exp_set_oh;
-  wire [NUM_TRK-1:0] dt_amo_exp_clear_oh;
   wire [CTX_W-1:0] dt_amo_ctx_s1;
   wire am_valid_s3;
   wire am_push_s3;
@@ -135,15 +136,15 @@ module apl_data_job #(
 
   // Expect one operand per tracker
   assign dt_amo_exp_set_oh = trk_one_hot(dt_amo_exp_set_i, dt_amo_exp_trk_i);
-  assign dt_amo_exp_clear_oh = trk_one_hot(dt_amo_exp_clear_i, dt_amo_look_id_i);
   assign dt_amo_exp_pad = {{((1 << TRK_W) - NUM_TRK) {1'b0}}, dt_amo_exp_q};
   assign dt_amo_look_valid_o = dt_amo_exp_pad[dt_amo_look_id_i];
+  assign dt_amo_exp_o = dt_amo_exp_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dt_amo_exp_q <= {NUM_TRK{1'b0}};
     end else begin
-      dt_amo_exp_q <= (dt_amo_exp_q & ~dt_amo_exp_clear_oh) | dt_amo_exp_set_oh;
+      dt_amo_exp_q <= (dt_amo_exp_q & ~dt_amo_exp_clear_i) | dt_amo_exp_set_oh;
     end
   end
 
