@@ -87,23 +87,19 @@ module apl_data_sched (
   wire [  NUM_BANKS-1:0] dt_taken_fill;
   wire                   dt_fill_first;
 
-  wire                   dt_first_slot;
-  wire                   dt_second_slot;
-
   // Inbound write first
   wire                   dt_in_ok_a;
   wire [  NUM_BANKS-1:0] dt_taken_a;
-  wire                   dt_rd_first_ok_a;
-  wire                   dt_rd_second_ok_a;
+  wire [ READ_SLOTS-1:0] dt_rd_ok_a;
 
   // Read first
-  wire                   dt_rd_first_ok_b;
-  wire                   dt_rd_second_ok_b;
+  wire [ READ_SLOTS-1:0] dt_rd_ok_b;
+  wire [ READ_SLOTS-1:0] dt_rd_pick_b;
   wire [  NUM_BANKS-1:0] dt_rd_claim_b;
   wire                   dt_in_ok_b;
 
-  wire                   dt_rd_first_ok;
-  wire                   dt_rd_second_ok;
+  wire [ READ_SLOTS-1:0] dt_rd_ok;
+  wire [ READ_SLOTS-1:0] dt_rd_pick;
   wire                   dt_rd_issue;
   wire                   dt_rd_slot;
   wire [  NUM_BANKS-1:0] dt_rd_claim;
@@ -133,8 +129,6 @@ module apl_data_sched (
 
   assign dt_rd_starved = (dt_rd_wait_q == READ_WAIT_MAX);
   assign dt_fill_starved = (dt_fill_wait_q == FILL_WAIT_MAX);
-  assign dt_first_slot = dt_rd_first_i;
-  assign dt_second_slot = !dt_rd_first_i;
 
   // Give an atomic's write its bank and the second write path in the slot taken with its read,
   // ahead of every other user, so that the write never waits. The caller withdraws an inbound
@@ -148,29 +142,38 @@ module apl_data_sched (
   // Order inbound write, then read
   assign dt_in_ok_a = dt_in_want_i && !(|(dt_taken_fill & dt_in_bank_oh));
   assign dt_taken_a = dt_taken_fill | (dt_in_ok_a ? dt_in_bank_oh : {NUM_BANKS{1'b0}});
-  assign dt_rd_first_ok_a = dt_rd_ready_i[dt_first_slot] && !(|(dt_taken_a & dt_rd_bank_oh[dt_first_slot]));
-  assign dt_rd_second_ok_a = dt_rd_ready_i[dt_second_slot] &&
-      !(|(dt_taken_a & dt_rd_bank_oh[dt_second_slot]));
+
+  // Judge each slot in both orders and let the first-slot flag pick between the slots last,
+  // so that its fan-out does not lead the whole chain below
+  generate
+    for (slot = 0; slot < READ_SLOTS; slot = slot + 1) begin : g_pick
+      localparam integer OTHER = READ_SLOTS - 1 - slot;
+
+      assign dt_rd_ok_a[slot] = dt_rd_ready_i[slot] && !(|(dt_taken_a & dt_rd_bank_oh[slot]));
+      assign dt_rd_ok_b[slot] = dt_rd_ready_i[slot] && !(|(dt_taken_fill & dt_rd_bank_oh[slot]));
+      assign dt_rd_pick_b[slot] = dt_rd_ok_b[slot] &&
+          ((dt_rd_first_i == slot) || !dt_rd_ok_b[OTHER]);
+      assign dt_rd_ok[slot] = dt_rd_starved ? dt_rd_ok_b[slot] : dt_rd_ok_a[slot];
+      assign dt_rd_pick[slot] = dt_rd_ok[slot] && ((dt_rd_first_i == slot) || !dt_rd_ok[OTHER]);
+    end
+  endgenerate
 
   // Order read, then inbound write
-  assign dt_rd_first_ok_b = dt_rd_ready_i[dt_first_slot] &&
-      !(|(dt_taken_fill & dt_rd_bank_oh[dt_first_slot]));
-  assign dt_rd_second_ok_b = dt_rd_ready_i[dt_second_slot] &&
-      !(|(dt_taken_fill & dt_rd_bank_oh[dt_second_slot]));
-  assign dt_rd_claim_b = dt_rd_first_ok_b ? dt_rd_bank_oh[dt_first_slot] :
-      (dt_rd_second_ok_b ? dt_rd_bank_oh[dt_second_slot] : {NUM_BANKS{1'b0}});
+  assign dt_rd_claim_b = (dt_rd_pick_b[0] ? dt_rd_bank_oh[0] : {NUM_BANKS{1'b0}}) |
+      (dt_rd_pick_b[1] ? dt_rd_bank_oh[1] : {NUM_BANKS{1'b0}});
   assign dt_in_ok_b = dt_in_want_i && !(|((dt_taken_fill | dt_rd_claim_b) & dt_in_bank_oh));
 
-  // Pick the order, the first read slot ahead
-  assign dt_rd_first_ok = dt_rd_starved ? dt_rd_first_ok_b : dt_rd_first_ok_a;
-  assign dt_rd_second_ok = dt_rd_starved ? dt_rd_second_ok_b : dt_rd_second_ok_a;
-  assign dt_rd_issue = dt_rd_first_ok || dt_rd_second_ok;
-  assign dt_rd_slot = dt_rd_first_ok ? dt_first_slot : dt_second_slot;
-  assign dt_rd_claim = dt_rd_issue ? dt_rd_bank_oh[dt_rd_slot] : {NUM_BANKS{1'b0}};
+  // Pick the order, the first read slot ahead. The slot points at the second one when no
+  // read issues, because the bank rows follow it in every cycle.
+  assign dt_rd_issue = |dt_rd_ok;
+  assign dt_rd_slot = dt_rd_first_i ? dt_rd_ok[1] : !dt_rd_ok[0];
+  assign dt_rd_claim = (dt_rd_pick[0] ? dt_rd_bank_oh[0] : {NUM_BANKS{1'b0}}) |
+      (dt_rd_pick[1] ? dt_rd_bank_oh[1] : {NUM_BANKS{1'b0}});
 
   // A read that needs no data issues in its turn but leaves its bank unread. It still waits
   // for the bank, which keeps the bank checks off the read path's critical timing.
-  assign dt_rd_enable = dt_rd_issue ? dt_rd_enable_oh[dt_rd_slot] : {NUM_BANKS{1'b0}};
+  assign dt_rd_enable = (dt_rd_pick[0] ? dt_rd_enable_oh[0] : {NUM_BANKS{1'b0}}) |
+      (dt_rd_pick[1] ? dt_rd_enable_oh[1] : {NUM_BANKS{1'b0}});
   assign dt_in_grant = dt_rd_starved ? dt_in_ok_b : dt_in_ok_a;
 
   // Fill and scrub take what is left
