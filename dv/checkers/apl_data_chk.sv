@@ -86,6 +86,9 @@ module apl_data_chk #(
     rspo_op_i,
     rspo_trk_i,
     dt_in_take_oh,
+    dt_trk_use_amo,
+    dt_trk_use_wbb,
+    dt_trk_use_arr,
     dt_in_entry,
     dt_i_go,
     dt_i_take,
@@ -104,6 +107,8 @@ module apl_data_chk #(
   localparam int ROW_ADDR_W = SET_W + WAY_W + BEAT_W - BANK_W;
   localparam int DEST_W = 2;
   localparam logic [DEST_W-1:0] DEST_NONE = 2'd0;
+  localparam logic [DEST_W-1:0] DEST_ARRAY = 2'd1;
+  localparam logic [DEST_W-1:0] DEST_WBB = 2'd2;
   localparam logic [DEST_W-1:0] DEST_AMO = 2'd3;
 
   // Inbound queue entry, whose top bit is the hold bit looked up while the beat waits
@@ -180,6 +185,9 @@ module apl_data_chk #(
   input logic dt_amo_opnd_valid;
   input logic [NUM_TRK*NUM_HARTS-1:0] hm_snp_exp_i;
   input logic [NUM_TRK_ALL-1:0] dt_in_take_oh;
+  input logic [NUM_TRK_ALL-1:0] dt_trk_use_amo;
+  input logic [NUM_TRK_ALL-1:0] dt_trk_use_wbb;
+  input logic [NUM_TRK_ALL-1:0] dt_trk_use_arr;
   input logic [IN_ENTRY_W-1:0] dt_in_entry;
   input logic dt_i_go;
   input logic dt_i_take;
@@ -308,6 +316,14 @@ module apl_data_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ig_dat_valid_i |-> (dt_in_take_oh & ~(NUM_TRK_ALL'(1) << take_trk)) == '0)
   else $error("take of a beat for tracker %0d flagged at another tracker", take_trk);
+
+  // The clears follow the destination that the beat is queued with
+  a_in_clear_choice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ig_dat_valid_i |-> dt_trk_use_amo[take_trk] == (dt_in_in_dest == DEST_AMO) &&
+      dt_trk_use_wbb[take_trk] == (dt_in_in_dest == DEST_WBB) &&
+      dt_trk_use_arr[take_trk] == (dt_in_in_dest == DEST_ARRAY))
+  else $error("clear choice of tracker %0d differs from its queued destination", take_trk);
 
   // Inbound data that is taken always has a registered destination, and a fill beat moves only
   // with one
