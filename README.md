@@ -140,7 +140,7 @@ The figures of this section, except where a row or paragraph names another run, 
 | A victim is never a held line or another tracker's victim, on the trackers and the tag pipeline together | bounded proof, 15 cycles, 6 request trackers and 1 eviction tracker, 8 sets of 4 ways, with Atomics started (an Atomic reaches its job within the 15 cycles and its release only from cycle 19), without walk operations or ECC, 60 s of processor time | `make formal` (`trk_victim`) |
 | Every snoop gets exactly one response | full proof, 2 trackers, 2 harts | `make formal` (`home_snoop`) |
 | No fill or stash writes a way outside the mask or a way busy with another tracker | full proof, 8 sets of 16 ways, with and without ECC | `make formal` (`tagpipe_mask`, `tagpipe_mask_ecc`) |
-| Mutation rows caught | 37 of 39 killed, 2 waived (see the known issues) | `make mutants` |
+| Mutation rows caught | 43 of 45 killed, 2 waived (see the known issues). The CI run above held 39 rows, and the six rows added since (M42 to M47) were run on their own with `dv/mutants/run.py --ids` | `make mutants` |
 
 Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). Every row of the table below was measured on the present RTL (commit 4432b52, whose later commits change one comment of the RTL, and checkers, proofs, the coverage list and documents only). The gate-level test and the reset run from unknown state come from a second run of those steps of `make pnr`, because the kernel stopped the first gate-level simulation for want of memory while the CI run shared the machine.
 
