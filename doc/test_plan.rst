@@ -2848,11 +2848,11 @@ Results
 The tables give the figures of ``make coverage`` over the suites above, after
 the exclusions, from the ``make coverage`` run of ``.ci/run`` on the RTL before
 far atomics, where every cover point was reached (73 of 73). On the present
-RTL, ``make coverage`` gave 99.7% of lines (2,880 of 2,889) and 99.8% of
-branches (1,060 of 1,062) merged and reached 115 of 115 cover points. In its
-reduced build ``apl_home`` (87.1% of lines, 88.9% of branches) and ``apl_trk``
-(85.8% of branches) miss 90%, because their Atomic logic is built but cannot
-be reached with ``AMO_EN`` at 0. The tables were not redone for that run.
+RTL, ``make coverage`` gave 99.8% of lines (3,054 of 3,061) and 99.9% of
+branches (1,135 of 1,136) merged and reached 115 of 115 cover points. In its
+reduced build the branches of ``apl_regs`` (80.7%) and ``apl_trk`` (88.7%)
+miss 90%, for the reasons that the README's known issues give. The tables
+were not redone for that run.
 
 .. list-table:: Line and branch coverage merged over every suite, make coverage
    :header-rows: 1
@@ -2982,18 +2982,16 @@ reason, as follows.
   accounts for 15 of the 16 missed branches. No reduced suite takes the last,
   in the clearing of a poisoned-line entry.
 
-The lines and branches that no chosen suite reaches in the merged data are
-these, by unit:
+The lines and branches that no chosen suite reaches in the merged data of
+that run are these, by unit:
 
-* apl_data: a starvation arm and a selection of the bank scheduler,
-* apl_evict: the start of an owned victim with no hart left to snoop, and a
-  snoop held by a ready that stays low,
-* apl_home: a snoop data response that no tracker expects,
+* apl_evict: the start of an owned victim with no hart left to snoop,
 * apl_ingress: the credit count of an inbound buffer when an entry leaves
   and no credit is sent in that cycle,
 * apl_regs: the occupancy counter's underflow guard,
 * apl_stash: the default arm of the offer states,
-* apl_trk: the walk wait counter at its limit.
+* apl_trk: a tracker whose start completes it at once without the direct
+  completion.
 
 Simulator differences
 ---------------------
