@@ -69,7 +69,9 @@ The features below are in the RTL, and `make test` exercises each of them.
 
 ## Release
 
-The present release is 1.3. It has every feature above, far atomics included, and its known issues hold no case of data corruption or hang by a hart that keeps the protocol. They list missed targets, coverage shortfalls of single builds, limits of the checks, the error containment limits that the specification names and logs as uncontained (a memory write error while the poisoned-line table is full, and a hart's copy of a line whose directory way a double-bit error emptied), and what a hart that breaks its own obligations can still do to its own answers. `make pnr` passed on it with every sign-off check (see the results).
+The present release is 1.4. It has every feature above, far atomics included, and its known issues hold no case of data corruption or hang by a hart that keeps the protocol. They list missed targets, coverage shortfalls of single builds, limits of the checks, the error containment limits that the specification names and logs as uncontained (a memory write error while the poisoned-line table is full, and a hart's copy of a line whose directory way a double-bit error emptied), and what a hart that breaks its own obligations can still do to its own answers. `make pnr` passed on it with every sign-off check (see the results).
+
+Release 1.4 brings back the ideal-clock figures of the slice and of `apl_data` at the test size, which the mends of releases 1.2 and 1.3 had slowed. The snoop collector clears and masks its expected harts from the decoded answer instead of looking the expectation up. The data array judges each DAT in beat against the records of every tracker at once, lets the beat's tracker number select last, and judges both read slots before the first-slot flag picks. Each change keeps the behaviour of release 1.3 at every port and register, and equivalence runs outside the tree showed it, except that the collector's error record now also loads in cycles where its flag is low. The full design's ideal-clock figure is worse than in release 1.3 (see the known issues).
 
 Release 1.3 mends faults of release 1.2. A hart's SnpResp and SnpRespData to one snoop could both act, so the data of an answer that was not taken could reach the slice copy. The two channels are now judged together at arrival, and exactly one answer of a hart to a snoop acts. Two dropped snoop answers in one cycle are both counted by the error log. The tracker CAM's tail choice and the S4 decode were shortened, and the start records of the stash engine, the memory port and the eviction unit are loaded earlier, which brought the full design's ideal-clock figure from -273.7 ps to -131.6 ps.
 
@@ -129,50 +131,50 @@ At the specification's slice size of 2,048 sets the three figures were measured 
 
 Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers of both classes held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The hit test also reports, for each slice over its measured window, the S0 cycles by use, the read starts by source, the idle DAT out cycles split by cause, the REQ flits and buffering, and the hart transactions waiting on the slice. A read miss of the clean stream takes 3.0 cycles from S4 to AR and holds its request tracker 91.7 and 95.0 cycles from decode to reservable, in slice 0 and slice 1.
 
-The figures of this section, except where a row or paragraph names another run, come from one run of `.ci/run` on a clean clone of the present RTL (commit 0a09b7d, whose later commits change documents and `dv/known_failures.txt` only) with an empty HOME on this 8-core machine, which took 2,154 s while steps of `make pnr` shared the machine, and from the reruns named here. `make lint`, `make elab`, `make mutants` (37 of its 39 rows killed, 2 waived), `make formal` (7 of 7) and `make coverage` (every figure met or listed, 115 of 115 cover points hit) passed in it, and its `make test` passed 619 tests and skipped 34 that do not apply to the reduced build or to the unit benches without ECC (each with its reason). The long random, fault and error suites run as pieces side by side (see [Test plan](doc/test_plan.rst), CI run). The runs of the CI targets share make's job slots, one a core, and their limits count processor time. On two cores (`taskset -c 0,1`), where `make test` leaves nine long suites to `make test-long`, `.ci/run` took 6,276 s on an earlier tree.
+The figures of this section, except where a row or paragraph names another run, come from one run of `.ci/run` on a clean clone of the present RTL (commit 7727f96, whose later commits change documents only) with an empty HOME on this 8-core machine, which took 1,988 s while steps of `make pnr` shared the machine, and from the reruns named here. `make lint`, `make elab`, `make mutants` (43 of its 45 rows killed, 2 waived), `make formal` (7 of 7) and `make coverage` (every figure met or listed, 115 of 115 cover points hit) passed in it, and its `make test` passed 619 tests and skipped 34 that do not apply to the reduced build or to the unit benches without ECC (each with its reason). The long random, fault and error suites run as pieces side by side (see [Test plan](doc/test_plan.rst), CI run). The runs of the CI targets share make's job slots, one a core, and their limits count processor time. On two cores (`taskset -c 0,1`), where `make test` leaves nine long suites to `make test-long`, `.ci/run` took 6,276 s on an earlier tree.
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
-| Line coverage of the RTL, at least 90% | 99.8% merged (3,058 of 3,065), 99.8% in the default build, 96.5% in the reduced build. Every unit met 90% in every build and slice | `make coverage` |
-| Branch coverage of the RTL, at least 90% | 99.9% merged (1,145 of 1,146), 99.8% in the default build, 93.0% in the reduced build. `apl_regs` (80.7%) and `apl_trk` (88.7%) in the reduced build miss 90% (see the known issues). The shared pieces met it in every build and slice | `make coverage` |
+| Line coverage of the RTL, at least 90% | 99.8% merged (3,054 of 3,061), 99.8% in the default build, 96.6% in the reduced build. Every unit met 90% in every build and slice | `make coverage` |
+| Branch coverage of the RTL, at least 90% | 99.9% merged (1,135 of 1,136), 99.8% in the default build, 93.0% in the reduced build. `apl_regs` (80.7%) and `apl_trk` (88.7%) in the reduced build miss 90% (see the known issues). The shared pieces met it in every build and slice | `make coverage` |
 | Cover points of the test plan | 115 of 115 hit | `make coverage` |
 | No two trackers hold one line | full proof, 5 request and 2 eviction trackers, 4 sets, with Atomics started, 43 s of processor time, assuming the victim relation of the next row, which it takes from the same check (`trk_lines`) that `trk_victim` asserts | `make formal` (`trk_holder`) |
 | A victim is never a held line or another tracker's victim, on the trackers and the tag pipeline together | bounded proof, 15 cycles, 6 request trackers and 1 eviction tracker, 8 sets of 4 ways, with Atomics started (an Atomic reaches its job within the 15 cycles and its release only from cycle 19), without walk operations or ECC, 60 s of processor time | `make formal` (`trk_victim`) |
 | Every snoop gets exactly one response | full proof, 2 trackers, 2 harts | `make formal` (`home_snoop`) |
 | No fill or stash writes a way outside the mask or a way busy with another tracker | full proof, 8 sets of 16 ways, with and without ECC | `make formal` (`tagpipe_mask`, `tagpipe_mask_ecc`) |
-| Mutation rows caught | 43 of 45 killed, 2 waived (see the known issues). The CI run above held 39 rows, and the six rows added since (M42 to M47) were run on their own with `dv/mutants/run.py --ids` | `make mutants` |
+| Mutation rows caught | 43 of 45 killed, 2 waived (see the known issues) | `make mutants` |
 
-Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). Every row of the table below was measured on the present RTL (commit 4432b52, whose later commits change one comment of the RTL, and checkers, proofs, the coverage list and documents only). The gate-level test and the reset run from unknown state come from a second run of those steps of `make pnr`, because the kernel stopped the first gate-level simulation for want of memory while the CI run shared the machine.
+Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). Every row of the table below was measured on the present RTL (commit 7727f96, whose later commits change documents only). The gate-level test comes from a second run of that step of `make pnr`, because the first ran without the project's Python and found no cocotb.
 
 | Run | Figure | Measured by |
 | --- | --- | --- |
-| Full default design, 8 slices of 2 MiB | 3.83 million cells (626,724 registers), no latch, setup met with 30 ps to spare by the layout estimate at the slow corner, and by +359.6 ps (slow) and +877.4 ps (fast) in the corner timing of the netlist, hold +31.4 ps (slow) and -21.2 ps (fast, left to layout to repair); -131.6 ps with ideal clocks and wires by fan-out alone (see the known issues) | `make synth` |
+| Full default design, 8 slices of 2 MiB | 3.82 million cells (626,724 registers), no latch, setup met with 28 ps to spare by the layout estimate at the slow corner, and by +346.3 ps (slow) and +869.5 ps (fast) in the corner timing of the netlist, hold +31.5 ps (slow) and -21.2 ps (fast, left to layout to repair); -213.8 ps with ideal clocks and wires by fan-out alone (see the known issues) | `make synth` |
 | Reset release in the full design | the first stage reaches the 9 second stages with setup slack +1,809.5 ps (slow) and +1,904.1 ps (fast) and hold slack +69.6 ps and +25.5 ps. From the second stages to their 181,242 reset pins on an ideal release net, recovery +1,914.6 ps and +1,951.0 ps, removal +11.8 ps and -11.9 ps (fast, left to the buffer tree of layout) | `make synth` |
-| One slice at 256 KiB, routed | 522,461 nets extracted with no wiring fault at either corner, 0 router DRC violations, setup slack +133.0 ps (slow) and +731.6 ps (fast), hold slack +45.3 ps (slow) and +5.9 ps (fast) | `make pnr` |
-| Reset release of the routed slice | one second stage reaches all 21,623 reset pins and no other source reaches any, recovery slack +541.5 ps (slow) and +1,291.6 ps (fast), removal slack +253.6 ps and +114.1 ps | `make pnr` (`pnr-signoff`) |
-| Ports of the routed slice with their loads and driving cells | inputs: setup +133.0 ps (slow), hold +121.2 ps (fast); outputs: setup +391.4 ps (slow), hold +216.0 ps (fast) | `make pnr` (`pnr-signoff`) |
+| One slice at 256 KiB, routed | 528,801 nets extracted with no wiring fault at either corner, 0 router DRC violations, setup slack +157.8 ps (slow) and +751.9 ps (fast), hold slack +47.4 ps (slow) and +12.4 ps (fast) | `make pnr` |
+| Reset release of the routed slice | one second stage reaches all 21,623 reset pins and no other source reaches any, recovery slack +769.5 ps (slow) and +1,395.4 ps (fast), removal slack +206.1 ps and +92.0 ps | `make pnr` (`pnr-signoff`) |
+| Ports of the routed slice with their loads and driving cells | inputs: setup +157.8 ps (slow), hold +140.8 ps (fast); outputs: setup +409.0 ps (slow), hold +225.9 ps (fast) | `make pnr` (`pnr-signoff`) |
 | Routed slice against its RTL | equivalent, through the synthesized netlist, with the 100 RAM macros and the reset wrapper compared at their pins | `make pnr` (`pnr-equiv`) |
 | Gate-level test on `apl_llc` at the test size | `test_transitions.test_read_unique_rows` passed on the netlist | `make pnr` (`pnr-gates`) |
 | Reset from an unknown state, every register starting unknown | every control output known in the 1,200 cycles after reset, on the routed slice and on the `apl_llc` netlist | `make pnr` (`pnr-reset-x`) |
 
-Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLICES=2`) by `make synth-units` on the present RTL, and every one of them met the clock by the layout estimate and by the corner timing of its netlist. With ideal clocks and wires by fan-out alone, `apl_data` and the slice missed it (see the known issues). Slack is in ps, and hold at the fast corner is left to layout.
+Each unit and the slice were synthesized at the test size (`SETS=256`, `NUM_SLICES=2`) by `make synth-units` on the present RTL, and every one of them met the clock by the layout estimate and by the corner timing of its netlist. With ideal clocks and wires by fan-out alone, only the slice missed it (see the known issues). Slack is in ps, and hold at the fast corner is left to layout.
 
 | Unit | Cells | Registers | Layout estimate | Ideal clocks | Hold, slow | Hold, fast |
 | --- | --- | --- | --- | --- | --- | --- |
 | `apl_ingress` | 16,912 | 3,587 | +69.0 | +155.0 | +44.3 | +11.5 |
 | `apl_tagpipe` | 95,937 | 15,131 | +3.0 | +15.4 | +42.6 | +8.2 |
-| `apl_home` | 19,637 | 4,306 | +13.0 | +65.8 | +55.2 | +14.5 |
+| `apl_home` | 19,343 | 4,306 | +6.0 | +200.9 | +53.8 | +13.4 |
 | `apl_trk` | 132,667 | 22,662 | +1.0 | +52.9 | +52.7 | +13.0 |
-| `apl_data` | 63,974 | 12,690 | +57.0 | -133.1 | +52.3 | +12.8 |
+| `apl_data` | 64,577 | 12,690 | +33.0 | +72.8 | +51.8 | +12.3 |
 | `apl_amo` | 20,047 | 5,055 | +5.0 | +178.7 | +51.4 | +12.2 |
 | `apl_mem` | 56,769 | 10,937 | +22.0 | +102.9 | +34.2 | +12.5 |
 | `apl_evict` | 23,224 | 4,761 | +79.0 | +112.7 | +53.8 | +13.9 |
 | `apl_stash` | 13,901 | 3,413 | +302.0 | +470.2 | +56.9 | +15.6 |
 | `apl_maint` | 2,791 | 671 | +176.0 | +379.2 | +53.0 | +13.2 |
 | `apl_regs` | 9,906 | 1,777 | +14.0 | +14.8 | +59.2 | +16.9 |
-| `apl_slice` | 420,607 | 77,760 | +39.0 | -129.0 | +31.7 | -21.0 |
+| `apl_slice` | 428,861 | 77,760 | +61.0 | -14.7 | +31.7 | -21.0 |
 
-`make pnr` ran on the present RTL beside the CI run, and every check passed except the gate-level test, whose simulation the kernel stopped for want of memory. That test and the reset run from unknown state were run again beside the second CI run and passed, and `pnr-check` then passed with every check. The layout took 36 minutes beside the CI run and the gate-level test 28 minutes with its synthesis. `make synth` took about 10 minutes with its corner timing, which needs about 16 GB, and `make synth-units` about 9 minutes. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
+`make pnr` ran on the present RTL beside the CI run, and every check passed except the gate-level test, which was started without the project's Python (no `build/venv` and no `PYTHON` given) and found no cocotb. That step was run again with `PYTHON` set and passed, and `pnr-check` then passed with every check. The layout took 27 minutes beside the CI run and the gate-level test 23 minutes with its synthesis. `make synth` took about 10 minutes with its corner timing, which needs about 16 GB, and `make synth-units` about 9 minutes. The bound checkers bind to RTL modules and signals, so the gate-level test runs without them. The tools that run each step, and the times and settings of each check, are in [Tools](tools/README.rst) and [Synthesis and layout](tools/syn.rst).
 
 ## Known issues
 
@@ -182,7 +184,7 @@ Missed targets and checks, with their best figures:
 
 * `test_perf.test_hit_throughput` on seed offset 2 (`APL_PERF_SEED=2`, outside CI): DAT out busy 91.7% and 88.0% against at least 90% per slice, where seeds 0 and 1 meet it in both slices. Counted with `APL_STEPLOG=1`, the lost cycles of slice 1 come from the traffic of that seed. In the measured window slice 1 got 49.2% of the new requests, and slice 0 ran at the limit of its tag pipeline (a new request in 95.6% of cycles, the rest lost to same-set holds, tracker operations and a full directory write queue). Because a hart holds at most 16 requests and most of them waited on slice 0, S0 of slice 1 found nothing to take in 396 cycles (4.0%). The data array, victim read-outs, fills, DAT out credits, tracker availability and the REQ decode cost slice 1 at most 0.2% of cycles. A run of the seed with 32 requests a hart, in a copy of the testbench only, kept both slices fed and gave 90.7% and 89.6%. Slice 1 would reach the target on this traffic only if the same-set hold were nearly removed, which stays because forwarding the row of S4 into S3 cannot close at 480 MHz. At the specification's 2,048 sets the same seed gives 99.0% and 96.0% (see the throughput table of the results), so the target is met at that size. The same-set hold was not counted there.
 * `test_perf.test_stream` on seed offset 2 at 2,048 sets (`APL_PERF_SEED=2 dv/run_tests.py perf --param SETS=2048`, outside CI, on the RTL before the read pass, the inbound hold and the poison clearing of this tree): AXI R busy 89.6% and 89.3% against at least 90%. The same seed at 256 sets gives 94.0% in both slices, and seed offsets 0 and 1 at 2,048 sets meet the target. Slice 0 had no request waiting for a tracker but received fewer requests than at 256 sets (0.895 REQ flits a cycle against 0.942), and why the harts sent fewer was not traced.
-* With ideal clocks and wires by fan-out alone, the full design misses the clock by 131.6 ps (`make synth` on the present RTL), worst from the tag pipeline's S4 hit flag to the writeback buffer's freed flag (`tp_hit_s4_o` to `mem_freed_q`). Release 1.1 gave -168.0 ps and release 1.2 -273.7 ps in the same run. At the test size (`make synth-units`) the slice misses by 129.0 ps, on the snoop collector's flags of trackers with no awaited answer from the data array's answer register (`hm_zero_q` from `dt_drsp_q`), through nets of fan-out 59 to 81 that this view leaves unbuffered. That is worse than release 1.1 (-57.3 ps) and release 1.2 (-63.8 ps, from `make synth-unit UNIT=apl_slice` on the RTL of release 1.2), and it was not repaired. `apl_data` alone misses by 133.1 ps on a path from its DAT in port, which the slice run times from register to register. Every run meets the clock by the layout estimate and by the corner timing of its netlist, and the routed slice meets it (`make pnr`). Synthesis trades spare time for area until its layout estimate is met, so these figures move from run to run by up to about 100 ps on the same RTL. This view has had the two attempts that the rule allows since release 1.0 (-202.9 ps then), and the miss stands with the figures given.
+* With ideal clocks and wires by fan-out alone, the full design misses the clock by 213.8 ps (`make synth` on the present RTL), worst from the S4 request to the next sharers of a tracker entry (`tp_op_s4_q` to `fl_nsharers_q`). Release 1.3 gave -131.6 ps in the same run, so this figure is worse than the one stated before. Its failing paths lie in RTL that the present release did not change. With the collector's change alone the run gave -188.2 ps, worst in the collector's start path (`hm_fo_left_q` to `hm_all_sent_q`), and the two runs share none of their worst five paths. Synthesis repeats a run to the cell on the same RTL, but it trades spare time for area until its layout estimate is met, so a change in one unit moves the paths of units it does not touch. For example, `al_wait_q` of the tracker allocator, whose RTL has not changed since release 1.2, is at -14.4 ps in the slice run of release 1.2 and at -58.6 ps in that of release 1.3. Bringing the full design back to -131.6 ps would need repairs in units that this release left alone, and they were not made. At the test size (`make synth-units`) the slice misses by 14.7 ps, worst in the tag pipeline (`tp_set_q` to `tp_vic_sharers_s4_o`), against -57.3 ps for release 1.1, and `apl_data` alone meets it with +72.8 ps against +35.8 ps for release 1.1. Every run meets the clock by the layout estimate and by the corner timing of its netlist, and the routed slice meets it (`make pnr`).
 * With the reset quota of 48, a partition whose trackers are all held has its reads refused with RetryAck rather than queued, so some REQ slots in the stream tests carry refused reads and resends, and grant reservations hold trackers for a round trip.
 * Coverage shortfalls of single builds and slices (`make coverage`), against 90% for each. Every merged figure meets the target.
   * Branches (80.7%) of `apl_regs` in the reduced build. Error injection, fence clearing, the read-out of fenced ways and poisoned lines and the ECC error records are built without ECC but cannot be reached, which accounts for most of the missed branches. No reduced suite clears a poisoned-line entry in the way that one branch needs, and none of the coverage run drops two snoop answers in one cycle. Its lines (90.2%) meet the target.
