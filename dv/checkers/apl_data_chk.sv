@@ -105,11 +105,8 @@ module apl_data_chk #(
   localparam int SLICE_W = $clog2(NUM_SLICES);
   localparam int SET_W = $clog2(SETS);
   localparam int ROW_ADDR_W = SET_W + WAY_W + BEAT_W - BANK_W;
-  localparam int DEST_W = 2;
-  localparam logic [DEST_W-1:0] DEST_NONE = 2'd0;
-  localparam logic [DEST_W-1:0] DEST_ARRAY = 2'd1;
-  localparam logic [DEST_W-1:0] DEST_WBB = 2'd2;
-  localparam logic [DEST_W-1:0] DEST_AMO = 2'd3;
+
+  `include "apl_data.vh"
 
   // Inbound queue entry, whose top bit is the hold bit looked up while the beat waits
   localparam int IN_ENTRY_W = DATI_FLIT_W + DEST_W + SET_W + WAY_W + 1 + WBB_W + 2;
