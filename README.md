@@ -131,7 +131,7 @@ At the specification's slice size of 2,048 sets the three figures were measured 
 
 Set `APL_STEPLOG=1` to have the three `test_perf` tests log the cycle of every step of one request in slice 0. The two stream tests also report the trackers of both classes held by request kind and the phases of a read miss (see [Test plan](doc/test_plan.rst), Throughput). The hit test also reports, for each slice over its measured window, the S0 cycles by use, the read starts by source, the idle DAT out cycles split by cause, the REQ flits and buffering, and the hart transactions waiting on the slice. A read miss of the clean stream takes 3.0 cycles from S4 to AR and holds its request tracker 91.7 and 95.0 cycles from decode to reservable, in slice 0 and slice 1.
 
-The figures of this section, except where a row or paragraph names another run, come from one run of `.ci/run` on a clean clone of the present RTL (commit 7727f96, whose later commits change documents only) with an empty HOME on this 8-core machine, which took 1,988 s while steps of `make pnr` shared the machine, and from the reruns named here. `make lint`, `make elab`, `make mutants` (43 of its 45 rows killed, 2 waived), `make formal` (7 of 7) and `make coverage` (every figure met or listed, 115 of 115 cover points hit) passed in it, and its `make test` passed 619 tests and skipped 34 that do not apply to the reduced build or to the unit benches without ECC (each with its reason). The long random, fault and error suites run as pieces side by side (see [Test plan](doc/test_plan.rst), CI run). The runs of the CI targets share make's job slots, one a core, and their limits count processor time. On two cores (`taskset -c 0,1`), where `make test` leaves nine long suites to `make test-long`, `.ci/run` took 6,276 s on an earlier tree.
+The figures of this section, except where a row or paragraph names another run, come from one run of `.ci/run` on a clean clone of the present RTL (commit 7727f96, whose later commits change documents, and the data checker, which now takes its destination codes from the data array's header) with an empty HOME on this 8-core machine, which took 1,988 s while steps of `make pnr` shared the machine, and from the reruns named here. `make lint`, `make elab`, `make mutants` (43 of its 45 rows killed, 2 waived), `make formal` (7 of 7) and `make coverage` (every figure met or listed, 115 of 115 cover points hit) passed in it, and its `make test` passed 619 tests and skipped 34 that do not apply to the reduced build or to the unit benches without ECC (each with its reason). The long random, fault and error suites run as pieces side by side (see [Test plan](doc/test_plan.rst), CI run). The runs of the CI targets share make's job slots, one a core, and their limits count processor time. On two cores (`taskset -c 0,1`), where `make test` leaves nine long suites to `make test-long`, `.ci/run` took 6,276 s on an earlier tree.
 
 | Check | Figure | Measured by |
 | --- | --- | --- |
