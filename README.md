@@ -144,7 +144,7 @@ The figures of this section, except where a row or paragraph names another run, 
 | No fill or stash writes a way outside the mask or a way busy with another tracker | full proof, 8 sets of 16 ways, with and without ECC | `make formal` (`tagpipe_mask`, `tagpipe_mask_ecc`) |
 | Mutation rows caught | 43 of 45 killed, 2 waived (see the known issues) | `make mutants` |
 
-Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). Every row of the table below was measured on the present RTL (commit 7727f96, whose later commits change documents only). The gate-level test comes from a second run of that step of `make pnr`, because the first ran without the project's Python and found no cocotb.
+Synthesis runs at 480 MHz (2.083 ns) on ASAP7 with its SRAM macros (see [Synthesis and layout](tools/syn.rst)). Every row of the table below was measured on the present RTL (commit 7727f96, whose later commits change documents and a checker only). The gate-level test comes from a second run of that step of `make pnr`, because the first ran without the project's Python and found no cocotb.
 
 | Run | Figure | Measured by |
 | --- | --- | --- |
